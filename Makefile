@@ -1,0 +1,59 @@
+SHELL := /bin/bash
+SEED ?= 1
+TEST ?=
+BUILD ?= build
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+
+export SEED BUILD
+
+COMMON_F := rtl/ppn_common.f
+VFLAGS_LINT := --lint-only -Wall -Idv/lint dv/lint/waivers.vlt
+VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	-CFLAGS -O1 -LDFLAGS -lz
+
+# shipped builds: unit tops with their file lists, and the whole block
+LINT_TOPS := ppn_router:rtl/ppn_router.f ppn_ni:rtl/ppn_ni.f ppn_sched:rtl/ppn_sched.f \
+	ppn_guard:rtl/ppn_guard.f ppn_time:rtl/ppn_time.f ppn_regs:rtl/ppn_regs.f \
+	ppn_top:rtl/ppn_top.f
+
+# unit test name -> extra RTL list
+UNIT_RTL_router := rtl/ppn_router.f
+UNIT_RTL_ni := rtl/ppn_ni.f
+UNIT_RTL_sched := rtl/ppn_sched.f
+UNIT_RTL_guard := rtl/ppn_guard.f
+UNIT_RTL_time := rtl/ppn_time.f
+UNIT_RTL_regs := rtl/ppn_regs.f
+
+UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+
+.PHONY: all lint elab test mutants model clean
+
+all: lint elab test
+
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+-include dv/murphi/model.mk
+
+lint:
+	@bash dv/scripts/lint.sh $(LINT_TOPS)
+
+elab:
+	@bash dv/scripts/elab.sh $(LINT_TOPS)
+
+# one unit test binary: make unit-build-<name>
+unit-build-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_$* -f $(COMMON_F) \
+		$(if $(UNIT_RTL_$*),-f $(UNIT_RTL_$*)) -f dv/unit/$*/tb.f \
+		$(wildcard dv/unit/$*/*.c) -Mdir $(BUILD)/unit/$* -o Vtb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+
+test:
+	@bash dv/scripts/run_tests.sh $(TEST)
+
+mutants:
+	@bash dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

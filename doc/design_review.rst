@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed against the requirements by reviewers who had no part
+in it. Each failing case below held for the plan as it then stood, was fixed
+in the plan or the specification, and is covered by the named test or run.
+Rows DR1 to DR10 come from the first review, rows R1 to R6 from a second one.
+A test marked *not yet run* does not exist yet, because its unit is not
+built; the README's known issues list it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A fault at tile 5 or router 5 kills every report and both decision
+       copies when the manager hangs off one tile. All other tiles stop TT
+       and never rejoin.
+     - critical
+     - The manager is attached at tiles 5 and 10, which share no router. One
+       report copy and one decision copy go through each, and the last
+       working attachment is never fenced.
+     - fault_sweep rows for tiles and routers 5 and 10 and a directed test
+       of a fault on the diagnosis tile's router (not yet run)
+   * - DR2
+     - A one-cycle delay transient pushes a CRC tail past its window, the
+       guardian cuts the tile off for good and diagnosis fences it.
+     - high
+     - The guardian blocks and counts each out-of-window flit and closes its
+       packet. It cuts off only after violations in GUARD_LIMIT consecutive
+       cycles (two by default) or on a fence.
+     - tb_guard (one violation cycle, no cut-off; two, cut-off); top-level
+       transient tests (not yet run)
+   * - DR3
+     - COMMIT_AT_CYCLE = current + 1 written near a boundary is accepted
+       after the walkers fetched the old roots, so tiles overrun or run
+       mixed banks.
+     - high
+     - A commit is accepted only while the cycle count is at most n - 2.
+       ACTIVE_BANK changes when every tile has switched.
+     - tb_regs, tb_sched, top-level ``commit``
+   * - DR4
+     - At cold start, or after a NoC reset, a random or half-loaded bank
+       runs and can collide.
+     - high
+     - After reset no bank is active and nothing is sent. Both banks are
+       writable while stopped, and a start names the bank and begins at
+       mode 0's roots.
+     - top-level ``cold_start`` and ``noc_reset``
+   * - DR5
+     - A tile in reset or clock-gated stops draining BE, and worms for it
+       hold VCs across the mesh.
+     - high
+     - The ejector drops, counts and credits BE packets for a tile in reset,
+       or once a packet has found the receive queue full past
+       BE_STALL_LIMIT.
+     - tb_ni; top-level ``tile_reset`` under BE load
+   * - DR6
+     - The start-up sync leaves the time master before any window exists,
+       so its guardian blocks it and start-up hangs.
+     - critical
+     - Before cycle 0 guardians pass nothing except, at the time master, the
+       start-up sync messages, and monitors are idle.
+     - tb_guard, tb_time; every top-level test starts this way;
+       top-level ``prestart_block``
+   * - DR7
+     - A legal-looking schedule puts a branch instant before the decision
+       copies can arrive, so a tile stops TT every other cycle.
+     - high
+     - Source rule 5: report copies arrive before the evaluation tick, which
+       precedes the first decision slot, and both decision copies reach every
+       tile before its branch instant. The model enforces it.
+     - model test ``bad_rule5``
+   * - DR8
+     - A twelve-hop route needs thirteen codes, but the head and route table
+       held twelve.
+     - medium
+     - Routes are thirteen 2-bit codes. A TX or RX entry fills its 70 bits
+       exactly.
+     - top-level ``detour12``; tb_regs route checks
+   * - DR9
+     - An AXI read of an RX buffer pauses for an arrival, and a second
+       arrival overwrites the copy being read, so the tile reads half of two
+       messages.
+     - high
+     - RX buffers are in a 1R1W RAM, and a read run starts only with room for
+       the whole burst and never pauses.
+     - tb_ni; top-level ``rx_atomic``
+   * - DR10
+     - 256 windows per bank cannot hold a dense schedule.
+     - medium
+     - 1,024 windows per bank with SECDED. The model merges back-to-back
+       messages and refuses images over the limit.
+     - top-level ``tt_latency`` (dense image within the limit); model test
+       ``bad_windows``
+   * - R1
+     - With XY routes both decision copies to tile 0 enter through link
+       4->0. That link dies, tile 0 hears no decision, stops TT and sends no
+       report, every other tile reports its messages missing, and diagnosis
+       fences the healthy time master instead of the link.
+     - high
+     - Source rule 6: the two decision copies to a tile, and the two report
+       copies from a tile, share no link and no router except the end tile's
+       own router. The model enforces it.
+     - model test ``bad_rule6``
+   * - R2
+     - A transient drops a BE tail. Downstream routers hold the worm's
+       output VC for good, a later head is taken as body, and the lost
+       credit never returns.
+     - high
+     - A BE head on a VC with an open worm closes it with a poisoned tail,
+       so does a worm idle for 256 cycles, and an idle output VC whose
+       downstream VC reports empty restores its full credit count.
+     - tb_router (lost tail); top-level BE transient (not yet run)
+   * - R3
+     - After a router is fenced, reports that still describe the cycle
+       before the fence keep charging its neighbours, so a healthy tile is
+       named next.
+     - high
+     - Diagnosis ignores failure records whose path contains a fenced
+       resource, clears every other suspicion counter when it names one, and
+       leaves fenced resources out of the comparison.
+     - diagnosis unit test (not yet run)
+   * - R4
+     - A NoC reset that asserts during a RAM write can leave a valid word in
+       a wrong row, even in the other bank, and a restart without reload
+       trusts it.
+     - high
+     - The no-reload promise is dropped. A NoC reset marks both banks
+       unloaded on every tile, and a start of an unloaded bank is refused.
+     - tb_regs; top-level ``noc_reset``
+   * - R5
+     - A long branch chain that meets the 32-tick margin still cannot be
+       walked before the cycle ends, so the first TX entry of the next mode
+       is missed and tiles stop TT.
+     - medium
+     - Source rule 4: the branch instant is at least ``max(32, 16 + 4n)``
+       ticks before the cycle end for a chain of ``n`` entries, which is the
+       walker's stated budget.
+     - model test ``bad_rule4``; tb_sched (chain at the limit)
+   * - R6
+     - A commit accepted on the last tick of cycle n - 2 reaches the tiles
+       after the boundary into n - 1, where they latch it, so no tile
+       switches and ACTIVE_BANK never changes.
+     - high
+     - Tiles arm a commit when it arrives, if their cycle is at most n - 1.
+       It arrives within three ticks, well before cycle n - 1's branch
+       instant.
+     - tb_regs, tb_sched, top-level ``commit``

@@ -1,0 +1,734 @@
+Parapet-NoC interface specification
+===================================
+
+Parapet-NoC connects sixteen tiles in a 4x4 mesh of 64-bit links. Every tile
+position holds a five-port router and a network interface (NI) with its
+scheduler, injection guardian, time base and, as they land, monitor, agreement
+agent and power controller. One register block sits on the APB port, and one
+manager (agreement, diagnosis, recovery) is attached to the NIs of two tile
+positions.
+
+Scheduled (TT) messages leave their source on an exact tick of a global
+schedule and arrive on an exact tick, whatever best-effort (BE) traffic does.
+This document defines what is seen at the ports and registers. It is the
+reference for the C model and the testbench.
+
+Configuration
+-------------
+
+Every size is a field of ``ppn_pkg::ppn_cfg_t``. The default build uses
+``PpnDefaultCfg``. The formal build uses ``PpnFormalCfg`` (2x2 mesh).
+
+======================  =========  ==========================================
+field                   default    meaning
+======================  =========  ==========================================
+``mesh_x``, ``mesh_y``  4, 4       mesh columns and rows
+``mgr_tile_a``          5          first manager attachment
+``mgr_tile_b``          10         second manager attachment
+``time_master``         0          tile that starts and keeps global time
+``vc_depth``            4          flits per BE virtual channel buffer
+``msg_bufs``            16         TX and RX message buffers per tile
+``bank_entries``        1024       schedule entries per bank
+``guard_windows``       1024       guard windows per bank
+``be_send_flits``       32         BE send queue depth, flits
+``be_recv_flits``       32         BE receive queue depth, flits
+``afifo_depth``         16         entries of each clock-crossing FIFO
+``guard_cut_cycles``    2          reset value of GUARD_LIMIT
+``be_stall_limit``      1024       reset value of BE_STALL_LIMIT, cycles
+``sync_spacing``        40         ticks between start-up sync messages
+``start_lead``          1024       ticks from start to the epoch
+======================  =========  ==========================================
+
+Tile ``t`` sits at column ``x = t mod mesh_x`` and row ``y = t div mesh_x``.
+Tile 0 is the north-west corner. North is row ``y - 1`` and east is column
+``x + 1``.
+
+Clocks and resets
+-----------------
+
+``clk_noc`` (333 MHz in the reference flow) clocks every unit except the tile
+side of each NI. Tile ``t``'s AXI port runs on ``aclk[t]`` with ``aresetn[t]``.
+Every reset is active low, asserted asynchronously and released synchronously
+inside the block. The APB port is synchronous to ``clk_noc``.
+
+The block crosses between ``clk_noc`` and a tile clock only through
+asynchronous FIFOs (commands and write data toward the NoC, responses and read
+data toward the tile) and two-flop synchronizers for levels.
+
+============================  ================================================
+reset                         effect
+============================  ================================================
+``aresetn[t]`` alone          The tile side of NI ``t`` and both ends of its
+                              crossing FIFOs are cleared. Transactions in
+                              flight on that port are lost. The NoC side keeps
+                              running the schedule from the last published TX
+                              buffer contents. RX buffers, their status and
+                              the BE queues on the NoC side are kept. BE
+                              packets that arrive for the tile while it is in
+                              reset are dropped, counted and credited.
+``rst_noc_n`` alone           Every unit on ``clk_noc`` is cleared. No bank is
+                              active and nothing is sent until firmware starts
+                              the network again. Every tile port holds
+                              ``AWREADY``, ``WREADY`` and ``ARREADY`` low while
+                              the NoC side is in reset. Transactions already
+                              accepted complete with SLVERR (reads return
+                              zero data). Both banks of every tile become
+                              unloaded (see Start and bank commit).
+both                          Both of the above.
+============================  ================================================
+
+No port accepts a transfer while the logic behind it is in reset. The first
+AXI or APB access in the first cycle after a reset ends is served normally.
+SRAM contents are not cleared by a reset, but they are not trusted after a NoC
+reset either: a NoC reset that asserts while a RAM write is in flight can
+leave a correctly encoded word in a wrong row, which SECDED cannot see.
+Firmware therefore reloads every bank it will start after a NoC reset, and the
+block refuses to start a bank that has not been written since the reset.
+
+Top-level ports
+---------------
+
+``ppn_top`` takes the configuration ``Cfg`` and four type parameters:
+``axi_req_t`` and ``axi_rsp_t`` (default ``ppn_axi_req_t`` and
+``ppn_axi_rsp_t``) and ``apb_req_t`` and ``apb_rsp_t`` (default
+``ppn_apb_req_t`` and ``ppn_apb_rsp_t``). ``N`` is the number of tiles.
+
+=================  ===  ======================  =========  ====================================
+port               dir  type                    clock      meaning
+=================  ===  ======================  =========  ====================================
+``clk_noc``        in   logic                   own        NoC clock
+``rst_noc_n``      in   logic                   async      NoC reset
+``apb_req``        in   ``apb_req_t``           NoC        APB4 request
+``apb_rsp``        out  ``apb_rsp_t``           NoC        APB4 response
+``irq_noc``        out  logic                   NoC        block interrupt, level
+``aclk``           in   logic [N-1:0]           own        tile clocks
+``aresetn``        in   logic [N-1:0]           async      tile resets
+``axi_req``        in   ``axi_req_t`` [N-1:0]   tile       AXI4 requests, 64-bit data
+``axi_rsp``        out  ``axi_rsp_t`` [N-1:0]   tile       AXI4 responses
+``irq_tile``       out  logic [N-1:0]           tile       tile interrupts, level
+``qreqn``          out  logic [N-1:0]           async      Q-channel request, idle high
+``qacceptn``       in   logic [N-1:0]           async      Q-channel accept
+``qdeny``          in   logic [N-1:0]           async      Q-channel deny
+``qactive``        in   logic [N-1:0]           async      Q-channel active
+``perf_req``       out  logic [N-1:0]           async      performance request, idle low
+``perf_level``     out  logic [N-1:0][3:0]      async      requested level, idle zero
+``perf_ack``       in   logic [N-1:0]           async      performance acknowledge
+=================  ===  ======================  =========  ====================================
+
+The default AXI structs carry a 4-bit ID and a 16-bit address. Until the power
+controller is built, ``qreqn`` is held high and ``perf_req`` and
+``perf_level`` low, and their inputs are ignored.
+
+Links and flits
+---------------
+
+A unidirectional link carries one flit per cycle (``ppn_flit_t``) and returns
+a credit pulse and an empty level per virtual channel (``ppn_credit_t``).
+
+=============  =====  ==========================================================
+field          bits   meaning
+=============  =====  ==========================================================
+``valid``      1      a flit is present
+``cls``        1      1 for TT, 0 for BE
+``head``       1      first flit of a packet
+``tail``       1      last flit of a packet
+``vc``         1      BE virtual channel (zero for TT)
+``poison``     1      packet closed early, receiver discards it
+``data``       64     head word, payload word or CRC word
+=============  =====  ==========================================================
+
+A message is a head flit, one to eight payload words and a tail flit that
+carries the CRC, so ``F = words + 2`` flits (three to ten). The head word
+(``ppn_head_t``) is laid out as follows.
+
+=========  =============  =====================================================
+bits       field          meaning
+=========  =============  =====================================================
+25:0       ``route``      thirteen 2-bit turn codes, code 0 in bits 1:0
+29:26      ``src``        source tile
+33:30      ``dst``        destination tile
+38:34      ``port``       message port (below)
+46:39      ``seq``        low eight bits of the sender's cycle count
+49:47      ``mode``       sender's mode in that cycle
+53:50      ``words``      payload words, 1 to 8
+56:54      ``kind``       0 data, 1 sync, 2 probe, 3 report, 4 decision, 5 BE
+60:57      ``hops``       router-to-router hops of the route, 1 to 12
+61         ``startup``    start-up sync (kind 1 only)
+63:62      ``spare``      zero
+=========  =============  =====================================================
+
+Message ports 0 to 15 name the tile's message buffers: a TT data message sent
+from TX buffer ``p`` is written into RX buffer ``p`` of its destination. Ports
+16 (sync), 17 (probe), 18 (tile report) and 19 (decision) are internal sources
+and sinks. BE packets carry port 0 and kind 5.
+
+Routes
+~~~~~~
+
+A route of ``h`` hops (1 to 12) passes ``h + 1`` routers and uses ``h + 1``
+codes. Code 0 is the absolute direction of the first hop (0 north, 1 east,
+2 south, 3 west). Codes 1 to ``h - 1`` turn relative to the current heading
+(0 straight, 1 left, 2 right). Code ``h`` is 3 (eject). Codes above ``h`` are
+zero. Each router consumes code 0 and shifts the route right by two bits, so
+the route field at the destination is zero. A flit that enters from the local
+port reads code 0 as absolute; a flit from a neighbor reads it as relative to
+its heading. Left from north is west and right from north is east. A code that
+leads out of the mesh drops the packet and raises that router's route error.
+
+Examples from tile 5 (column 1, row 1): to tile 0 by XY is west then north,
+route codes ``3, 2, 3`` (west, right, eject), ``hops = 2``. To tile 7 is east,
+straight, eject: ``1, 0, 3``.
+
+CRC
+~~~
+
+The tail word holds the CRC-32 in bits 31:0, bits 63:32 zero. It is zlib's
+``crc32`` (Ethernet polynomial, reflected, initial and final value
+``0xFFFFFFFF``) over the head word with its route field taken as zero and
+then every payload word, each word as eight bytes in little-endian order.
+
+Routers
+~~~~~~~
+
+Router ports are 0 north, 1 east, 2 south, 3 west and 4 local. A TT flit
+spends exactly two cycles in a router and has absolute priority at every
+output. Two TT flits that want one output in one cycle collide. The lower port
+number wins, the other packet is dropped up to its tail, and the router's
+collision counter and event are raised. A TT packet whose next flit is missing
+in the following cycle is closed at that input as truncated: nothing more of
+it is forwarded, and the output it held is released after forwarding a
+poisoned tail.
+
+BE packets use wormhole switching with two VCs of ``vc_depth`` flits per input.
+The VC is chosen by the sender and kept end to end. Output arbitration among
+BE inputs is round robin and its order is otherwise free. A BE flit that
+arrives at a full VC is dropped and counted. A BE head that arrives on a VC
+whose previous worm has no tail yet closes that worm with a poisoned tail
+first, and so does a worm that has seen no flit for ``BeWormTimeout`` (256)
+cycles. An output VC that has sent nothing for ``CreditResyncIdle`` (8)
+cycles, is not held by a worm and sees its downstream ``empty`` level
+restores its full credit count, so a lost flit costs one packet and no
+credit.
+
+Resources
+---------
+
+A resource is a tile (its injection side), a router or a unidirectional
+router-to-router link. Ids are 7 bits.
+
+=============  ==========================================================
+ids            resource
+=============  ==========================================================
+0 to 15        tile ``t`` is id ``t``
+16 to 31       router ``r`` is id ``16 + r``
+32 to 55       horizontal link from (x, y) to (x + 1, y) is
+               ``32 + 2 ((mesh_x - 1) y + x)``, and back from (x + 1, y)
+               to (x, y) is one more
+56 to 79       vertical link from (x, y) to (x, y + 1) is
+               ``V + 2 (mesh_x y + x)`` with ``V = 32 + 2 (mesh_x - 1)
+               mesh_y`` (56 in the default mesh), and back is one more
+=============  ==========================================================
+
+A message's path is its source tile, every router it passes and every link
+between them.
+
+Time base
+---------
+
+A tick is one ``clk_noc`` cycle. Every tile keeps a 64-bit global time
+``now``, the tick in the schedule cycle (0 to ``cycle_len - 1``) and a 44-bit
+cycle count. ``now`` counts from zero at the end of NoC reset in every tile;
+it is *valid* only at the time master and at tiles that have been synced.
+
+Start-up sync
+~~~~~~~~~~~~~
+
+A start (see Start and bank commit) makes the time master send fifteen sync
+messages, one to each other tile in ascending tile order, the first on the
+tick after the start reaches it and each following ``sync_spacing`` ticks
+later. Each goes over the master's BE route table entry for its destination,
+as a TT message with kind 1, port 16, ``startup`` set and two payload words:
+word 0 is the master's ``now`` on the message's injection tick (the tick the
+command fired, ``T_tx`` before the head enters the first router) and word 1 is
+the epoch ``E``, the master's ``now`` at the start plus ``start_lead``. The
+spacing of 40 ticks exceeds any path's duration (at most ``2 x 13 + 10``
+ticks), so no two of them meet at a router output.
+
+A receiver that accepts a start-up sync (CRC good, destination its own) sets
+its time so that its ``now`` equals the master's ``now`` from then on, and
+marks it valid. Because the delay of a message is fixed by the latency formula
+and the hop count in its head, that is always possible. Every tile then
+starts cycle 0, tick 0, mode 0, at ``now == E``. The guardian of every tile
+passes nothing before cycle 0 except, at the time master, these sync messages.
+
+Per-cycle sync and lost time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The time master's schedule holds a TX entry to every tile with port 16 each
+cycle. Its payload word 0 is the master's ``now`` on the injection tick and
+word 1 holds the master's cycle count (bits 63:20) and tick (bits 19:0) on
+that tick. A receiver expects its ``now`` on the tick the sync is published to be
+word 0 plus ``L - i`` of the latency formula. A mismatch is a
+delay fault on that message. A tile declares its time lost only when the sync
+and every other timed arrival of that cycle disagree with local time. A tile
+that has lost time goes fail-silent: its guardian passes no TT or BE flit
+until firmware writes its bit in RESYNC, after which the next sync it accepts
+sets its time, tick and cycle count from the payload and it rejoins the
+schedule at the next cycle boundary.
+
+Schedule image
+--------------
+
+Each tile has two banks of 1,024 entries. An entry is 70 data bits protected
+by 8 SECDED check bits. Entries 0 to 7 of a bank are the mode headers. Entries
+8 to 1023 hold lists linked by 10-bit next pointers, and a next pointer of
+zero ends a list.
+
+Header entry ``m`` (mode ``m``):
+
+=======  ===============  ===============================================
+bits     field            meaning
+=======  ===============  ===============================================
+9:0      ``tx_root``      first entry of the TX list (zero: empty list)
+19:10    ``rx_root``      first entry of the RX list (zero: empty list)
+29:20    ``branch_root``  first branch entry of the chain
+30       ``valid``        the mode exists in this bank
+69:31    spare            zero
+=======  ===============  ===============================================
+
+Every list entry starts with ``kind`` (bits 1:0), ``instant`` (bits 21:2,
+tick in cycle) and ``next`` (bits 31:22).
+
+TX and RX entries (kind 0 and 1):
+
+=======  ==============  ===================================================
+bits     field           meaning
+=======  ==============  ===================================================
+57:32    ``route``       route from the sender (RX: the expected route)
+61:58    ``tile``        TX: destination, RX: source
+66:62    ``port``        message port
+69:67    ``words_m1``    payload words minus one
+=======  ==============  ===================================================
+
+A TX entry's instant is the tick its message is injected. An RX entry's
+instant is the tick its message is delivered, by the latency formula below.
+
+Branch entries (kind 2): ``mask`` (bits 39:32), ``match`` (bits 47:40) and
+``target`` (bits 50:48). A branch entry is taken when ``(context & mask) ==
+match``, and then the next cycle runs mode ``target``. Otherwise the chain
+continues at ``next``. The last entry of a chain has mask zero and is always
+taken. Only the first entry of a chain uses its instant, the branch instant.
+
+Power entries (kind 3): ``op`` (bits 33:32: 0 quiesce, 1 wake, 2 performance
+level) and ``level`` (bits 37:34). They sit in the TX list and are handed to
+the power controller on their instant.
+
+A mode's TX list holds TX and power entries in instant order, and ends with
+a next pointer of zero. Its RX list holds RX entries in instant order. The
+branch chain is reached only through ``branch_root``. A chain in which no
+entry is taken keeps the current mode and is reported as an overrun. So is a
+TX list that holds an RX or branch entry, a pointer into entries 1 to 7, a
+chosen mode whose header is not valid, or a first chain entry reached after
+its instant. After an overrun or an uncorrectable entry the walkers keep
+walking, so the mode stays right for the guardian, but no TT message is sent
+until the next start.
+
+SECDED
+~~~~~~
+
+Check bits are made by the block on every write and are never written by
+software. Data bit ``j`` sits at Hamming position ``p_j``, the ``j``-th
+integer of at least 3 that is not a power of two (3, 5, 6, 7, 9, ...). Check
+bit ``i`` below the last is the XOR of the data bits whose position has bit
+``i`` set. The last check bit is the XOR of all other bits. The codeword is
+``{check, data}``. Schedule entries use 8 check bits over 70 data bits and
+guard windows 7 over 32. A single-bit error is corrected in use and written
+back. A double-bit error in an entry that a walker needs stops TT
+transmission at that tile and is logged.
+
+Guard windows
+~~~~~~~~~~~~~
+
+Each bank has 1,024 windows. A window (32 data bits) holds ``start`` (bits
+19:0, tick), ``length`` (bits 30:20, ticks) and ``last`` (bit 31, the last
+window of its mode). Each mode owns a contiguous run of windows in start
+order, beginning at the index in GUARD_ROOT for that mode. A TT flit may leave
+the tile on tick ``k`` only if ``start <= k < start + length`` for a window
+of the current mode, where ``k`` is the tick on which the flit is presented at
+the guardian's input. The NI presents the flits of a message fired on instant
+``i`` on ticks ``i + 1`` to ``i + F``, so its window is at least ``start = i +
+1``, ``length = F``. The model merges back-to-back messages into one
+window.
+
+Source rules
+~~~~~~~~~~~~
+
+The C model refuses an image that breaks any of these rules.
+
+1. Consecutive TX instants of a tile are at least the earlier message's
+   length in flits apart, and a power entry is at least two ticks from the
+   entries before and after it in its TX list. The TX walker reads one entry
+   every two ticks and holds three.
+2. Every TX instant is before the branch instant of its mode, and the branch
+   instant is at least ``MinBranchInstant`` (16).
+3. Every delivery tick plus ``OmitWindow`` (4) is before the cycle ends.
+4. The branch instant is at least ``max(32, 16 + 4 n)`` ticks before the cycle
+   end, where ``n`` is the number of entries in the mode's branch chain.
+5. Every report copy reaches its attachment before the diagnosis evaluation
+   tick, which comes before the first decision slot, and both decision copies
+   reach every tile before its branch instant.
+6. The two decision copies to a tile, and the two report copies from a tile,
+   share no link and no router except the end tile's own router.
+7. No two TT flits meet at one router output, across all tiles and all modes
+   that can run in the same cycle.
+8. At most 1,024 guard windows per bank and 1,016 list entries per bank.
+9. Every route stays in the mesh and has 1 to 12 hops. BE routes obey the
+   west-first turn model: every west hop comes before every other hop.
+10. A cycle is at least ``MinCycleTicks`` (64) and at most 2^20 ticks.
+
+Scheduled transmission and latency
+----------------------------------
+
+A TX entry fires on its instant. A message of ``F`` flits over ``R`` routers
+(``R = hops + 1``) fired on tick ``i`` is published in the destination's RX
+buffer on tick
+
+``L = i + T_tx + 2 R + (F - 1) + T_rx``, with ``T_tx = 3`` and ``T_rx = 3``.
+
+Its head enters the source router's first stage on tick ``i + T_tx`` and
+leaves the destination router toward the ejector on tick ``i + T_tx + 2R - 1``.
+Seven routers and ten flits give 29 ticks against the specification's limit
+of 36. Best-effort load does not change ``L``. The arrival time in the RX
+status is ``now`` on tick ``L`` of the cycle, so for a message in cycle ``c``
+it is ``E + c * cycle_len + L`` while the cycle length is unchanged.
+
+A TX walker that finds an entry's instant already past stops TT transmission
+at its tile (status ``overrun``) and nothing is sent off its tick. A stopped
+tile sends no TT flit until the next start.
+
+Start and bank commit
+---------------------
+
+After a NoC reset no bank is active, both banks of every tile are writable
+and both are *unloaded*. A bank becomes loaded on a tile when its schedule
+entries or windows are first written after the reset. Firmware starts the
+network with the sequence
+
+1. ``apb_write(SCHED_BANK_SEL, b)``
+2. write bank ``b`` of every tile: entries, windows, GUARD_ROOT, BE routes and
+   CYCLE_LEN\ ``b``
+3. ``apb_write(COMMIT_AT_CYCLE, n)`` (``n`` is ignored while stopped)
+4. ``poll(STATUS.ACTIVE_BANK == b)`` with ``STATUS.RUNNING`` set
+
+A commit while stopped is the start. It is refused with PSLVERR if bank
+``b`` is unloaded on any tile or CYCLE_LEN\ ``b`` is out of range. An accepted
+start sends the start-up sync and every tile runs cycle 0 of bank ``b`` from
+mode 0's roots at the epoch. STATUS.ACTIVE_BANK and RUNNING change when every
+tile has started.
+
+While running, only the inactive bank, its GUARD_ROOT entries and its
+CYCLE_LEN are writable. A write into the active bank, including its GUARD_ROOT
+and CYCLE_LEN, ends with PSLVERR and changes nothing. A write of
+COMMIT_AT_CYCLE ``n`` names bank SCHED_BANK_SEL. It is accepted only if that
+bank is not the active one, no commit is pending, and the cycle count is at
+most ``n - 2`` on the tick the write completes; otherwise it ends with PSLVERR
+and sets STATUS.COMMIT_REFUSED. An accepted commit sets
+STATUS.COMMIT_PENDING. It reaches every tile ``CtlLatency`` (3) ticks later,
+so at the latest in tick 2 of cycle ``n - 1``, which is before that cycle's
+branch instant. At the boundary into cycle ``n`` the old bank's branch chain
+has chosen the mode, and every tile starts the new bank at that mode's roots.
+A commit that coincides with a pending mode switch thus honors the switch.
+STATUS.ACTIVE_BANK changes and COMMIT_PENDING clears when every tile has
+switched.
+
+Guardian
+--------
+
+The guardian sits between the NI and the router's local input and delays
+every flit by one cycle. Outside cycle 0 and later (before start, or on a
+stopped or fail-silent tile) it passes nothing except the time master's
+start-up syncs. While running it passes a TT flit only inside a window of the
+current mode and blocks every other TT flit, counts it and raises a guard
+event. A blocked flit closes its packet: flits of the same packet are blocked
+too, and if the head had passed, a poisoned tail is sent in place of the first
+blocked flit. Violations in GUARD_LIMIT consecutive cycles, a fence, or an
+uncorrectable window cut the tile off: no TT or BE flit passes, an open BE
+worm is closed with a poisoned tail, and the cut-off lasts until firmware
+writes the tile's bit in GUARD_CLEAR. BE flits pass whenever the tile is
+running and not cut off.
+
+Monitor and fault classes
+-------------------------
+
+The monitor arms an expectation for each RX entry of the current mode and
+matches every TT arrival against it. An expectation is matched by an arrival
+with its source and port. Each expected message gets exactly one result and
+each unexpected arrival one misroute.
+
+==============  ======  ===========================================================
+class           code    decided when
+==============  ======  ===========================================================
+good            0       CRC good, destination own, mode and sequence as expected,
+                        published on the RX entry's instant
+omission        1       nothing matched by instant + OmitWindow (4)
+corruption      2       CRC bad or poisoned
+delay           3       matched and CRC good but published on a tick other than the
+                        instant (within the window), or a stale sequence number
+misroute        4       destination not this tile, wrong mode tag, or no armed
+                        expectation
+==============  ======  ===========================================================
+
+Only a good or delayed message is published into its RX buffer. The RX
+status holds the code of the message it describes.
+
+Reports and decisions
+~~~~~~~~~~~~~~~~~~~~~
+
+A tile report has eight payload words: word 0 holds the tile's event levels
+(bits 7:0, sampled once per cycle on the tick before its first report copy is
+injected, which is the event cut-off tick) and the overflow count (bits
+15:8); words 1 and 2 the previous cycle's good-path vector (80 bits, resource
+id order); words 3 to 7 up to ten failure records of 32 bits (class 3 bits,
+source 4 bits, route 25 bits with the eject code implied). A decision has two
+payload words: word 0 holds the cycle number the decision is for (bits 43:0),
+the sender's mode (bits 46:44) and the context (bits 55:48); word 1 is zero.
+
+Agreement
+~~~~~~~~~
+
+The manager ORs every tile's event levels and the recovery fault field into
+an 8-bit context and latches it at the first decision slot. At its branch
+instant every tile applies the staged decision. A tile that has heard neither
+copy, two copies that differ, or a decision whose mode is not its own, stops
+TT transmission for the next cycle and rejoins at the boundary after the next
+decision it hears, by evaluating that decision's branch chain itself.
+
+Diagnosis and recovery
+~~~~~~~~~~~~~~~~~~~~~~
+
+Diagnosis counts per cycle, per resource, the failure records whose path
+contains it and ORs the good vectors. Records whose path contains a fenced
+resource are ignored. At the evaluation tick each resource not on a good path
+rises by its count times DIAG_WEIGHT and every other one decays by
+DIAG_DECAY. A resource is named when it alone reaches DIAG_THRESHOLD and leads
+the next by DIAG_MARGIN; otherwise the top two or three form an ambiguity
+group. Fenced resources are frozen and left out of the comparison, and naming
+a resource clears every other suspicion counter. A fence that would cut off
+the last working manager attachment is logged and not applied.
+
+Best-effort traffic
+-------------------
+
+A BE packet has the message format with kind 5. Its route comes from the
+sender's BE route table for its destination. The NI injects a packet only when
+it is complete in the send queue, on the VC the sender chose. The receiver
+puts it in the receive queue and raises IRQ_STATUS.BE_RX. A packet that finds
+the receive queue full waits in the network for at most BE_STALL_LIMIT
+cycles, after which arriving BE packets are dropped, counted and credited
+until the queue has room. BE packets for a tile in reset are dropped the same
+way.
+
+Tile AXI port
+-------------
+
+Every tile port is an AXI4 slave with 64-bit data. Every beat must be 64 bits
+(``AxSIZE`` 3) with all byte strobes set, and bursts are INCR, WRAP or FIXED.
+An access that breaks a rule below ends with SLVERR and has no effect. An
+address in no region ends with DECERR. Writes are carried out in the order
+their AW was accepted and reads in AR order. The order between a read and a
+write is free, and responses keep AXI ID ordering.
+
+==================  ==================  ====================================================
+offset              region              access
+==================  ==================  ====================================================
+0x0000 - 0x03FF     TX_BUF[16]          buffer ``p`` at ``0x40 p``, eight words, RW
+0x0800 - 0x0FFF     RX_BUF[16]          buffer ``p`` at ``0x800 + 0x80 p``, ten words, RO
+0x1000              BE_TX               BE send queue, write only
+0x1100              BE_RX               BE receive queue, read pops
+0x1180              BE_RX_COUNT         packets waiting, RO
+0x1200              EVENTS              event levels, bits 7:0, RW
+0x1208              IRQ_STATUS          write one to clear
+0x1210              IRQ_ENABLE          RW
+0x1218              TILE_STATUS         RO
+0x1220              TIME                ``now``, RO
+0x1228              CYCLE               cycle count (63:20) and tick (19:0), RO
+==================  ==================  ====================================================
+
+TX buffers
+~~~~~~~~~~
+
+A write burst to a TX buffer must begin at its word 0 and stay inside the
+buffer (one to eight beats). The words written become the buffer's next copy,
+published when the burst's last beat has been written, and B is returned
+after publication. Words a burst did not write are undefined in the new copy.
+The injector always sends the last published copy, and a message that has
+started is sent whole from one copy. Reads of a TX buffer return the last
+published copy.
+
+RX buffers
+~~~~~~~~~~
+
+Words 0 to 7 of an RX buffer are the payload of the last published message
+and words 8 and 9 its status. Word 8 holds ``valid`` (bit 0), class code
+(bits 3:1), ``words`` (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16),
+source tile (bits 23:20) and a publish counter (bits 63:32) that counts every
+publication into that buffer since reset. Word 9 is the arrival time. A read
+burst inside one buffer returns words of one published message and its status,
+whatever arrives meanwhile. A burst that crosses a buffer boundary, and any
+write, ends with SLVERR. The NoC-side reset clears ``valid``.
+
+BE queues
+~~~~~~~~~
+
+A write burst to BE_TX carries one packet: beat 0 is a descriptor
+(destination in bits 3:0, VC in bit 4, payload words in bits 11:8) and beats 1
+to ``words`` the payload. The burst must have exactly ``words + 1`` beats. AW
+is held until the send queue has room for the whole packet. A read burst at
+BE_RX returns the oldest packet, descriptor first (``valid`` in bit 31, source
+in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in bit 12) and then its
+payload, beats past the packet return zero, and the packet is removed at the
+burst's end. An empty queue returns a zero descriptor and removes nothing.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS bits: 0 BE_RX (the receive queue is not empty, level), 1 RX_NEW (a
+message was published into an RX buffer), 2 TT_STOPPED, 3 TIME_LOST. Bits 1 to
+3 are sticky until written with one. ``irq_tile`` is the OR of IRQ_STATUS and
+IRQ_ENABLE. TILE_STATUS bits: 0 running, 1 active bank, 4:2 mode, 5 time
+valid, 6 fail-silent, 7 TT stopped, 8 cut off.
+
+APB registers
+-------------
+
+The APB port is APB4 with 32-bit data and full-word accesses; ``PSTRB`` other
+than ``0xF`` on a write ends with PSLVERR. An address in no register ends with
+PSLVERR. Reads of write-only registers return zero. Global registers:
+
+=======  ==================  ====  =========================================================
+offset   name                type  contents
+=======  ==================  ====  =========================================================
+0x000    ID                  RO    ``0x50504E01``
+0x004    HWCFG               RO    mesh_x (3:0), mesh_y (7:4), time master (11:8),
+                                   attachment A (15:12), attachment B (19:16)
+0x00C    STATUS              RO    RUNNING (0), ACTIVE_VALID (1), ACTIVE_BANK (2),
+                                   COMMIT_PENDING (3), COMMIT_REFUSED (4), STARTING (5),
+                                   LOADED0 (8), LOADED1 (9)
+0x010    SCHED_BANK_SEL      RW    bank the tile windows, GUARD_ROOT and commits address
+0x014    CYCLE_LEN0          RW    bank 0 cycle length in ticks (20:0), 64 to 2^20
+0x018    CYCLE_LEN1          RW    bank 1 cycle length
+0x01C    COMMIT_AT_CYCLE     RW    write: commit or start; read: pending target cycle
+0x020    CYCLE_LO            RO    cycle count bits 31:0
+0x024    CYCLE_HI            RO    cycle count bits 43:32
+0x028    TICK                RO    tick in cycle
+0x02C    TIME_LO             RO    ``now`` bits 31:0; reading it latches TIME_HI
+0x030    TIME_HI             RO    ``now`` bits 63:32 as latched
+0x034    RESYNC              WO    bit ``t`` requests a resync of tile ``t``
+0x038    GUARD_CLEAR         WO    bit ``t`` clears tile ``t``'s cut-off
+0x03C    GUARD_LIMIT         RW    consecutive violation cycles before cut-off (3:0)
+0x040    FAULT_LOG           RO    read pops: valid (31), class (30:28), resource (27:21),
+                                   cycle bits 20:0
+0x044    FAULT_LOG_COUNT     RO    entries waiting
+0x048    IRQ_STATUS          W1C   COMMIT_DONE (0), COMMIT_REFUSED (1), FAULT_LOG (2),
+                                   AMBIGUOUS (3), TT_STOPPED (4), CUT_OFF (5)
+0x04C    IRQ_ENABLE          RW    same bits
+0x050    TILE_RUNNING        RO    bit per tile
+0x054    TILE_STOPPED        RO    bit per tile, TT transmission stopped
+0x058    TILE_CUTOFF         RO    bit per tile
+0x05C    TILE_FAILSILENT     RO    bit per tile
+0x060    BE_STALL_LIMIT      RW    cycles (15:0)
+0x064    EPOCH_LO            RO    epoch of the running network, bits 31:0
+0x068    EPOCH_HI            RO    epoch bits 63:32
+0x080    DIAG_WEIGHT         RW    reserved for diagnosis
+0x084    DIAG_DECAY          RW    reserved for diagnosis
+0x088    DIAG_THRESHOLD      RW    reserved for diagnosis
+0x08C    DIAG_MARGIN         RW    reserved for diagnosis
+=======  ==================  ====  =========================================================
+
+The cycle, tick and time registers show the lowest-numbered tile whose time
+is valid. Tile ``t``'s window starts at ``0x0010_0000 + 0x1_0000 t`` and
+addresses bank SCHED_BANK_SEL:
+
+================  =================  ====================================================
+offset            name               contents
+================  =================  ====================================================
+0x0000 - 0x3FFF   SCHED_ENTRY[1024]  entry ``e`` at ``0x10 e``: +0 bits 31:0, +4 bits 63:32,
+                                     +8 bits 69:64; a write at +8 writes the entry with the
+                                     two staged low words; +C reads the stored check bits
+0x4000 - 0x4FFF   WINDOW[1024]       window ``w`` at ``0x4000 + 4 w``
+0x5000 - 0x503F   BE_ROUTE[16]       route to tile ``d`` at ``0x5000 + 4 d``, bits 25:0
+0x5040 - 0x505F   GUARD_ROOT[8]      first window of mode ``m``, bits 9:0
+0x5100            TILE_STAT          TILE_STATUS bits as on the AXI side
+0x5104            GUARD_VIOLATIONS   count of blocked TT flits
+0x5108            BE_DROPS           count of BE flits dropped at this tile's router
+                                     and ejector
+0x510C            COLLISIONS         count of TT collisions at this tile's router
+0x5110            ECC_CORRECTED      count of corrected entries and windows
+================  =================  ====================================================
+
+A read of an entry returns the corrected data. Both entry and window accesses
+wait (PREADY low) while the walkers use the RAM. BE routes are not banked. A
+BE_ROUTE write is refused with PSLVERR if the route leaves the mesh, has more
+than twelve hops, breaks west-first or does not end at tile ``d``; the entry
+for the tile's own id accepts only zero. Counters saturate and clear on a
+write of any value.
+
+Ordering where requests meet
+----------------------------
+
+================================================  ====================================================
+case                                              outcome
+================================================  ====================================================
+injector and AXI write on the TX RAM              injector first; the write waits, nothing is lost
+TX publish while that buffer is being sent        the message in flight stays whole from its copy
+RX arrival while a read burst runs on the buffer  the burst returns the copy it started on
+two arrivals for one RX buffer in one cycle       cannot happen in a legal schedule; the later
+                                                  publication wins
+two TT flits for one router output                lower input port wins; the loser is dropped to its
+                                                  tail and counted
+TT and BE flit for one output                     TT; BE waits
+BE flits for one output                           round robin; order free
+walker and APB on the bank RAM                    walker first; PREADY stays low
+scrub write-back and APB write on one entry       the APB write wins; the write-back is dropped
+COMMIT_AT_CYCLE while a commit is pending         refused
+two AXI writes to one TX buffer                   in AW order; the later burst's copy is published last
+AXI read and write to one TX buffer               order free; the read returns the copy published
+                                                  when it is served
+================================================  ====================================================
+
+Schedule text
+-------------
+
+``load_image`` and the C model read the same text. Lines are
+whitespace-separated words; ``#`` starts a comment.
+
+========================================================  ==============================================
+line                                                      meaning
+========================================================  ==============================================
+``cycle <ticks>``                                         cycle length of this image
+``mode <m>``                                              following lines belong to mode ``m``
+``tx <src> <instant> <dst> <port> <words> [<dirs>]``      TT data message; ``dirs`` is the hop list
+                                                          (e.g. ``WWN``); XY when omitted
+``sync <instant> <dst> [<dirs>]``                         per-cycle sync from the time master
+``probe <src> <instant> <dst> [<dirs>]``                  probe message, one payload word
+``report <src> <instant> <a|b> [<dirs>]``                 tile report copy to attachment A or B
+``decision <a|b> <instant> <dst> [<dirs>]``               decision copy
+``power <tile> <instant> quiesce|wake|perf <level>``      power entry
+``branch <instant> <mask> <match> <target>``              next entry of this mode's branch chain
+``beroute <src> <dst> <dirs>``                            BE route table entry (default XY)
+``eval <tick>``                                           diagnosis evaluation tick
+========================================================  ==============================================
+
+A mode without ``branch`` lines gets one unconditional branch to itself at
+``cycle - 32``. Numbers may be decimal or ``0x`` hexadecimal. Lines before
+the first ``mode`` line belong to mode 0, and ``cycle``, ``eval`` and
+``beroute`` apply to the whole image.
+
+The model assigns entry addresses from 8 upward in the order of the text. A
+message line makes a TX entry at its source and an RX entry at its
+destination, a branch line makes one entry on every tile, and default
+branches come last. Lists are sorted by instant, and ties keep text order.
+Windows follow mode order and merge when one starts where the previous one
+ends, up to 2,047 ticks. A mode in which a tile sends nothing gets one window
+of length zero with ``last`` set. A tile's GUARD_ROOT for a mode that is not
+in the image is zero.

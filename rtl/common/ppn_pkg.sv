@@ -1,0 +1,429 @@
+package ppn_pkg;
+
+  // configuration
+  typedef struct packed {
+    int unsigned mesh_x;
+    int unsigned mesh_y;
+    int unsigned mgr_tile_a;
+    int unsigned mgr_tile_b;
+    int unsigned time_master;
+    int unsigned vc_depth;
+    int unsigned msg_bufs;
+    int unsigned bank_entries;
+    int unsigned guard_windows;
+    int unsigned be_send_flits;
+    int unsigned be_recv_flits;
+    int unsigned afifo_depth;
+    int unsigned guard_cut_cycles;
+    int unsigned be_stall_limit;
+    int unsigned sync_spacing;
+    int unsigned start_lead;
+  } ppn_cfg_t;
+
+  localparam ppn_cfg_t PpnDefaultCfg = '{
+    mesh_x: 4,
+    mesh_y: 4,
+    mgr_tile_a: 5,
+    mgr_tile_b: 10,
+    time_master: 0,
+    vc_depth: 4,
+    msg_bufs: 16,
+    bank_entries: 1024,
+    guard_windows: 1024,
+    be_send_flits: 32,
+    be_recv_flits: 32,
+    afifo_depth: 16,
+    guard_cut_cycles: 2,
+    be_stall_limit: 1024,
+    sync_spacing: 40,
+    start_lead: 1024
+  };
+
+  localparam ppn_cfg_t PpnFormalCfg = '{
+    mesh_x: 2,
+    mesh_y: 2,
+    mgr_tile_a: 0,
+    mgr_tile_b: 3,
+    time_master: 0,
+    vc_depth: 4,
+    msg_bufs: 16,
+    bank_entries: 1024,
+    guard_windows: 1024,
+    be_send_flits: 32,
+    be_recv_flits: 32,
+    afifo_depth: 16,
+    guard_cut_cycles: 2,
+    be_stall_limit: 1024,
+    sync_spacing: 40,
+    start_lead: 256
+  };
+
+  function automatic int unsigned num_tiles(ppn_cfg_t cfg);
+    return cfg.mesh_x * cfg.mesh_y;
+  endfunction
+
+  function automatic int unsigned num_links(ppn_cfg_t cfg);
+    return 2 * ((cfg.mesh_x - 1) * cfg.mesh_y + (cfg.mesh_y - 1) * cfg.mesh_x);
+  endfunction
+
+  // format widths
+  localparam int unsigned DataW = 64;
+  localparam int unsigned NumVc = 2;
+  localparam int unsigned NumPorts = 5;
+  localparam int unsigned TileIdW = 4;
+  localparam int unsigned MaxTiles = 16;
+  localparam int unsigned RouteCodes = 13;
+  localparam int unsigned RouteW = 2 * RouteCodes;
+  localparam int unsigned MaxHops = RouteCodes - 1;
+  localparam int unsigned PortW = 5;
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned ModeW = 3;
+  localparam int unsigned NumModes = 8;
+  localparam int unsigned WordsW = 4;
+  localparam int unsigned MaxWords = 8;
+  localparam int unsigned MaxFlits = MaxWords + 2;
+  localparam int unsigned TickW = 20;
+  localparam int unsigned CycleW = 44;
+  localparam int unsigned TimeW = 64;
+  localparam int unsigned PtrW = 10;
+  localparam int unsigned EntryW = 70;
+  localparam int unsigned EntryCheckW = 8;
+  localparam int unsigned EntryCodeW = EntryW + EntryCheckW;
+  localparam int unsigned WinW = 32;
+  localparam int unsigned WinCheckW = 7;
+  localparam int unsigned WinCodeW = WinW + WinCheckW;
+  localparam int unsigned BankAddrW = PtrW + 1;
+  localparam int unsigned CtxW = 8;
+  localparam int unsigned ResIdW = 7;
+  localparam int unsigned MaxRes = 80;
+
+  // fixed pipeline delays of the latency formula
+  localparam int unsigned TxDelay = 3;
+  localparam int unsigned RxDelay = 3;
+  localparam int unsigned TicksPerRouter = 2;
+
+  // commit distribution latency from ppn_regs to every tile, in NoC cycles
+  localparam int unsigned CtlLatency = 3;
+
+  // minimum distance from a branch instant to the cycle end, and its growth per chained branch entry
+  localparam int unsigned BranchMargin = 32;
+  localparam int unsigned BranchRootTicks = 16;
+  localparam int unsigned BranchEntryTicks = 4;
+
+  // earliest branch instant and shortest cycle
+  localparam int unsigned MinBranchInstant = 16;
+  localparam int unsigned MinCycleTicks = 64;
+
+  // monitor window around the delivery tick
+  localparam int unsigned OmitWindow = 4;
+
+  // best-effort worm idle limit before a router closes it, in cycles
+  localparam int unsigned BeWormTimeout = 256;
+  localparam int unsigned CreditResyncIdle = 8;
+
+  // router ports
+  typedef enum logic [2:0] {
+    PortNorth = 3'd0,
+    PortEast  = 3'd1,
+    PortSouth = 3'd2,
+    PortWest  = 3'd3,
+    PortLocal = 3'd4
+  } ppn_port_e;
+
+  // relative turn codes after the first
+  typedef enum logic [1:0] {
+    TurnStraight = 2'd0,
+    TurnLeft     = 2'd1,
+    TurnRight    = 2'd2,
+    TurnEject    = 2'd3
+  } ppn_turn_e;
+
+  // traffic class
+  typedef enum logic {
+    ClassBe = 1'b0,
+    ClassTt = 1'b1
+  } ppn_class_e;
+
+  // message kinds carried in the head
+  typedef enum logic [2:0] {
+    KindData     = 3'd0,
+    KindSync     = 3'd1,
+    KindProbe    = 3'd2,
+    KindReport   = 3'd3,
+    KindDecision = 3'd4,
+    KindBe       = 3'd5
+  } ppn_kind_e;
+
+  // message ports: 0..15 are the tile's message buffers
+  localparam logic [PortW-1:0] PortNumSync = 5'd16;
+  localparam logic [PortW-1:0] PortNumProbe = 5'd17;
+  localparam logic [PortW-1:0] PortNumReport = 5'd18;
+  localparam logic [PortW-1:0] PortNumDecision = 5'd19;
+
+  // link flit
+  typedef struct packed {
+    logic             valid;
+    logic             cls;
+    logic             head;
+    logic             tail;
+    logic             vc;
+    logic             poison;
+    logic [DataW-1:0] data;
+  } ppn_flit_t;
+
+  localparam ppn_flit_t FlitIdle = '0;
+
+  // reverse link: a credit pulse and an empty level per VC
+  typedef struct packed {
+    logic [NumVc-1:0] credit;
+    logic [NumVc-1:0] empty;
+  } ppn_credit_t;
+
+  // head flit data word
+  typedef struct packed {
+    logic [1:0]         spare;
+    logic               startup;
+    logic [3:0]         hops;
+    logic [2:0]         kind;
+    logic [WordsW-1:0]  words;
+    logic [ModeW-1:0]   mode;
+    logic [SeqW-1:0]    seq;
+    logic [PortW-1:0]   port;
+    logic [TileIdW-1:0] dst;
+    logic [TileIdW-1:0] src;
+    logic [RouteW-1:0]  route;
+  } ppn_head_t;
+
+  // schedule entries
+  typedef enum logic [1:0] {
+    EntryTx     = 2'd0,
+    EntryRx     = 2'd1,
+    EntryBranch = 2'd2,
+    EntryPower  = 2'd3
+  } ppn_entry_kind_e;
+
+  typedef struct packed {
+    logic [2:0]         words_m1;
+    logic [PortW-1:0]   port;
+    logic [TileIdW-1:0] tile;
+    logic [RouteW-1:0]  route;
+    logic [PtrW-1:0]    next;
+    logic [TickW-1:0]   instant;
+    logic [1:0]         kind;
+  } ppn_msg_entry_t;
+
+  typedef struct packed {
+    logic [18:0]      spare;
+    logic [ModeW-1:0] target;
+    logic [CtxW-1:0]  match;
+    logic [CtxW-1:0]  mask;
+    logic [PtrW-1:0]  next;
+    logic [TickW-1:0] instant;
+    logic [1:0]       kind;
+  } ppn_branch_entry_t;
+
+  typedef enum logic [1:0] {
+    PowerQuiesce = 2'd0,
+    PowerWake    = 2'd1,
+    PowerPerf    = 2'd2
+  } ppn_power_op_e;
+
+  typedef struct packed {
+    logic [31:0]      spare;
+    logic [3:0]       level;
+    logic [1:0]       op;
+    logic [PtrW-1:0]  next;
+    logic [TickW-1:0] instant;
+    logic [1:0]       kind;
+  } ppn_power_entry_t;
+
+  // bank header, one per mode at entry address = mode
+  typedef struct packed {
+    logic [38:0]     spare;
+    logic            valid;
+    logic [PtrW-1:0] branch_root;
+    logic [PtrW-1:0] rx_root;
+    logic [PtrW-1:0] tx_root;
+  } ppn_header_entry_t;
+
+  localparam logic [PtrW-1:0] PtrNull = '0;
+  localparam int unsigned FirstListEntry = NumModes;
+
+  // guard window
+  typedef struct packed {
+    logic             last;
+    logic [10:0]      length;
+    logic [TickW-1:0] start;
+  } ppn_window_t;
+
+  // injection command from ppn_sched to ppn_ni, valid on the entry's instant
+  typedef struct packed {
+    logic               valid;
+    logic [TileIdW-1:0] dst;
+    logic [PortW-1:0]   port;
+    logic [RouteW-1:0]  route;
+    logic [2:0]         words_m1;
+    logic [ModeW-1:0]   mode;
+    logic [SeqW-1:0]    seq;
+  } ppn_inj_cmd_t;
+
+  // time base view shared inside a tile
+  typedef struct packed {
+    logic             running;
+    logic             boundary;
+    logic [TickW-1:0] tick;
+    logic [CycleW-1:0] cycle;
+    logic [TimeW-1:0] now;
+  } ppn_time_t;
+
+  // config bus
+  typedef enum logic [2:0] {
+    CfgSched      = 3'd0,
+    CfgWindow     = 3'd1,
+    CfgRoute      = 3'd2,
+    CfgGuardRoot  = 3'd3,
+    CfgTileReg    = 3'd4
+  } ppn_cfg_target_e;
+
+  typedef struct packed {
+    logic               valid;
+    logic               write;
+    logic [TileIdW-1:0] tile;
+    logic [2:0]         target;
+    logic [11:0]        addr;
+    logic [EntryW-1:0]  wdata;
+  } ppn_cfg_req_t;
+
+  typedef struct packed {
+    logic              ack;
+    logic              err;
+    logic [EntryW-1:0] rdata;
+  } ppn_cfg_rsp_t;
+
+  // control broadcast, registered to every tile with equal latency
+  typedef struct packed {
+    logic                 start;
+    logic                 bank;
+    logic                 commit;
+    logic [CycleW-1:0]    commit_cycle;
+    logic [TickW-1:0]     cycle_last0;
+    logic [TickW-1:0]     cycle_last1;
+    logic [MaxTiles-1:0]  resync;
+    logic [MaxTiles-1:0]  guard_clear;
+    logic [3:0]           guard_cut_cycles;
+    logic [15:0]          be_stall_limit;
+  } ppn_ctl_t;
+
+  // per-tile status toward ppn_regs
+  typedef struct packed {
+    logic              running;
+    logic              bank_valid;
+    logic              bank;
+    logic [ModeW-1:0]  mode;
+    logic              time_valid;
+    logic              fail_silent;
+    logic              tt_stopped;
+    logic              cut_off;
+    logic              overrun;
+    logic              ecc_fatal;
+    logic              ecc_corrected;
+    logic              guard_event;
+    logic              collision;
+    logic              be_drop;
+    logic              route_error;
+  } ppn_tile_stat_t;
+
+  // start-up sync request from ppn_time to the injector
+  typedef struct packed {
+    logic               valid;
+    logic [TileIdW-1:0] dst;
+    logic [TimeW-1:0]   epoch;
+  } ppn_sync_cmd_t;
+
+  // sync message handed from the ejector to ppn_time on its publish tick
+  typedef struct packed {
+    logic             valid;
+    logic             startup;
+    logic [3:0]       hops;
+    logic [WordsW-1:0] words;
+    logic [DataW-1:0] word0;
+    logic [DataW-1:0] word1;
+  } ppn_sync_rx_t;
+
+  // default tile AXI4 and APB4 structs, used as type parameters
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiAddrW = 16;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+  } ppn_axi_ax_t;
+
+  typedef struct packed {
+    logic                 aw_valid;
+    ppn_axi_ax_t          aw;
+    logic                 w_valid;
+    logic [DataW-1:0]     w_data;
+    logic [DataW/8-1:0]   w_strb;
+    logic                 w_last;
+    logic                 b_ready;
+    logic                 ar_valid;
+    ppn_axi_ax_t          ar;
+    logic                 r_ready;
+  } ppn_axi_req_t;
+
+  typedef struct packed {
+    logic                 aw_ready;
+    logic                 w_ready;
+    logic                 b_valid;
+    logic [AxiIdW-1:0]    b_id;
+    logic [1:0]           b_resp;
+    logic                 ar_ready;
+    logic                 r_valid;
+    logic [AxiIdW-1:0]    r_id;
+    logic [DataW-1:0]     r_data;
+    logic [1:0]           r_resp;
+    logic                 r_last;
+  } ppn_axi_rsp_t;
+
+  localparam logic [1:0] AxiBurstFixed = 2'b00;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [1:0] AxiBurstWrap = 2'b10;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+
+  typedef struct packed {
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [31:0] paddr;
+    logic [2:0]  pprot;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+  } ppn_apb_req_t;
+
+  typedef struct packed {
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+  } ppn_apb_rsp_t;
+
+  // route helpers
+  function automatic logic [RouteW-1:0] route_shift(logic [RouteW-1:0] route);
+    return {2'b00, route[RouteW-1:2]};
+  endfunction
+
+  function automatic logic [1:0] turn_dir(logic [1:0] heading, logic [1:0] turn);
+    unique case (ppn_turn_e'(turn))
+      TurnStraight: return heading;
+      TurnLeft: return heading - 2'd1;
+      TurnRight: return heading + 2'd1;
+      default: return heading;
+    endcase
+  endfunction
+
+endpackage
