@@ -1,0 +1,34 @@
+BUILD ?= build
+
+MODEL_CC ?= gcc
+MODEL_CFLAGS ?= -std=c11 -O2 -Wall -Wextra
+MODEL_LIB := dv/model/ppn_model.c dv/model/ppn_gen.c
+MODEL_HEADERS := dv/model/ppn_model.h dv/model/ppn_gen.h
+MODEL_CASES := dv/tests/cases
+
+$(BUILD)/model/ppn_model: dv/model/main.c $(MODEL_LIB) $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ dv/model/main.c $(MODEL_LIB) -lz
+
+$(BUILD)/model/test_model: dv/model/test_model.c $(MODEL_LIB) $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ dv/model/test_model.c $(MODEL_LIB) -lz
+
+.PHONY: model-test model-cases
+
+model-test: $(BUILD)/model/test_model $(BUILD)/model/ppn_model
+	$(BUILD)/model/test_model $(MODEL_CASES)
+
+# regenerates the committed generated cases; test_model fails when they are stale
+model-cases: $(BUILD)/model/ppn_model
+	$(BUILD)/model/ppn_model gen-dense > $(MODEL_CASES)/dense.txt
+	$(BUILD)/model/ppn_model gen-detour > $(MODEL_CASES)/detour12.txt
+	$(BUILD)/model/ppn_model gen-agree > $(MODEL_CASES)/agree.txt
+	$(BUILD)/model/ppn_model gen-agree late-eval > $(MODEL_CASES)/bad_rule5.txt
+	$(BUILD)/model/ppn_model gen-agree shared-route > $(MODEL_CASES)/bad_rule6.txt
+	$(BUILD)/model/ppn_model gen-agree eval-after-decision > $(MODEL_CASES)/bad_rule5_eval.txt
+	$(BUILD)/model/ppn_model gen-agree missing-decision > $(MODEL_CASES)/bad_rule5_missing.txt
+	$(BUILD)/model/ppn_model gen-agree shared-decision > $(MODEL_CASES)/bad_rule6_decision.txt
+	$(BUILD)/model/ppn_model gen-windows > $(MODEL_CASES)/bad_windows.txt
+	$(BUILD)/model/ppn_model gen-entries 1016 > $(MODEL_CASES)/bad_rule8.txt
+	$(BUILD)/model/ppn_model gen-entries 1015 > $(MODEL_CASES)/entries_limit.txt

@@ -1,0 +1,494 @@
+#include "ppn_gen.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+enum {
+  GenMeshX = 4,
+  GenMeshY = 4,
+  GenTiles = GenMeshX * GenMeshY,
+  GenPorts = 5,
+  GenMaxHops = 12,
+  GenTxDelay = 3,
+  GenRxDelay = 3,
+  GenOmitWindow = 4,
+  GenMgrA = 5,
+  GenMgrB = 10,
+  GenMaxMessages = 4096,
+  GenMaxPaths = 4096
+};
+
+enum { GenData, GenSync, GenProbe, GenReport, GenDecision };
+
+typedef struct {
+  int mode;
+  int kind;
+  int src;
+  int dst;
+  int port;
+  int words;
+  int hops;
+  int dirs[GenMaxHops];
+  int instant;
+} gen_msg_t;
+
+typedef struct {
+  int cycle;
+  int mode;
+  unsigned char *output;
+  unsigned char *inject;
+  gen_msg_t *messages;
+  int count;
+} plan_t;
+
+static int gen_step(int tile, int dir) {
+  int x = tile % GenMeshX;
+  int y = tile / GenMeshX;
+  if (dir == 0) y--;
+  if (dir == 1) x++;
+  if (dir == 2) y++;
+  if (dir == 3) x--;
+  if (x < 0 || x >= GenMeshX || y < 0 || y >= GenMeshY) return -1;
+  return y * GenMeshX + x;
+}
+
+static int gen_xy(int src, int dst, int *dirs) {
+  int n = 0;
+  int dx = dst % GenMeshX - src % GenMeshX;
+  int dy = dst / GenMeshX - src / GenMeshX;
+  for (; dx > 0; dx--) dirs[n++] = 1;
+  for (; dx < 0; dx++) dirs[n++] = 3;
+  for (; dy > 0; dy--) dirs[n++] = 2;
+  for (; dy < 0; dy++) dirs[n++] = 0;
+  return n;
+}
+
+static int gen_latency(const gen_msg_t *msg) {
+  return GenTxDelay + 2 * (msg->hops + 1) + (msg->words + 1) + GenRxDelay;
+}
+
+static void plan_open(plan_t *plan, int cycle) {
+  memset(plan, 0, sizeof *plan);
+  plan->cycle = cycle;
+  plan->output = (unsigned char *)calloc((size_t)GenTiles * GenPorts * (size_t)cycle, 1);
+  plan->inject = (unsigned char *)calloc((size_t)GenTiles * (size_t)cycle, 1);
+  plan->messages = (gen_msg_t *)calloc(GenMaxMessages, sizeof(gen_msg_t));
+}
+
+static void plan_close(plan_t *plan) {
+  free(plan->output);
+  free(plan->inject);
+  free(plan->messages);
+}
+
+// each new mode starts with an empty mesh
+static void plan_mode(plan_t *plan, int mode) {
+  plan->mode = mode;
+  memset(plan->output, 0, (size_t)GenTiles * GenPorts * (size_t)plan->cycle);
+  memset(plan->inject, 0, (size_t)GenTiles * (size_t)plan->cycle);
+}
+
+static int fits(const plan_t *plan, const gen_msg_t *msg, int instant, int mark) {
+  int flits = msg->words + 2;
+  for (int f = 0; f < flits; f++) {
+    unsigned char *slot = &plan->inject[msg->src * plan->cycle + instant + f];
+    if (!mark && *slot) return 0;
+    if (mark) *slot = 1;
+  }
+  int router = msg->src;
+  for (int k = 0; k <= msg->hops; k++) {
+    int port = k < msg->hops ? msg->dirs[k] : 4;
+    for (int f = 0; f < flits; f++) {
+      int tick = instant + GenTxDelay + 2 * k + 1 + f;
+      unsigned char *slot = &plan->output[(router * GenPorts + port) * plan->cycle + tick];
+      if (!mark && *slot) return 0;
+      if (mark) *slot = 1;
+    }
+    if (k < msg->hops) router = gen_step(router, msg->dirs[k]);
+  }
+  return 1;
+}
+
+// earliest instant in [first, last_instant] that is free and delivers by last_delivery
+static int place(plan_t *plan, gen_msg_t *msg, int first, int last_instant, int last_delivery) {
+  for (int instant = first; instant <= last_instant; instant++) {
+    if (instant + gen_latency(msg) > last_delivery) return -1;
+    if (!fits(plan, msg, instant, 0)) continue;
+    fits(plan, msg, instant, 1);
+    msg->instant = instant;
+    msg->mode = plan->mode;
+    if (plan->count == GenMaxMessages) return -1;
+    plan->messages[plan->count++] = *msg;
+    return instant;
+  }
+  return -1;
+}
+
+static gen_msg_t make_msg(int kind, int src, int dst, int port, int words) {
+  gen_msg_t msg;
+  memset(&msg, 0, sizeof msg);
+  msg.kind = kind;
+  msg.src = src;
+  msg.dst = dst;
+  msg.port = port;
+  msg.words = words;
+  msg.hops = gen_xy(src, dst, msg.dirs);
+  return msg;
+}
+
+static int set_dirs(gen_msg_t *msg, const char *text) {
+  msg->hops = 0;
+  for (const char *p = text; *p; p++) {
+    const char *names = "NESW";
+    msg->dirs[msg->hops++] = (int)(strchr(names, *p) - names);
+  }
+  return msg->hops;
+}
+
+static int fail(const char *what, const gen_msg_t *msg) {
+  fprintf(stderr, "ppn_model: cannot place %s %d to %d\n", what, msg->src, msg->dst);
+  return 1;
+}
+
+// text output in instant order per mode
+static int compare_placed(const void *a, const void *b) {
+  const gen_msg_t *x = (const gen_msg_t *)a;
+  const gen_msg_t *y = (const gen_msg_t *)b;
+  if (x->mode != y->mode) return x->mode - y->mode;
+  if (x->instant != y->instant) return x->instant - y->instant;
+  return x->src - y->src;
+}
+
+static void print_dirs(FILE *out, const gen_msg_t *msg) {
+  int xy[GenMaxHops + 8];
+  int n = gen_xy(msg->src, msg->dst, xy);
+  if (n == msg->hops && !memcmp(xy, msg->dirs, sizeof(int) * (size_t)n)) return;
+  fputc(' ', out);
+  for (int k = 0; k < msg->hops; k++) fputc("NESW"[msg->dirs[k]], out);
+}
+
+static void print_mode(FILE *out, plan_t *plan, int mode) {
+  fprintf(out, "\nmode %d\n", mode);
+  for (int k = 0; k < plan->count; k++) {
+    const gen_msg_t *msg = &plan->messages[k];
+    if (msg->mode != mode) continue;
+    switch (msg->kind) {
+      case GenData:
+        fprintf(out, "tx %d %d %d %d %d", msg->src, msg->instant, msg->dst, msg->port, msg->words);
+        break;
+      case GenSync:
+        fprintf(out, "sync %d %d", msg->instant, msg->dst);
+        break;
+      case GenProbe:
+        fprintf(out, "probe %d %d %d", msg->src, msg->instant, msg->dst);
+        break;
+      case GenReport:
+        fprintf(out, "report %d %d %c", msg->src, msg->instant, msg->dst == GenMgrA ? 'a' : 'b');
+        break;
+      default:
+        fprintf(out, "decision %c %d %d", msg->src == GenMgrA ? 'a' : 'b', msg->instant, msg->dst);
+        break;
+    }
+    print_dirs(out, msg);
+    fputc('\n', out);
+  }
+}
+
+static unsigned lcg_state;
+
+static int lcg_words(void) {
+  lcg_state = lcg_state * 1103515245u + 12345u;
+  return 1 + (int)((lcg_state >> 16) % 8);
+}
+
+// data rounds: round r sends tile s to s + shift[r] from TX buffer r
+static const int round_shift[] = {15, 5, 10, 3, 7, 12};
+
+static int place_rounds(plan_t *plan, int rounds, int first_round, int last_instant, int last_delivery) {
+  for (int r = first_round; r < first_round + rounds; r++)
+    for (int s = 0; s < GenTiles; s++) {
+      int dst = (s + round_shift[r]) % GenTiles;
+      gen_msg_t msg = make_msg(GenData, s, dst, r, lcg_words());
+      if (place(plan, &msg, 0, last_instant, last_delivery) < 0) return fail("data", &msg);
+    }
+  return 0;
+}
+
+static int place_syncs(plan_t *plan, int last_instant, int last_delivery) {
+  for (int t = 1; t < GenTiles; t++) {
+    gen_msg_t msg = make_msg(GenSync, 0, t, 16, 2);
+    if (place(plan, &msg, 0, last_instant, last_delivery) < 0) return fail("sync", &msg);
+  }
+  return 0;
+}
+
+static int gen_dense(FILE *out) {
+  const int cycle = 256;
+  const int branch = cycle - 32;
+  plan_t plan;
+  plan_open(&plan, cycle);
+  plan_mode(&plan, 0);
+  lcg_state = 1;
+
+  // the long message first so that it gets its slot
+  gen_msg_t longest = make_msg(GenData, 0, 15, 15, 8);
+  int status = place(&plan, &longest, 0, branch - 1, cycle - GenOmitWindow - 1) < 0;
+  if (!status) status = place_syncs(&plan, branch - 1, cycle - GenOmitWindow - 1);
+  if (!status) status = place_rounds(&plan, 6, 0, branch - 1, cycle - GenOmitWindow - 1);
+  if (!status) {
+    fprintf(out, "# generated by \"ppn_model gen-dense\" from dv/model/ppn_gen.c, do not edit\n");
+    fprintf(out, "# every tile sends and receives six data messages, tile 0 also sends the syncs\n");
+    fprintf(out, "# and an eight-word message to tile 15 over seven routers\n");
+    fprintf(out, "cycle %d\n", cycle);
+    qsort(plan.messages, (size_t)plan.count, sizeof(gen_msg_t), compare_placed);
+    print_mode(out, &plan, 0);
+  }
+  plan_close(&plan);
+  return status;
+}
+
+static int gen_detour(FILE *out) {
+  const int cycle = 256;
+  const int branch = cycle - 32;
+  plan_t plan;
+  plan_open(&plan, cycle);
+  plan_mode(&plan, 0);
+
+  gen_msg_t detour = make_msg(GenData, 0, 15, 0, 8);
+  set_dirs(&detour, "EEESWWWSEEES");
+  int status = place(&plan, &detour, 0, branch - 1, cycle - GenOmitWindow - 1) < 0;
+  if (!status) status = place_syncs(&plan, branch - 1, cycle - GenOmitWindow - 1);
+  if (!status) {
+    fprintf(out, "# generated by \"ppn_model gen-detour\" from dv/model/ppn_gen.c, do not edit\n");
+    fprintf(out, "# a twelve-hop detour from tile 0 to tile 15 and a twelve-hop west-first BE route\n");
+    fprintf(out, "cycle %d\n", cycle);
+    fprintf(out, "beroute 15 7 WWWNNESENNES\n");
+    qsort(plan.messages, (size_t)plan.count, sizeof(gen_msg_t), compare_placed);
+    print_mode(out, &plan, 0);
+  }
+  plan_close(&plan);
+  return status;
+}
+
+// simple paths by depth-first search, shortest first
+typedef struct {
+  int hops;
+  int dirs[GenMaxHops];
+  int routers[GenMaxHops + 1];
+} path_t;
+
+static path_t *path_list;
+static int path_count;
+
+static void search(int tile, int dst, int depth, int limit, path_t *current, unsigned visited) {
+  if (tile == dst) {
+    if (path_count < GenMaxPaths) path_list[path_count++] = *current;
+    return;
+  }
+  if (depth == limit) return;
+  for (int dir = 0; dir < 4; dir++) {
+    int next = gen_step(tile, dir);
+    if (next < 0 || (visited >> next & 1)) continue;
+    if (depth && ((dir - current->dirs[depth - 1]) & 3) == 2) continue;
+    current->dirs[depth] = dir;
+    current->routers[depth + 1] = next;
+    current->hops = depth + 1;
+    search(next, dst, depth + 1, limit, current, visited | 1u << next);
+  }
+}
+
+static int compare_path(const void *a, const void *b) {
+  return ((const path_t *)a)->hops - ((const path_t *)b)->hops;
+}
+
+static int find_paths(int src, int dst, path_t *out, int cap) {
+  path_t current;
+  memset(&current, 0, sizeof current);
+  current.routers[0] = src;
+  path_list = out;
+  path_count = 0;
+  int span = abs(src % GenMeshX - dst % GenMeshX) + abs(src / GenMeshX - dst / GenMeshX);
+  search(src, dst, 0, span + 4 < GenMaxHops ? span + 4 : GenMaxHops, &current, 1u << src);
+  (void)cap;
+  qsort(out, (size_t)path_count, sizeof(path_t), compare_path);
+  return path_count;
+}
+
+static int disjoint(const path_t *a, const path_t *b, int shared) {
+  for (int i = 0; i <= a->hops; i++)
+    for (int j = 0; j <= b->hops; j++)
+      if (a->routers[i] == b->routers[j] && a->routers[i] != shared) return 0;
+  return 1;
+}
+
+// shortest pair of copies that share only the router of tile "shared"
+static int pick_pair(int src_a, int dst_a, int src_b, int dst_b, int shared, path_t *first, path_t *second) {
+  path_t *list_a = (path_t *)malloc(sizeof(path_t) * GenMaxPaths);
+  path_t *list_b = (path_t *)malloc(sizeof(path_t) * GenMaxPaths);
+  int count_a = find_paths(src_a, dst_a, list_a, GenMaxPaths);
+  int count_b = find_paths(src_b, dst_b, list_b, GenMaxPaths);
+  int best = -1;
+  for (int i = 0; i < count_a; i++)
+    for (int j = 0; j < count_b; j++) {
+      int total = list_a[i].hops + list_b[j].hops;
+      if ((best < 0 || total < best) && disjoint(&list_a[i], &list_b[j], shared)) {
+        best = total;
+        *first = list_a[i];
+        *second = list_b[j];
+      }
+    }
+  free(list_a);
+  free(list_b);
+  return best >= 0;
+}
+
+static void use_path(gen_msg_t *msg, const path_t *path) {
+  msg->hops = path->hops;
+  memcpy(msg->dirs, path->dirs, sizeof msg->dirs);
+}
+
+// reports, eval tick and decisions of one mode
+static int place_agreement(plan_t *plan, int branch, int late_eval, int shared_route, int shared_decision,
+                           int missing_decision, int *eval, int *first_decision) {
+  int last_report = 0;
+  for (int t = 0; t < GenTiles; t++) {
+    gen_msg_t to_a = make_msg(GenReport, t, GenMgrA, 18, 8);
+    gen_msg_t to_b = make_msg(GenReport, t, GenMgrB, 18, 8);
+    path_t first, second;
+    int pair = t != GenMgrA && t != GenMgrB && !(shared_route && t == 0);
+    if (pair) {
+      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, &first, &second)) return fail("report pair", &to_a);
+      use_path(&to_a, &first);
+      use_path(&to_b, &second);
+    }
+    if (t != GenMgrA) {
+      int instant = place(plan, &to_a, 0, branch - 1, branch);
+      if (instant < 0) return fail("report", &to_a);
+      if (instant + gen_latency(&to_a) > last_report) last_report = instant + gen_latency(&to_a);
+    }
+    if (t != GenMgrB) {
+      int instant = place(plan, &to_b, 0, branch - 1, branch);
+      if (instant < 0) return fail("report", &to_b);
+      if (instant + gen_latency(&to_b) > last_report) last_report = instant + gen_latency(&to_b);
+    }
+  }
+  *eval = late_eval ? last_report : last_report + 1;
+  *first_decision = branch;
+  for (int t = 0; t < GenTiles; t++) {
+    gen_msg_t from_a = make_msg(GenDecision, GenMgrA, t, 19, 2);
+    gen_msg_t from_b = make_msg(GenDecision, GenMgrB, t, 19, 2);
+    path_t first, second;
+    if (t != GenMgrA && t != GenMgrB && !(shared_decision && t == 1)) {
+      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, &first, &second)) return fail("decision pair", &from_a);
+      use_path(&from_a, &first);
+      use_path(&from_b, &second);
+    }
+    if (t != GenMgrA) {
+      int instant = place(plan, &from_a, *eval + 1, branch - 1, branch - 1);
+      if (instant < 0) return fail("decision", &from_a);
+      if (instant < *first_decision) *first_decision = instant;
+    }
+    if (t != GenMgrB && !(missing_decision && t == 3)) {
+      int instant = place(plan, &from_b, *eval + 1, branch - 1, branch - 1);
+      if (instant < 0) return fail("decision", &from_b);
+      if (instant < *first_decision) *first_decision = instant;
+    }
+  }
+  return 0;
+}
+
+static int gen_agree(FILE *out, const char *variant) {
+  const int cycle = 640;
+  const int branch = cycle - 40;
+  int late_eval = variant && !strcmp(variant, "late-eval");
+  int shared_route = variant && !strcmp(variant, "shared-route");
+  int shared_decision = variant && !strcmp(variant, "shared-decision");
+  int eval_after = variant && !strcmp(variant, "eval-after-decision");
+  int missing = variant && !strcmp(variant, "missing-decision");
+  if (variant && !late_eval && !shared_route && !shared_decision && !eval_after && !missing) {
+    fprintf(stderr, "ppn_model: unknown gen-agree variant '%s'\n", variant);
+    return 1;
+  }
+  plan_t plan;
+  plan_open(&plan, cycle);
+  lcg_state = 7;
+  int eval[2] = {0, 0};
+  int first_decision[2] = {0, 0};
+  int status = 0;
+  for (int mode = 0; mode < 2 && !status; mode++) {
+    plan_mode(&plan, mode);
+    status = place_agreement(&plan, branch, late_eval, shared_route, shared_decision, missing,
+                             &eval[mode],
+                             &first_decision[mode]);
+    if (!status) status = place_syncs(&plan, branch - 1, cycle - GenOmitWindow - 1);
+    if (!status) status = place_rounds(&plan, 2, 2 * mode, branch - 1, cycle - GenOmitWindow - 1);
+  }
+  if (!status) {
+    int tick = eval[0] > eval[1] ? eval[0] : eval[1];
+    if (eval_after) tick = first_decision[0] > first_decision[1] ? first_decision[0] : first_decision[1];
+    fprintf(out, "# generated by \"ppn_model gen-agree%s%s\" from dv/model/ppn_gen.c, do not edit\n",
+            variant ? " " : "", variant ? variant : "");
+    fprintf(out, "# reports and decisions over disjoint routes in two modes, event bit 0 selects mode 1\n");
+    if (late_eval) fprintf(out, "# the eval tick is the last report's delivery tick, which rule 5 refuses\n");
+    if (shared_route) fprintf(out, "# both report copies of tile 0 go by XY and share router 1, which rule 6 refuses\n");
+    if (missing) fprintf(out, "# tile 3 gets no decision copy from attachment B, which rule 5 refuses\n");
+    if (eval_after)
+      fprintf(out, "# the eval tick is a first decision instant, which rule 5 refuses\n");
+    if (shared_decision)
+      fprintf(out, "# both decision copies to tile 1 go by XY and share router 5, which rule 6 refuses\n");
+    fprintf(out, "cycle %d\n", cycle);
+    fprintf(out, "eval %d\n", tick);
+    qsort(plan.messages, (size_t)plan.count, sizeof(gen_msg_t), compare_placed);
+    for (int mode = 0; mode < 2; mode++) {
+      print_mode(out, &plan, mode);
+      fprintf(out, "branch %d 0x01 0x01 1\n", branch);
+      fprintf(out, "branch %d 0x00 0x00 0\n", branch);
+    }
+  }
+  plan_close(&plan);
+  return status;
+}
+
+// one tile with more windows than a bank holds
+static int gen_windows(FILE *out) {
+  const int messages = 1025;
+  const int spacing = 4;
+  int cycle = messages * spacing + 64;
+  fprintf(out, "# generated by \"ppn_model gen-windows\" from dv/model/ppn_gen.c, do not edit\n");
+  fprintf(out, "# tile 1 sends %d one-word messages %d ticks apart, so no two windows merge\n",
+          messages, spacing);
+  fprintf(out, "cycle %d\n\nmode 0\n", cycle);
+  for (int k = 0; k < messages; k++) fprintf(out, "tx 1 %d 2 0 1\n", k * spacing);
+  return 0;
+}
+
+// one tile that receives more list entries than a bank holds
+static int gen_entries(FILE *out, const char *count_text) {
+  int messages = count_text ? atoi(count_text) : 0;
+  if (messages < 1 || messages > 4000) {
+    fprintf(stderr, "ppn_model: gen-entries needs a message count\n");
+    return 1;
+  }
+  const int senders[3] = {1, 3, 6};
+  const int spacing = 3;
+  int cycle = messages * spacing + 64;
+  fprintf(out, "# generated by \"ppn_model gen-entries %d\" from dv/model/ppn_gen.c, do not edit\n",
+          messages);
+  fprintf(out, "# tile 2 receives %d one-word messages and keeps one branch entry, %d list entries\n",
+          messages, messages + 1);
+  fprintf(out, "cycle %d\n\nmode 0\n", cycle);
+  for (int k = 0; k < messages; k++)
+    fprintf(out, "tx %d %d 2 0 1\n", senders[k % 3], k * spacing);
+  return 0;
+}
+
+int ppn_gen_text(int argc, const char *const *argv, FILE *out) {
+  if (argc < 1) return 1;
+  if (!strcmp(argv[0], "gen-dense") && argc == 1) return gen_dense(out);
+  if (!strcmp(argv[0], "gen-detour") && argc == 1) return gen_detour(out);
+  if (!strcmp(argv[0], "gen-agree") && argc <= 2) return gen_agree(out, argc == 2 ? argv[1] : NULL);
+  if (!strcmp(argv[0], "gen-windows") && argc == 1) return gen_windows(out);
+  if (!strcmp(argv[0], "gen-entries") && argc == 2) return gen_entries(out, argv[1]);
+  fprintf(stderr, "ppn_model: unknown generator '%s'\n", argv[0]);
+  return 1;
+}
