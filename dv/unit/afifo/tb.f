@@ -1,0 +1,1 @@
+dv/unit/afifo/tb_afifo.sv

@@ -1,0 +1,1 @@
+dv/unit/crc/tb_crc.sv

@@ -1,0 +1,2 @@
+dv/unit/secded/tb_secded_lane.sv
+dv/unit/secded/tb_secded.sv

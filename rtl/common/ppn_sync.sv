@@ -1,0 +1,42 @@
+module ppn_sync #(
+    parameter int unsigned             Width      = 1,
+    parameter int unsigned             Stages     = 2,
+    parameter logic        [Width-1:0] ResetValue = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
+);
+
+  if (Stages < 2) begin : g_stages_check
+    $error("ppn_sync needs at least two stages");
+  end
+
+  logic [Stages-1:0][Width-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= {Stages{ResetValue}};
+    end else begin
+      stage_q[0] <= d_i;
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_q[i] <= stage_q[i-1];
+      end
+    end
+  end
+
+  assign q_o = stage_q[Stages-1];
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (!rst_ni |=> q_o == ResetValue);
+  assert property (disable iff (!rst_ni) $changed(q_o) |-> q_o == $past(d_i, Stages));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
