@@ -438,8 +438,12 @@ so at the latest in tick 2 of cycle ``n - 1``, which is before that cycle's
 branch instant. At the boundary into cycle ``n`` the old bank's branch chain
 has chosen the mode, and every tile starts the new bank at that mode's roots.
 A commit that coincides with a pending mode switch thus honors the switch.
-STATUS.ACTIVE_BANK changes and COMMIT_PENDING clears when every tile has
-switched.
+STATUS.ACTIVE_BANK changes and COMMIT_PENDING clears when every running
+tile has switched. A tile whose TT transmission is stopped, or that is cut off
+or fail-silent, still switches banks on the cycle count, so it acknowledges
+too. From the acceptance of a commit until ACTIVE_BANK changes, writes into
+either bank end with PSLVERR, because a tile may already have fetched the new
+bank's roots. A NoC reset clears a pending commit.
 
 Guardian
 --------
@@ -497,11 +501,20 @@ Agreement
 ~~~~~~~~~
 
 The manager ORs every tile's event levels and the recovery fault field into
-an 8-bit context and latches it at the first decision slot. At its branch
-instant every tile applies the staged decision. A tile that has heard neither
-copy, two copies that differ, or a decision whose mode is not its own, stops
-TT transmission for the next cycle and rejoins at the boundary after the next
-decision it hears, by evaluating that decision's branch chain itself.
+an 8-bit context and latches it at the first decision slot. The manager keeps
+the network's mode and bank itself, and the decision's mode field is that
+mode, not an attachment tile's. At its branch instant every tile applies the
+staged decision. A tile that has heard neither copy, two copies that differ
+in any field, or a decision whose mode is not its own, stops TT transmission
+for the next cycle. A copy whose cycle differs from the tile's own, or that
+arrives on or after the tile's branch instant, is dropped.
+
+A stopped tile sends nothing, its reports included, and checks no arrivals,
+but it still takes decision copies by kind and port. It rejoins at the
+boundary after the next decision it hears: at the decision's mode's branch
+instant it reads that mode's header and evaluates that mode's chain with the
+decision's context, in the bank active in that cycle. Source rule 4 leaves
+room for the extra header read.
 
 Diagnosis and recovery
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,215 @@
+Scheduler
+=========
+
+``ppn_sched`` holds a tile's two schedule banks and starts every TT message
+and power request of the tile on its exact tick. It walks the TX list of the
+current mode, evaluates the mode's branch chain at the branch instant and
+fetches the next mode's roots, so that the next cycle's first entry is ready
+on tick 0. It also answers config-bus accesses to the banks (target
+``CfgSched``) and corrects single-bit errors in place.
+
+========================  ======================================================
+sub-module                contents
+========================  ======================================================
+``ppn_sched_ram``         bank RAM, SECDED, port arbiter, config access, write-back
+``ppn_sched_tx``          TX walker, prefetch slots, fire compare
+``ppn_sched_branch``      header fetch, branch chain walk, decision
+``ppn_sched_ctl``         start, commit, active bank, mode, stop status
+========================  ======================================================
+
+Ports
+-----
+
+=====================  ===  ===========================================================
+port                   dir  meaning
+=====================  ===  ===========================================================
+``ctl_i``              in   start (with ``bank``), commit (with ``bank`` and
+                            ``commit_cycle``), ``cycle_last0`` and ``cycle_last1``
+``time_i``             in   the tile's time base
+``context_i``          in   agreed context, sampled on the branch instant
+``decision_ok_i``      in   a valid decision was heard, sampled on the branch instant
+``cfg_req_i``          in   config-bus request
+``cfg_rsp_o``          out  config-bus response, zero unless ``ack``
+``inj_cmd_o``          out  TT message start, valid on the entry's instant
+``cycle_last_o``       out  last tick of the running cycle, for ``ppn_time``
+``running_o``          out  a bank is active and cycle 0 has begun
+``bank_o``             out  active bank
+``bank_valid_o``       out  a bank has been started
+``mode_o``             out  mode of the running cycle
+``tt_stopped_o``       out  no TT message is started (overrun, uncorrectable entry,
+                            or a missing decision for this cycle)
+``overrun_o``          out  schedule overrun, level until the next start
+``ecc_corrected_o``    out  pulse per corrected read
+``ecc_fatal_o``        out  uncorrectable entry needed by a walker, level until the
+                            next start
+``power_valid_o``      out  power entry on its instant, with ``power_op_o`` and
+                            ``power_level_o``
+=====================  ===========================================================
+
+``bank_o``, ``mode_o`` and ``cycle_last_o`` take their new values on the
+boundary tick itself (the tick where ``time_i.boundary`` is set), so the
+guardian and the time base see the new cycle's bank and mode on tick 0.
+
+Bank RAM
+--------
+
+Both banks sit in one 2048 x 78 single-port RAM made of two ``ppn_ram_sp``
+2048 x 39 instances side by side. The address is ``{bank, entry}``. The low
+instance holds codeword bits 38:0 and the high one bits 77:39, so the eight
+check bits are in the high instance.
+
+A read takes three ticks. The request is granted and presented to the RAM on
+the first, the RAM output register holds the codeword on the second, and the
+SECDED decode is registered at the end of the second, so the corrected entry
+is seen on the third. The port takes at most one access per tick, in this
+order:
+
+1. walker reads (the scheduler's own walks, and later the monitor's RX
+   walker, in round robin among walker ports),
+2. the pending config-bus access,
+3. a scrub write-back.
+
+A request on a walker port is granted within as many ticks as there are
+walker ports. The scheduler's own walks share one port, the branch walk ahead
+of the TX walk, and each keeps at most one read in flight.
+
+Every read that finds a single-bit error, whether from a walker or a config
+read, pulses ``ecc_corrected_o`` and places the corrected entry in a one-entry
+write-back buffer. A correction found while the buffer is full is not written
+back, and the entry is corrected again on its next read. A config write to the
+same entry after the read was granted cancels the write-back. Raw reads never
+write back.
+
+Config access
+-------------
+
+The address is ``{raw, bank, entry}`` (bits 11, 10 and 9:0). A write encodes
+``wdata[69:0]`` and stores it. A read returns the corrected entry, with
+``err`` set if the entry is uncorrectable. A raw read returns the stored check
+bits in ``rdata[7:0]``. A raw write is refused with ``err`` and changes
+nothing. Every request gets exactly one ``ack``, one tick after its write is
+granted or one tick after its read data is decoded.
+
+TX walker
+---------
+
+The walker holds up to three entries: the head, which is the next to fire,
+and two prefetched entries. It reads the next entry whenever a slot is free,
+following the next pointers. One entry is read every two ticks when the port
+is free, because the next pointer is known only once the previous entry is
+decoded.
+
+A head entry fires when the tick before its instant compares equal, and
+``inj_cmd_o`` or ``power_valid_o`` is then driven from a register on the
+instant. An entry at instant 0 of the next cycle is driven on the boundary
+tick directly from the head, because the tick before it belongs to the old
+cycle (or to no cycle before cycle 0). An entry at instant 1 behind it is
+compared in the same tick from the second slot. ``inj_cmd_o`` carries the
+entry's ``dst``, ``port``, ``route`` and ``words_m1``, the mode of the running
+cycle and the low eight bits of ``time_i.cycle``.
+
+Entries one tick apart fire correctly as long as the slots hold them. Because
+the walker reads one entry per two ticks, a run of four or more entries on
+consecutive ticks overruns. Two entries one tick apart are safe when the gap
+before the first of them is at least three ticks, which the testbench's
+images follow. TX entries are at least three ticks apart by source rule 1, so
+only runs of power entries are concerned.
+
+Branch chain and mode switch
+----------------------------
+
+As soon as the mode of the next cycle is known, the header of that mode is
+read from the bank that will be active in that cycle. Its ``tx_root`` starts
+the TX walker on the new list, which is held until the boundary, and its
+``branch_root`` is fetched and held until the branch instant.
+
+On the branch instant the first chain entry is evaluated against
+``context_i``. An entry is taken when ``(context & mask) == match`` or when
+its mask is zero. An entry that is not taken leads to the next one, which is
+read and evaluated on the tick its decoded data arrive. The decision is then
+registered and the next mode's header is read.
+
+==========================================  =====  ==============================
+step                                        ticks  budget
+==========================================  =====  ==============================
+each further chain entry                    3      ``BranchEntryTicks`` (4)
+decision to TX root known (header read)     4
+TX root known to entry in the head slot     4
+header and root together                    8      ``BranchRootTicks`` (16)
+==========================================  =====  ==============================
+
+The figures follow from the pipeline above with a free port. A chain of ``n``
+entries therefore needs ``3 (n - 1) + 8`` ticks from the branch instant until
+the first entry of the next mode is in the head slot, and it must be there by
+the boundary tick to fire on tick 0. Source rule 4 leaves
+``max(32, 16 + 4 n)`` ticks. The testbench runs an eight-entry chain with its branch
+instant exactly at the limit of rule 4 and its last entry taken, into a mode
+whose first TX entry is at tick 0.
+
+If ``decision_ok_i`` is low on the branch instant, the chain is still
+evaluated and the mode still changes, but no TT message is started in the next
+cycle (``tt_stopped_o`` is set for that cycle only). Power entries are still
+handed on.
+
+Start
+-----
+
+After reset no bank is active. A start pulse on ``ctl_i`` arms ``ctl_i.bank``,
+clears ``overrun_o`` and ``ecc_fatal_o``, sets mode 0 and reads mode 0's
+header, first TX entries and first chain entry. The tile starts cycle 0 on the
+first tick where ``time_i.running`` and ``time_i.boundary`` are set with
+``time_i.cycle`` zero. Nothing fires before then. A start while running
+abandons the running schedule at once.
+
+Commit
+------
+
+A commit pulse names a bank and a cycle ``n``. It is checked one tick after
+it arrives and armed if ``time_i.cycle`` is below ``n``. Otherwise it is
+ignored. From the tick where the cycle count reaches ``n - 1``, the header of
+the next mode is read from the new bank, so the chain of the old bank, run at
+cycle ``n - 1``'s branch instant, picks the mode and the new bank supplies
+its roots. ``bank_o`` and ``cycle_last_o`` switch on the boundary into cycle
+``n``. The commit must arrive before cycle ``n - 1``'s branch instant, which
+the latest arrival (tick 2 of cycle ``n - 1``) always meets.
+
+Errors
+------
+
+==============================================  ======================================
+event                                           action
+==============================================  ======================================
+TX list entry reached after its instant         entry dropped, ``overrun_o``
+entry of kind RX or branch in a TX list         list ends, ``overrun_o``
+next pointer or root into the header area       list ends, ``overrun_o``
+header of the chosen mode not valid             empty lists, ``overrun_o``
+chain ends with no entry taken                  mode kept, ``overrun_o``
+first chain entry reached after its instant     chain evaluated at once, ``overrun_o``
+TX list left with entries at the decision       entries dropped, ``overrun_o``
+next cycle not prepared at the boundary         ``overrun_o``
+uncorrectable entry read by a walker            that list or chain ends, ``ecc_fatal_o``
+``decision_ok_i`` low on the branch instant     no TT message in the next cycle
+==============================================  ======================================
+
+``overrun_o`` and ``ecc_fatal_o`` set ``tt_stopped_o`` until the next start.
+The walker keeps walking and the mode keeps following the branch chain, so
+``mode_o`` stays correct for the guardian and the monitor. Power entries keep
+being handed on. No ``inj_cmd_o`` is driven while ``tt_stopped_o`` is set, so
+no message ever leaves off its tick.
+
+Verification
+------------
+
+``tb_sched`` (``make test``, unit test ``sched``) writes two random banks over
+the config bus from its own entry encoder and SECDED encoder, starts bank 0
+and checks every tick against a reference walk of the image: each
+``inj_cmd_o`` and power entry with its fields on its instant, ``mode_o``,
+``bank_o``, ``cycle_last_o`` and the stop status. It covers mode changes by
+context, including context changes on the branch instant itself, a commit
+arriving on tick 2 of cycle ``n - 1`` together with a forced mode switch, a
+commit arriving on the last tick of cycle ``n - 2`` while the other bank is
+reloaded, a commit whose cycle has passed, a missing decision, single-bit
+errors corrected in use and written back, a config read of a corrupted entry
+with a raw read of its check bits, a refused raw write, an uncorrectable TX
+entry, an overrun and a restart that clears them. A cycle watchdog ends a
+hung run.

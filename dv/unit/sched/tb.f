@@ -1,0 +1,1 @@
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,928 @@
+module tb_sched;
+
+  import ppn_pkg::*;
+
+  localparam int unsigned TileId = 5;
+  localparam int unsigned NumValidModes = 4;
+  localparam int unsigned LongMode = 3;
+  localparam int unsigned LongChain = 8;
+  localparam int unsigned StartLead = 300;
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned AckTimeout = 200;
+
+  typedef struct {
+    int unsigned kind;
+    int unsigned instant;
+    int unsigned dst;
+    int unsigned port;
+    int unsigned route;
+    int unsigned words_m1;
+    int unsigned op;
+    int unsigned level;
+    int unsigned addr;
+  } list_ent_t;
+
+  typedef struct {
+    int unsigned mask;
+    int unsigned match;
+    int unsigned target;
+    int unsigned addr;
+  } chain_ent_t;
+
+  logic                clk;
+  logic                rst_n;
+  ppn_ctl_t            ctl;
+  ppn_time_t           tm;
+  logic         [ 7:0] agreed_ctx;
+  logic                decision_ok;
+  ppn_cfg_req_t        cfg_req;
+  ppn_cfg_rsp_t        cfg_rsp;
+  ppn_inj_cmd_t        inj_cmd;
+  logic         [19:0] cycle_last;
+  logic                running;
+  logic                bank;
+  logic                bank_valid;
+  logic         [ 2:0] mode;
+  logic                tt_stopped;
+  logic                overrun;
+  logic                ecc_corrected;
+  logic                ecc_fatal;
+  logic                power_valid;
+  logic         [ 1:0] power_op;
+  logic         [ 3:0] power_level;
+
+  ppn_sched #(
+      .Cfg   (PpnDefaultCfg),
+      .TileId(TileId)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctl_i          (ctl),
+      .time_i         (tm),
+      .context_i      (agreed_ctx),
+      .decision_ok_i  (decision_ok),
+      .cfg_req_i      (cfg_req),
+      .cfg_rsp_o      (cfg_rsp),
+      .inj_cmd_o      (inj_cmd),
+      .cycle_last_o   (cycle_last),
+      .running_o      (running),
+      .bank_o         (bank),
+      .bank_valid_o   (bank_valid),
+      .mode_o         (mode),
+      .tt_stopped_o   (tt_stopped),
+      .overrun_o      (overrun),
+      .ecc_corrected_o(ecc_corrected),
+      .ecc_fatal_o    (ecc_fatal),
+      .power_valid_o  (power_valid),
+      .power_op_o     (power_op),
+      .power_level_o  (power_level)
+  );
+
+  // image held by the testbench
+  int unsigned            cycle_len        [2];
+  bit                     mode_ok          [2] [   8];
+  list_ent_t              tx_list          [2] [   8] [$];
+  chain_ent_t             chain            [2] [   8] [$];
+  int unsigned            branch_instant   [2] [   8];
+  logic            [69:0] image            [2] [1024];
+  bit                     image_used       [2] [1024];
+  int unsigned            tx_root          [2] [   8];
+  int unsigned            branch_root      [2] [   8];
+
+  // expected fire per bank, mode and tick, in list order up to any overrun point
+  int                     fire_index       [2] [   8] [int unsigned];
+  int unsigned            overrun_after    [2] [   8];
+  bit                     has_overrun      [2] [   8];
+
+  // reference state
+  bit                     model_on;
+  int unsigned            model_bank;
+  int unsigned            model_mode;
+  int unsigned            model_next;
+  bit                     model_skip;
+  bit                     model_skip_next;
+  bit                     model_stopped;
+  bit                     allow_stop;
+  bit                     commit_armed;
+  int unsigned            commit_bank;
+  longint unsigned        commit_cycle;
+  bit                     modes_seen       [8];
+  int unsigned            deadline_tick;
+  bit                     deadline_on;
+
+  // driver requests to the context process
+  bit                     force_switch;
+  bit                     long_walk;
+  bit                     drop_decision;
+
+  // counters
+  int unsigned            cycles;
+  int unsigned            tx_fired;
+  int unsigned            power_fired;
+  int unsigned            zero_fired;
+  int unsigned            after_zero_fired;
+  int unsigned            long_taken;
+  int unsigned            switches;
+  int unsigned            commits_done;
+  int unsigned            commit_switches;
+  int unsigned            corrected_count;
+  int unsigned            skipped_cycles;
+  bit                     cfg_outstanding;
+  logic            [69:0] last_rdata;
+  bit                     last_err;
+  int unsigned            start_count;
+  int unsigned            seed;
+
+  task automatic fail(input string msg);
+    $display("FAIL tb_sched: %s (cycle %0d tick %0d time %0t)", msg, tm.cycle, tm.tick, $time);
+    $fatal(1, "tb_sched failed");
+  endtask
+
+  // clock and watchdog
+  initial begin
+    clk    = 1'b0;
+    cycles = 0;
+    forever begin
+      #5 clk = ~clk;
+      if (clk) begin
+        cycles++;
+        if (cycles > WatchdogCycles) begin
+          fail("watchdog expired");
+        end
+      end
+    end
+  end
+
+  // secded as the specification states it
+  function automatic int unsigned data_position(int unsigned index);
+    int unsigned position = 2;
+    for (int unsigned n = 0; n <= index; n++) begin
+      position++;
+      while ((position & (position - 1)) == 0) begin
+        position++;
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic logic [77:0] encode(logic [69:0] data);
+    logic [7:0] check;
+    check = '0;
+    for (int unsigned i = 0; i < 7; i++) begin
+      for (int unsigned j = 0; j < 70; j++) begin
+        if (((data_position(j) >> i) & 1) != 0) begin
+          check[i] ^= data[j];
+        end
+      end
+    end
+    check[7] = ^{data, check[6:0]};
+    return {check, data};
+  endfunction
+
+  // entry layouts as the specification states them
+  function automatic logic [69:0] pack_header(int unsigned txr, int unsigned brr, bit valid);
+    logic [69:0] e;
+    e = '0;
+    e[9:0] = txr[9:0];
+    e[19:10] = 10'd0;
+    e[29:20] = brr[9:0];
+    e[30] = valid;
+    return e;
+  endfunction
+
+  function automatic logic [69:0] pack_list(list_ent_t x, int unsigned next);
+    logic [69:0] e;
+    e = '0;
+    e[1:0] = x.kind[1:0];
+    e[21:2] = x.instant[19:0];
+    e[31:22] = next[9:0];
+    if (x.kind == 3) begin
+      e[33:32] = x.op[1:0];
+      e[37:34] = x.level[3:0];
+    end else begin
+      e[57:32] = x.route[25:0];
+      e[61:58] = x.dst[3:0];
+      e[66:62] = x.port[4:0];
+      e[69:67] = x.words_m1[2:0];
+    end
+    return e;
+  endfunction
+
+  function automatic logic [69:0] pack_branch(int unsigned instant, chain_ent_t c,
+                                              int unsigned next);
+    logic [69:0] e;
+    e = '0;
+    e[1:0] = 2'd2;
+    e[21:2] = instant[19:0];
+    e[31:22] = next[9:0];
+    e[39:32] = c.mask[7:0];
+    e[47:40] = c.match[7:0];
+    e[50:48] = c.target[2:0];
+    return e;
+  endfunction
+
+  function automatic int unsigned chain_target(int unsigned b, int unsigned m, logic [7:0] ctx);
+    foreach (chain[b][m][k]) begin
+      if (((ctx & chain[b][m][k].mask[7:0]) == chain[b][m][k].match[7:0]) || chain[b][m][k].mask == 0) begin
+        return chain[b][m][k].target;
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic int unsigned max2(int unsigned a, int unsigned b);
+    return a > b ? a : b;
+  endfunction
+
+  // random image for one bank, list entries at shuffled addresses
+  task automatic build_image(input int unsigned b);
+    int unsigned pool[$];
+    int unsigned len;
+    for (int unsigned a = FirstListEntry; a < 1024; a++) begin
+      pool.push_back(a);
+    end
+    pool.shuffle();
+    cycle_len[b] = 200 + $urandom_range(0, 200);
+    for (int unsigned a = 0; a < 1024; a++) begin
+      image_used[b][a] = 1'b0;
+    end
+    for (int unsigned m = 0; m < 8; m++) begin
+      tx_list[b][m].delete();
+      chain[b][m].delete();
+      mode_ok[b][m] = m < NumValidModes;
+    end
+    for (int unsigned m = 0; m < NumValidModes; m++) begin
+      int unsigned n;
+      int unsigned hi;
+      int unsigned t;
+      int unsigned gap;
+      n = (m == LongMode) ? LongChain : $urandom_range(1, 4);
+      hi = cycle_len[b] - max2(32, 16 + 4 * n);
+      branch_instant[b][m] = (m == LongMode) ? hi : $urandom_range(hi - 60, hi);
+      t = (m == 0 || $urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 12);
+      gap = 3;
+      while (t < branch_instant[b][m] && tx_list[b][m].size() < 14) begin
+        list_ent_t x;
+        x.instant = t;
+        x.addr = pool.pop_front();
+        if ($urandom_range(0, 4) == 0) begin
+          x.kind = 3;
+          x.op = $urandom_range(0, 2);
+          x.level = $urandom_range(0, 15);
+          x.dst = 0;
+          x.port = 0;
+          x.route = 0;
+          x.words_m1 = 0;
+          gap = (gap >= 3 && $urandom_range(0, 1) == 0) ? 1 : 2 + $urandom_range(0, 5);
+          t += gap;
+        end else begin
+          x.kind  = 0;
+          x.dst   = $urandom_range(0, 15);
+          x.port  = $urandom_range(0, 19);
+          x.route = $urandom();
+          x.route &= 32'h03FF_FFFF;
+          x.words_m1 = $urandom_range(0, 7);
+          x.op = 0;
+          x.level = 0;
+          gap = x.words_m1 + 3 + $urandom_range(0, 12);
+          t += gap;
+        end
+        tx_list[b][m].push_back(x);
+      end
+      for (int unsigned k = 0; k < n; k++) begin
+        chain_ent_t c;
+        c.addr = pool.pop_front();
+        if (k + 1 == n) begin
+          c.mask   = 0;
+          c.match  = 0;
+          c.target = (m == LongMode) ? 0 : $urandom_range(0, NumValidModes - 1);
+        end else begin
+          c.mask  = $urandom_range(1, 255);
+          c.match = $urandom_range(0, 255) & c.mask;
+          if (c.match == 0) begin
+            c.match = c.mask & (~c.mask + 1);
+          end
+          c.target = $urandom_range(0, NumValidModes - 1);
+        end
+        // every chain can leave its mode
+        if (k == 0 && m != LongMode) begin
+          c.target = (m + $urandom_range(1, NumValidModes - 1)) % NumValidModes;
+        end
+        chain[b][m].push_back(c);
+      end
+    end
+    pack_image(b);
+  endtask
+
+  // encode the lists into entries and rebuild the expected fire table
+  task automatic pack_image(input int unsigned b);
+    for (int unsigned m = 0; m < 8; m++) begin
+      int unsigned last;
+      bit cut;
+      tx_root[b][m] = mode_ok[b][m] && tx_list[b][m].size() > 0 ? tx_list[b][m][0].addr : 0;
+      branch_root[b][m] = mode_ok[b][m] ? chain[b][m][0].addr : 0;
+      image[b][m] = pack_header(tx_root[b][m], branch_root[b][m], mode_ok[b][m]);
+      image_used[b][m] = 1'b1;
+      fire_index[b][m].delete();
+      has_overrun[b][m] = 1'b0;
+      overrun_after[b][m] = 0;
+      cut = 1'b0;
+      last = 0;
+      foreach (tx_list[b][m][k]) begin
+        list_ent_t   x;
+        int unsigned next;
+        x = tx_list[b][m][k];
+        next = (k + 1 < tx_list[b][m].size()) ? tx_list[b][m][k+1].addr : 0;
+        image[b][x.addr] = pack_list(x, next);
+        image_used[b][x.addr] = 1'b1;
+        // an entry reached after its instant is dropped and costs one tick
+        if (k > 0 && x.instant <= last) begin
+          if (!cut) begin
+            has_overrun[b][m]   = 1'b1;
+            overrun_after[b][m] = last;
+          end
+          cut  = 1'b1;
+          last = last + 1;
+        end else begin
+          fire_index[b][m][x.instant] = k;
+          last = x.instant;
+        end
+      end
+      foreach (chain[b][m][k]) begin
+        int unsigned next;
+        next = (k + 1 < chain[b][m].size()) ? chain[b][m][k+1].addr : 0;
+        image[b][chain[b][m][k].addr] =
+            pack_branch(k == 0 ? branch_instant[b][m] : 0, chain[b][m][k], next);
+        image_used[b][chain[b][m][k].addr] = 1'b1;
+      end
+    end
+  endtask
+
+  // config bus
+  task automatic cfg_access(input bit write, input bit raw, input int unsigned b,
+                            input int unsigned entry, input logic [69:0] wdata,
+                            output logic [69:0] rdata, output bit err);
+    int unsigned waited;
+    // a request for another tile or unit must not be answered
+    if ($urandom_range(0, 7) == 0) begin
+      @(negedge clk);
+      cfg_req.valid  = 1'b1;
+      cfg_req.write  = 1'b0;
+      cfg_req.tile   = $urandom_range(0, 1) ? TileIdW'(TileId + 1) : TileIdW'(TileId);
+      cfg_req.target = (cfg_req.tile == TileIdW'(TileId)) ? 3'(CfgWindow) : 3'(CfgSched);
+      cfg_req.addr   = 12'(entry);
+      @(negedge clk);
+      cfg_req = '0;
+      repeat (6) @(negedge clk);
+    end
+    @(negedge clk);
+    cfg_req.valid   = 1'b1;
+    cfg_req.write   = write;
+    cfg_req.tile    = TileIdW'(TileId);
+    cfg_req.target  = 3'(CfgSched);
+    cfg_req.addr    = {raw, b[0], entry[9:0]};
+    cfg_req.wdata   = wdata;
+    cfg_outstanding = 1'b1;
+    @(negedge clk);
+    cfg_req = '0;
+    waited  = 0;
+    while (cfg_outstanding) begin
+      @(negedge clk);
+      waited++;
+      if (waited > AckTimeout) begin
+        fail("config access not acknowledged");
+      end
+    end
+    rdata = last_rdata;
+    err   = last_err;
+  endtask
+
+  task automatic cfg_write(input int unsigned b, input int unsigned entry, input logic [69:0] data);
+    logic [69:0] rdata;
+    bit err;
+    cfg_access(1'b1, 1'b0, b, entry, data, rdata, err);
+    if (err) begin
+      fail($sformatf("write of bank %0d entry %0d refused", b, entry));
+    end
+  endtask
+
+  task automatic load_image(input int unsigned b);
+    for (int unsigned a = 0; a < 1024; a++) begin
+      if (image_used[b][a]) begin
+        cfg_write(b, a, image[b][a]);
+      end
+    end
+  endtask
+
+  task automatic check_entry_read(input int unsigned b, input int unsigned a);
+    logic [69:0] rdata;
+    bit err;
+    cfg_access(1'b0, 1'b0, b, a, '0, rdata, err);
+    if (err || rdata !== image[b][a]) begin
+      fail($sformatf(
+           "read of bank %0d entry %0d gave %h err %0d, expected %h", b, a, rdata, err, image[b][a]
+           ));
+    end
+  endtask
+
+  // direct access to the macros
+  function automatic logic [77:0] ram_word(int unsigned b, int unsigned a);
+    return {u_dut.u_ram.u_macro_hi.mem_q[b*1024+a], u_dut.u_ram.u_macro_lo.mem_q[b*1024+a]};
+  endfunction
+
+  task automatic flip_bit(input int unsigned b, input int unsigned a, input int unsigned bitpos);
+    if (bitpos < 39) begin
+      u_dut.u_ram.u_macro_lo.mem_q[b*1024+a][bitpos] = ~u_dut.u_ram.u_macro_lo.mem_q[b*1024+a][bitpos];
+    end else begin
+      u_dut.u_ram.u_macro_hi.mem_q[b*1024+a][bitpos-39] =
+          ~u_dut.u_ram.u_macro_hi.mem_q[b*1024+a][bitpos-39];
+    end
+  endtask
+
+  // time base model: ppn_time's behaviour at its ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tm          <= '0;
+      start_count <= 0;
+    end else begin
+      tm.now      <= tm.now + 1;
+      tm.boundary <= 1'b0;
+      if (ctl.start) begin
+        tm.running <= 1'b0;
+        tm.tick    <= '0;
+        tm.cycle   <= '0;
+        start_count <= StartLead;
+      end else if (start_count != 0) begin
+        start_count <= start_count - 1;
+        if (start_count == 1) begin
+          tm.running  <= 1'b1;
+          tm.boundary <= 1'b1;
+        end
+      end else if (tm.running) begin
+        if (tm.tick >= cycle_last) begin
+          tm.tick     <= '0;
+          tm.cycle    <= tm.cycle + 1;
+          tm.boundary <= 1'b1;
+        end else begin
+          tm.tick <= tm.tick + 1;
+        end
+      end
+    end
+  end
+
+  // agreed_ctx and decision drivers
+  always @(negedge clk) begin
+    if (rst_n) begin
+      decision_ok <= 1'b1;
+      if ($urandom_range(0, 15) == 0) begin
+        agreed_ctx <= 8'($urandom());
+      end
+      if (model_on && tm.running && mode_ok[model_bank][model_mode]
+          && tm.tick == branch_instant[model_bank][model_mode]) begin
+        if (force_switch) begin
+          logic [7:0] c;
+          c = 8'($urandom());
+          for (int n = 0; n < 256; n++) begin
+            if (chain_target(model_bank, model_mode, c) != model_mode) begin
+              break;
+            end
+            c = c + 1;
+          end
+          agreed_ctx <= c;
+          force_switch = 1'b0;
+        end else if (long_walk && model_mode == LongMode) begin
+          agreed_ctx <= '0;
+        end else if ($urandom_range(0, 1) == 0) begin
+          agreed_ctx <= 8'($urandom());
+        end
+        if (drop_decision) begin
+          decision_ok <= 1'b0;
+          drop_decision = 1'b0;
+        end
+      end
+    end
+  end
+
+  // reference check on every tick
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cfg_rsp.ack) begin
+        if (!cfg_outstanding) begin
+          fail("config acknowledge without a request");
+        end
+        cfg_outstanding <= 1'b0;
+        last_rdata <= cfg_rsp.rdata;
+        last_err <= cfg_rsp.err;
+      end else if (cfg_rsp != '0) begin
+        fail("config response drives data without acknowledge");
+      end
+      if (ecc_corrected) begin
+        corrected_count++;
+      end
+      if (!model_on) begin
+        if (inj_cmd.valid || power_valid || running) begin
+          fail("activity before start");
+        end
+      end else if (!tm.running) begin
+        if (inj_cmd.valid || power_valid || running) begin
+          fail("activity before cycle 0");
+        end
+        if (!bank_valid || bank !== model_bank[0]) begin
+          fail("bank not armed by start");
+        end
+      end else begin
+        check_tick();
+      end
+    end
+  end
+
+  task automatic check_tick();
+    int unsigned t;
+    int idx;
+    list_ent_t x;
+    bit expect_tx;
+    bit expect_power;
+    t = tm.tick;
+
+    // boundary transitions
+    if (tm.boundary) begin
+      if (tm.cycle == 0) begin
+        model_mode      = 0;
+        model_next      = 0;
+        model_skip      = 0;
+        model_skip_next = 0;
+      end else begin
+        if (commit_armed && tm.cycle == commit_cycle) begin
+          model_bank   = commit_bank;
+          commit_armed = 1'b0;
+          commits_done++;
+          if (model_next != model_mode) begin
+            commit_switches++;
+          end
+        end
+        if (model_next != model_mode) begin
+          switches++;
+        end
+        model_mode      = model_next;
+        model_skip      = model_skip_next;
+        model_skip_next = 0;
+        if (model_skip) begin
+          skipped_cycles++;
+        end
+      end
+      modes_seen[model_mode] = 1'b1;
+    end
+
+    if (!running && !(tm.boundary && tm.cycle == 0)) begin
+      fail("running_o low in a running cycle");
+    end
+    if (bank !== model_bank[0] || mode !== 3'(model_mode)) begin
+      fail($sformatf(
+           "bank %0d mode %0d, expected bank %0d mode %0d", bank, mode, model_bank, model_mode));
+    end
+    if (cycle_last !== 20'(cycle_len[model_bank] - 1)) begin
+      fail("cycle_last_o does not follow the active bank");
+    end
+
+    // stop status
+    if (allow_stop) begin
+      if (tt_stopped && !model_skip) begin
+        model_stopped = 1'b1;
+      end
+      if (model_stopped && !tt_stopped) begin
+        fail("TT stop is not sticky");
+      end
+      if (deadline_on && !tt_stopped && t >= deadline_tick && tm.cycle == 0) begin
+        fail("TT not stopped by the faulty entry's deadline");
+      end
+    end else begin
+      if (tt_stopped !== (model_skip || model_stopped)) begin
+        fail($sformatf(
+             "tt_stopped_o %0d, expected %0d (overrun %0d fatal %0d mode %0d bank %0d)",
+             tt_stopped,
+             model_skip,
+             overrun,
+             ecc_fatal,
+             model_mode,
+             model_bank
+             ));
+      end
+      if (overrun || ecc_fatal) begin
+        fail("error status without a fault");
+      end
+    end
+
+    // fires
+    expect_tx    = 1'b0;
+    expect_power = 1'b0;
+    if (fire_index[model_bank][model_mode].exists(t)) begin
+      idx = fire_index[model_bank][model_mode][t];
+      x = tx_list[model_bank][model_mode][idx];
+      expect_tx    = x.kind == 0 && !tt_stopped;
+      expect_power = x.kind == 3;
+    end
+    if (inj_cmd.valid !== expect_tx) begin
+      fail($sformatf(
+           "inj_cmd_o valid %0d, expected %0d (bank %0d mode %0d)",
+           inj_cmd.valid,
+           expect_tx,
+           model_bank,
+           model_mode
+           ));
+    end
+    if (expect_tx) begin
+      if (inj_cmd.dst !== 4'(x.dst) || inj_cmd.port !== 5'(x.port)
+          || inj_cmd.route !== 26'(x.route) || inj_cmd.words_m1 !== 3'(x.words_m1)
+          || inj_cmd.mode !== 3'(model_mode) || inj_cmd.seq !== tm.cycle[7:0]) begin
+        fail($sformatf("inj_cmd_o fields %p wrong for entry at %0d", inj_cmd, x.addr));
+      end
+      tx_fired++;
+      if (t == 0) begin
+        zero_fired++;
+      end
+    end
+    if (t == 1 && (expect_tx || expect_power) && fire_index[model_bank][model_mode].exists(0)) begin
+      after_zero_fired++;
+    end
+    if (power_valid && !expect_power) begin
+      fail("power entry handed on off its instant");
+    end
+    if (expect_power && !power_valid && !model_stopped) begin
+      fail("power entry not handed on at its instant");
+    end
+    if (power_valid && (power_op !== 2'(x.op) || power_level !== 4'(x.level))) begin
+      fail("power entry fields wrong");
+    end
+    if (power_valid) begin
+      power_fired++;
+    end
+
+    // branch instant
+    if (mode_ok[model_bank][model_mode] && t == branch_instant[model_bank][model_mode]) begin
+      model_next = chain_target(model_bank, model_mode, agreed_ctx);
+      model_skip_next = !decision_ok;
+      if (model_mode == LongMode && agreed_ctx == 0) begin
+        long_taken++;
+      end
+    end
+  endtask
+
+  // wait helpers
+  task automatic wait_cycles(input int unsigned n);
+    longint unsigned target;
+    target = tm.cycle + n;
+    while (tm.cycle < target) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_tick(input longint unsigned c, input int unsigned t);
+    while (!(tm.running && tm.cycle == c && tm.tick == t)) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic start_bank(input int unsigned b, input bit stop_allowed);
+    @(negedge clk);
+    ctl.start = 1'b1;
+    ctl.bank  = b[0];
+    @(negedge clk);
+    ctl.start = 1'b0;
+    model_on = 1'b1;
+    model_bank = b;
+    model_stopped = 1'b0;
+    commit_armed = 1'b0;
+    allow_stop = stop_allowed;
+    if (overrun || ecc_fatal || running || !bank_valid) begin
+      fail("start did not clear status or arm the bank");
+    end
+    while (!tm.running) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // commit pulse on a given tick of the given cycle
+  task automatic commit_at(input int unsigned b, input longint unsigned n, input longint unsigned c,
+                           input int unsigned t);
+    wait_tick(c, t);
+    ctl.commit = 1'b1;
+    ctl.bank = b[0];
+    ctl.commit_cycle = n;
+    if (tm.cycle < n) begin
+      commit_armed = 1'b1;
+      commit_bank  = b;
+      commit_cycle = n;
+    end
+    @(negedge clk);
+    ctl.commit = 1'b0;
+  endtask
+
+  task automatic run_normal(input int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      if ($urandom_range(0, 3) == 0) begin
+        force_switch = 1'b1;
+      end
+      wait_cycles(1);
+    end
+  endtask
+
+  initial begin
+    logic [69:0] rdata;
+    bit err;
+    int unsigned flipped[$];
+    int unsigned fb;
+    int unsigned fa;
+    longint unsigned n;
+    list_ent_t x;
+
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_sched: seed %0d", seed);
+
+    rst_n = 1'b0;
+    ctl = '0;
+    cfg_req = '0;
+    agreed_ctx = '0;
+    decision_ok = 1'b1;
+    model_on = 1'b0;
+    allow_stop = 1'b0;
+    deadline_on = 1'b0;
+    force_switch = 1'b0;
+    long_walk = 1'b0;
+    drop_decision = 1'b0;
+    cfg_outstanding = 1'b0;
+    ctl.cycle_last0 = '0;
+    ctl.cycle_last1 = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    if (bank_valid || running || tt_stopped || overrun || ecc_fatal) begin
+      fail("status after reset");
+    end
+
+    // load both banks, read some entries back, then start bank 0
+    build_image(0);
+    build_image(1);
+    ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    load_image(0);
+    load_image(1);
+    for (int unsigned i = 0; i < 20; i++) begin
+      fb = $urandom_range(0, 1);
+      fa = $urandom_range(0, 1023);
+      if (image_used[fb][fa]) begin
+        check_entry_read(fb, fa);
+      end
+    end
+    for (int unsigned m = 0; m < 8; m++) begin
+      check_entry_read(0, m);
+    end
+    start_bank(0, 1'b0);
+    $display("tb_sched: started bank 0, cycle lengths %0d and %0d", cycle_len[0], cycle_len[1]);
+
+    // normal running with mode switches and long chain walks
+    long_walk = 1'b1;
+    run_normal(30);
+
+    // commit arriving at the latest tick, with a forced mode switch in cycle n - 1
+    n = tm.cycle + 2;
+    commit_at(1, n, n - 1, 2);
+    force_switch = 1'b1;
+    wait_cycles(3);
+    if (bank !== 1'b1 || commits_done != 1 || commit_switches != 1) begin
+      fail("commit to bank 1 not applied together with the mode switch");
+    end
+
+    // reload bank 0 while bank 1 runs, then commit written late in cycle n - 2
+    build_image(0);
+    ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    load_image(0);
+    n = tm.cycle + 3;
+    commit_at(0, n, n - 2, cycle_len[model_bank] - 1);
+    run_normal(5);
+    if (bank !== 1'b0 || commits_done != 2) begin
+      fail("commit to bank 0 not applied");
+    end
+
+    // a commit whose cycle has passed is ignored
+    n = tm.cycle + 1;
+    commit_at(1, n, n, 5);
+    run_normal(3);
+    if (bank !== 1'b0 || commits_done != 2) begin
+      fail("late commit was applied");
+    end
+
+    // missing decision stops TT for one cycle
+    wait_cycles(1);
+    drop_decision = 1'b1;
+    run_normal(4);
+    if (skipped_cycles == 0) begin
+      fail("missing decision did not stop a cycle");
+    end
+    run_normal(6);
+
+    // single-bit errors in entries the walkers use
+    wait_tick(tm.cycle + 1, 1);
+    flipped.delete();
+    for (int unsigned m = 0; m < NumValidModes; m++) begin
+      flip_bit(0, m, $urandom_range(0, 77));
+      flipped.push_back(m);
+      flip_bit(0, branch_root[0][m], $urandom_range(0, 77));
+      flipped.push_back(branch_root[0][m]);
+      if (tx_root[0][m] != 0) begin
+        flip_bit(0, tx_root[0][m], $urandom_range(0, 77));
+        flipped.push_back(tx_root[0][m]);
+      end
+    end
+    foreach (modes_seen[m]) begin
+      modes_seen[m] = 1'b0;
+    end
+    corrected_count = 0;
+    run_normal(20);
+    if (corrected_count == 0) begin
+      fail("no corrected entry reported");
+    end
+    foreach (flipped[k]) begin
+      fa = flipped[k];
+      for (int unsigned m = 0; m < NumValidModes; m++) begin
+        if (modes_seen[m] && (fa == m || fa == branch_root[0][m] || fa == tx_root[0][m])) begin
+          if (ram_word(0, fa) !== encode(image[0][fa])) begin
+            fail($sformatf("entry %0d not written back after correction", fa));
+          end
+        end
+      end
+    end
+    $display("tb_sched: %0d corrections in use", corrected_count);
+
+    // config read of a corrupted entry in the inactive bank
+    build_image(1);
+    ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    load_image(1);
+    fa = tx_list[1][0][0].addr;
+    fb = $urandom_range(0, 77);
+    flip_bit(1, fa, fb);
+    check_entry_read(1, fa);
+    cfg_access(1'b0, 1'b1, 1, fa, '0, rdata, err);
+    if (err || rdata[7:0] !== encode(image[1][fa]) [77:70] || rdata[69:8] !== '0) begin
+      fail($sformatf(
+           "raw read gave %h, expected check bits %h", rdata[7:0], encode(image[1][fa]) [77:70]));
+    end
+    repeat (20) @(negedge clk);
+    if (ram_word(1, fa) !== encode(image[1][fa])) begin
+      fail("config read did not write the corrected entry back");
+    end
+    cfg_access(1'b1, 1'b1, 1, fa, '0, rdata, err);
+    if (!err || ram_word(1, fa) !== encode(image[1][fa])) begin
+      fail("raw write was not refused");
+    end
+
+    // double-bit error in a TX entry of mode 0, needed in cycle 0
+    x = tx_list[1][0][1];
+    flip_bit(1, x.addr, 3);
+    flip_bit(1, x.addr, 50);
+    deadline_on   = 1'b1;
+    deadline_tick = x.instant;
+    start_bank(1, 1'b1);
+    wait_cycles(3);
+    if (!ecc_fatal || !tt_stopped || overrun) begin
+      fail("double-bit error did not stop TT");
+    end
+    cfg_access(1'b0, 1'b0, 1, x.addr, '0, rdata, err);
+    if (!err) begin
+      fail("config read of an uncorrectable entry did not report an error");
+    end
+    cfg_write(1, x.addr, image[1][x.addr]);
+
+    // overrun: an entry whose instant has passed when it is reached
+    x = tx_list[1][0][2];
+    tx_list[1][0][2].instant = tx_list[1][0][1].instant;
+    pack_image(1);
+    cfg_write(1, x.addr, image[1][x.addr]);
+    deadline_tick = overrun_after[1][0] + 4;
+    start_bank(1, 1'b1);
+    wait_cycles(3);
+    if (!overrun || !tt_stopped || ecc_fatal) begin
+      fail("overrun did not stop TT");
+    end
+    tx_list[1][0][2].instant = x.instant;
+    pack_image(1);
+    cfg_write(1, x.addr, image[1][x.addr]);
+    deadline_on = 1'b0;
+
+    // restart clears the sticky status
+    start_bank(1, 1'b0);
+    run_normal(15);
+
+    $display(
+        "tb_sched: %0d TX fires (%0d on tick 0), %0d power, %0d on tick 1 behind tick 0, %0d mode switches, %0d long chain walks, %0d commits",
+        tx_fired, zero_fired, power_fired, after_zero_fired, switches, long_taken, commits_done);
+    if (tx_fired < 100 || zero_fired == 0 || power_fired == 0 || switches == 0 || long_taken == 0) begin
+      fail("coverage of the run too thin");
+    end
+    $display("PASS tb_sched");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,323 @@
+module ppn_sched_branch
+  import ppn_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      restart_i,
+    input  logic                      cycle_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the tick is read
+    input  ppn_time_t                 time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [    ModeW-1:0] mode_i,
+    input  logic                      bank_i,
+    input  logic                      fetch_bank_i,
+    input  logic      [     CtxW-1:0] context_i,
+    input  logic                      decision_ok_i,
+    output logic                      req_o,
+    output logic      [BankAddrW-1:0] addr_o,
+    input  logic                      gnt_i,
+    input  logic                      rsp_valid_i,
+    input  logic      [   EntryW-1:0] rsp_data_i,
+    input  logic                      rsp_fatal_i,
+    output logic                      decide_o,
+    output logic      [    ModeW-1:0] decide_mode_o,
+    output logic                      decide_skip_o,
+    output logic                      list_start_o,
+    output logic      [     PtrW-1:0] list_root_o,
+    output logic                      list_bank_o,
+    output logic                      overrun_o,
+    output logic                      fatal_o
+);
+
+  typedef enum logic [2:0] {
+    BrIdle,
+    BrHeaderReq,
+    BrHeaderWait,
+    BrFirstReq,
+    BrFirstWait,
+    BrArmed,
+    BrNextReq,
+    BrNextWait
+  } br_state_e;
+
+  br_state_e                     state_q;
+  br_state_e                     state_d;
+  logic                          pending_q;
+  logic                          drop_q;
+  logic              [ModeW-1:0] fetch_mode_q;
+  logic                          fetch_bank_q;
+  logic              [ PtrW-1:0] ptr_q;
+  logic              [ PtrW-1:0] ptr_d;
+  logic                          chain_next_q;
+  ppn_branch_entry_t             first_q;
+  logic              [ CtxW-1:0] context_q;
+  logic                          ok_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the RX root belongs to the monitor, and spare bits are ignored
+  ppn_header_entry_t             rsp_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ppn_branch_entry_t             rsp_branch;
+  logic                          rsp_use;
+  logic                          current;
+  logic                          first_due;
+  logic                          first_past;
+  logic                          late_start;
+
+  // chain evaluation, on the first entry at the branch instant or on a fetched entry
+  logic                          eval;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the first entry of a chain uses its instant
+  ppn_branch_entry_t             eval_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              [ CtxW-1:0] eval_context;
+  logic                          eval_ok;
+  logic                          taken;
+  logic                          chain_end;
+
+  logic                          decide_d;
+  logic              [ModeW-1:0] decide_mode_d;
+  logic                          decide_skip_d;
+  logic                          list_start_d;
+  logic              [ PtrW-1:0] list_root_d;
+  logic                          overrun_d;
+  logic                          fatal_d;
+  logic                          branch_now_q;
+  logic                          fetch_new;
+  logic              [ModeW-1:0] fetch_mode_d;
+
+  assign rsp_header = ppn_header_entry_t'(rsp_data_i);
+  assign rsp_branch = ppn_branch_entry_t'(rsp_data_i);
+  assign rsp_use = rsp_valid_i && !drop_q;
+
+  // first entry waits for its own cycle and instant
+  assign current = !chain_next_q || cycle_start_i;
+  assign first_due  = state_q == BrArmed && current
+                   && {1'b0, time_i.tick} + 1'b1 == {1'b0, first_q.instant};
+  assign first_past = state_q == BrArmed && current && first_q.instant <= time_i.tick;
+  assign late_start = cycle_start_i && (chain_next_q ? state_q != BrArmed && state_q != BrIdle
+                                                     : state_q != BrIdle);
+
+  always_comb begin
+    eval         = 1'b0;
+    eval_entry   = first_q;
+    eval_context = context_q;
+    eval_ok      = ok_q;
+    if (state_q == BrArmed && branch_now_q) begin
+      eval         = 1'b1;
+      eval_context = context_i;
+      eval_ok      = decision_ok_i;
+    end else if (state_q == BrNextWait && rsp_use && !rsp_fatal_i
+                 && rsp_branch.kind == EntryBranch) begin
+      eval       = 1'b1;
+      eval_entry = rsp_branch;
+    end
+  end
+
+  // the last entry of a chain has mask zero
+  assign taken     = (eval_context & eval_entry.mask) == eval_entry.match || eval_entry.mask == '0;
+  assign chain_end = eval_entry.next == PtrNull || eval_entry.next < PtrW'(FirstListEntry);
+
+  always_comb begin
+    state_d       = state_q;
+    ptr_d         = ptr_q;
+    decide_d      = 1'b0;
+    decide_mode_d = mode_i;
+    decide_skip_d = !eval_ok;
+    list_start_d  = 1'b0;
+    list_root_d   = PtrNull;
+    overrun_d     = first_past && !branch_now_q;
+    fatal_d       = 1'b0;
+    fetch_new     = 1'b0;
+    fetch_mode_d  = mode_i;
+
+    unique case (state_q)
+      BrIdle: begin
+      end
+      BrHeaderReq: begin
+        if (gnt_i) begin
+          state_d = BrHeaderWait;
+        end
+      end
+      BrHeaderWait: begin
+        if (rsp_use) begin
+          list_start_d = 1'b1;
+          state_d      = BrIdle;
+          if (rsp_fatal_i) begin
+            fatal_d = 1'b1;
+          end else if (!rsp_header.valid || rsp_header.branch_root < PtrW'(FirstListEntry)
+                       || (rsp_header.tx_root != PtrNull
+                           && rsp_header.tx_root < PtrW'(FirstListEntry))) begin
+            overrun_d = 1'b1;
+          end else begin
+            list_root_d = rsp_header.tx_root;
+            ptr_d       = rsp_header.branch_root;
+            state_d     = BrFirstReq;
+          end
+        end
+      end
+      BrFirstReq: begin
+        if (gnt_i) begin
+          state_d = BrFirstWait;
+        end
+      end
+      BrFirstWait: begin
+        if (rsp_use) begin
+          if (rsp_fatal_i) begin
+            fatal_d = 1'b1;
+            state_d = BrIdle;
+          end else if (rsp_branch.kind != EntryBranch) begin
+            overrun_d = 1'b1;
+            state_d   = BrIdle;
+          end else begin
+            state_d = BrArmed;
+          end
+        end
+      end
+      BrArmed: begin
+      end
+      BrNextReq: begin
+        if (gnt_i) begin
+          state_d = BrNextWait;
+        end
+      end
+      BrNextWait: begin
+        if (rsp_use && (rsp_fatal_i || rsp_branch.kind != EntryBranch)) begin
+          fatal_d   = rsp_fatal_i;
+          overrun_d = !rsp_fatal_i;
+          decide_d  = 1'b1;
+          fetch_new = 1'b1;
+        end
+      end
+      default: begin
+        state_d = BrIdle;
+      end
+    endcase
+
+    // a taken entry names the next mode, an exhausted chain keeps the mode
+    if (eval) begin
+      if (taken) begin
+        decide_d      = 1'b1;
+        decide_mode_d = eval_entry.target;
+        fetch_new     = 1'b1;
+        fetch_mode_d  = eval_entry.target;
+      end else if (chain_end) begin
+        decide_d  = 1'b1;
+        overrun_d = 1'b1;
+        fetch_new = 1'b1;
+      end else begin
+        ptr_d   = eval_entry.next;
+        state_d = BrNextReq;
+      end
+    end
+    if (fetch_new) begin
+      state_d = BrHeaderReq;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= BrIdle;
+      pending_q     <= 1'b0;
+      drop_q        <= 1'b0;
+      fetch_mode_q  <= '0;
+      fetch_bank_q  <= 1'b0;
+      ptr_q         <= '0;
+      chain_next_q  <= 1'b0;
+      first_q       <= '0;
+      context_q     <= '0;
+      ok_q          <= 1'b0;
+      branch_now_q  <= 1'b0;
+      decide_o      <= 1'b0;
+      decide_mode_o <= '0;
+      decide_skip_o <= 1'b0;
+      list_start_o  <= 1'b0;
+      list_root_o   <= '0;
+      list_bank_o   <= 1'b0;
+      overrun_o     <= 1'b0;
+      fatal_o       <= 1'b0;
+    end else begin
+      if (gnt_i) begin
+        pending_q <= 1'b1;
+      end else if (rsp_valid_i) begin
+        pending_q <= 1'b0;
+      end
+      if (rsp_valid_i) begin
+        drop_q <= 1'b0;
+      end
+      branch_now_q <= 1'b0;
+      if (restart_i) begin
+        state_q      <= BrHeaderReq;
+        fetch_mode_q <= '0;
+        fetch_bank_q <= fetch_bank_i;
+        chain_next_q <= 1'b1;
+        drop_q       <= gnt_i || (pending_q && !rsp_valid_i);
+        decide_o     <= 1'b0;
+        list_start_o <= 1'b0;
+        overrun_o    <= 1'b0;
+        fatal_o      <= 1'b0;
+      end else begin
+        state_q       <= state_d;
+        ptr_q         <= ptr_d;
+        decide_o      <= decide_d;
+        decide_mode_o <= decide_mode_d;
+        decide_skip_o <= decide_skip_d;
+        list_start_o  <= list_start_d;
+        list_root_o   <= list_root_d;
+        list_bank_o   <= fetch_bank_q;
+        overrun_o     <= overrun_d || late_start;
+        fatal_o       <= fatal_d;
+        if (cycle_start_i) begin
+          chain_next_q <= 1'b0;
+        end
+        if (fetch_new) begin
+          fetch_mode_q <= fetch_mode_d;
+          fetch_bank_q <= fetch_bank_i;
+          chain_next_q <= 1'b1;
+        end
+        if (state_q == BrFirstWait && rsp_use) begin
+          first_q <= rsp_branch;
+        end
+        if (first_due || (first_past && !branch_now_q)) begin
+          branch_now_q <= 1'b1;
+        end
+        if (eval && state_q == BrArmed) begin
+          context_q <= context_i;
+          ok_q      <= decision_ok_i;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    req_o  = 1'b0;
+    addr_o = {fetch_bank_q, PtrW'(fetch_mode_q)};
+    unique case (state_q)
+      BrHeaderReq: begin
+        req_o = 1'b1;
+      end
+      BrFirstReq: begin
+        req_o  = 1'b1;
+        addr_o = {fetch_bank_q, ptr_q};
+      end
+      BrNextReq: begin
+        req_o  = 1'b1;
+        addr_o = {bank_i, ptr_q};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> !pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(decide_o && list_start_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) branch_now_q |-> state_q == BrArmed);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,167 @@
+module ppn_sched_ctl
+  import ppn_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // fields for the time base, guardian and NI arrive on the same broadcast
+    input  ppn_ctl_t              ctl_i,
+    input  ppn_time_t             time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  decide_i,
+    input  logic      [ModeW-1:0] decide_mode_i,
+    input  logic                  decide_skip_i,
+    input  logic                  overrun_i,
+    input  logic                  fatal_i,
+    output logic                  restart_o,
+    output logic                  cycle_start_o,
+    output logic                  fetch_bank_o,
+    output logic      [TickW-1:0] cycle_last_o,
+    output logic                  running_o,
+    output logic                  bank_o,
+    output logic                  bank_valid_o,
+    output logic      [ModeW-1:0] mode_o,
+    output logic                  tt_stopped_o,
+    output logic                  overrun_o,
+    output logic                  ecc_fatal_o
+);
+
+  logic              bank_valid_q;
+  logic              bank_q;
+  logic              running_q;
+  logic              restart_q;
+  logic [ ModeW-1:0] mode_q;
+  logic [ ModeW-1:0] mode_next_q;
+  logic              skip_q;
+  logic              skip_next_q;
+  logic              overrun_q;
+  logic              fatal_q;
+  logic              cycle_zero;
+  logic              start_now;
+  logic              cycle_start;
+
+  // commit: capture, check against the cycle count, then watch for cycle n - 1
+  logic              commit_in_q;
+  logic              commit_in_bank_q;
+  logic [CycleW-1:0] commit_in_cycle_q;
+  logic              armed_q;
+  logic              armed_bank_q;
+  logic [CycleW-1:0] armed_cycle_m1_q;
+  logic              switch_next_q;
+
+  // cycle 0 begins on the first boundary of cycle 0 after a start
+  assign cycle_zero = time_i.cycle == '0;
+  assign start_now = bank_valid_q && !running_q && time_i.running && time_i.boundary && cycle_zero;
+  assign cycle_start = (running_q && time_i.boundary) || start_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_valid_q <= 1'b0;
+      bank_q       <= 1'b0;
+      running_q    <= 1'b0;
+      restart_q    <= 1'b0;
+      mode_q       <= '0;
+      mode_next_q  <= '0;
+      skip_q       <= 1'b0;
+      skip_next_q  <= 1'b0;
+      overrun_q    <= 1'b0;
+      fatal_q      <= 1'b0;
+    end else begin
+      restart_q <= ctl_i.start;
+      if (ctl_i.start) begin
+        bank_valid_q <= 1'b1;
+        bank_q       <= ctl_i.bank;
+        running_q    <= 1'b0;
+        mode_q       <= '0;
+        mode_next_q  <= '0;
+        skip_q       <= 1'b0;
+        skip_next_q  <= 1'b0;
+        overrun_q    <= 1'b0;
+        fatal_q      <= 1'b0;
+      end else begin
+        if (cycle_start) begin
+          running_q   <= 1'b1;
+          mode_q      <= mode_next_q;
+          skip_q      <= skip_next_q;
+          skip_next_q <= 1'b0;
+          if (switch_next_q) begin
+            bank_q <= armed_bank_q;
+          end
+        end
+        if (decide_i) begin
+          mode_next_q <= decide_mode_i;
+          skip_next_q <= decide_skip_i;
+        end
+        if (overrun_i) begin
+          overrun_q <= 1'b1;
+        end
+        if (fatal_i) begin
+          fatal_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_in_q       <= 1'b0;
+      commit_in_bank_q  <= 1'b0;
+      commit_in_cycle_q <= '0;
+      armed_q           <= 1'b0;
+      armed_bank_q      <= 1'b0;
+      armed_cycle_m1_q  <= '0;
+      switch_next_q     <= 1'b0;
+    end else begin
+      commit_in_q <= ctl_i.commit && !ctl_i.start;
+      if (ctl_i.commit) begin
+        commit_in_bank_q  <= ctl_i.bank;
+        commit_in_cycle_q <= ctl_i.commit_cycle;
+      end
+      switch_next_q <= armed_q && time_i.cycle == armed_cycle_m1_q;
+      if (ctl_i.start) begin
+        armed_q       <= 1'b0;
+        switch_next_q <= 1'b0;
+      end else if (commit_in_q && running_q && time_i.cycle < commit_in_cycle_q) begin
+        armed_q          <= 1'b1;
+        armed_bank_q     <= commit_in_bank_q;
+        armed_cycle_m1_q <= commit_in_cycle_q - 1'b1;
+      end else if (cycle_start && switch_next_q) begin
+        armed_q       <= 1'b0;
+        switch_next_q <= 1'b0;
+      end
+    end
+  end
+
+  // new bank and mode are visible on the boundary tick itself
+  assign restart_o     = restart_q;
+  assign cycle_start_o = cycle_start;
+  assign fetch_bank_o  = switch_next_q ? armed_bank_q : bank_q;
+  assign bank_o        = (cycle_start && switch_next_q) ? armed_bank_q : bank_q;
+  assign mode_o        = cycle_start ? mode_next_q : mode_q;
+  assign cycle_last_o  = bank_o ? ctl_i.cycle_last1 : ctl_i.cycle_last0;
+  assign running_o     = running_q;
+  assign bank_valid_o  = bank_valid_q;
+  assign overrun_o     = overrun_q;
+  assign ecc_fatal_o   = fatal_q;
+  assign tt_stopped_o  = overrun_q || fatal_q || (cycle_start ? skip_next_q : skip_q);
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_valid_o && !$past(
+      ctl_i.start
+  ) && $changed(
+      bank_o
+  ) |-> time_i.boundary);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_valid_o && !$past(
+      ctl_i.start
+  ) && $changed(
+      mode_o
+  ) |-> time_i.boundary);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_o |-> bank_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ctl_i.start && ctl_i.commit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_next_q |-> armed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cycle_start |-> time_i.tick == '0);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,236 @@
+module ppn_sched_tx
+  import ppn_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         flush_i,
+    input  logic                         list_start_i,
+    input  logic         [     PtrW-1:0] list_root_i,
+    input  logic                         list_bank_i,
+    input  logic                         cycle_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the tick and the low cycle bits are read
+    input  ppn_time_t                    time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [    ModeW-1:0] mode_i,
+    output logic                         req_o,
+    output logic         [BankAddrW-1:0] addr_o,
+    input  logic                         gnt_i,
+    input  logic                         rsp_valid_i,
+    input  logic         [   EntryW-1:0] rsp_data_i,
+    input  logic                         rsp_fatal_i,
+    output ppn_inj_cmd_t                 inj_cmd_o,
+    output logic                         power_valid_o,
+    output logic         [          1:0] power_op_o,
+    output logic         [          3:0] power_level_o,
+    output logic                         overrun_o,
+    output logic                         fatal_o
+);
+
+  // head slot plus two prefetched entries
+  localparam int unsigned Slots = 3;
+  localparam int unsigned CountW = $clog2(Slots + 1);
+
+  ppn_msg_entry_t                slot_q       [Slots];
+  ppn_msg_entry_t                slot_d       [Slots];
+  logic             [CountW-1:0] count_q;
+  logic             [CountW-1:0] count_d;
+  logic                          list_next_q;
+  logic                          list_bank_q;
+  logic             [  PtrW-1:0] ptr_q;
+  logic                          ptr_valid_q;
+  logic                          pending_q;
+  logic                          drop_q;
+
+  ppn_msg_entry_t                head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // power views of an entry, only op and level are read
+  ppn_power_entry_t              head_power;
+  ppn_power_entry_t              fire_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ppn_msg_entry_t                rsp_entry;
+  logic                          head_valid;
+  logic                          current;
+  logic                          zero_fire;
+  logic                          zero_next;
+  logic                          due;
+  logic                          past;
+  logic                          pop;
+  logic                          rsp_use;
+  logic                          rsp_kind_ok;
+  logic                          rsp_next_bad;
+  logic                          push;
+  logic                          overrun_d;
+  logic                          leftover;
+
+  // registered fire for instants after tick 0
+  logic                          fire_q;
+  ppn_msg_entry_t                fire_entry_q;
+  logic             [ ModeW-1:0] fire_mode_q;
+  logic             [  SeqW-1:0] fire_seq_q;
+  logic             [ TickW-1:0] out_instant;
+
+  assign head = slot_q[0];
+  assign head_power = ppn_power_entry_t'(slot_q[0]);
+  assign head_valid = count_q != '0;
+  assign rsp_entry = ppn_msg_entry_t'(rsp_data_i);
+
+  // fire decision, one tick ahead except at tick 0 of the next cycle
+  assign current = !list_next_q || cycle_start_i;
+  assign zero_fire = head_valid && list_next_q && cycle_start_i && head.instant == '0;
+  assign due       = head_valid && current && !zero_fire
+                  && {1'b0, time_i.tick} + 1'b1 == {1'b0, head.instant};
+  assign past = head_valid && current && !zero_fire && head.instant <= time_i.tick;
+  assign pop = zero_fire || due || past;
+
+  // an entry at instant 1 behind one at instant 0 is due while the head fires
+  assign zero_next = zero_fire && count_q >= CountW'(2) && slot_q[1].instant == TickW'(1);
+
+  // list read, one entry in flight
+  assign req_o = ptr_valid_q && !pending_q && count_q < CountW'(Slots);
+  assign addr_o = {list_bank_q, ptr_q};
+
+  assign rsp_use = rsp_valid_i && !drop_q;
+  assign rsp_kind_ok = rsp_entry.kind == EntryTx || rsp_entry.kind == EntryPower;
+  assign rsp_next_bad = rsp_entry.next != PtrNull && rsp_entry.next < PtrW'(FirstListEntry);
+  assign push = rsp_use && !rsp_fatal_i && rsp_kind_ok;
+  assign leftover = !list_next_q && (head_valid || ptr_valid_q);
+
+  always_comb begin
+    slot_d  = slot_q;
+    count_d = count_q;
+    if (zero_next) begin
+      for (int unsigned i = 0; i + 2 < Slots; i++) begin
+        slot_d[i] = slot_q[i+2];
+      end
+      count_d = count_q - CountW'(2);
+    end else if (pop) begin
+      for (int unsigned i = 0; i + 1 < Slots; i++) begin
+        slot_d[i] = slot_q[i+1];
+      end
+      count_d = count_q - 1'b1;
+    end
+    if (push) begin
+      slot_d[count_d] = rsp_entry;
+      count_d         = count_d + 1'b1;
+    end
+  end
+
+  assign overrun_d = past || (rsp_use && !rsp_fatal_i && (!rsp_kind_ok || rsp_next_bad))
+                  || (list_start_i && leftover);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q     <= '0;
+      list_next_q <= 1'b0;
+      list_bank_q <= 1'b0;
+      ptr_q       <= '0;
+      ptr_valid_q <= 1'b0;
+      pending_q   <= 1'b0;
+      drop_q      <= 1'b0;
+      overrun_o   <= 1'b0;
+      fatal_o     <= 1'b0;
+    end else begin
+      overrun_o <= overrun_d && !flush_i;
+      fatal_o   <= rsp_use && rsp_fatal_i && !flush_i && !list_start_i;
+      if (gnt_i) begin
+        pending_q <= 1'b1;
+      end else if (rsp_valid_i) begin
+        pending_q <= 1'b0;
+      end
+      if (rsp_valid_i) begin
+        drop_q <= 1'b0;
+      end
+      if (flush_i || list_start_i) begin
+        count_q     <= '0;
+        list_next_q <= list_start_i;
+        list_bank_q <= list_bank_i;
+        ptr_q       <= list_root_i;
+        ptr_valid_q <= list_start_i && list_root_i != PtrNull;
+        drop_q      <= gnt_i || (pending_q && !rsp_valid_i);
+      end else begin
+        count_q <= count_d;
+        if (cycle_start_i) begin
+          list_next_q <= 1'b0;
+        end
+        if (rsp_use) begin
+          ptr_q       <= rsp_entry.next;
+          ptr_valid_q <= push && rsp_entry.next != PtrNull && !rsp_next_bad;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_q <= slot_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_q       <= 1'b0;
+      fire_entry_q <= '0;
+      fire_mode_q  <= '0;
+      fire_seq_q   <= '0;
+    end else begin
+      fire_q <= (due || zero_next) && !flush_i && !list_start_i;
+      if (zero_next) begin
+        fire_entry_q <= slot_q[1];
+        fire_mode_q  <= mode_i;
+        fire_seq_q   <= time_i.cycle[SeqW-1:0];
+      end else if (due) begin
+        fire_entry_q <= head;
+        fire_mode_q  <= mode_i;
+        fire_seq_q   <= time_i.cycle[SeqW-1:0];
+      end
+    end
+  end
+
+  // outputs
+  assign fire_power = ppn_power_entry_t'(fire_entry_q);
+
+  always_comb begin
+    inj_cmd_o     = '0;
+    power_valid_o = 1'b0;
+    power_op_o    = fire_power.op;
+    power_level_o = fire_power.level;
+    out_instant   = fire_entry_q.instant;
+    if (zero_fire) begin
+      inj_cmd_o.valid    = head.kind == EntryTx;
+      inj_cmd_o.dst      = head.tile;
+      inj_cmd_o.port     = head.port;
+      inj_cmd_o.route    = head.route;
+      inj_cmd_o.words_m1 = head.words_m1;
+      inj_cmd_o.mode     = mode_i;
+      inj_cmd_o.seq      = time_i.cycle[SeqW-1:0];
+      power_valid_o      = head.kind == EntryPower;
+      power_op_o         = head_power.op;
+      power_level_o      = head_power.level;
+      out_instant        = '0;
+    end else if (fire_q) begin
+      inj_cmd_o.valid    = fire_entry_q.kind == EntryTx;
+      inj_cmd_o.dst      = fire_entry_q.tile;
+      inj_cmd_o.port     = fire_entry_q.port;
+      inj_cmd_o.route    = fire_entry_q.route;
+      inj_cmd_o.words_m1 = fire_entry_q.words_m1;
+      inj_cmd_o.mode     = fire_mode_q;
+      inj_cmd_o.seq      = fire_seq_q;
+      power_valid_o      = fire_entry_q.kind == EntryPower;
+    end
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   inj_cmd_o.valid || power_valid_o |-> time_i.tick == out_instant);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(zero_fire && fire_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Slots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !pop || count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> pop || count_q != CountW'(Slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> !pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({zero_fire, due, past}));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
