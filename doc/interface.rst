@@ -545,9 +545,15 @@ Tile AXI port
 -------------
 
 Every tile port is an AXI4 slave with 64-bit data. Every beat must be 64 bits
-(``AxSIZE`` 3) with all byte strobes set, and bursts are INCR, WRAP or FIXED.
-An access that breaks a rule below ends with SLVERR and has no effect. An
-address in no region ends with DECERR. Writes are carried out in the order
+(``AxSIZE`` 3) at an aligned address with all byte strobes set, and bursts
+are INCR, WRAP (2, 4, 8 or 16 beats) or FIXED. An access that breaks a rule
+below ends with SLVERR and has no effect. An address in no region ends with
+DECERR: 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1188 to 0x11FF and everything
+from 0x1230. Words 10 to 15 of an RX buffer's slot are outside the buffer and
+end with SLVERR. Registers take single-beat accesses only, and a write to a
+read-only register ends with SLVERR. Up to eight writes and eight reads can
+be outstanding. After a NoC reset every access accepted before it ends with
+SLVERR, even a write that was carried out before its response was lost. Writes are carried out in the order
 their AW was accepted and reads in AR order. The order between a read and a
 write is free, and responses keep AXI ID ordering.
 
@@ -595,20 +601,29 @@ BE queues
 
 A write burst to BE_TX carries one packet: beat 0 is a descriptor
 (destination in bits 3:0, VC in bit 4, payload words in bits 11:8) and beats 1
-to ``words`` the payload. The burst must have exactly ``words + 1`` beats. AW
-is held until the send queue has room for the whole packet. A read burst at
+to ``words`` the payload. The burst must have exactly ``words + 1`` beats,
+and a descriptor with zero or more than eight words, or a destination that is
+the own tile or outside the mesh, ends with SLVERR. AW is held until the send
+queue has room for a packet of the largest size and the previous BE_TX burst
+has had its response. A read of BE_TX returns zero. A read burst at
 BE_RX returns the oldest packet, descriptor first (``valid`` in bit 31, source
 in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in bit 12) and then its
 payload, beats past the packet return zero, and the packet is removed at the
-burst's end. An empty queue returns a zero descriptor and removes nothing.
+burst's end. The burst is INCR of up to 16 beats or FIXED of any length. An
+empty queue returns a zero descriptor and removes nothing. Packets keep their
+order within a VC, and the two VCs may overtake each other. A packet with a
+bad CRC, a poisoned flit, a wrong length or another destination is discarded
+at the ejector, so the poisoned bit of a descriptor is always zero.
 
 Interrupts
 ~~~~~~~~~~
 
 IRQ_STATUS bits: 0 BE_RX (the receive queue is not empty, level), 1 RX_NEW (a
 message was published into an RX buffer), 2 TT_STOPPED, 3 TIME_LOST. Bits 1 to
-3 are sticky until written with one. ``irq_tile`` is the OR of IRQ_STATUS and
-IRQ_ENABLE. TILE_STATUS bits: 0 running, 1 active bank, 4:2 mode, 5 time
+3 are sticky until written with one. ``irq_tile`` is set when any bit is set
+in both IRQ_STATUS and IRQ_ENABLE. TT_STOPPED is set when TILE_STATUS bit 7
+rises and TIME_LOST when bit 6 rises. EVENTS, IRQ_ENABLE and the sticky bits
+are cleared by either reset. TILE_STATUS bits: 0 running, 1 active bank, 4:2 mode, 5 time
 valid, 6 fail-silent, 7 TT stopped, 8 cut off.
 
 APB registers

@@ -1,0 +1,1 @@
+dv/unit/ni/tb_ni.sv

@@ -1,0 +1,1728 @@
+module tb_ni;
+
+  import ppn_pkg::*;
+
+  import "DPI-C" function void ni_crc_clear();
+  import "DPI-C" function void ni_crc_push(input longint unsigned word);
+  import "DPI-C" function int unsigned ni_crc_value();
+
+  localparam ppn_cfg_t Cfg = PpnDefaultCfg;
+  localparam int unsigned Tile = 5;
+  localparam int unsigned NocHalf = 1500;
+  localparam int unsigned CycleLen = 100;
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam logic [63:0] Epoch = 64'h0000_0123_4567_0000;
+
+  typedef logic [63:0] word_t;
+
+  // clocks, resets and time base
+  logic                   clk;
+  logic                   aclk;
+  logic                   rst_n;
+  logic                   aresetn;
+  int unsigned            seed;
+  int unsigned            acl_half;
+  longint unsigned        cyc;
+  logic            [63:0] now_q;
+  ppn_time_t              time_base;
+  int unsigned            noc_epoch;
+  int unsigned            failures;
+
+  task automatic fail(input string msg);
+    $display("FAIL tb_ni: %s (cycle %0d)", msg, cyc);
+    failures++;
+    $fatal(1, "tb_ni failed");
+  endtask
+
+  function automatic int unsigned rnd(input int unsigned n);
+    return (n == 0) ? 0 : $urandom % n;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    acl_half = 1100 + $urandom % 3000;
+    $display("tb_ni: seed %0d, tile clock half period %0d ps", seed, acl_half);
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #(NocHalf) clk = ~clk;
+  end
+
+  initial begin
+    aclk = 1'b0;
+    #(7);
+    forever #(acl_half) aclk = ~aclk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WatchdogCycles) begin
+      fail("watchdog expired");
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !live) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1;
+    end
+  end
+
+  always_comb begin
+    time_base          = '0;
+    time_base.running  = 1'b1;
+    time_base.now      = now_q;
+    time_base.tick     = TickW'(now_q % CycleLen);
+    time_base.cycle    = CycleW'(now_q / CycleLen);
+    time_base.boundary = time_base.tick == '0;
+  end
+
+  // device under test
+  ppn_axi_req_t             req;
+  ppn_axi_rsp_t             rsp;
+  logic                     irq;
+  ppn_inj_cmd_t             inj_cmd;
+  ppn_sync_cmd_t            sync_cmd;
+  ppn_flit_t                out_flit;
+  ppn_credit_t              out_credit;
+  ppn_flit_t                in_flit;
+  ppn_credit_t              in_credit;
+  ppn_sync_rx_t             sync_rx;
+  ppn_cfg_req_t             cfg_req;
+  ppn_cfg_rsp_t             cfg_rsp;
+  logic          [    15:0] tile_status;
+  logic          [CtxW-1:0] events;
+  logic                     be_drop;
+  logic                     tt_enable;
+  logic          [    15:0] be_stall_limit;
+
+  ppn_ni #(
+      .Cfg   (Cfg),
+      .TileId(Tile)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .aclk_i          (aclk),
+      .aresetn_i       (aresetn),
+      .axi_req_i       (req),
+      .axi_rsp_o       (rsp),
+      .irq_o           (irq),
+      .time_i          (time_base),
+      .inj_cmd_i       (inj_cmd),
+      .sync_cmd_i      (sync_cmd),
+      .out_flit_o      (out_flit),
+      .out_credit_i    (out_credit),
+      .in_flit_i       (in_flit),
+      .in_credit_o     (in_credit),
+      .sync_rx_o       (sync_rx),
+      .cfg_req_i       (cfg_req),
+      .cfg_rsp_o       (cfg_rsp),
+      .tile_status_i   (tile_status),
+      .events_o        (events),
+      .be_drop_o       (be_drop),
+      .tt_enable_i     (tt_enable),
+      .be_stall_limit_i(be_stall_limit)
+  );
+
+  // shared helpers
+  function automatic logic [3:0] hops_of(input logic [RouteW-1:0] route);
+    for (int i = 0; i < int'(RouteCodes); i++) begin
+      if (route[2*i+:2] == 2'd3) begin
+        return 4'(i);
+      end
+    end
+    return 4'(MaxHops);
+  endfunction
+
+  function automatic logic [RouteW-1:0] random_route();
+    logic [RouteW-1:0] route;
+    int unsigned hops;
+    route = '0;
+    hops  = 1 + rnd(12);
+    for (int i = 0; i < int'(hops); i++) begin
+      route[2*i+:2] = 2'(rnd(3));
+    end
+    route[2*hops+:2] = 2'd3;
+    return route;
+  endfunction
+
+  function automatic logic [31:0] crc_of(input word_t head, input word_t payload[$]);
+    ni_crc_clear();
+    ni_crc_push({head[63:RouteW], {RouteW{1'b0}}});
+    foreach (payload[i]) begin
+      ni_crc_push(payload[i]);
+    end
+    return ni_crc_value();
+  endfunction
+
+  function automatic word_t make_head(
+      input logic [RouteW-1:0] route, input int unsigned src, input int unsigned dst,
+      input int unsigned port, input int unsigned seq, input int unsigned mode,
+      input int unsigned words, input int unsigned kind, input bit startup);
+    ppn_head_t head;
+    head         = '0;
+    head.route   = route;
+    head.src     = TileIdW'(src);
+    head.dst     = TileIdW'(dst);
+    head.port    = PortW'(port);
+    head.seq     = SeqW'(seq);
+    head.mode    = ModeW'(mode);
+    head.words   = WordsW'(words);
+    head.kind    = 3'(kind);
+    head.hops    = hops_of(route);
+    head.startup = startup;
+    return head;
+  endfunction
+
+  // BE route table as loaded
+  logic [RouteW-1:0] routes[16];
+
+  // config bus
+  task automatic cfg_access(input bit write, input logic [11:0] addr,
+                            input logic [EntryW-1:0] wdata, output logic [EntryW-1:0] rdata,
+                            output bit err);
+    int unsigned wait_cycles;
+    @(negedge clk);
+    cfg_req        = '0;
+    cfg_req.valid  = 1'b1;
+    cfg_req.write  = write;
+    cfg_req.tile   = TileIdW'(Tile);
+    cfg_req.target = 3'(CfgRoute);
+    cfg_req.addr   = addr;
+    cfg_req.wdata  = wdata;
+    @(negedge clk);
+    cfg_req = '0;
+    wait_cycles = 0;
+    while (!cfg_rsp.ack) begin
+      @(negedge clk);
+      if (++wait_cycles > 20) fail("config bus gave no ack");
+    end
+    rdata = cfg_rsp.rdata;
+    err   = cfg_rsp.err;
+    @(negedge clk);
+    if (cfg_rsp.ack) fail("config bus gave a second ack");
+  endtask
+
+  task automatic load_routes();
+    logic [EntryW-1:0] rdata;
+    logic [RouteW-1:0] route;
+    bit err;
+    bit sched_was;
+    sched_was = sched_on;
+    sched_on  = 1'b0;
+    for (int d = 0; d < 16; d++) begin
+      route = random_route();
+      cfg_access(1'b1, 12'(d), EntryW'(route), rdata, err);
+      if (err) fail("route write refused");
+      routes[d] = route;
+    end
+    sched_on = sched_was;
+    for (int d = 0; d < 16; d++) begin
+      cfg_access(1'b0, 12'(d), '0, rdata, err);
+      if (err || rdata != EntryW'(routes[d])) fail($sformatf("route %0d read back %h", d, rdata));
+    end
+    cfg_access(1'b0, 12'h010, '0, rdata, err);
+    if (!err) fail("route table address 0x10 not refused");
+  endtask
+
+  // TX buffer model: candidate copies the injector may send
+  typedef struct {
+    word_t       data[8];
+    logic [7:0]  defined;
+    bit          definite;
+    int unsigned tag;
+  } tx_copy_t;
+
+  tx_copy_t    tx_copies [16] [$];
+  bit          tx_unknown[16];
+  int unsigned tx_tag;
+
+  // scheduled messages the injector owes
+  typedef struct {
+    longint unsigned instant;
+    word_t           head;
+    int unsigned     port;
+    int unsigned     words;
+    word_t           word0;
+    word_t           word1;
+    bit              unknown;
+    bit              startup;
+    tx_copy_t        copies[$];
+  } tt_expect_t;
+
+  tt_expect_t tt_expect[$];
+  int unsigned tt_sent;
+  int unsigned tt_payload_checked;
+  int unsigned tx_reads_checked;
+  int unsigned sync_sent;
+
+  // BE packets the injector owes
+  typedef struct {
+    int unsigned dst;
+    int unsigned vc;
+    word_t       payload[$];
+    bit          maybe;
+  } be_packet_t;
+
+  be_packet_t      be_tx_expect     [$];
+  int unsigned     be_tx_seen;
+  int unsigned     be_missing_flits;
+  int unsigned     be_rx_read;
+
+  // scheduler model
+  bit              sched_on;
+  bit              sched_sync_only;
+  longint unsigned next_instant;
+  int unsigned     busy_until;
+
+  always @(negedge clk) begin
+    inj_cmd  <= '0;
+    sync_cmd <= '0;
+    if (live && rst_n && sched_on && cyc >= next_instant) begin
+      tt_expect_t e;
+      int unsigned pick;
+      int unsigned port;
+      int unsigned words;
+      logic [RouteW-1:0] route;
+      int unsigned dst;
+      bit enable;
+      pick = rnd(100);
+      dst = rnd(16);
+      enable = rnd(10) != 0;
+      tt_enable <= enable;
+      if (pick < 8 || sched_sync_only) begin
+        // start-up sync from the time base
+        sync_cmd.valid <= 1'b1;
+        sync_cmd.dst   <= 4'(dst);
+        sync_cmd.epoch <= Epoch;
+        e.instant = cyc;
+        e.head = make_head(routes[dst], Tile, dst, 16, int'(time_base.cycle[7:0]), 0, 2, 1, 1'b1);
+        e.startup = 1'b1;
+        e.port = 16;
+        e.words = 2;
+        e.word0 = now_q;
+        e.word1 = Epoch;
+        e.unknown = 1'b0;
+        e.copies = {};
+        tt_expect.push_back(e);
+        words = 2;
+      end else begin
+        if (pick < 75) port = rnd(16);
+        else if (pick < 85) port = 16;
+        else port = 17 + rnd(3);
+        words = (port == 16) ? 2 : 1 + rnd(8);
+        route = random_route();
+        inj_cmd.valid    <= 1'b1;
+        inj_cmd.dst      <= 4'(dst);
+        inj_cmd.port     <= 5'(port);
+        inj_cmd.route    <= route;
+        inj_cmd.words_m1 <= 3'(words - 1);
+        inj_cmd.mode     <= 3'(rnd(8));
+        inj_cmd.seq      <= 8'(rnd(256));
+        if (enable) begin
+          e.instant = cyc;
+          e.head    = '0;
+          e.startup = 1'b0;
+          e.port    = port;
+          e.words   = words;
+          e.word0   = (port == 16) ? now_q : '0;
+          e.word1   = (port == 16) ? {time_base.cycle, time_base.tick} : '0;
+          e.unknown = (port < 16) ? tx_unknown[port] : 1'b0;
+          e.copies  = {};
+          if (port < 16) e.copies = tx_copies[port];
+          tt_expect.push_back(e);
+        end
+      end
+      next_instant = cyc + words + 2 + rnd(24);
+      busy_until   = int'(cyc) + words + 2;
+    end else if (live && rst_n && sched_on && int'(cyc) < busy_until - 1 && rnd(200) == 0) begin
+      // a command while a message is in flight is ignored
+      inj_cmd.valid    <= 1'b1;
+      inj_cmd.port     <= 5'(rnd(16));
+      inj_cmd.words_m1 <= 3'd0;
+      inj_cmd.route    <= random_route();
+    end
+  end
+
+  // injection monitor and credit return
+  int unsigned     credit_due    [2] [$];
+  bit              tt_open;
+  tt_expect_t      tt_cur;
+  word_t           tt_words      [$];
+  word_t           tt_head_seen;
+  longint unsigned tt_last_cycle;
+  bit              be_open;
+  word_t           be_head_seen;
+  word_t           be_words      [$];
+  int unsigned     be_vc_seen;
+  ppn_inj_cmd_t    inj_cmd_q;
+
+  always @(posedge clk) begin
+    inj_cmd_q <= inj_cmd;
+    if (be_drop) be_drop_count <= be_drop_count + 1;
+  end
+
+  task automatic check_tt_head();
+    ppn_head_t h;
+    ppn_head_t e;
+    if (tt_expect.size() == 0) fail("TT head with no scheduled message");
+    tt_cur = tt_expect.pop_front();
+    h = ppn_head_t'(out_flit.data);
+    if (tt_cur.instant + 1 != cyc) begin
+      fail($sformatf("TT head on cycle %0d for instant %0d", cyc, tt_cur.instant));
+    end
+    if (tt_cur.startup) begin
+      e = ppn_head_t'(tt_cur.head);
+      if (h.route != e.route || h.dst != e.dst || h.kind != 3'd1 || h.words != 4'd2 ||
+          h.hops != e.hops || h.port != 5'd16 || h.src != 4'(Tile)) begin
+        fail($sformatf("start-up sync head %h, expected %h", out_flit.data, tt_cur.head));
+      end
+    end else begin
+      if (h.src != 4'(Tile) || h.dst != inj_cmd_q.dst || h.port != inj_cmd_q.port ||
+          h.route != inj_cmd_q.route || h.seq != inj_cmd_q.seq || h.mode != inj_cmd_q.mode ||
+          h.words != 4'(tt_cur.words) || h.hops != hops_of(
+              inj_cmd_q.route
+          ) || h.startup || h.kind != ((tt_cur.port < 16) ? 3'd0 : 3'(tt_cur.port - 15)) ||
+              h.spare != '0) begin
+        fail($sformatf("TT head %h does not match its command", out_flit.data));
+      end
+    end
+  endtask
+
+  task automatic check_tt_message(input word_t tail);
+    logic [31:0] crc;
+    bit          matched;
+    crc = crc_of(tt_head_seen, tt_words);
+    if (tail != {32'd0, crc}) fail($sformatf("TT tail %h, zlib %h", tail, crc));
+    if (tt_words.size() != tt_cur.words) fail("TT message length");
+    if (tt_cur.port < 16) begin
+      if (!tt_cur.unknown) begin
+        matched = 1'b0;
+        foreach (tt_cur.copies[c]) begin
+          bit same = 1'b1;
+          for (int w = 0; w < int'(tt_cur.words); w++) begin
+            if (tt_cur.copies[c].defined[w] && tt_cur.copies[c].data[w] != tt_words[w]) same = 1'b0;
+          end
+          if (same) matched = 1'b1;
+        end
+        if (tt_cur.copies.size() != 0) begin
+          tt_payload_checked++;
+          if (!matched)
+            fail($sformatf("TX buffer %0d sent a payload that was never published", tt_cur.port));
+        end
+      end
+    end else if (tt_cur.port == 16) begin
+      sync_sent++;
+      if (tt_words[0] != tt_cur.word0 || tt_words[1] != tt_cur.word1) begin
+        fail($sformatf(
+             "sync payload %h %h, expected %h %h",
+             tt_words[0],
+             tt_words[1],
+             tt_cur.word0,
+             tt_cur.word1
+             ));
+      end
+    end else begin
+      foreach (tt_words[w]) if (tt_words[w] != '0) fail("internal source payload not zero");
+    end
+    tt_sent++;
+  endtask
+
+  task automatic check_be_packet(input word_t tail);
+    ppn_head_t h;
+    be_packet_t e;
+    logic [31:0] crc;
+    h   = ppn_head_t'(be_head_seen);
+    crc = crc_of(be_head_seen, be_words);
+    if (tail != {32'd0, crc}) fail("BE tail CRC");
+    forever begin
+      bit same;
+      if (be_tx_expect.size() == 0) fail("BE packet sent that was never written");
+      e = be_tx_expect.pop_front();
+      same = h.dst == 4'(e.dst) && be_vc_seen == e.vc && h.words == 4'(e.payload.size()) &&
+             be_words == e.payload;
+      if (same) break;
+      if (!e.maybe) fail($sformatf("BE packet to %0d does not match the send queue", h.dst));
+    end
+    if (h.route != routes[h.dst] || h.src != 4'(Tile) || h.kind != 3'd5 || h.port != '0 ||
+        h.hops != hops_of(
+            routes[h.dst]
+        )) begin
+      fail($sformatf("BE head %h", be_head_seen));
+    end
+    be_tx_seen++;
+  endtask
+
+  always @(negedge clk) begin
+    // credits come back from the router model after a random delay
+    for (int v = 0; v < 2; v++) begin
+      out_credit.credit[v] <= 1'b0;
+      if (credit_due[v].size() != 0 && credit_due[v][0] <= cyc) begin
+        void'(credit_due[v].pop_front());
+        out_credit.credit[v] <= 1'b1;
+      end
+      out_credit.empty[v] <= credit_due[v].size() == 0;
+    end
+    if (!rst_n || !live) begin
+      tt_open = 1'b0;
+      be_open = 1'b0;
+    end else if (out_flit.valid && out_flit.cls) begin
+      if (out_flit.head) begin
+        if (tt_open) fail("TT head inside a TT message");
+        check_tt_head();
+        tt_open       = 1'b1;
+        tt_head_seen  = out_flit.data;
+        tt_words      = {};
+        tt_last_cycle = cyc;
+      end else begin
+        if (!tt_open || tt_last_cycle + 1 != cyc) fail("TT flit off its slot");
+        tt_last_cycle = cyc;
+        if (out_flit.tail) begin
+          tt_open = 1'b0;
+          check_tt_message(out_flit.data);
+        end else begin
+          tt_words.push_back(out_flit.data);
+        end
+      end
+    end else begin
+      if (tt_open) fail("gap inside a TT message");
+      if (tt_expect.size() != 0 && tt_expect[0].instant + 1 < cyc) begin
+        fail($sformatf("scheduled message of instant %0d never started", tt_expect[0].instant));
+      end
+      if (out_flit.valid) begin
+        credit_due[out_flit.vc].push_back(int'(cyc) + 1 + rnd(6));
+        if (out_flit.head) begin
+          if (be_open) fail("BE head inside a BE packet");
+          be_open      = 1'b1;
+          be_head_seen = out_flit.data;
+          be_words     = {};
+          be_vc_seen   = out_flit.vc;
+        end else begin
+          if (!be_open || out_flit.vc != be_vc_seen) fail("BE flit outside its packet");
+          if (out_flit.tail) begin
+            be_open = 1'b0;
+            check_be_packet(out_flit.data);
+          end else begin
+            be_words.push_back(out_flit.data);
+          end
+        end
+      end
+    end
+  end
+
+  // arrivals on the ejection link
+  typedef struct {
+    ppn_flit_t   flits[$];
+    bit          good;
+    int unsigned buffer;
+    bit          to_sync;
+  } arrival_t;
+
+  typedef struct {
+    int unsigned words;
+    int unsigned seq;
+    int unsigned mode;
+    int unsigned src;
+    word_t       payload[8];
+    word_t       arrival;
+  } rx_msg_t;
+
+  typedef struct {
+    longint unsigned when;
+    int unsigned     buffer;
+    bit              to_sync;
+    rx_msg_t         msg;
+    word_t           word0;
+    word_t           word1;
+    int unsigned     hops;
+    bit              startup;
+  } publish_t;
+
+  arrival_t    tt_arrivals      [ $];
+  arrival_t    be_arrivals      [ $];
+  publish_t    publish_expect   [ $];
+  rx_msg_t     rx_published     [16] [$];
+  be_packet_t  be_rx_sent       [ $];
+  int unsigned rx_publish_count;
+  int unsigned sync_rx_count;
+  int unsigned be_drop_count;
+  int unsigned in_credits       [ 2];
+  bit          drive_on;
+
+  function automatic arrival_t make_tt_arrival(input int unsigned port, input int unsigned words,
+                                               input int unsigned fault);
+    arrival_t a;
+    word_t    payload[$];
+    word_t    head;
+    int unsigned dst;
+    int unsigned kind;
+    ppn_flit_t f;
+    dst  = (fault == 1) ? (Tile + 1) % 16 : Tile;
+    kind = (port < 16) ? 0 : (port == 16) ? 1 : port - 15;
+    head = make_head('0, rnd(16), dst, port, rnd(256), rnd(8), words, kind, rnd(2));
+    for (int i = 0; i < int'(words); i++) payload.push_back({$urandom, $urandom});
+    f = '0;
+    f.valid = 1'b1;
+    f.cls = 1'b1;
+    f.head = 1'b1;
+    f.data = head;
+    a.flits.push_back(f);
+    foreach (payload[i]) begin
+      f = '0;
+      f.valid = 1'b1;
+      f.cls = 1'b1;
+      f.data = payload[i];
+      if (!(fault == 4 && i == int'(words) - 1)) a.flits.push_back(f);
+    end
+    f = '0;
+    f.valid  = 1'b1;
+    f.cls    = 1'b1;
+    f.tail   = 1'b1;
+    f.data   = {32'd0, crc_of(head, payload)};
+    if (fault == 2) f.data = f.data ^ (word_t'(1) << rnd(32));
+    if (fault == 3) f.poison = 1'b1;
+    a.flits.push_back(f);
+    a.good    = fault == 0 && (port < 17);
+    a.buffer  = port;
+    a.to_sync = port == 16;
+    return a;
+  endfunction
+
+  function automatic arrival_t make_be_arrival(input int unsigned words, input int unsigned vc,
+                                               input bit bad);
+    arrival_t a;
+    word_t    payload[$];
+    word_t    head;
+    ppn_flit_t f;
+    be_packet_t p;
+    head = make_head('0, rnd(16), Tile, 0, 0, 0, words, 5, 1'b0);
+    for (int i = 0; i < int'(words); i++) payload.push_back({$urandom, $urandom});
+    f = '0;
+    f.valid = 1'b1;
+    f.vc    = 1'(vc);
+    f.head  = 1'b1;
+    f.data  = head;
+    a.flits.push_back(f);
+    foreach (payload[i]) begin
+      f.head = 1'b0;
+      f.data = payload[i];
+      a.flits.push_back(f);
+    end
+    f.tail = 1'b1;
+    f.data = {32'd0, crc_of(head, payload)};
+    if (bad) f.poison = 1'b1;
+    a.flits.push_back(f);
+    a.good   = !bad;
+    a.buffer = vc;
+    return a;
+  endfunction
+
+  // one link, TT first, BE in the gaps
+  arrival_t tt_cur_arrival;
+  arrival_t be_cur_arrival;
+  int unsigned tt_index;
+  int unsigned be_index;
+  bit tt_driving;
+  bit be_driving;
+
+  always @(negedge clk) begin
+    ppn_flit_t f;
+    f = FlitIdle;
+
+    if (!rst_n || !live) begin
+      tt_driving  = 1'b0;
+      be_driving  = 1'b0;
+      tt_arrivals = {};
+      be_arrivals = {};
+      in_credits  = '{Cfg.vc_depth, Cfg.vc_depth};
+    end else if (drive_on) begin
+      if (!tt_driving && tt_arrivals.size() != 0) begin
+        tt_cur_arrival = tt_arrivals.pop_front();
+        if ($test$plusargs("TRACE"))
+          $display(
+              "cycle %0d: TT arrival %h good %0d, %0d flits",
+              cyc,
+              tt_cur_arrival.flits[0].data,
+              tt_cur_arrival.good,
+              tt_cur_arrival.flits.size()
+          );
+        tt_driving = 1'b1;
+        tt_index   = 0;
+      end
+      if (tt_driving) begin
+        f = tt_cur_arrival.flits[tt_index];
+        tt_index++;
+        if (tt_index == tt_cur_arrival.flits.size()) begin
+          tt_driving = 1'b0;
+          if (tt_cur_arrival.good) begin
+            publish_t  p;
+            ppn_head_t h;
+            h = ppn_head_t'(tt_cur_arrival.flits[0].data);
+            p.when    = cyc + 4;
+            p.buffer  = tt_cur_arrival.buffer;
+            p.to_sync = tt_cur_arrival.to_sync;
+            p.msg.words = h.words;
+            p.msg.seq   = h.seq;
+            p.msg.mode  = h.mode;
+            p.msg.src   = h.src;
+            for (int w = 0; w < 8; w++) begin
+              p.msg.payload[w] = (w < int'(h.words)) ? tt_cur_arrival.flits[w+1].data : '0;
+            end
+            p.word0 = tt_cur_arrival.flits[1].data;
+            p.word1 = (h.words > 1) ? tt_cur_arrival.flits[2].data : '0;
+            p.hops = h.hops;
+            p.startup = h.startup;
+            publish_expect.push_back(p);
+          end
+        end
+      end else begin
+        if (!be_driving && be_arrivals.size() != 0) begin
+          be_cur_arrival = be_arrivals.pop_front();
+          be_driving = 1'b1;
+          be_index = 0;
+          if (be_cur_arrival.good) begin
+            be_packet_t p;
+            ppn_head_t  h;
+            h = ppn_head_t'(be_cur_arrival.flits[0].data);
+            p.dst = h.src;
+            p.vc = be_cur_arrival.buffer;
+            p.payload = {};
+            for (int w = 0; w < int'(h.words); w++)
+            p.payload.push_back(be_cur_arrival.flits[w+1].data);
+            p.maybe = 1'b0;
+            be_rx_sent.push_back(p);
+          end
+        end
+        if (be_driving && in_credits[be_cur_arrival.buffer] != 0 && rnd(4) != 0) begin
+          f = be_cur_arrival.flits[be_index];
+          in_credits[be_cur_arrival.buffer]--;
+          be_index++;
+          if (be_index == be_cur_arrival.flits.size()) be_driving = 1'b0;
+        end
+      end
+    end
+    // a returned credit is usable from the next cycle, as behind a router output register
+    for (int v = 0; v < 2; v++) begin
+      if (in_credit.credit[v] && rst_n) in_credits[v]++;
+    end
+    in_flit <= f;
+  end
+
+  // publication monitor: exact tick, arrival time and sync hand-over
+  always @(negedge clk) begin
+    bit expect_buffer;
+    bit expect_sync;
+    expect_buffer = 1'b0;
+    expect_sync   = 1'b0;
+    if (!rst_n || !live) begin
+      publish_expect = {};
+    end else begin
+      if (publish_expect.size() != 0 && publish_expect[0].when < cyc) fail("publication missed");
+      if (publish_expect.size() != 0 && publish_expect[0].when == cyc) begin
+        publish_t p;
+        p = publish_expect.pop_front();
+        if (p.to_sync) begin
+          expect_sync = 1'b1;
+          if (!sync_rx.valid || sync_rx.word0 != p.word0 || sync_rx.word1 != p.word1 ||
+              sync_rx.words != 4'(p.msg.words) || sync_rx.hops != 4'(p.hops) ||
+              sync_rx.startup != p.startup) begin
+            fail($sformatf(
+                 "sync hand-over %p, expected %h %h words %0d hops %0d",
+                 sync_rx,
+                 p.word0,
+                 p.word1,
+                 p.msg.words,
+                 p.hops
+                 ));
+          end
+          sync_rx_count++;
+        end else begin
+          expect_buffer = 1'b1;
+          if (!dut.rx_publish || dut.rx_publish_buf != 4'(p.buffer)) begin
+            fail($sformatf("RX buffer %0d not published on tick L", p.buffer));
+          end
+          p.msg.arrival = now_q;
+          rx_published[p.buffer].push_back(p.msg);
+          rx_publish_count++;
+        end
+      end
+      if (dut.rx_publish && !expect_buffer)
+        fail("RX publication off its tick or after a bad check");
+      if (sync_rx.valid && !expect_sync) fail("sync hand-over off its tick");
+    end
+  end
+
+  // tile port master
+  logic              aw_hs;
+  logic              w_hs;
+  logic              ar_hs;
+  logic              b_hs;
+  logic        [3:0] b_id_c;
+  logic        [1:0] b_resp_c;
+  logic              r_hs;
+  logic        [3:0] r_id_c;
+  word_t             r_data_c;
+  logic        [1:0] r_resp_c;
+  logic              r_last_c;
+  int unsigned       ready_bias;
+
+  always @(posedge aclk) begin
+    aw_hs    <= req.aw_valid && rsp.aw_ready;
+    w_hs     <= req.w_valid && rsp.w_ready;
+    ar_hs    <= req.ar_valid && rsp.ar_ready;
+    b_hs     <= rsp.b_valid && req.b_ready;
+    b_id_c   <= rsp.b_id;
+    b_resp_c <= rsp.b_resp;
+    r_hs     <= rsp.r_valid && req.r_ready;
+    r_id_c   <= rsp.r_id;
+    r_data_c <= rsp.r_data;
+    r_resp_c <= rsp.r_resp;
+    r_last_c <= rsp.r_last;
+    if (live && aresetn && !rst_n && (rsp.aw_ready || rsp.w_ready || rsp.ar_ready)) begin
+      fail("tile port ready while the NoC side is in reset");
+    end
+    if (live && !aresetn && (rsp.aw_ready || rsp.w_ready || rsp.ar_ready || rsp.b_valid || rsp.r_valid)) begin
+      fail($sformatf(
+           "tile port active while in reset %b%b%b%b%b",
+           rsp.aw_ready,
+           rsp.w_ready,
+           rsp.ar_ready,
+           rsp.b_valid,
+           rsp.r_valid
+           ));
+    end
+  end
+
+  always @(negedge aclk) begin
+    req.b_ready <= aresetn && rnd(100) >= ready_bias;
+    req.r_ready <= aresetn && rnd(100) >= ready_bias;
+  end
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic [3:0]  id;
+  } ax_t;
+
+  typedef enum int {
+    WrTx,
+    WrBe,
+    WrOther
+  } wr_kind_e;
+
+  typedef struct {
+    logic [3:0]  id;
+    logic [1:0]  resp;
+    int unsigned epoch;
+    wr_kind_e    kind;
+    int unsigned buffer;
+    int unsigned tag;
+  } b_expect_t;
+
+  b_expect_t b_expect[$];
+  int unsigned reset_errors;
+  bit live;
+  int unsigned b_checked;
+  int unsigned r_checked;
+  int unsigned errors_checked;
+
+  // the specification's access rules, written independently of the RTL
+  function automatic logic [1:0] expected_resp(input ax_t a, input bit write, input bit strobes_ok);
+    int unsigned off;
+    int unsigned word;
+    int unsigned first;
+    int unsigned last;
+    bit wrap_ok;
+    off = a.addr;
+    wrap_ok = a.len == 1 || a.len == 3 || a.len == 7 || a.len == 15;
+    if (!(off < 'h400 || (off >= 'h800 && off < 'h1000) || (off >= 'h1000 && off < 'h1080) ||
+          (off >= 'h1100 && off < 'h1180) || off == 'h1180 ||
+          (off >= 'h1200 && off <= 'h1228 && off % 8 == 0))) begin
+      return (off >= 'h1200 && off <= 'h1228) ? AxiRespSlverr : AxiRespDecerr;
+    end
+    if (a.size != 3 || a.burst == 3 || off % 8 != 0 || (a.burst == AxiBurstWrap && !wrap_ok)) begin
+      return AxiRespSlverr;
+    end
+    if (write && !strobes_ok) return AxiRespSlverr;
+    if (off < 'h400) begin
+      word = (off % 64) / 8;
+      if (write) return (word == 0 && a.len <= 7) ? AxiRespOkay : AxiRespSlverr;
+      first = (a.burst == AxiBurstWrap) ? word / (a.len + 1) * (a.len + 1) : word;
+      last  = (a.burst == AxiBurstFixed) ? word : first + a.len;
+      return (last <= 7) ? AxiRespOkay : AxiRespSlverr;
+    end
+    if (off < 'h1000) begin
+      word = (off % 128) / 8;
+      if (write) return AxiRespSlverr;
+      first = (a.burst == AxiBurstWrap) ? word / (a.len + 1) * (a.len + 1) : word;
+      last  = (a.burst == AxiBurstFixed) ? word : first + a.len;
+      return (last <= 9) ? AxiRespOkay : AxiRespSlverr;
+    end
+    if (off < 'h1080) begin
+      if (!write) return (a.len == 0) ? AxiRespOkay : AxiRespSlverr;
+      return (off == 'h1000 && a.burst != AxiBurstWrap && a.len <= 8) ? AxiRespOkay : AxiRespSlverr;
+    end
+    if (off < 'h1180) begin
+      if (write || off != 'h1100 || a.burst == AxiBurstWrap || (a.burst == AxiBurstIncr && a.len > 15))
+        return AxiRespSlverr;
+      return AxiRespOkay;
+    end
+    if (a.len != 0) return AxiRespSlverr;
+    if (write && !(off == 'h1200 || off == 'h1208 || off == 'h1210)) return AxiRespSlverr;
+    return AxiRespOkay;
+  endfunction
+
+  task automatic wait_aclk_cycles(input int unsigned n);
+    repeat (n) @(negedge aclk);
+  endtask
+
+  task automatic axi_write(input ax_t a, input word_t data[$], input logic [7:0] strb[$],
+                           input logic [1:0] resp, input wr_kind_e kind, input int unsigned buffer,
+                           input int unsigned tag);
+    b_expect_t e;
+    while (b_expect.size() >= 4) @(negedge aclk);
+    write_lock.get(1);
+    e = '{id: a.id, resp: resp, epoch: noc_epoch, kind: kind, buffer: buffer, tag: tag};
+    req.aw_valid <= 1'b1;
+    req.aw       <= '{id: a.id, addr: a.addr, len: a.len, size: a.size, burst: a.burst};
+    do @(negedge aclk); while (!aw_hs);
+    req.aw_valid <= 1'b0;
+    b_expect.push_back(e);
+    for (int i = 0; i <= int'(a.len); i++) begin
+      if (rnd(3) == 0) begin
+        req.w_valid <= 1'b0;
+        wait_aclk_cycles(1 + rnd(3));
+      end
+      req.w_valid <= 1'b1;
+      req.w_data  <= data[i];
+      req.w_strb  <= strb[i];
+      req.w_last  <= i == int'(a.len);
+      do @(negedge aclk); while (!w_hs);
+    end
+    req.w_valid <= 1'b0;
+    write_lock.put(1);
+  endtask
+
+  // write responses, in order
+  always @(negedge aclk) begin
+    if (!aresetn || !live) begin
+      b_expect = {};
+    end else if (b_hs) begin
+      b_expect_t e;
+      if (b_expect.size() == 0) fail("write response with nothing outstanding");
+      e = b_expect.pop_front();
+      if (b_id_c != e.id) fail($sformatf("BID %0d, expected %0d", b_id_c, e.id));
+      if (b_resp_c != e.resp && !(e.epoch != noc_epoch && b_resp_c == AxiRespSlverr)) begin
+        fail($sformatf("BRESP %0d, expected %0d", b_resp_c, e.resp));
+      end
+      if (b_resp_c != e.resp) reset_errors++;
+      b_checked++;
+      if (e.kind == WrTx) begin
+        // a write that completed makes its copy the only one older injections can see
+        int idx;
+        idx = -1;
+        foreach (tx_copies[e.buffer][i]) if (tx_copies[e.buffer][i].tag == e.tag) idx = i;
+        if (b_resp_c == AxiRespOkay && e.epoch == noc_epoch && idx >= 0) begin
+          tx_copies[e.buffer][idx].definite = 1'b1;
+          for (int i = 0; i < idx; i++) void'(tx_copies[e.buffer].pop_front());
+          tx_unknown[e.buffer] = 1'b0;
+        end else if (idx >= 0 && b_resp_c != AxiRespOkay) begin
+          tx_copies[e.buffer].delete(idx);
+        end
+      end
+      if (e.kind == WrBe && b_resp_c != AxiRespOkay) begin
+        foreach (be_tx_expect[i]) if (be_tx_expect[i].maybe) be_tx_expect.delete(i);
+      end else if (e.kind == WrBe) begin
+        foreach (be_tx_expect[i]) be_tx_expect[i].maybe = 1'b0;
+      end
+    end
+  end
+
+  semaphore read_lock = new(1);
+  semaphore write_lock = new(1);
+
+  task automatic axi_read(input ax_t a, output word_t data[$], output logic [1:0] resp[$]);
+    int unsigned ar_epoch;
+    axi_read_epoch(a, data, resp, ar_epoch);
+  endtask
+
+  // also returns the NoC reset count seen when AR was accepted
+  task automatic axi_read_epoch(input ax_t a, output word_t data[$], output logic [1:0] resp[$],
+                                output int unsigned ar_epoch);
+    data = {};
+    resp = {};
+    read_lock.get(1);
+    req.ar_valid <= 1'b1;
+    req.ar       <= '{id: a.id, addr: a.addr, len: a.len, size: a.size, burst: a.burst};
+    do @(negedge aclk); while (!ar_hs);
+    ar_epoch = noc_epoch;
+    req.ar_valid <= 1'b0;
+    while (1) begin
+      @(negedge aclk);
+      if (r_hs) begin
+        if (r_id_c != a.id) fail($sformatf("RID %0d, expected %0d", r_id_c, a.id));
+        data.push_back(r_data_c);
+        resp.push_back(r_resp_c);
+        if (r_last_c != (data.size() == int'(a.len) + 1)) fail("RLAST not on the last beat");
+        if (r_last_c) break;
+      end
+    end
+    read_lock.put(1);
+    r_checked++;
+  endtask
+
+  // TX traffic
+  task automatic tx_write_random(input bit legal_only);
+    ax_t a;
+    word_t data[$];
+    logic [7:0] strb[$];
+    logic [1:0] resp;
+    int unsigned buffer;
+    int unsigned beats;
+    bit strobes_ok;
+    int unsigned pick;
+    tx_copy_t copy;
+    buffer = rnd(16);
+    a.id = 4'(rnd(16));
+    a.size = 3;
+    a.burst = 2'(rnd(3));
+    beats = (a.burst == AxiBurstWrap) ? (2 << rnd(3)) : 1 + rnd(8);
+    a.len = 8'(beats - 1);
+    a.addr = 16'(buffer * 64);
+    strobes_ok = 1'b1;
+    pick = rnd(6);
+    if (!legal_only) begin
+      case (pick)
+        0: a.addr += 16'(8 * (1 + rnd(7)));
+        1: a.len = 8'(8 + rnd(8));
+        2: a.size = 3'(rnd(3));
+        3: strobes_ok = 1'b0;
+        4: a.burst = 2'd3;
+        default: a.addr = 16'h0400 + 16'(rnd('h400));
+      endcase
+    end
+    copy.defined = '0;
+    for (int i = 0; i <= int'(a.len); i++) begin
+      data.push_back({$urandom, $urandom});
+      strb.push_back(8'hFF);
+      if (i < 8) begin
+        int unsigned w = (a.burst == AxiBurstFixed) ? 0 : i;
+        copy.data[w] = data[i];
+        copy.defined[w] = 1'b1;
+      end
+    end
+    if (!strobes_ok) strb[rnd(int'(a.len)+1)] = 8'h0F;
+    resp = expected_resp(a, 1'b1, strobes_ok);
+    if (resp != AxiRespOkay) errors_checked++;
+    copy.definite = 1'b0;
+    copy.tag = ++tx_tag;
+    if (resp == AxiRespOkay) tx_copies[buffer].push_back(copy);
+    axi_write(a, data, strb, resp, (resp == AxiRespOkay) ? WrTx : WrOther, buffer, copy.tag);
+  endtask
+
+  task automatic tx_read_check();
+    ax_t a;
+    word_t data[$];
+    logic [1:0] resp[$];
+    int unsigned buffer;
+    int unsigned epoch;
+    int unsigned ar_epoch;
+    int unsigned word;
+    int unsigned words[$];
+    bit unknown;
+    bit matched;
+    tx_copy_t seen_copies[$];
+    epoch = noc_epoch;
+    buffer = rnd(16);
+    a.id = 4'(rnd(16));
+    a.size = 3;
+    a.burst = 2'(rnd(3));
+    a.len = (a.burst == AxiBurstWrap) ?
+        8'((2 << rnd(3)) - 1) : (a.burst == AxiBurstFixed) ? 8'(rnd(12)) : 8'(rnd(8));
+    word = (a.burst == AxiBurstIncr) ? rnd(8 - a.len) : rnd(8);
+    a.addr = 16'(buffer * 64 + word * 8);
+    for (int i = 0; i <= int'(a.len); i++) begin
+      words.push_back(word);
+      if (a.burst == AxiBurstIncr) word++;
+      if (a.burst == AxiBurstWrap)
+        word = (word / (a.len + 1)) * (a.len + 1) + (word + 1) % (a.len + 1);
+    end
+    seen_copies = tx_copies[buffer];
+    unknown = tx_unknown[buffer];
+    axi_read_epoch(a, data, resp, ar_epoch);
+    foreach (resp[i]) begin
+      if (resp[i] != AxiRespOkay && !(epoch != noc_epoch && resp[i] == AxiRespSlverr)) begin
+        fail("TX read response");
+      end
+    end
+    // a read cut by a NoC reset may still have been served before it, from the old copies
+    if (unknown || resp[0] != AxiRespOkay || ar_epoch != epoch) return;
+    if (epoch == noc_epoch) begin
+      if (tx_unknown[buffer]) return;
+      foreach (tx_copies[buffer][c]) seen_copies.push_back(tx_copies[buffer][c]);
+    end
+    // the words must come from one copy published while the read was in flight
+    matched = 1'b0;
+    foreach (seen_copies[c]) begin
+      bit same = 1'b1;
+      foreach (data[i]) begin
+        if (resp[i] == AxiRespOkay && seen_copies[c].defined[words[i]] &&
+            seen_copies[c].data[words[i]] != data[i]) begin
+          same = 1'b0;
+        end
+      end
+      if (same) matched = 1'b1;
+    end
+    if (!matched) fail($sformatf("TX read of buffer %0d returned no published copy", buffer));
+    tx_reads_checked++;
+  endtask
+
+  // RX reads: one whole published message and its status
+  task automatic rx_read_check(input int unsigned buffer, input bit full);
+    ax_t a;
+    word_t data[$];
+    logic [1:0] resp[$];
+    int unsigned count;
+    int unsigned epoch;
+    rx_msg_t m;
+    epoch = noc_epoch;
+    if (full) begin
+      a = '{
+          addr: 16'h0800 + 16'(buffer * 128),
+          len: 8'd9,
+          size: 3'd3,
+          burst: AxiBurstIncr,
+          id: 4'(rnd(16))
+      };
+    end else begin
+      a = '{
+          addr: 16'h0800 + 16'(buffer * 128) + 16'h40,
+          len: 8'd1 + 8'(rnd(2)),
+          size: 3'd3,
+          burst: AxiBurstFixed,
+          id: 4'(rnd(16))
+      };
+    end
+    axi_read(a, data, resp);
+    foreach (resp[i]) begin
+      if (resp[i] != AxiRespOkay) begin
+        if (epoch != noc_epoch && resp[i] == AxiRespSlverr && data[i] == '0) begin
+          reset_errors++;
+          return;
+        end
+        fail("RX read response");
+      end
+    end
+    if (epoch != noc_epoch) return;
+    if (!full) begin
+      foreach (data[i]) if (data[i] != data[0]) fail("FIXED read of an RX word changed");
+      return;
+    end
+    count = data[8][63:32];
+    if (data[8][0] != (count != 0)) fail("RX valid bit and publish count disagree");
+    if (count > rx_published[buffer].size()) fail("RX publish count ahead of the arrivals");
+    if (count == 0) return;
+    m = rx_published[buffer][count-1];
+    if (data[8][7:4] != 4'(m.words) || data[8][15:8] != 8'(m.seq) || data[8][18:16] != 3'(m.mode) ||
+        data[8][23:20] != 4'(m.src) || data[8][3:1] != '0) begin
+      fail($sformatf("RX status word %h for message %0d of buffer %0d", data[8], count, buffer));
+    end
+    if (data[9] != m.arrival) fail($sformatf("RX arrival %0d, expected %0d", data[9], m.arrival));
+    for (int w = 0; w < int'(m.words); w++) begin
+      if (data[w] != m.payload[w])
+        fail($sformatf("torn RX read of buffer %0d word %0d", buffer, w));
+    end
+  endtask
+
+  // registers
+  task automatic reg_write(input logic [15:0] addr, input word_t value, input logic [1:0] resp);
+    word_t d[$];
+    logic [7:0] s[$];
+    d = {value};
+    s = {8'hFF};
+    axi_write('{addr: addr, len: 0, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))}, d, s, resp,
+              WrOther, 0, 0);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output word_t value, output logic [1:0] resp);
+    word_t d[$];
+    logic [1:0] r[$];
+    axi_read('{addr: addr, len: 0, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))}, d, r);
+    value = d[0];
+    resp  = r[0];
+  endtask
+
+  task automatic drain_writes();
+    int unsigned waited;
+    waited = 0;
+    while (b_expect.size() != 0) begin
+      @(negedge aclk);
+      if (++waited > 20000) fail("write responses never came");
+    end
+  endtask
+
+  task automatic wait_noc(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // reset control
+  task automatic tile_reset(input int unsigned cycles);
+    int unsigned drops_before;
+    @(negedge aclk);
+    aresetn = 1'b0;
+    req = '0;
+    drops_before = be_drop_count;
+    be_rx_sent = {};
+    be_arrivals.push_back(make_be_arrival(2, rnd(2), 1'b0));
+    wait_aclk_cycles(cycles);
+    wait_noc(30);
+    #(211);
+    if (be_drop_count != drops_before + 4) fail("BE packet for a tile in reset not dropped");
+    be_rx_sent = {};
+    aresetn = 1'b1;
+  endtask
+
+  task automatic noc_reset(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    noc_epoch++;
+    for (int b = 0; b < 16; b++) begin
+      tx_copies[b] = {};
+      tx_unknown[b] = 1'b1;
+      rx_published[b] = {};
+    end
+    tt_expect = {};
+    be_tx_expect = {};
+    credit_due[0] = {};
+    credit_due[1] = {};
+    for (int d = 0; d < 16; d++) routes[d] = '0;
+    wait_noc(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // first access after a reset: a TX write that must be accepted and take effect
+  task automatic first_access_write();
+    word_t data[$];
+    logic [7:0] strb[$];
+    tx_copy_t copy;
+    int unsigned buffer;
+    buffer = rnd(16);
+    copy.defined = '1;
+    for (int i = 0; i < 8; i++) begin
+      data.push_back({$urandom, $urandom});
+      strb.push_back(8'hFF);
+      copy.data[i] = data[i];
+    end
+    copy.definite = 1'b0;
+    copy.tag = ++tx_tag;
+    tx_copies[buffer].push_back(copy);
+    axi_write('{addr: 16'(buffer * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+              data, strb, AxiRespOkay, WrTx, buffer, copy.tag);
+    drain_writes();
+    if (tx_unknown[buffer] || tx_copies[buffer].size() != 1) fail("first access after reset lost");
+  endtask
+
+  // test phases
+  task automatic phase_tx(input int unsigned count, input bit legal_only);
+    fork
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          tx_write_random(legal_only);
+          if (rnd(4) == 0) wait_aclk_cycles(rnd(20));
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count) / 4; i++) begin
+          tx_read_check();
+        end
+      end
+    join
+    drain_writes();
+  endtask
+
+  task automatic phase_errors();
+    ax_t a;
+    word_t data[$];
+    logic [1:0] resp[$];
+    logic [1:0] exp;
+    int unsigned pick;
+    for (int i = 0; i < 60; i++) begin
+      pick = rnd(5);
+      a.id = 4'(rnd(16));
+      a.size = (rnd(8) == 0) ? 3'(rnd(3)) : 3'd3;
+      a.burst = 2'(rnd(4));
+      a.len = (rnd(3) == 0) ? 8'(rnd(32)) : 8'(rnd(10));
+      case (pick)
+        0: a.addr = 16'h0800 + 16'(rnd(16) * 128) + 16'(8 * rnd(16));
+        1: a.addr = 16'(rnd(16) * 64) + 16'(8 * rnd(8));
+        2: a.addr = 16'h1100 + 16'(8 * rnd(20));
+        3: a.addr = 16'h1180 + 16'(8 * rnd(24));
+        default: a.addr = 16'(rnd(65536)) & 16'hFFF8;
+      endcase
+      if (rnd(10) == 0) a.addr[2:0] = 3'(1 + rnd(7));
+      exp = expected_resp(a, 1'b0, 1'b1);
+      axi_read(a, data, resp);
+      foreach (resp[k]) begin
+        if (resp[k] != exp)
+          fail($sformatf(
+               "read %h len %0d burst %0d size %0d: resp %0d, expected %0d",
+               a.addr,
+               a.len,
+               a.burst,
+               a.size,
+               resp[k],
+               exp
+               ));
+        if (exp != AxiRespOkay && data[k] != '0) fail("error read returned data");
+      end
+      if (exp != AxiRespOkay) errors_checked++;
+    end
+    // writes to read-only places
+    reg_write(16'h0800, 64'h1, AxiRespSlverr);
+    reg_write(16'h1218, 64'h1, AxiRespSlverr);
+    reg_write(16'h1220, 64'h1, AxiRespSlverr);
+    reg_write(16'h1100, 64'h1, AxiRespSlverr);
+    reg_write(16'h2000, 64'h1, AxiRespDecerr);
+    reg_write(16'h0400, 64'h1, AxiRespDecerr);
+    errors_checked += 6;
+    drain_writes();
+  endtask
+
+  task automatic phase_registers();
+    word_t v;
+    logic [1:0] r;
+    word_t t0;
+    reg_write(16'h1200, 64'hA5, AxiRespOkay);
+    drain_writes();
+    reg_read(16'h1200, v, r);
+    if (r != AxiRespOkay || v != 64'hA5 || events != 8'hA5) fail("EVENTS");
+    tile_status = 16'h01A3;
+    wait_noc(4);
+    reg_read(16'h1218, v, r);
+    if (v != 64'h01A3) fail($sformatf("TILE_STATUS %h", v));
+    tile_status = 16'h0000;
+    t0 = now_q;
+    reg_read(16'h1220, v, r);
+    if (v < t0 || v > now_q) fail("TIME outside the read's window");
+    reg_read(16'h1228, v, r);
+    if (v[19:0] >= CycleLen || v[63:20] > now_q / CycleLen) fail("CYCLE");
+    reg_write(16'h1210, 64'h2, AxiRespOkay);
+    reg_write(16'h1208, 64'hE, AxiRespOkay);
+    drain_writes();
+    wait_noc(20);
+    if (irq) fail("irq with no status");
+    tt_arrivals.push_back(make_tt_arrival(rnd(16), 1 + rnd(8), 0));
+    wait_noc(40);
+    wait_aclk_cycles(4);
+    if (!irq) fail("RX_NEW did not raise the interrupt");
+    reg_read(16'h1208, v, r);
+    if (v[1] != 1'b1) fail("IRQ_STATUS.RX_NEW");
+    reg_write(16'h1208, 64'h2, AxiRespOkay);
+    drain_writes();
+    wait_noc(10);
+    wait_aclk_cycles(4);
+    if (irq) fail("interrupt stayed after clear");
+    tile_status = 16'h0080;
+    wait_noc(6);
+    reg_read(16'h1208, v, r);
+    if (v[2] != 1'b1) fail("IRQ_STATUS.TT_STOPPED");
+    tile_status = 16'h0000;
+    reg_write(16'h1210, 64'h0, AxiRespOkay);
+    reg_write(16'h1208, 64'hE, AxiRespOkay);
+    drain_writes();
+  endtask
+
+  task automatic phase_rx(input int unsigned count);
+    fork
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          int unsigned fault;
+          fault = (rnd(5) == 0) ? 1 + rnd(4) : 0;
+          tt_arrivals.push_back(make_tt_arrival(
+                                (rnd(8) == 0) ? 16 + rnd(4) : rnd(16), 1 + rnd(8), fault));
+          wait_noc(rnd(30));
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count) / 2; i++) begin
+          rx_read_check(rnd(16), rnd(4) != 0);
+        end
+      end
+    join
+    wait_noc(100);
+  endtask
+
+  // back-to-back arrivals for one buffer while it is read
+  task automatic phase_atomic(input int unsigned count);
+    int unsigned buffer;
+    buffer = rnd(16);
+    fork
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          tt_arrivals.push_back(make_tt_arrival(buffer, 1 + rnd(8), 0));
+          if (tt_arrivals.size() > 4) wait_noc(10);
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count) / 2; i++) begin
+          rx_read_check(buffer, 1'b1);
+        end
+      end
+    join
+    wait_noc(100);
+  endtask
+
+  // BE send
+  task automatic be_send_random();
+    word_t data[$];
+    logic [7:0] strb[$];
+    be_packet_t p;
+    int unsigned words;
+    logic [1:0] resp;
+    bit bad;
+    words = 1 + rnd(8);
+    p.dst = rnd(16);
+    p.vc  = rnd(2);
+    bad   = rnd(8) == 0 || p.dst == Tile;
+    data.push_back(word_t'({words[3:0], 3'd0, p.vc[0], p.dst[3:0]}));
+    strb.push_back(8'hFF);
+    for (int i = 0; i < int'(words); i++) begin
+      data.push_back({$urandom, $urandom});
+      strb.push_back(8'hFF);
+      p.payload.push_back(data[$]);
+    end
+    if (bad && p.dst != Tile) void'(data.pop_back());
+    resp = (bad) ? AxiRespSlverr : AxiRespOkay;
+    if (bad) errors_checked++;
+    p.maybe = 1'b1;
+    if (!bad) be_tx_expect.push_back(p);
+    axi_write(
+        '{
+            addr: 16'h1000,
+            len: 8'(data.size() - 1),
+            size: 3,
+            burst: AxiBurstIncr,
+            id: 4'(rnd(16))
+        },
+        data, strb, resp, WrBe, 0, 0);
+  endtask
+
+  task automatic be_read_check(output bit got);
+    ax_t a;
+    word_t data[$];
+    logic [1:0] resp[$];
+    be_packet_t e;
+    a = '{addr: 16'h1100, len: 8'd8, size: 3'd3, burst: AxiBurstIncr, id: 4'(rnd(16))};
+    axi_read(a, data, resp);
+    foreach (resp[i]) if (resp[i] != AxiRespOkay) fail("BE_RX read response");
+    got = data[0][31];
+    if (!got) begin
+      if (data[0] != '0) fail("empty BE_RX descriptor not zero");
+      return;
+    end
+    // dropped packets leave gaps, but order on each VC and contents hold
+    forever begin
+      int idx;
+      idx = -1;
+      foreach (be_rx_sent[i]) if (idx < 0 && be_rx_sent[i].vc == data[0][4]) idx = i;
+      if (idx < 0) fail($sformatf("BE packet received that was never sent: %p", data));
+      e = be_rx_sent[idx];
+      be_rx_sent.delete(idx);
+      if (data[0][3:0] == 4'(e.dst) && data[0][11:8] == 4'(e.payload.size()) && data[0][12] == 1'b0) begin
+        bit same = 1'b1;
+        foreach (e.payload[i]) if (data[i+1] != e.payload[i]) same = 1'b0;
+        for (int i = int'(e.payload.size()) + 1; i < 9; i++) if (data[i] != '0) same = 1'b0;
+        if (same) break;
+      end
+      be_missing_flits += e.payload.size() + 2;
+    end
+  endtask
+
+  task automatic phase_be(input int unsigned count);
+    bit got;
+    fork
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          be_send_random();
+          drain_writes();
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), rnd(10) == 0));
+          wait_noc(rnd(20));
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count) / 2; i++) begin
+          tt_arrivals.push_back(make_tt_arrival(rnd(16), 1 + rnd(8), 0));
+          wait_noc(10 + rnd(40));
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          be_read_check(got);
+          if (got) be_rx_read++;
+          wait_aclk_cycles(rnd(30));
+        end
+      end
+    join
+    wait_noc(300);
+    do begin
+      be_read_check(got);
+      if (got) be_rx_read++;
+    end while (got);
+    if (be_tx_expect.size() != 0) fail("BE packets left unsent");
+  endtask
+
+  // receive queue full: packets wait, then drop after the stall limit
+  task automatic phase_be_stall();
+    bit got;
+    int unsigned drops_before;
+    int unsigned sent;
+    word_t v;
+    logic [1:0] r;
+    be_stall_limit = 16'(40 + rnd(40));
+    drops_before = be_drop_count;
+    be_missing_flits = 0;
+    be_rx_sent = {};
+    sent = 12;
+    for (int i = 0; i < int'(sent); i++) be_arrivals.push_back(make_be_arrival(8, rnd(2), 1'b0));
+    wait_noc(1500);
+    if (be_drop_count == drops_before) fail("no BE drop after the stall limit");
+    reg_read(16'h1180, v, r);
+    if (v != 64'd3) fail($sformatf("BE_RX_COUNT %0d with a full queue", v));
+    do begin
+      be_read_check(got);
+      if (got) be_rx_read++;
+    end while (got);
+    if (be_rx_sent.size() != 0) be_missing_flits += 10 * be_rx_sent.size();
+    be_rx_sent = {};
+    if (be_missing_flits != be_drop_count - drops_before) begin
+      fail($sformatf(
+           "BE drops %0d, missing flits %0d", be_drop_count - drops_before, be_missing_flits));
+    end
+    be_stall_limit = 16'(Cfg.be_stall_limit);
+  endtask
+
+  task automatic phase_tile_reset();
+    bit got;
+    // one packet through the receive queue first, so the drop below is due to the reset alone
+    be_arrivals.push_back(make_be_arrival(1, 0, 1'b0));
+    wait_noc(60);
+    be_read_check(got);
+    if (!got) fail("BE packet before the tile reset not received");
+    fork
+      begin
+        fork
+          phase_tx(40, 1'b1);
+          phase_rx(20);
+        join
+      end
+      begin
+        wait_aclk_cycles(100 + rnd(400));
+      end
+    join_any
+    disable fork;
+    read_lock = new(1);
+    write_lock = new(1);
+    req.aw_valid = 1'b0;
+    req.w_valid = 1'b0;
+    req.ar_valid = 1'b0;
+    // writes cut off by the reset stay possible copies
+    tile_reset(5 + rnd(20));
+    first_access_write();
+    wait_noc(200);
+    for (int b = 0; b < 16; b++) rx_read_check(b, 1'b1);
+  endtask
+
+  task automatic phase_noc_reset();
+    fork
+      begin
+        fork
+          phase_tx(40, 1'b1);
+          phase_rx(20);
+        join
+      end
+      begin
+        wait_noc(200 + rnd(400));
+        noc_reset(5 + rnd(30));
+      end
+    join
+    load_routes();
+    first_access_write();
+    for (int b = 0; b < 16; b++) rx_read_check(b, 1'b1);
+    wait_noc(300);
+  endtask
+
+  // a read and a write accepted before a NoC reset and unfinished: both end with SLVERR
+  task automatic noc_reset_outstanding();
+    word_t data[$];
+    logic [1:0] resp[$];
+    b_expect_t e;
+    int unsigned bias;
+    bias = ready_bias;
+    ready_bias = 90;
+    fork
+      begin
+        axi_read('{addr: 16'h0800, len: 8'd255, size: 3'd3, burst: AxiBurstFixed, id: 4'd3},
+                 data, resp);
+        if (resp[255] != AxiRespSlverr) fail("read cut by a NoC reset did not end with SLVERR");
+        foreach (resp[i]) begin
+          if (resp[i] == AxiRespSlverr && data[i] != '0) fail("SLVERR beat with data");
+          if (i > 0 && resp[i-1] == AxiRespSlverr && resp[i] != AxiRespSlverr)
+            fail("OKAY after SLVERR");
+        end
+        reset_errors++;
+      end
+      begin
+        write_lock.get(1);
+        e = '{
+            id: 4'd9,
+            resp: AxiRespSlverr,
+            epoch: noc_epoch,
+            kind: WrOther,
+            buffer: 0,
+            tag: 0
+        };
+        req.aw_valid <= 1'b1;
+        req.aw <= '{id: 4'd9, addr: 16'h0080, len: 8'd7, size: 3'd3, burst: AxiBurstIncr};
+        do @(negedge aclk); while (!aw_hs);
+        req.aw_valid <= 1'b0;
+        b_expect.push_back(e);
+        for (int i = 0; i < 8; i++) begin
+          if (i == 3) begin
+            req.w_valid <= 1'b0;
+            wait (!rst_n);
+            wait (rst_n);
+          end
+          req.w_valid <= 1'b1;
+          req.w_data  <= {$urandom, $urandom};
+          req.w_strb  <= 8'hFF;
+          req.w_last  <= i == 7;
+          do @(negedge aclk); while (!w_hs);
+        end
+        req.w_valid <= 1'b0;
+        write_lock.put(1);
+        drain_writes();
+      end
+      begin
+        wait_noc(60);
+        noc_reset(10 + rnd(20));
+      end
+    join
+    ready_bias = bias;
+    load_routes();
+  endtask
+
+  task automatic noc_reset_first_access();
+    int unsigned buffer;
+    word_t data[$];
+    logic [7:0] strb[$];
+    tx_copy_t copy;
+    // AW presented while the NoC side is still in reset, so it is served on the first cycle after
+    buffer = rnd(16);
+    copy.defined = '1;
+    for (int i = 0; i < 8; i++) begin
+      data.push_back({$urandom, $urandom});
+      strb.push_back(8'hFF);
+      copy.data[i] = data[i];
+    end
+    copy.definite = 1'b0;
+    copy.tag = ++tx_tag;
+    fork
+      noc_reset(20);
+      begin
+        wait_noc(3);
+        tx_copies[buffer].push_back(copy);
+        axi_write(
+            '{addr: 16'(buffer * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+            data, strb, AxiRespOkay, WrTx, buffer, copy.tag);
+      end
+    join
+    drain_writes();
+    if (tx_unknown[buffer]) fail("first access after the NoC reset lost");
+    load_routes();
+  endtask
+
+  initial begin
+    // resets fall after time zero so that every asynchronous reset sees its edge
+    rst_n   = 1'b1;
+    aresetn = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    aresetn = 1'b0;
+    live = 1'b1;
+    req = '0;
+    cfg_req = '0;
+    inj_cmd = '0;
+    sync_cmd = '0;
+    in_flit = FlitIdle;
+    out_credit = '0;
+    tile_status = '0;
+    tt_enable = 1'b1;
+    be_stall_limit = 16'(Cfg.be_stall_limit);
+    cyc = 0;
+    noc_epoch = 0;
+    failures = 0;
+    sched_on = 1'b0;
+    sched_sync_only = 1'b0;
+    drive_on = 1'b0;
+    ready_bias = 30;
+    next_instant = 0;
+    tx_tag = 0;
+    for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
+    #(20 * NocHalf + 700);
+    rst_n = 1'b1;
+    #(15 * NocHalf + 333);
+    aresetn = 1'b1;
+    load_routes();
+    drive_on = 1'b1;
+    sched_on = 1'b1;
+
+    // first access right after the tile reset ends
+    first_access_write();
+
+    phase_tx(400, 1'b1);
+    $display("tb_ni: TX phase done, %0d messages sent, %0d payloads and %0d reads checked",
+             tt_sent, tt_payload_checked, tx_reads_checked);
+    phase_tx(150, 1'b0);
+    phase_errors();
+    phase_registers();
+    phase_rx(400);
+    phase_atomic(200);
+    $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
+             sync_rx_count);
+    phase_be(120);
+    phase_be_stall();
+    $display("tb_ni: BE phases done, %0d sent, %0d received, %0d flits dropped", be_tx_seen,
+             be_rx_read, be_drop_count);
+    phase_tile_reset();
+    phase_noc_reset();
+    noc_reset_first_access();
+    noc_reset_outstanding();
+    phase_tx(40, 1'b1);
+    phase_rx(40);
+    wait_noc(200);
+    sched_on = 1'b0;
+    wait_noc(100);
+    if (tt_expect.size() != 0) fail("scheduled messages never sent");
+    $display(
+        "tb_ni: %0d TT messages, %0d syncs sent, %0d publications, %0d B and %0d R bursts, %0d error cases, %0d SLVERR after NoC reset",
+        tt_sent, sync_sent, rx_publish_count, b_checked, r_checked, errors_checked, reset_errors);
+    if (tt_payload_checked < 50 || rx_publish_count < 100 || be_tx_seen < 10 || be_rx_read < 10 ||
+        reset_errors == 0) begin
+      fail("too little traffic was checked");
+    end
+    $display("PASS tb_ni");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+module ppn_ni_eject #(
+    parameter ppn_pkg::ppn_cfg_t Cfg = ppn_pkg::PpnDefaultCfg,
+    parameter int unsigned TileId = 0,
+    localparam int unsigned RecvPtrW = $clog2(Cfg.be_recv_flits) + 1
+) (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  ppn_pkg::ppn_flit_t                                    in_flit_i,
+    output ppn_pkg::ppn_credit_t                                  in_credit_o,
+    input  logic                                                  tile_up_i,
+    input  logic                        [                   15:0] be_stall_limit_i,
+    output logic                                                  rx_write_o,
+    output logic                        [ppn_ni_pkg::BufIdxW-1:0] rx_write_buf_o,
+    output logic                        [                    2:0] rx_write_word_o,
+    output logic                        [     ppn_pkg::DataW-1:0] rx_write_data_o,
+    output logic                                                  rx_publish_o,
+    output logic                        [ppn_ni_pkg::BufIdxW-1:0] rx_publish_buf_o,
+    output ppn_ni_pkg::ppn_ni_rx_info_t                           rx_publish_info_o,
+    output ppn_pkg::ppn_sync_rx_t                                 sync_rx_o,
+    output logic                                                  rq_push_o,
+    output logic                        [     ppn_pkg::DataW-1:0] rq_data_o,
+    output logic                                                  rq_commit_o,
+    output logic                                                  rq_abort_o,
+    input  logic                        [           RecvPtrW-1:0] rq_free_i,
+    output logic                                                  be_drop_o
+);
+
+  import ppn_pkg::*;
+  import ppn_ni_pkg::*;
+
+  localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
+  localparam int unsigned PublishDelay = 4;
+
+  typedef struct packed {
+    logic               to_buffer;
+    logic               to_sync;
+    logic [BufIdxW-1:0] buffer;
+    ppn_ni_rx_info_t    info;
+    logic [3:0]         hops;
+    logic               startup;
+    logic [DataW-1:0]   word0;
+    logic [DataW-1:0]   word1;
+  } decided_t;
+
+  typedef struct packed {
+    logic valid;
+    logic slot;
+  } publish_t;
+
+  // TT receive
+  logic                   tt_flit;
+  logic                   rx_active_q;
+  // the route is consumed on the way and spare bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppn_head_t              rx_head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ppn_head_t              in_head;
+  logic      [WordsW-1:0] rx_count_q;
+  logic      [      31:0] rx_crc_q;
+  logic      [ DataW-1:0] rx_word0_q;
+  logic      [ DataW-1:0] rx_word1_q;
+  logic      [      31:0] crc_in;
+  logic      [ DataW-1:0] crc_data;
+  logic      [      31:0] crc_out;
+  logic                   rx_head;
+  logic                   rx_payload;
+  logic                   rx_tail;
+  logic                   rx_good;
+  logic                   rx_is_data;
+  logic                   rx_is_sync;
+
+  assign tt_flit = in_flit_i.valid & (in_flit_i.cls == ClassTt);
+  assign in_head = ppn_head_t'(in_flit_i.data);
+  assign rx_head = tt_flit & in_flit_i.head & ~in_flit_i.poison;
+  assign rx_payload = rx_active_q & tt_flit & ~in_flit_i.head & ~in_flit_i.tail & ~in_flit_i.poison &
+                      rx_count_q != rx_head_q.words;
+  assign rx_tail = rx_active_q & tt_flit & ~in_flit_i.head & in_flit_i.tail;
+  assign rx_is_data = rx_head_q.kind == KindData && rx_head_q.port < PortW'(NumBufs);
+  assign rx_is_sync = rx_head_q.kind == KindSync && rx_head_q.port == PortNumSync;
+
+  assign rx_good = rx_tail && !in_flit_i.poison && in_flit_i.data == {32'd0, ~rx_crc_q} &&
+                   rx_count_q == rx_head_q.words && rx_head_q.words != '0 &&
+                   rx_head_q.dst == TileIdW'(TileId) && (rx_is_data || rx_is_sync);
+
+  assign crc_in = rx_head ? CrcInit : rx_crc_q;
+  assign crc_data = rx_head ? crc_head(in_flit_i.data) : in_flit_i.data;
+
+  ppn_crc32 u_crc (
+      .crc_i (crc_in),
+      .data_i(crc_data),
+      .crc_o (crc_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_active_q <= 1'b0;
+      rx_head_q   <= '0;
+      rx_count_q  <= '0;
+      rx_crc_q    <= '0;
+      rx_word0_q  <= '0;
+      rx_word1_q  <= '0;
+    end else if (rx_head) begin
+      rx_active_q <= 1'b1;
+      rx_head_q   <= in_head;
+      rx_count_q  <= '0;
+      rx_crc_q    <= crc_out;
+      rx_word0_q  <= '0;
+      rx_word1_q  <= '0;
+    end else if (rx_payload) begin
+      rx_count_q <= rx_count_q + 1'b1;
+      rx_crc_q   <= crc_out;
+      if (rx_count_q == '0) begin
+        rx_word0_q <= in_flit_i.data;
+      end
+      if (rx_count_q == WordsW'(1)) begin
+        rx_word1_q <= in_flit_i.data;
+      end
+    end else begin
+      // a tail, a gap, a poisoned flit or an extra word ends the message
+      rx_active_q <= 1'b0;
+    end
+  end
+
+  // payload into the unpublished copy as it arrives
+  assign rx_write_o      = rx_payload & rx_is_data;
+  assign rx_write_buf_o  = rx_head_q.port[BufIdxW-1:0];
+  assign rx_write_word_o = rx_count_q[2:0];
+  assign rx_write_data_o = in_flit_i.data;
+
+  // publication on the fourth tick after the tail
+  decided_t decided_q  [           2];
+  publish_t publish_q  [PublishDelay];
+  logic     slot_q;
+  decided_t publishing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= 1'b0;
+      for (int i = 0; i < 2; i++) begin
+        decided_q[i] <= '0;
+      end
+      for (int i = 0; i < int'(PublishDelay); i++) begin
+        publish_q[i] <= '0;
+      end
+    end else begin
+      publish_q[0] <= '{valid: rx_good, slot: slot_q};
+      for (int i = 1; i < int'(PublishDelay); i++) begin
+        publish_q[i] <= publish_q[i-1];
+      end
+      if (rx_good) begin
+        slot_q <= ~slot_q;
+        decided_q[slot_q] <= '{
+            to_buffer: rx_is_data,
+            to_sync: rx_is_sync,
+            buffer: rx_head_q.port[BufIdxW-1:0],
+            info: '{
+                words: rx_head_q.words,
+                seq: rx_head_q.seq,
+                mode: rx_head_q.mode,
+                src: rx_head_q.src
+            },
+            hops: rx_head_q.hops,
+            startup: rx_head_q.startup,
+            word0: rx_word0_q,
+            word1: rx_word1_q
+        };
+      end
+    end
+  end
+
+  assign publishing        = decided_q[publish_q[PublishDelay-1].slot];
+  assign rx_publish_o      = publish_q[PublishDelay-1].valid & publishing.to_buffer;
+  assign rx_publish_buf_o  = publishing.buffer;
+  assign rx_publish_info_o = publishing.info;
+
+  always_comb begin
+    sync_rx_o         = '0;
+    sync_rx_o.valid   = publish_q[PublishDelay-1].valid & publishing.to_sync;
+    sync_rx_o.startup = publishing.startup;
+    sync_rx_o.hops    = publishing.hops;
+    sync_rx_o.words   = publishing.info.words;
+    sync_rx_o.word0   = publishing.word0;
+    sync_rx_o.word1   = publishing.word1;
+  end
+
+  // BE virtual channel buffers
+  logic      [NumVc-1:0] vc_push;
+  logic      [NumVc-1:0] vc_ready;
+  logic      [NumVc-1:0] vc_valid;
+  logic      [NumVc-1:0] vc_pop;
+  ppn_flit_t             vc_flit  [NumVc];
+  logic                  overflow;
+
+  for (genvar v = 0; v < int'(NumVc); v++) begin : g_vc
+    assign vc_push[v] = in_flit_i.valid && in_flit_i.cls == ClassBe && in_flit_i.vc == 1'(v);
+
+    // FIFO status outputs not needed here
+    /* verilator lint_off PINCONNECTEMPTY */
+    ppn_fifo #(
+        .T    (ppn_flit_t),
+        .Depth(Cfg.vc_depth)
+    ) u_fifo (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .wvalid_i(vc_push[v]),
+        .wready_o(vc_ready[v]),
+        .wdata_i (in_flit_i),
+        .rvalid_o(vc_valid[v]),
+        .rready_i(vc_pop[v]),
+        .rdata_o (vc_flit[v]),
+        .full_o  (),
+        .empty_o (in_credit_o.empty[v]),
+        .count_o ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign in_credit_o.credit[v] = vc_pop[v];
+  end
+
+  assign overflow = |(vc_push & ~vc_ready);
+
+  // BE drain into the receive queue, one packet at a time
+  typedef enum logic [1:0] {
+    BeIdle,
+    BeAccept,
+    BeDrop
+  } be_state_e;
+
+  be_state_e                be_state_q;
+  logic                     be_vc_q;
+  logic                     be_last_vc_q;
+  logic                     drop_mode_q;
+  logic      [        16:0] stall_q;
+  // only destination and length of a BE head are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppn_head_t                be_head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  WordsW-1:0] be_count_q;
+  logic      [        31:0] be_crc_q;
+  logic      [        31:0] be_crc_out;
+  logic                     sel_vc;
+  logic                     sel_valid;
+  // class and VC of a queued flit are known from the VC it sits in
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppn_flit_t                flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ppn_head_t                flit_head;
+  logic      [RecvPtrW-1:0] need;
+  logic                     room;
+  logic                     accept_head;
+  logic                     drop_head;
+  logic                     stray;
+  logic                     be_good;
+  logic                     drop_flit;
+
+  always_comb begin
+    if (be_state_q != BeIdle) begin
+      sel_vc = be_vc_q;
+    end else if (vc_valid[~be_last_vc_q]) begin
+      sel_vc = ~be_last_vc_q;
+    end else begin
+      sel_vc = be_last_vc_q;
+    end
+  end
+
+  assign sel_valid = vc_valid[sel_vc];
+  assign flit = vc_flit[sel_vc];
+  assign flit_head = ppn_head_t'(flit.data);
+  assign need = RecvPtrW'(flit_head.words) + 1'b1;
+  assign room = rq_free_i >= need;
+  assign stray = be_state_q == BeIdle && sel_valid && !flit.head;
+  assign accept_head = be_state_q == BeIdle && sel_valid && flit.head && tile_up_i && room;
+  assign drop_head = be_state_q == BeIdle && sel_valid && flit.head && !accept_head &&
+                     (!tile_up_i || drop_mode_q || stall_q > {1'b0, be_stall_limit_i});
+
+  ppn_crc32 u_be_crc (
+      .crc_i (accept_head ? CrcInit : be_crc_q),
+      .data_i(accept_head ? crc_head(flit.data) : flit.data),
+      .crc_o (be_crc_out)
+  );
+
+  assign be_good = !flit.poison && flit.data == {32'd0, ~be_crc_q} &&
+                   be_count_q == be_head_q.words && be_head_q.dst == TileIdW'(TileId);
+
+  always_comb begin
+    vc_pop      = '0;
+    rq_push_o   = 1'b0;
+    rq_data_o   = '0;
+    rq_commit_o = 1'b0;
+    rq_abort_o  = 1'b0;
+    drop_flit   = 1'b0;
+    if (stray || drop_head) begin
+      vc_pop[sel_vc] = 1'b1;
+      drop_flit      = 1'b1;
+    end else if (accept_head) begin
+      vc_pop[sel_vc] = 1'b1;
+      rq_push_o      = 1'b1;
+      rq_data_o      = {32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, sel_vc, flit_head.src};
+    end else if (be_state_q == BeDrop && sel_valid) begin
+      vc_pop[sel_vc] = 1'b1;
+      drop_flit      = 1'b1;
+    end else if (be_state_q == BeAccept && sel_valid) begin
+      if (flit.head) begin
+        rq_abort_o = 1'b1;
+      end else if (flit.tail) begin
+        vc_pop[sel_vc] = 1'b1;
+        rq_commit_o    = be_good;
+        rq_abort_o     = !be_good;
+      end else if (be_count_q == be_head_q.words || flit.poison) begin
+        vc_pop[sel_vc] = 1'b1;
+        rq_abort_o     = 1'b1;
+        drop_flit      = 1'b1;
+      end else begin
+        vc_pop[sel_vc] = 1'b1;
+        rq_push_o      = 1'b1;
+        rq_data_o      = flit.data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      be_state_q   <= BeIdle;
+      be_vc_q      <= 1'b0;
+      be_last_vc_q <= 1'b0;
+      drop_mode_q  <= 1'b0;
+      stall_q      <= '0;
+      be_head_q    <= '0;
+      be_count_q   <= '0;
+      be_crc_q     <= '0;
+    end else begin
+      unique case (be_state_q)
+        BeIdle: begin
+          if (accept_head) begin
+            be_state_q   <= BeAccept;
+            be_vc_q      <= sel_vc;
+            be_last_vc_q <= sel_vc;
+            be_head_q    <= flit_head;
+            be_count_q   <= '0;
+            be_crc_q     <= be_crc_out;
+            drop_mode_q  <= 1'b0;
+            stall_q      <= '0;
+          end else if (drop_head) begin
+            be_state_q   <= flit.tail ? BeIdle : BeDrop;
+            be_vc_q      <= sel_vc;
+            be_last_vc_q <= sel_vc;
+            drop_mode_q  <= tile_up_i;
+            stall_q      <= '0;
+          end else if (sel_valid && flit.head && stall_q <= {1'b0, be_stall_limit_i}) begin
+            stall_q <= stall_q + 1'b1;
+          end
+        end
+        BeAccept: begin
+          if (sel_valid) begin
+            if (flit.head) begin
+              be_state_q <= BeIdle;
+            end else if (flit.tail) begin
+              be_state_q <= BeIdle;
+            end else if (be_count_q == be_head_q.words || flit.poison) begin
+              be_state_q <= BeDrop;
+            end else begin
+              be_count_q <= be_count_q + 1'b1;
+              be_crc_q   <= be_crc_out;
+            end
+          end
+        end
+        BeDrop: begin
+          if (sel_valid && flit.tail) begin
+            be_state_q <= BeIdle;
+          end
+        end
+        default: be_state_q <= BeIdle;
+      endcase
+    end
+  end
+
+  assign be_drop_o = drop_flit | overflow;
+
+`ifndef SYNTHESIS
+  // RX publish only after a good tail four ticks earlier
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_publish_o || sync_rx_o.valid |-> $past(
+      rx_good, PublishDelay
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_good |-> rx_tail && !in_flit_i.poison);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_publish_o && sync_rx_o.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_push_o |-> rq_free_i != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_commit_o && rq_abort_o));
+`endif
+
+endmodule
