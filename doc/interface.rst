@@ -77,8 +77,11 @@ reset                         effect
 both                          Both of the above.
 ============================  ================================================
 
-No port accepts a transfer while the logic behind it is in reset. The first
-AXI or APB access in the first cycle after a reset ends is served normally.
+No port accepts a transfer while the logic behind it is in reset. An AXI or
+APB access that starts in the first cycle after a reset ends is served
+normally. On a tile port its READY signals can stay low for up to five tile
+clock cycles plus three NoC cycles after the release while both ends of the
+crossing leave reset.
 SRAM contents are not cleared by a reset, but they are not trusted after a NoC
 reset either: a NoC reset that asserts while a RAM write is in flight can
 leave a correctly encoded word in a wrong row, which SECDED cannot see.

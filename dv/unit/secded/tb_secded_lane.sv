@@ -24,6 +24,7 @@ module tb_secded_lane #(
   logic                     dec_double;
   logic        [CheckW-1:0] dec_syndrome;
   int unsigned              checks;
+  int unsigned              triples_flagged;
 
   ppn_secded_enc #(
       .DataW(DataW)
@@ -121,7 +122,7 @@ module tb_secded_lane #(
     return 1'b0;
   endfunction
 
-  // kind 0 clean, 1 single, 2 double, 3 miscorrected odd error
+  // kind 0 clean, 1 single, 2 uncorrectable, 3 miscorrected odd error
   task automatic check_decode(code_t code, data_t data, int unsigned kind);
     dec_code = code;
     @(posedge clk_i);
@@ -132,6 +133,9 @@ module tb_secded_lane #(
     end
     if (kind < 2 && dec_data !== data) begin
       fail($sformatf("data of %h: design %h, expected %h", code, dec_data, data));
+    end
+    if (kind == 2 && dec_data !== code[DataW-1:0]) begin
+      fail($sformatf("uncorrectable %h: data %h changed", code, dec_data));
     end
     if (dec_single !== (kind == 1 || kind == 3) || dec_double !== (kind == 2)) begin
       fail($sformatf(
@@ -179,14 +183,20 @@ module tb_secded_lane #(
         flips[$urandom_range(0, CodeW-1)] = 1'b1;
       end
       received = code ^ flips;
-      check_decode(received, data, model_correctable(model_syndrome(received)) ? 3 : 2);
+      if (model_correctable(model_syndrome(received))) begin
+        check_decode(received, data, 3);
+      end else begin
+        check_decode(received, data, 2);
+        triples_flagged++;
+      end
     end
   endtask
 
   initial begin
     int unsigned seed;
-    done_o   = 1'b0;
-    checks   = 0;
+    done_o = 1'b0;
+    checks = 0;
+    triples_flagged = 0;
     enc_data = '0;
     dec_code = '0;
     if (!$value$plusargs("SEED=%d", seed)) begin
@@ -214,7 +224,8 @@ module tb_secded_lane #(
       check_word(random_data(), w < FullPairWords);
     end
 
-    $display("tb_secded: DataW %0d CheckW %0d, %0d checks", DataW, CheckW, checks);
+    $display("tb_secded: DataW %0d CheckW %0d, %0d checks, %0d triple errors flagged uncorrectable",
+             DataW, CheckW, checks, triples_flagged);
     done_o = 1'b1;
   end
 
