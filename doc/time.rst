@@ -1,0 +1,137 @@
+Time base
+=========
+
+``ppn_time`` keeps a tile's view of global time: the 64-bit ``now``, the tick
+in the schedule cycle, the 44-bit cycle count and whether cycle 0 has begun.
+``now`` counts up by one every ``clk_noc`` cycle from zero at the end of NoC
+reset. The time master (``Cfg.time_master``) starts the network and issues the
+start-up sync requests. Every other tile takes its time from the sync messages
+that its NI ejector hands over, checks it once per cycle and goes fail-silent
+when it has lost time.
+
+Ports
+-----
+
+The unit takes ``Cfg`` and ``TileId``. Every output is driven from a register.
+
+=====================  ===  ===================  ==================================================
+port                   dir  type                 meaning
+=====================  ===  ===================  ==================================================
+``clk_i``              in   logic                NoC clock
+``rst_ni``             in   logic                NoC reset, active low, asynchronous
+``ctl_i``              in   ``ppn_ctl_t``        ``start`` pulse and ``resync[TileId]``
+``cycle_last_i``       in   logic [19:0]         last tick of the running cycle, from ``ppn_sched``
+``sync_rx_i``          in   ``ppn_sync_rx_t``    sync message on its publish tick, from the ejector
+``timed_ok_i``         in   logic                another timed arrival of this cycle matched
+``sync_cmd_o``         out  ``ppn_sync_cmd_t``   start-up sync request to the injector (master only)
+``time_o``             out  ``ppn_time_t``       ``running``, ``boundary``, ``tick``, ``cycle``, ``now``
+``time_valid_o``       out  logic                ``now`` is global time
+``fail_silent_o``      out  logic                the tile has lost time
+``sync_mismatch_o``    out  logic                pulse per per-cycle sync that disagreed
+=====================  ===  ===================  ==================================================
+
+Tick and cycle
+--------------
+
+While ``running`` is clear, ``tick`` and ``cycle`` are zero. Cycle 0 begins
+on the tick where ``now`` equals the epoch ``E``. From then on ``tick``
+counts up and wraps to zero on the tick after the one where it equals
+``cycle_last_i``, which increments ``cycle``. ``boundary`` is set exactly on
+the ticks where ``running`` is set and ``tick`` is zero, including tick 0 of
+cycle 0, so it is a one-tick pulse per cycle.
+
+Start
+-----
+
+A ``start`` pulse clears ``running`` at every tile. At the time master it
+latches ``E = now + start_lead``, where ``now`` is the value on the tick of
+the pulse, and issues one ``sync_cmd_o`` pulse per other tile in ascending
+tile order, the first on the next tick and each following one
+``sync_spacing`` ticks later. Every request carries ``E`` in ``epoch``. The
+master starts cycle 0 when ``now`` reaches ``E``.
+
+At any other tile a ``start`` arms the tile for the next start-up sync and
+clears a lost-time state and a pending resync. ``time_valid_o`` keeps its
+value until the start-up sync arrives. A start-up sync that arrives while the
+tile is not armed is ignored. A start while the network runs is a restart of
+the same kind.
+
+Sync messages
+-------------
+
+The delay of a sync message from its injection tick to its publish tick is
+``D = T_tx + 2 (hops + 1) + (words + 1) + T_rx``, the latency formula for
+``hops + 1`` routers and ``words + 2`` flits. On the publish tick the
+master's ``now`` is therefore ``word0 + D``. The message is taken in two
+register stages, so a receiver writes ``now``, and for a resync also
+``tick`` and ``cycle``, at the end of the tick after the publish tick. Its
+``now`` equals the master's from the second tick after the publish tick on.
+
+====================================  ==========================================================
+sync at a receiver                    effect
+====================================  ==========================================================
+start-up, tile armed                  ``now`` set, ``time_valid_o`` set, epoch taken from word 1
+start-up, tile not armed              ignored
+per-cycle, resync requested           ``now``, ``tick`` and ``cycle`` set from the payload,
+                                      ``time_valid_o`` and ``running`` set
+per-cycle, time valid                 ``word0 + D`` compared with ``now`` on the publish tick
+per-cycle, time not valid             ignored
+any sync at the time master           ignored
+====================================  ==========================================================
+
+The epoch must leave the receiver at least two ticks after the publish tick
+(``E >= word0 + D + 2``). A start-up sync with an earlier epoch clears
+``time_valid_o`` and the armed state, and the tile does not start. It stays
+so until the next start, or until a resync sets its time. With the default
+configuration the last start-up sync is published at most 596 ticks after
+the start against a ``start_lead`` of 1024, so this happens only with a
+corrupted message or a configuration whose ``start_lead`` is too short.
+
+On a resync the payload tick is advanced by ``D + 2`` and wrapped once
+against ``cycle_last_i`` by a compare (the delay is below the shortest cycle,
+so one wrap is enough), and the cycle count is incremented on a wrap.
+
+Lost time and resync
+--------------------
+
+A per-cycle sync whose expected value differs from ``now`` pulses
+``sync_mismatch_o`` two ticks after its publish tick. On the last tick of a
+cycle the tile declares its time lost if the cycle had a mismatch and no
+``timed_ok_i`` pulse. It then sets ``fail_silent_o`` and clears
+``time_valid_o`` from tick 0 of the next cycle. Schedule time keeps running,
+so the tile can rejoin.
+
+A ``resync[TileId]`` pulse makes the next per-cycle sync set the time. The
+tile rejoins at the next cycle boundary after that, where ``fail_silent_o``
+clears. If the set itself lands on tick 0, that tick is the boundary.
+
+The time master never mismatches and never goes fail-silent.
+
+Assertions
+----------
+
+* ``tick`` never exceeds ``cycle_last_i`` while running.
+* ``boundary`` is set exactly when running with ``tick`` zero, and follows
+  every wrap.
+* ``now`` increments by one on every tick that is not set by a sync.
+* Start-up sync requests never name the master, are spaced by
+  ``sync_spacing`` and come only from the master.
+
+Verification
+------------
+
+``tb_time`` (``make test TEST=time``) instantiates the master and four
+receivers (tiles 1, 6, 9 and 15) and models the network as a fixed delay per
+message with a random hop count from 1 to 12. The master's ``now`` is checked
+against the testbench's own tick count, and every tile's ``tick``, ``cycle``
+and ``boundary`` against a reference that runs two cycle lengths (random, 100
+to 199 ticks) switched after cycle 3. Each receiver must be valid and equal to
+the master exactly two ticks after its start-up sync is published. The test
+then covers late per-cycle syncs with and without a ``timed_ok_i`` pulse, a
+corrupted sync taken on a resync, the resulting mismatch and fail-silent,
+resync with a payload that is published in the next cycle and one whose tick
+wraps exactly on the set, and a restart in which one tile receives an epoch
+that is already past.
+
+``timed_ok_i`` is tied to zero at the tile until the monitor is built, so a
+single mismatching sync is enough to make a tile fail-silent.

@@ -1,0 +1,1 @@
+dv/unit/guard/tb_guard.sv

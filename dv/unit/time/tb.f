@@ -1,0 +1,1 @@
+dv/unit/time/tb_time.sv

@@ -1,0 +1,1 @@
+rtl/time/ppn_time.sv
