@@ -263,6 +263,10 @@ marks it valid. Because the delay of a message is fixed by the latency formula
 and the hop count in its head, that is always possible. Every tile then
 starts cycle 0, tick 0, mode 0, at ``now == E``. The guardian of every tile
 passes nothing before cycle 0 except, at the time master, these sync messages.
+A receiver's ``now`` equals the master's from the second tick after the sync
+is published. A sync whose epoch is already past on arrival clears the
+receiver's time valid flag, and the tile does not start. A start while
+running is a restart: every tile stops, and the master takes a new epoch.
 
 Per-cycle sync and lost time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,8 +376,10 @@ The C model refuses an image that breaks any of these rules.
    length in flits apart, and a power entry is at least two ticks from the
    entries before and after it in its TX list. The TX walker reads one entry
    every two ticks and holds three.
-2. Every TX instant is before the branch instant of its mode, and the branch
-   instant is at least ``MinBranchInstant`` (16).
+2. Every TX and power instant is at least 1 and before the branch instant of
+   its mode, and the branch instant is at least ``MinBranchInstant`` (16). The
+   guardian takes the new cycle's mode on tick 0, so a mode's first window can
+   open on tick 2 at the earliest.
 3. Every delivery tick plus ``OmitWindow`` (4) is before the cycle ends.
 4. The branch instant is at least ``max(32, 16 + 4 n)`` ticks before the cycle
    end, where ``n`` is the number of entries in the mode's branch chain.
@@ -463,6 +469,16 @@ uncorrectable window cut the tile off: no TT or BE flit passes, an open BE
 worm is closed with a poisoned tail, and the cut-off lasts until firmware
 writes the tile's bit in GUARD_CLEAR. BE flits pass whenever the tile is
 running and not cut off.
+
+Every TT flit blocked while the tile is neither cut off nor fail-silent is
+counted, before start and the rest of a closed packet included. Only cycles
+with a violation while running count toward GUARD_LIMIT, and a limit of zero
+acts as one. The cut-off is set on the tick after its cause, and a cause on
+the tick of a clear wins. A poisoned tail carries zero data. The guardian
+closes a BE worm by marking the NI's next flit on that VC as a poisoned tail,
+and it returns the credits of the BE flits it blocks. A read of an
+uncorrectable window ends with an error, and a read that finds a single-bit
+error counts it and writes the word back, as the scheduler does.
 
 Monitor and fault classes
 -------------------------

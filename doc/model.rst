@@ -77,10 +77,10 @@ made for a message whose route broke rule 9.
 rule   check
 =====  ======================================================================
 1      Per tile and mode, sorted by instant, each message fires at least the
-       previous message's flit count after it. A power entry may not share
-       an instant with another entry of its TX list.
-2      Every TX and power instant is before the mode's branch instant, which
-       is at least 16.
+       previous message's flit count after it. A power entry keeps at least
+       two ticks from the entries before and after it in its TX list.
+2      Every TX and power instant is at least 1 and before the mode's branch
+       instant, which is at least 16.
 3      Every delivery tick plus 4 is below the cycle length.
 4      The cycle length minus the branch instant is at least ``max(32, 16 +
        4 n)`` for a chain of ``n`` entries.

@@ -14,6 +14,7 @@ enum {
   GenOmitWindow = 4,
   GenMgrA = 5,
   GenMgrB = 10,
+  GenFirstInstant = 1,
   GenMaxMessages = 4096,
   GenMaxPaths = 4096
 };
@@ -110,7 +111,9 @@ static int fits(const plan_t *plan, const gen_msg_t *msg, int instant, int mark)
 }
 
 // earliest instant in [first, last_instant] that is free and delivers by last_delivery
+// tick 0 is never used, because the guardian opens a mode's first window on tick 2
 static int place(plan_t *plan, gen_msg_t *msg, int first, int last_instant, int last_delivery) {
+  if (first < GenFirstInstant) first = GenFirstInstant;
   for (int instant = first; instant <= last_instant; instant++) {
     if (instant + gen_latency(msg) > last_delivery) return -1;
     if (!fits(plan, msg, instant, 0)) continue;
@@ -458,7 +461,7 @@ static int gen_windows(FILE *out) {
   fprintf(out, "# tile 1 sends %d one-word messages %d ticks apart, so no two windows merge\n",
           messages, spacing);
   fprintf(out, "cycle %d\n\nmode 0\n", cycle);
-  for (int k = 0; k < messages; k++) fprintf(out, "tx 1 %d 2 0 1\n", k * spacing);
+  for (int k = 0; k < messages; k++) fprintf(out, "tx 1 %d 2 0 1\n", GenFirstInstant + k * spacing);
   return 0;
 }
 
@@ -478,7 +481,7 @@ static int gen_entries(FILE *out, const char *count_text) {
           messages, messages + 1);
   fprintf(out, "cycle %d\n\nmode 0\n", cycle);
   for (int k = 0; k < messages; k++)
-    fprintf(out, "tx %d %d 2 0 1\n", senders[k % 3], k * spacing);
+    fprintf(out, "tx %d %d 2 0 1\n", senders[k % 3], GenFirstInstant + k * spacing);
   return 0;
 }
 

@@ -678,6 +678,9 @@ static void default_be_routes(void) {
 // the TX walker reads one entry per two ticks, so a power entry keeps two ticks from its neighbours
 enum { PowerSpacing = 2 };
 
+// the guardian takes the new mode on tick 0, so its first window can open on tick 2
+enum { MinTxInstant = 1 };
+
 typedef struct {
   int instant;
   int flits;
@@ -722,6 +725,9 @@ static void check_tx_lists(int m) {
     }
     qsort(slots, (size_t)n, sizeof(tx_slot_t), compare_tx_slot);
     for (int k = 0; k < n; k++) {
+      if (slots[k].instant < MinTxInstant)
+        refuse(2, slots[k].line, "TX list instant %d of tile %d is below %d", slots[k].instant, t,
+               MinTxInstant);
       if (slots[k].instant >= branch_instant)
         refuse(2, slots[k].line, "TX list instant %d of tile %d is not before branch instant %d",
                slots[k].instant, t, branch_instant);

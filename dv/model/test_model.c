@@ -43,6 +43,8 @@ static const case_t cases[] = {
     {"bad_power.txt", 1, "power entry of tile 3 at 10 is within 2 ticks"},
     {"bad_power_close.txt", 1, "power entry of tile 3 at 11 is within 2 ticks"},
     {"bad_rule2.txt", 2, "TX list instant 96 of tile 4 is not before branch instant 96"},
+    {"bad_rule2_tick0.txt", 2, "TX list instant 0 of tile 1 is below 1"},
+    {"bad_rule2_power0.txt", 2, "TX list instant 0 of tile 3 is below 1"},
     {"bad_rule3.txt", 3, "delivery tick 60 plus 4 is not before the cycle end 64"},
     {"bad_rule4.txt", 4, "35 ticks before the cycle end, needs 36"},
     {"bad_rule5.txt", 5, "not before eval tick"},
@@ -50,8 +52,8 @@ static const case_t cases[] = {
     {"bad_rule5_missing.txt", 5, "mode 0 has no decision copy from attachment b to tile 3"},
     {"bad_rule6.txt", 6, "report copies from tile 0 share router 1"},
     {"bad_rule6_decision.txt", 6, "decision copies to tile 1 share router 5"},
-    {"bad_rule7.txt", 7, "meet at router 1 output 1 on tick 6"},
-    {"bad_rule7_modes.txt", 7, "mode 1: flits of lines 9 and 10 meet at router 6 output 4 on tick 6"},
+    {"bad_rule7.txt", 7, "meet at router 1 output 1 on tick 7"},
+    {"bad_rule7_modes.txt", 7, "mode 1: flits of lines 9 and 10 meet at router 6 output 4 on tick 7"},
     {"bad_rule8.txt", 8, "tile 2 needs 1017 list entries, more than 1016"},
     {"bad_windows.txt", 8, "tile 1 needs 1025 guard windows, more than 1024"},
     {"bad_rule9.txt", 9, "route 0 to 1 leaves the mesh"},
@@ -255,7 +257,7 @@ static void run_basic(void) {
   expect_word("basic tx entry word 0", 5, 9, 0, 0u | 10u << 2);
   expect_word("basic tx entry word 1", 5, 9, 1, 0x3Bu | 2u << 30);
   expect_word("basic tx entry word 2", 5, 9, 2, 2u << 3);
-  expect_word("basic rx sync word 0", 5, 8, 0, 1u | 15u << 2);
+  expect_word("basic rx sync word 0", 5, 8, 0, 1u | 16u << 2);
   expect_word("basic rx sync word 1", 5, 8, 1, 0x39u);
   expect_word("basic rx sync word 2", 5, 8, 2, 1u << 2 | 1u << 3);
   expect_word("basic power quiesce word 0", 3, 8, 0, 3u | 30u << 2 | 9u << 22);
@@ -297,6 +299,8 @@ static void run_basic(void) {
   uint64_t moded = 0x0Full | 2ull << 26 | 1ull << 30 | 0x01ull << 39 | 2ull << 47 | 2ull << 50 | 1ull << 57;
   result("basic head carries mode tag", (uint64_t)ppn_model_head(2, 0, 0x101) == moded, "head");
 
+  result("basic sync on instant 1 delivered on 16",
+         ppn_model_msg(0, 0, 4) == 1 && ppn_model_msg(0, 0, 5) == 1 + 3 + 2 * 3 + 3 + 3, "fields");
   result("basic msg fields",
          ppn_model_msg_count(0) == 3 && ppn_model_msg(0, 1, 0) == 5 && ppn_model_msg(0, 1, 1) == 0 &&
              ppn_model_msg(0, 1, 2) == 2 && ppn_model_msg(0, 1, 3) == 3 &&
