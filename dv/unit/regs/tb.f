@@ -1,0 +1,1 @@
+dv/unit/regs/tb_regs.sv

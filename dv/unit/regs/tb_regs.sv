@@ -1,0 +1,1413 @@
+module tb_regs;
+
+  import ppn_pkg::*;
+
+  import "DPI-C" function int ppn_model_route_ok(
+    input int src,
+    input int dst,
+    input int route
+  );
+
+  localparam ppn_cfg_t Cfg = PpnDefaultCfg;
+  localparam int unsigned NumTiles = Cfg.mesh_x * Cfg.mesh_y;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned Latency = 3;
+
+  // register map as the specification gives it
+  localparam logic [31:0] AddrId = 32'h000;
+  localparam logic [31:0] AddrHwcfg = 32'h004;
+  localparam logic [31:0] AddrStatus = 32'h00C;
+  localparam logic [31:0] AddrBankSel = 32'h010;
+  localparam logic [31:0] AddrCycleLen0 = 32'h014;
+  localparam logic [31:0] AddrCycleLen1 = 32'h018;
+  localparam logic [31:0] AddrCommit = 32'h01C;
+  localparam logic [31:0] AddrCycleLo = 32'h020;
+  localparam logic [31:0] AddrCycleHi = 32'h024;
+  localparam logic [31:0] AddrTick = 32'h028;
+  localparam logic [31:0] AddrTimeLo = 32'h02C;
+  localparam logic [31:0] AddrTimeHi = 32'h030;
+  localparam logic [31:0] AddrResync = 32'h034;
+  localparam logic [31:0] AddrGuardClear = 32'h038;
+  localparam logic [31:0] AddrGuardLimit = 32'h03C;
+  localparam logic [31:0] AddrFaultLog = 32'h040;
+  localparam logic [31:0] AddrFaultLogCount = 32'h044;
+  localparam logic [31:0] AddrIrqStatus = 32'h048;
+  localparam logic [31:0] AddrIrqEnable = 32'h04C;
+  localparam logic [31:0] AddrTileRunning = 32'h050;
+  localparam logic [31:0] AddrTileStopped = 32'h054;
+  localparam logic [31:0] AddrTileCutoff = 32'h058;
+  localparam logic [31:0] AddrTileFailsilent = 32'h05C;
+  localparam logic [31:0] AddrBeStallLimit = 32'h060;
+  localparam logic [31:0] AddrEpochLo = 32'h064;
+  localparam logic [31:0] AddrEpochHi = 32'h068;
+  localparam logic [31:0] AddrDiag = 32'h080;
+
+  localparam int unsigned StRunning = 0;
+  localparam int unsigned StActiveValid = 1;
+  localparam int unsigned StActiveBank = 2;
+  localparam int unsigned StPending = 3;
+  localparam int unsigned StRefused = 4;
+  localparam int unsigned StStarting = 5;
+  localparam int unsigned StLoaded0 = 8;
+  localparam int unsigned StLoaded1 = 9;
+
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqRefused = 1;
+  localparam int unsigned IrqStopped = 4;
+  localparam int unsigned IrqCutOff = 5;
+
+  localparam logic [31:0] TileBase = 32'h0010_0000;
+  localparam logic [31:0] TileStride = 32'h0001_0000;
+  localparam logic [31:0] OffWindow = 32'h4000;
+  localparam logic [31:0] OffRoute = 32'h5000;
+  localparam logic [31:0] OffRoot = 32'h5040;
+  localparam logic [31:0] OffTileStat = 32'h5100;
+  localparam logic [31:0] OffCounter = 32'h5104;
+
+  function automatic logic [31:0] tile_addr(int tile, logic [31:0] offset);
+    return TileBase + TileStride * 32'(tile) + offset;
+  endfunction
+
+  function automatic logic [31:0] entry_addr(int tile, int entry, int word);
+    return tile_addr(tile, 32'h10 * 32'(entry) + 32'(4 * word));
+  endfunction
+
+  logic clk;
+  logic rst_n;
+  ppn_apb_req_t apb_req;
+  ppn_apb_rsp_t apb_rsp;
+  logic irq;
+  ppn_cfg_req_t cfg_req;
+  ppn_cfg_req_t cfg_req_q;
+  ppn_cfg_rsp_t cfg_rsp;
+  ppn_cfg_rsp_t cfg_rsp_q;
+  ppn_ctl_t ctl;
+  ppn_tile_stat_t tile_stat[MaxTiles];
+  ppn_time_t tile_time[MaxTiles];
+  logic [MaxTiles-1:0] tile_time_valid;
+
+  ppn_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .irq_o            (irq),
+      .cfg_req_o        (cfg_req),
+      .cfg_rsp_i        (cfg_rsp_q),
+      .ctl_o            (ctl),
+      .tile_stat_i      (tile_stat),
+      .tile_time_i      (tile_time),
+      .tile_time_valid_i(tile_time_valid)
+  );
+
+  int unsigned seed;
+  int unsigned checks;
+  int unsigned access_cycles;
+
+  task automatic fail(input string msg);
+    $display("FAIL tb_regs: %s (edge %0d, seed %0d)", msg, edge_count, seed);
+    $fatal(1, "tb_regs failed");
+  endtask
+
+  function automatic void check(input bit ok, input string msg);
+    checks++;
+    if (!ok) begin
+      $display("FAIL tb_regs: %s (edge %0d, seed %0d)", msg, edge_count, seed);
+      $fatal(1, "tb_regs failed");
+    end
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    return $urandom % range;
+  endfunction
+
+  // clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5 clk = ~clk;
+    end
+  end
+
+  longint edge_count;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    fail("cycle watchdog expired");
+  end
+
+  // tile model
+
+  // config bus: one register stage each way, as in the top level
+  typedef struct {
+    logic [EntryW-1:0] data;
+    logic [7:0]        check;
+  } entry_t;
+
+  entry_t entry_mem[longint];
+  logic [31:0] window_mem[longint];
+  logic [PtrW-1:0] root_mem[MaxTiles][2][NumModes];
+  logic [RouteW-1:0] route_mem[MaxTiles][MaxTiles];
+  int unsigned cfg_requests;
+  bit cfg_busy;
+  int unsigned cfg_wait;
+  ppn_cfg_req_t cfg_held;
+  int unsigned cfg_max_delay;
+  int unsigned cfg_min_delay;
+
+  function automatic longint mem_key(int tile, int bank, int index);
+    return longint'((tile * 2 + bank) * 2048 + index);
+  endfunction
+
+  function automatic logic [7:0] check_bits(logic [EntryW-1:0] data);
+    logic [7:0] folded = 8'h5A;
+    for (int b = 0; b < EntryW; b++) folded[b%8] ^= data[b];
+    return folded;
+  endfunction
+
+  function automatic ppn_cfg_rsp_t serve(ppn_cfg_req_t req);
+    ppn_cfg_rsp_t rsp = '0;
+    int tile = int'(req.tile);
+    int bank;
+    longint key;
+    rsp.ack = 1'b1;
+    unique case (req.target)
+      3'(CfgSched): begin
+        bank = int'(req.addr[PtrW]);
+        key  = mem_key(tile, bank, int'(req.addr[PtrW-1:0]));
+        if (req.addr[11] && req.write) begin
+          rsp.err = 1'b1;
+        end else if (req.write) begin
+          entry_mem[key] = '{data: req.wdata, check: check_bits(req.wdata)};
+        end else if (entry_mem.exists(key)) begin
+          rsp.rdata = req.addr[11] ? EntryW'(entry_mem[key].check) : entry_mem[key].data;
+        end
+      end
+      3'(CfgWindow): begin
+        bank = int'(req.addr[PtrW]);
+        key  = mem_key(tile, bank, int'(req.addr[PtrW-1:0]));
+        if (req.addr[11]) begin
+          rsp.err = 1'b1;
+        end else if (req.write) begin
+          window_mem[key] = req.wdata[31:0];
+        end else if (window_mem.exists(key)) begin
+          rsp.rdata = EntryW'(window_mem[key]);
+        end
+      end
+      3'(CfgGuardRoot): begin
+        if (req.addr[11:4] != '0) begin
+          rsp.err = 1'b1;
+        end else if (req.write) begin
+          root_mem[tile][req.addr[3]][req.addr[2:0]] = req.wdata[PtrW-1:0];
+        end else begin
+          rsp.rdata = EntryW'(root_mem[tile][req.addr[3]][req.addr[2:0]]);
+        end
+      end
+      3'(CfgRoute): begin
+        if (req.addr[11:4] != '0) begin
+          rsp.err = 1'b1;
+        end else if (req.write) begin
+          route_mem[tile][req.addr[3:0]] = req.wdata[RouteW-1:0];
+        end else begin
+          rsp.rdata = EntryW'(route_mem[tile][req.addr[3:0]]);
+        end
+      end
+      default: rsp.err = 1'b1;
+    endcase
+    return rsp;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_req_q <= '0;
+      cfg_rsp_q <= '0;
+      cfg_rsp  = '0;
+      cfg_busy = 1'b0;
+    end else begin
+      cfg_req_q <= cfg_req;
+      cfg_rsp_q <= cfg_rsp;
+      cfg_rsp = '0;
+      if (cfg_req_q.valid) begin
+        check(!cfg_busy, "second config request while one is outstanding");
+        check(32'(cfg_req_q.tile) < NumTiles, "config request for a tile that does not exist");
+        cfg_requests++;
+        cfg_busy = 1'b1;
+        cfg_held = cfg_req_q;
+        cfg_wait = cfg_min_delay + rnd(cfg_max_delay + 1);
+      end else if (cfg_busy) begin
+        cfg_wait--;
+      end
+      // the acknowledge follows the request by one cycle plus the random wait
+      if (cfg_busy && cfg_wait == 0) begin
+        cfg_rsp  = serve(cfg_held);
+        cfg_busy = 1'b0;
+      end
+    end
+  end
+
+  // time bases and schedulers of sixteen tiles; they agree, so one state serves all
+  longint now_v;
+  bit time_running;
+  longint tick_v;
+  longint cycle_v;
+  bit epoch_armed;
+  longint epoch_v;
+  bit bank_valid_v;
+  bit bank_v;
+  bit sched_running;
+  bit commit_in;
+  bit commit_in_bank;
+  longint commit_in_n;
+  bit armed;
+  bit armed_bank;
+  longint armed_n;
+  longint start_edge;
+  longint arrival_cycle;
+  longint arrival_tick;
+  int unsigned commits_seen;
+
+  // per-tile knobs
+  bit force_invalid[MaxTiles];
+  bit jump_req;
+  longint jump_to;
+  longint skew[MaxTiles];
+  bit hold_running[MaxTiles];
+  bit hold_bank[MaxTiles];
+  bit held_bank[MaxTiles];
+  bit ev_guard[MaxTiles];
+  bit ev_drop[MaxTiles];
+  bit ev_collision[MaxTiles];
+  bit ev_ecc[MaxTiles];
+  bit lv_stopped[MaxTiles];
+  bit lv_cut_off[MaxTiles];
+  bit lv_fail_silent[MaxTiles];
+  logic [63:0] garbage;
+
+  function automatic longint cycle_last_of(bit bank);
+    return longint'(bank ? ctl.cycle_last1 : ctl.cycle_last0);
+  endfunction
+
+  bit valid_v[MaxTiles];
+
+  always @(posedge clk) begin
+    for (int t = 0; t < MaxTiles; t++) begin
+      valid_v[t] <= !force_invalid[t] && t < NumTiles
+                 && (t == int'(Cfg.time_master) || (start_edge >= 0 && edge_count >= start_edge + 100 + 37 * t));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_v <= 0;
+      time_running <= 0;
+      tick_v <= 0;
+      cycle_v <= 0;
+      epoch_armed <= 0;
+      epoch_v <= 0;
+      bank_valid_v <= 0;
+      bank_v <= 0;
+      sched_running <= 0;
+      commit_in <= 0;
+      armed <= 0;
+    end else begin
+      now_v <= now_v + 1;
+      if (ctl.start) begin
+        tick_v <= 0;
+        cycle_v <= 0;
+        time_running <= 0;
+        epoch_armed <= 1;
+        epoch_v <= now_v + longint'(Cfg.start_lead);
+        bank_valid_v <= 1;
+        bank_v <= ctl.bank;
+        sched_running <= 0;
+        armed <= 0;
+      end else if (epoch_armed && now_v + 1 == epoch_v) begin
+        time_running <= 1;
+        tick_v <= 0;
+        cycle_v <= 0;
+        epoch_armed <= 0;
+      end else if (time_running && tick_v >= cycle_last_of(bank_v)) begin
+        tick_v  <= 0;
+        cycle_v <= cycle_v + 1;
+        if (armed && cycle_v == armed_n - 1) begin
+          bank_v <= armed_bank;
+          armed  <= 0;
+        end
+      end else if (time_running) begin
+        tick_v <= tick_v + 1;
+      end
+      if (bank_valid_v && time_running && tick_v == 0 && cycle_v == 0) sched_running <= 1;
+
+      // a commit arms on arrival while the cycle is before its target
+      commit_in <= ctl.commit;
+      if (ctl.commit) begin
+        commit_in_bank <= ctl.bank;
+        commit_in_n <= longint'(ctl.commit_cycle);
+        arrival_cycle <= cycle_v;
+        arrival_tick <= tick_v;
+        commits_seen <= commits_seen + 1;
+      end
+      if (commit_in && sched_running && cycle_v < commit_in_n) begin
+        armed <= 1;
+        armed_bank <= commit_in_bank;
+        armed_n <= commit_in_n;
+      end
+      garbage <= {$urandom, $urandom};
+      if (jump_req && time_running && tick_v == 0) begin
+        cycle_v <= jump_to;
+        jump_req = 0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < MaxTiles; t++) begin
+      tile_stat[t] = '0;
+      tile_time[t] = '0;
+      tile_time_valid[t] = 1'b0;
+      if (t < NumTiles) begin
+        tile_time_valid[t] = valid_v[t];
+        if (tile_time_valid[t]) begin
+          tile_time[t].running = time_running;
+          tile_time[t].boundary = time_running && tick_v == 0;
+          tile_time[t].tick = TickW'(tick_v);
+          tile_time[t].cycle = CycleW'(cycle_v);
+          tile_time[t].now = TimeW'(now_v + skew[t]);
+        end else begin
+          // an unsynced tile shows a time that must never be chosen
+          tile_time[t].tick  = garbage[TickW-1:0];
+          tile_time[t].cycle = CycleW'(garbage);
+          tile_time[t].now   = garbage ^ 64'(t);
+        end
+        tile_stat[t].running = sched_running && !hold_running[t];
+        tile_stat[t].bank_valid = bank_valid_v;
+        tile_stat[t].bank = hold_bank[t] ? held_bank[t] : bank_v;
+        tile_stat[t].time_valid = tile_time_valid[t];
+        tile_stat[t].fail_silent = lv_fail_silent[t];
+        tile_stat[t].tt_stopped = lv_stopped[t];
+        tile_stat[t].cut_off = lv_cut_off[t];
+        tile_stat[t].guard_event = ev_guard[t];
+        tile_stat[t].be_drop = ev_drop[t];
+        tile_stat[t].collision = ev_collision[t];
+        tile_stat[t].ecc_corrected = ev_ecc[t];
+      end
+    end
+  end
+
+  // monitor
+
+  // every completed access, and the broadcast it must cause exactly Latency edges later
+  int unsigned apb_done_count;
+  logic [31:0] done_rdata;
+  bit done_err;
+  longint done_edge;
+  longint done_now;
+  longint done_tick;
+  longint done_cycle;
+  bit net_started;
+
+  bit exp_start[longint];
+  bit exp_commit[longint];
+  longint exp_commit_cycle[longint];
+  bit exp_bank[longint];
+  logic [MaxTiles-1:0] exp_resync[longint];
+  logic [MaxTiles-1:0] exp_clear[longint];
+  longint exp_cl0;
+  longint exp_cl1;
+  int unsigned exp_cut;
+  int unsigned exp_stall;
+  longint upd_cl0[longint];
+  longint upd_cl1[longint];
+  int unsigned upd_cut[longint];
+  int unsigned upd_stall[longint];
+  longint last_len[2];
+  int unsigned ctl_starts;
+  int unsigned ctl_commits;
+  bit bank_sel_v;
+
+  // the commit target as the specification extends the written low word
+  function automatic longint extend_target(logic [31:0] n, longint cycle);
+    longint target = (cycle & ~longint'(32'hFFFF_FFFF)) | longint'(n);
+    if (n < cycle[31:0]) target += 64'h1_0000_0000;
+    return target;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_cl0 = longint'(20'hFFFFF);
+      exp_cl1 = longint'(20'hFFFFF);
+      exp_cut = Cfg.guard_cut_cycles;
+      exp_stall = Cfg.be_stall_limit;
+      last_len[0] = 0;
+      last_len[1] = 0;
+      net_started = 0;
+      bank_sel_v = 0;
+      exp_start.delete();
+      exp_commit.delete();
+      exp_resync.delete();
+      exp_clear.delete();
+      upd_cl0.delete();
+      upd_cl1.delete();
+      upd_cut.delete();
+      upd_stall.delete();
+    end else begin
+      // broadcast against the accesses that caused it
+      if (upd_cl0.exists(edge_count)) exp_cl0 = upd_cl0[edge_count];
+      if (upd_cl1.exists(edge_count)) exp_cl1 = upd_cl1[edge_count];
+      if (upd_cut.exists(edge_count)) exp_cut = upd_cut[edge_count];
+      if (upd_stall.exists(edge_count)) exp_stall = upd_stall[edge_count];
+      check(ctl.start == exp_start.exists(edge_count), $sformatf("ctl.start %0b", ctl.start));
+      check(ctl.commit == exp_commit.exists(edge_count), $sformatf("ctl.commit %0b", ctl.commit));
+      if (ctl.start || ctl.commit) check(ctl.bank == exp_bank[edge_count], "ctl.bank");
+      if (ctl.commit)
+        check(longint'(ctl.commit_cycle) == exp_commit_cycle[edge_count], $sformatf(
+              "ctl.commit_cycle %0d, %0d expected", ctl.commit_cycle, exp_commit_cycle[edge_count]
+              ));
+      check(ctl.resync == (exp_resync.exists(edge_count) ? exp_resync[edge_count] : '0),
+            "ctl.resync");
+      check(ctl.guard_clear == (exp_clear.exists(edge_count) ? exp_clear[edge_count] : '0),
+            "ctl.guard_clear");
+      check(longint'(ctl.cycle_last0) == exp_cl0, $sformatf(
+            "ctl.cycle_last0 %0d, %0d expected", ctl.cycle_last0, exp_cl0));
+      check(longint'(ctl.cycle_last1) == exp_cl1, $sformatf(
+            "ctl.cycle_last1 %0d, %0d expected", ctl.cycle_last1, exp_cl1));
+      check(int'(ctl.guard_cut_cycles) == exp_cut, "ctl.guard_cut_cycles");
+      check(int'(ctl.be_stall_limit) == exp_stall, "ctl.be_stall_limit");
+      if (ctl.start) ctl_starts++;
+      if (ctl.commit) ctl_commits++;
+
+      // apb protocol seen from the master side
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready) begin
+        done_rdata = apb_rsp.prdata;
+        done_err   = apb_rsp.pslverr;
+        done_edge  = edge_count;
+        done_now   = now_v;
+        done_tick  = tick_v;
+        done_cycle = cycle_v;
+        if (apb_req.pwrite && !apb_rsp.pslverr) begin
+          unique case (apb_req.paddr)
+            AddrCommit: begin
+              exp_bank[edge_count+Latency] = bank_sel_v;
+              if (!net_started) begin
+                exp_start[edge_count+Latency] = 1;
+                net_started = 1;
+              end else begin
+                exp_commit[edge_count+Latency] = 1;
+                exp_commit_cycle[edge_count+Latency] = extend_target(apb_req.pwdata, cycle_v);
+              end
+            end
+            AddrBankSel: bank_sel_v = apb_req.pwdata[0];
+            AddrResync: exp_resync[edge_count+Latency] = apb_req.pwdata[MaxTiles-1:0];
+            AddrGuardClear: exp_clear[edge_count+Latency] = apb_req.pwdata[MaxTiles-1:0];
+            AddrCycleLen0: upd_cl0[edge_count+Latency] = longint'(20'(apb_req.pwdata[20:0] - 1));
+            AddrCycleLen1: upd_cl1[edge_count+Latency] = longint'(20'(apb_req.pwdata[20:0] - 1));
+            AddrGuardLimit: upd_cut[edge_count+Latency] = apb_req.pwdata[3:0];
+            AddrBeStallLimit: upd_stall[edge_count+Latency] = apb_req.pwdata[15:0];
+            default: ;
+          endcase
+        end
+        apb_done_count++;
+      end
+      edge_count++;
+    end
+  end
+
+  initial edge_count = 0;
+
+  // apb master
+
+  task automatic apb_idle();
+    apb_req = '0;
+  endtask
+
+  // one transfer, called on a falling edge, which opens the setup phase
+  task automatic apb_xfer(input logic [31:0] addr, input bit write, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int unsigned prior = apb_done_count;
+    int unsigned waited = 0;
+    apb_req.paddr = addr;
+    apb_req.pwrite = write;
+    apb_req.pwdata = wdata;
+    apb_req.pstrb = strb;
+    apb_req.pprot = 3'(rnd(8));
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 5000) fail($sformatf("PREADY low for 5000 cycles at 0x%08h", addr));
+    end while (apb_done_count == prior);
+    rdata = done_rdata;
+    err = done_err;
+    access_cycles = waited;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    if (!write) apb_req.pwdata = {$urandom};
+    repeat (rnd(3)) @(negedge clk);
+  endtask
+
+  task automatic wr(input logic [31:0] addr, input logic [31:0] data, output bit err);
+    logic [31:0] unused;
+    apb_xfer(addr, 1'b1, data, 4'hF, unused, err);
+  endtask
+
+  task automatic rd(input logic [31:0] addr, output logic [31:0] data, output bit err);
+    apb_xfer(addr, 1'b0, {$urandom}, 4'h0, data, err);
+  endtask
+
+  task automatic wr_ok(input logic [31:0] addr, input logic [31:0] data, input string what);
+    bit err;
+    wr(addr, data, err);
+    check(!err, $sformatf("%s: write 0x%08h = 0x%08h ended with PSLVERR", what, addr, data));
+  endtask
+
+  task automatic wr_refused(input logic [31:0] addr, input logic [31:0] data, input string what);
+    bit err;
+    wr(addr, data, err);
+    check(err, $sformatf("%s: write 0x%08h = 0x%08h accepted, PSLVERR expected", what, addr, data));
+  endtask
+
+  task automatic rd_ok(input logic [31:0] addr, output logic [31:0] data, input string what);
+    bit err;
+    rd(addr, data, err);
+    check(!err, $sformatf("%s: read 0x%08h ended with PSLVERR", what, addr));
+  endtask
+
+  task automatic rd_expect(input logic [31:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rd_ok(addr, data, what);
+    check(data == expected, $sformatf(
+          "%s: read 0x%08h = 0x%08h, 0x%08h expected", what, addr, data, expected));
+  endtask
+
+  task automatic cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // tests
+
+  typedef struct {
+    logic [31:0] addr;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    string       kind;
+  } reg_desc_t;
+
+  task automatic test_reset_and_access();
+    reg_desc_t regs[$];
+    logic [31:0] data;
+    logic [31:0] value;
+    bit err;
+
+    regs = '{
+        '{AddrId, 32'h5050_4E01, '0, "RO"},
+        '{AddrHwcfg, 32'h000A_5044, '0, "RO"},
+        '{AddrStatus, 0, '0, "RO"},
+        '{AddrBankSel, 0, 32'h1, "RW"},
+        '{AddrCycleLen0, 0, 32'h1F_FFFF, "RW"},
+        '{AddrCycleLen1, 0, 32'h1F_FFFF, "RW"},
+        '{AddrCommit, 0, '0, "COMMIT"},
+        '{AddrCycleLo, 0, '0, "RO"},
+        '{AddrCycleHi, 0, '0, "RO"},
+        '{AddrTick, 0, '0, "RO"},
+        '{AddrTimeLo, 0, '0, "TIME"},
+        '{AddrTimeHi, 0, '0, "RO"},
+        '{AddrResync, 0, '0, "WO"},
+        '{AddrGuardClear, 0, '0, "WO"},
+        '{AddrGuardLimit, 32'(Cfg.guard_cut_cycles), 32'hF, "RW"},
+        '{AddrFaultLog, 0, '0, "RO"},
+        '{AddrFaultLogCount, 0, '0, "RO"},
+        '{AddrIrqStatus, 0, '0, "W1C"},
+        '{AddrIrqEnable, 0, 32'h3F, "RW"},
+        '{AddrTileRunning, 0, '0, "RO"},
+        '{AddrTileStopped, 0, '0, "RO"},
+        '{AddrTileCutoff, 0, '0, "RO"},
+        '{AddrTileFailsilent, 0, '0, "RO"},
+        '{AddrBeStallLimit, 32'(Cfg.be_stall_limit), 32'hFFFF, "RW"},
+        '{AddrEpochLo, 0, '0, "RO"},
+        '{AddrEpochHi, 0, '0, "RO"},
+        '{AddrDiag + 0, 0, 32'hFFFF_FFFF, "RW"},
+        '{AddrDiag + 4, 0, 32'hFFFF_FFFF, "RW"},
+        '{AddrDiag + 8, 0, 32'hFFFF_FFFF, "RW"},
+        '{AddrDiag + 12, 0, 32'hFFFF_FFFF, "RW"}
+    };
+
+    // reset values
+    foreach (regs[i]) begin
+      if (regs[i].kind == "TIME") begin
+        rd_ok(regs[i].addr, data, "TIME_LO after reset");
+        check(longint'(data) == (done_now & 64'hFFFF_FFFF), $sformatf(
+              "TIME_LO %0d, now %0d on the completing tick", data, done_now));
+      end else begin
+        rd_expect(regs[i].addr, regs[i].reset, $sformatf("reset value of 0x%03h", regs[i].addr));
+      end
+    end
+
+    // access types
+    foreach (regs[i]) begin
+      value = {$urandom};
+      if (regs[i].kind == "RW") begin
+        wr_ok(regs[i].addr, value, "RW register");
+        rd_expect(regs[i].addr, value & regs[i].mask, "RW read back");
+        wr_ok(regs[i].addr, regs[i].reset, "RW register restore");
+      end else if (regs[i].kind == "RO" || regs[i].kind == "TIME") begin
+        wr_refused(regs[i].addr, value, "write to a read-only register");
+      end else if (regs[i].kind == "WO") begin
+        wr_ok(regs[i].addr, value, "write-only register");
+        rd_expect(regs[i].addr, 0, "write-only register reads zero");
+      end else if (regs[i].kind == "W1C") begin
+        wr_ok(regs[i].addr, value, "W1C register");
+        rd_expect(regs[i].addr, 0, "W1C register stays clear");
+      end
+    end
+    rd_expect(AddrId, 32'h5050_4E01, "ID unchanged by a write");
+    rd_expect(AddrStatus, 0, "STATUS unchanged by a write");
+
+    // TIME_HI is the upper half latched by the last TIME_LO read
+    rd_ok(AddrTimeLo, data, "TIME_LO");
+    value = 32'(done_now >> 32);
+    rd_expect(AddrTimeHi, value, "TIME_HI latched");
+
+    // PSTRB and unmapped addresses
+    for (int k = 0; k < 20; k++) begin
+      logic [31:0] data_before;
+      logic [31:0] strb = 32'(rnd(15));
+      rd_ok(AddrDiag, data_before, "DIAG prior a partial write");
+      apb_xfer(AddrDiag, 1'b1, {$urandom}, strb[3:0], data, err);
+      check(err, $sformatf("PSTRB 0x%0h accepted", strb[3:0]));
+      rd_expect(AddrDiag, data_before, "partial write changed nothing");
+    end
+    begin
+      logic [31:0] unmapped[$] = '{
+          32'h008,
+          32'h06C,
+          32'h070,
+          32'h07C,
+          32'h090,
+          32'h0FC,
+          32'h100,
+          32'h011,
+          32'h002,
+          32'h0001_0000,
+          32'h000F_FFFC,
+          32'h0020_0000,
+          32'h0110_0000,
+          32'h8010_0000,
+          tile_addr(3, 32'h5060),
+          tile_addr(3, 32'h50FC),
+          tile_addr(3, 32'h5114),
+          tile_addr(3, 32'h6000),
+          tile_addr(3, 32'h8000),
+          tile_addr(3, 32'hFFFC),
+          tile_addr(3, 32'h5101),
+          tile_addr(3, 32'h4002)
+      };
+      int unsigned prior;
+      foreach (unmapped[i]) begin
+        prior = cfg_requests;
+        rd(unmapped[i], data, err);
+        check(err, $sformatf("read of unmapped 0x%08h accepted", unmapped[i]));
+        wr(unmapped[i], {$urandom}, err);
+        check(err, $sformatf("write of unmapped 0x%08h accepted", unmapped[i]));
+        cycles(4);
+        check(cfg_requests == prior, $sformatf("unmapped 0x%08h reached the config bus", unmapped[i]
+              ));
+      end
+    end
+    // a write to TILE_STAT is refused
+    wr_refused(tile_addr(2, OffTileStat), 1, "TILE_STAT write");
+  endtask
+
+  // three-word entry write, and reads of every word
+  task automatic entry_write(input int tile, input int bank, input int entry,
+                             input logic [EntryW-1:0] value);
+    wr_ok(entry_addr(tile, entry, 0), value[31:0], "entry word 0");
+    wr_ok(entry_addr(tile, entry, 1), value[63:32], "entry word 1");
+    wr_ok(entry_addr(tile, entry, 2), 32'(value[EntryW-1:64]), "entry word 2");
+    check(entry_mem.exists(mem_key(tile, bank, entry)) && entry_mem[mem_key(tile, bank, entry
+          )].data == value, $sformatf(
+          "tile %0d bank %0d entry %0d not written with the staged words", tile, bank, entry));
+  endtask
+
+  task automatic entry_check(input int tile, input int bank, input int entry);
+    entry_t stored = entry_mem[mem_key(tile, bank, entry)];
+    rd_expect(entry_addr(tile, entry, 0), stored.data[31:0], "entry word 0 read");
+    rd_expect(entry_addr(tile, entry, 1), stored.data[63:32], "entry word 1 read");
+    rd_expect(entry_addr(tile, entry, 2), 32'(stored.data[EntryW-1:64]), "entry word 2 read");
+    rd_expect(entry_addr(tile, entry, 3), 32'(stored.check), "entry check bits read");
+  endtask
+
+  task automatic test_config_access();
+    logic [31:0] data;
+    int unsigned prior;
+
+    for (int k = 0; k < 40; k++) begin
+      int tile = rnd(NumTiles);
+      int bank = rnd(2);
+      int entry = rnd(1024);
+      int window = rnd(1024);
+      int mode = rnd(8);
+      logic [EntryW-1:0] value = {$urandom, $urandom, $urandom};
+      logic [31:0] word = {$urandom};
+      cfg_max_delay = rnd(12);
+      wr_ok(AddrBankSel, 32'(bank), "SCHED_BANK_SEL");
+      entry_write(tile, bank, entry, value);
+      entry_check(tile, bank, entry);
+      wr_ok(tile_addr(tile, OffWindow + 32'(4 * window)), word, "WINDOW");
+      check(window_mem[mem_key(tile, bank, window)] == word, "window stored");
+      rd_expect(tile_addr(tile, OffWindow + 32'(4 * window)), word, "WINDOW read");
+      wr_ok(tile_addr(tile, OffRoot + 32'(4 * mode)), word, "GUARD_ROOT");
+      check(root_mem[tile][bank][mode] == word[PtrW-1:0], "guard root stored");
+      rd_expect(tile_addr(tile, OffRoot + 32'(4 * mode)), 32'(word[PtrW-1:0]), "GUARD_ROOT read");
+    end
+
+    // check bits are never written
+    prior = cfg_requests;
+    wr_refused(entry_addr(1, 9, 3), 32'h55, "write of entry check bits");
+    cycles(4);
+    check(cfg_requests == prior, "a check-bit write reached the config bus");
+
+    // staging words are shared and only the third word writes
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
+    prior = cfg_requests;
+    wr_ok(entry_addr(4, 100, 0), 32'h1111_1111, "stage word 0");
+    wr_ok(entry_addr(4, 100, 1), 32'h2222_2222, "stage word 1");
+    cycles(4);
+    check(cfg_requests == prior, "staging words reached the config bus");
+    wr_ok(entry_addr(4, 200, 2), 32'h3F, "entry word 2 of another entry");
+    check(entry_mem[mem_key(4, 0, 200)].data == {6'h3F, 32'h2222_2222, 32'h1111_1111},
+          "entry written from the last staged words");
+  endtask
+
+  // routes from a direction list
+  function automatic logic [31:0] route_of(string dirs);
+    logic [31:0] route = 0;
+    int heading;
+    int dir;
+    for (int k = 0; k < dirs.len(); k++) begin
+      unique case (dirs[k])
+        "N": dir = 0;
+        "E": dir = 1;
+        "S": dir = 2;
+        default: dir = 3;
+      endcase
+      if (k == 0) route |= 32'(dir);
+      else if (dir == heading) route |= 32'(0) << (2 * k);
+      else if (((dir - heading) & 3) == 3) route |= 32'(1) << (2 * k);
+      else route |= 32'(2) << (2 * k);
+      heading = dir;
+    end
+    route |= 32'(3) << (2 * dirs.len());
+    return route;
+  endfunction
+
+  task automatic route_case(input int src, input int dst, input logic [31:0] route,
+                            input bit expected, input string what);
+    bit err;
+    logic [RouteW-1:0] prior = route_mem[src][dst];
+    bit model_ok = ppn_model_route_ok(src, dst, int'(route)) != 0;
+    check(model_ok == expected, $sformatf("%s: the model says %0b", what, model_ok));
+    cfg_max_delay = rnd(6);
+    wr(tile_addr(src, OffRoute + 32'(4 * dst)), route, err);
+    check(err == !expected, $sformatf(
+          "%s: route 0x%07h from %0d to %0d %s", what, route, src, dst, err ? "refused" : "accepted"
+          ));
+    if (expected) begin
+      check(route_mem[src][dst] == route[RouteW-1:0], $sformatf("%s: route not stored", what));
+      rd_expect(tile_addr(src, OffRoute + 32'(4 * dst)), route, what);
+    end else begin
+      check(route_mem[src][dst] == prior, $sformatf("%s: refused route changed the table", what));
+    end
+  endtask
+
+  task automatic test_routes();
+    logic [31:0] twelve = route_of("WWWNNESENNES");
+    route_case(5, 0, route_of("WN"), 1, "legal XY route");
+    route_case(5, 7, route_of("EE"), 1, "legal straight route");
+    route_case(0, 15, route_of("EEESSS"), 1, "legal six-hop route");
+    route_case(15, 7, twelve, 1, "twelve-hop legal route");
+    route_case(15, 11, twelve, 0, "twelve-hop route ending at the wrong tile");
+    route_case(15, 7, twelve & 32'hFF_FFFF, 0, "thirteen codes without eject");
+    route_case(0, 1, route_of("SENNEESSWS") & 32'hF_FFFF, 0, "route without eject");
+    route_case(3, 10, route_of("WWWSSSENNNESS") & 32'h3FF_FFFF, 0, "thirteen-hop route");
+    route_case(3, 10, route_of("WWWSSSENNNESS"), 0, "thirteen hops with an eject past the field");
+    route_case(4, 0, route_of("ENW"), 0, "west after east");
+    route_case(5, 0, route_of("NW"), 0, "north then west");
+    route_case(0, 1, route_of("NES"), 0, "route off the mesh to the north");
+    route_case(3, 7, route_of("ES"), 0, "route off the mesh to the east");
+    route_case(12, 13, route_of("SEN"), 0, "route off the mesh to the south");
+    route_case(0, 2, route_of("E"), 0, "route ending at the wrong tile");
+    route_case(6, 6, 0, 1, "own entry zero");
+    route_case(6, 6, route_of("E"), 0, "own entry nonzero");
+    route_case(0, 1, route_of("E") | (32'(1) << 6), 0, "code after eject");
+    route_case(0, 1, route_of("E") | (32'(1) << 30), 0, "bits above the route");
+    route_case(9, 2, route_of("WNNEE"), 1, "west first then turns");
+
+    // random routes against the model's verdict
+    for (int k = 0; k < 300; k++) begin
+      int src = rnd(NumTiles);
+      int dst = rnd(NumTiles);
+      logic [31:0] route;
+      if (rnd(2) == 0) begin
+        int hops = 1 + rnd(13);
+        route = 32'(rnd(4));
+        for (int h = 1; h < hops; h++) route |= 32'(rnd(3)) << (2 * h);
+        if (hops < 13) route |= 32'(3) << (2 * hops);
+      end else begin
+        route = {6'd0, 26'($urandom)};
+      end
+      route_case(src, dst, route, ppn_model_route_ok(src, dst, int'(route)) != 0, "random route");
+    end
+  endtask
+
+  // loads one entry into bank b of every tile except skip
+  task automatic load_bank(input int bank, input int skip);
+    wr_ok(AddrBankSel, 32'(bank), "SCHED_BANK_SEL");
+    for (int t = 0; t < NumTiles; t++) begin
+      if (t == skip) continue;
+      if (rnd(2) == 0) entry_write(t, bank, 8 + rnd(100), {$urandom, $urandom, $urandom});
+      else wr_ok(tile_addr(t, OffWindow + 32'(4 * rnd(1024))), {$urandom}, "WINDOW load");
+    end
+  endtask
+
+  task automatic status_expect(input logic [31:0] mask, input logic [31:0] value,
+                               input string what);
+    logic [31:0] data;
+    rd_ok(AddrStatus, data, what);
+    check((data & mask) == value, $sformatf("%s: STATUS 0x%08h", what, data));
+  endtask
+
+  int unsigned len0;
+  int unsigned len1;
+
+  task automatic test_unloaded();
+    len0 = 64 + rnd(100);
+    len1 = 64 + rnd(100);
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
+    wr_ok(AddrCycleLen0, len0, "CYCLE_LEN0");
+    wr_ok(AddrCycleLen1, len1, "CYCLE_LEN1");
+    wr_refused(AddrCommit, {$urandom}, "start of an unloaded bank");
+    status_expect(32'h33F, 32'h010, "refused start");
+    rd_expect(AddrIrqStatus, 32'h2, "COMMIT_REFUSED interrupt");
+    wr_ok(AddrIrqStatus, 32'h2, "IRQ clear");
+
+    // bank 0 loaded on every tile but one
+    load_bank(0, 7);
+    status_expect(32'h300, 32'h000, "bank 0 missing on tile 7");
+    wr_refused(AddrCommit, {$urandom}, "start of a bank unloaded on one tile");
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
+    entry_write(7, 0, 8, {$urandom, $urandom, $urandom});
+    status_expect(32'h300, 32'h100, "bank 0 loaded");
+  endtask
+
+  task automatic test_start();
+    logic [31:0] data;
+    int unsigned prior;
+    int held;
+    longint epoch;
+    logic [31:0] high;
+    logic [31:0] low;
+
+    // cycle length range
+    wr_ok(AddrCycleLen0, 63, "CYCLE_LEN0 too short");
+    wr_refused(AddrCommit, 0, "start with a 63-tick cycle");
+    wr_ok(AddrCycleLen0, (1 << 20) + 1, "CYCLE_LEN0 too long");
+    wr_refused(AddrCommit, 0, "start with a cycle over 2^20");
+    wr_ok(AddrCycleLen0, len0, "CYCLE_LEN0");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+
+    // the start, with one tile late to report
+    held = 1 + rnd(NumTiles - 1);
+    hold_running[held] = 1;
+    prior = ctl_starts;
+    start_edge = -1;
+    wr_ok(AddrCommit, {$urandom}, "start of bank 0");
+    start_edge = done_edge;
+    cycles(Latency + 1);
+    check(ctl_starts == prior + 1, "no start broadcast");
+    status_expect(32'h3F, 32'h20, "starting");
+    rd_expect(AddrCommit, 0, "COMMIT_AT_CYCLE after a start");
+    wr_refused(AddrCommit, 1000, "commit while starting");
+    status_expect(32'h3F, 32'h30, "refused commit while starting");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    while (!sched_running) @(negedge clk);
+    cycles(200);
+    status_expect(32'h3F, 32'h30, "tile not reporting running");
+    hold_running[held] = 0;
+    cycles(4);
+    status_expect(32'h3F, 32'h13, "running on bank 0");
+    rd_expect(AddrIrqStatus, 32'h1, "COMMIT_DONE interrupt after start");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+
+    // epoch and time registers
+    rd_ok(AddrEpochLo, low, "EPOCH_LO");
+    rd_ok(AddrEpochHi, high, "EPOCH_HI");
+    epoch = {high, low};
+    check(epoch == epoch_v, $sformatf("EPOCH %0d, %0d expected", epoch, epoch_v));
+    for (int k = 0; k < 30; k++) begin
+      rd_ok(AddrTick, data, "TICK");
+      check(longint'(data) == done_tick, $sformatf("TICK %0d, %0d expected", data, done_tick));
+      rd_ok(AddrCycleLo, data, "CYCLE_LO");
+      check(longint'(data) == done_cycle, $sformatf("CYCLE_LO %0d, %0d expected", data, done_cycle
+            ));
+      rd_ok(AddrCycleHi, data, "CYCLE_HI");
+      check(data == 0, "CYCLE_HI");
+      rd_ok(AddrTimeLo, data, "TIME_LO");
+      check(longint'(data) == (done_now & 64'hFFFF_FFFF), "TIME_LO");
+      cycles(rnd(len0));
+    end
+
+    // tile 0 without time: the next tile is shown
+    force_invalid[0] = 1;
+    for (int k = 0; k < 10; k++) begin
+      rd_ok(AddrTick, data, "TICK from tile 1");
+      check(longint'(data) == done_tick, $sformatf(
+            "TICK %0d from tile 1, %0d expected", data, done_tick));
+      rd_ok(AddrTimeLo, data, "TIME_LO from tile 1");
+      check(longint'(data) == (done_now & 64'hFFFF_FFFF), "TIME_LO from tile 1");
+    end
+    force_invalid[0] = 0;
+  endtask
+
+  task automatic test_protection();
+    int unsigned prior;
+    int tile = rnd(NumTiles);
+    logic [31:0] data;
+
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL active");
+    prior = cfg_requests;
+    wr_refused(entry_addr(tile, 20, 0), {$urandom}, "active bank entry word 0");
+    wr_refused(entry_addr(tile, 20, 1), {$urandom}, "active bank entry word 1");
+    wr_refused(entry_addr(tile, 20, 2), {$urandom}, "active bank entry word 2");
+    wr_refused(tile_addr(tile, OffWindow + 32'h40), {$urandom}, "active bank window");
+    wr_refused(tile_addr(tile, OffRoot + 32'h4), {$urandom}, "active bank guard root");
+    wr_refused(AddrCycleLen0, 200, "active bank cycle length");
+    rd_expect(AddrCycleLen0, len0, "CYCLE_LEN0 unchanged");
+    cycles(4);
+    check(cfg_requests == prior, "a refused write reached the config bus");
+
+    // reads of the active bank and BE routes stay open
+    rd_ok(tile_addr(tile, OffWindow + 32'h40), data, "active bank window read");
+    route_case(tile, tile, 0, 1, "route write while running");
+
+    // the other bank is writable
+    load_bank(1, -1);
+    wr_ok(AddrCycleLen1, len1, "CYCLE_LEN1");
+    status_expect(32'h300, 32'h300, "both banks loaded");
+  endtask
+
+  // starts a write so that it completes on the tick with the given cycle and tick
+  task automatic write_on_tick(input longint cycle, input longint tick, input logic [31:0] addr,
+                               input logic [31:0] data, output bit err);
+    logic [31:0] unused;
+    longint last = cycle_last_of(bank_v);
+    longint prev_cycle = (tick == 0) ? cycle - 1 : cycle;
+    longint prev_tick = (tick == 0) ? last : tick - 1;
+    // the setup phase takes the tick prior, the access phase the wanted one
+    while (!(cycle_v == prev_cycle && tick_v == prev_tick)) begin
+      if (cycle_v > prev_cycle) fail("missed the tick for a timed write");
+      @(negedge clk);
+    end
+    apb_xfer(addr, 1'b1, data, 4'hF, unused, err);
+    check(done_cycle == cycle && done_tick == tick, $sformatf(
+          "timed write completed in cycle %0d tick %0d, cycle %0d tick %0d wanted",
+          done_cycle,
+          done_tick,
+          cycle,
+          tick
+          ));
+  endtask
+
+  task automatic test_commit();
+    bit err;
+    longint n;
+    longint accept_edge;
+    longint commit_before;
+    logic [31:0] data;
+    int held;
+
+    wr_ok(AddrIrqEnable, 32'h3, "IRQ_ENABLE");
+    wr_ok(AddrBankSel, 1, "SCHED_BANK_SEL");
+
+    // n = current + 1 refused anywhere in the cycle
+    n = cycle_v + 2;
+    write_on_tick(n - 1, rnd(len0), AddrCommit, 32'(n), err);
+    check(err, "COMMIT_AT_CYCLE n = current + 1 accepted");
+    status_expect(32'h1F, 32'h13, "refused commit");
+    check(irq === 1'b1, "interrupt for a refused commit");
+    rd_expect(AddrIrqStatus, 32'h2, "COMMIT_REFUSED interrupt");
+    wr_ok(AddrIrqStatus, 32'h2, "IRQ clear");
+    check(irq === 1'b0, "interrupt cleared");
+
+    // one tick late: tick 0 of cycle n - 1
+    n = cycle_v + 3;
+    write_on_tick(n - 1, 0, AddrCommit, 32'(n), err);
+    check(err, "COMMIT_AT_CYCLE on tick 0 of cycle n - 1 accepted");
+
+    // the last tick of cycle n - 2 is accepted and arrives in cycle n - 1
+    n = cycle_v + 3;
+    commit_before = ctl_commits;
+    write_on_tick(n - 2, len0 - 1, AddrCommit, 32'(n), err);
+    check(!err, "COMMIT_AT_CYCLE on the last tick of cycle n - 2 refused");
+    accept_edge = done_edge;
+    cycles(Latency + 1);
+    status_expect(32'h1F, 32'h0B, "commit pending");
+    check(ctl_commits == commit_before + 1, "no commit broadcast");
+    check(arrival_cycle == n - 1 && arrival_tick == Latency - 1, $sformatf(
+          "commit arrived in cycle %0d tick %0d, cycle %0d tick %0d expected",
+          arrival_cycle,
+          arrival_tick,
+          n - 1,
+          Latency - 1
+          ));
+    rd_expect(AddrCommit, 32'(n), "COMMIT_AT_CYCLE shows the pending target");
+
+    // a second commit while pending, and a commit naming the active bank
+    wr_refused(AddrCommit, 32'(n + 10), "second commit while pending");
+    status_expect(32'h1F, 32'h1B, "second commit refused");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+
+    // one tile is slow to report the new bank
+    held = 1 + rnd(NumTiles - 1);
+    held_bank[held] = 0;
+    hold_bank[held] = 1;
+    while (cycle_v < n) @(negedge clk);
+    check(bank_v == 1, "the modelled tiles did not switch at cycle n");
+    for (int k = 0; k < 20; k++) begin
+      status_expect(32'h0F, 32'h0B, "one tile still on bank 0");
+      cycles(rnd(20));
+    end
+    hold_bank[held] = 0;
+    cycles(3);
+    status_expect(32'h0F, 32'h07, "every tile on bank 1");
+    rd_expect(AddrIrqStatus, 32'h1, "COMMIT_DONE interrupt");
+    check(irq === 1'b1, "interrupt for COMMIT_DONE");
+    wr_ok(AddrIrqStatus, 32'h1, "IRQ clear");
+    wr_refused(AddrCommit, 32'(cycle_v + 10), "commit naming the active bank");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+
+    // bank 0 is now the inactive one: write and commit it back mid-cycle
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
+    wr_ok(AddrCycleLen0, len0, "CYCLE_LEN0 now writable");
+    entry_write(rnd(NumTiles), 0, 300, {$urandom, $urandom, $urandom});
+    n = cycle_v + 3 + rnd(3);
+    write_on_tick(n - 2, rnd(len1 - 1), AddrCommit, 32'(n), err);
+    check(!err, "commit back to bank 0 refused");
+    while (cycle_v < n) @(negedge clk);
+    cycles(3);
+    status_expect(32'h1F, 32'h03, "back on bank 0");
+
+    // a target past the 2^32 wrap of the written low word
+    jump_to  = 64'h1_0000_0000 - 2 - rnd(2);
+    jump_req = 1;
+    while (jump_req) @(negedge clk);
+    wr_ok(AddrBankSel, 1, "SCHED_BANK_SEL");
+    n = cycle_v + 3;
+    write_on_tick(n - 2, rnd(len0 - 1), AddrCommit, 32'(n), err);
+    check(!err, "commit across the 2^32 wrap refused");
+    while (cycle_v < n) @(negedge clk);
+    cycles(3);
+    check(bank_v == 1, "the modelled tiles did not switch after the wrap");
+    status_expect(32'h1F, 32'h07, "bank 1 after the wrap");
+    rd_expect(AddrCycleHi, 32'(cycle_v >> 32), "CYCLE_HI after the wrap");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    wr_ok(AddrIrqEnable, 0, "IRQ_ENABLE");
+  endtask
+
+  task automatic test_counters();
+    int counts[MaxTiles][4];
+    logic [31:0] data;
+    int sat_tile = rnd(NumTiles);
+    int sat_index = rnd(4);
+
+    foreach (counts[t, c]) counts[t][c] = 0;
+    for (int k = 0; k < 3000; k++) begin
+      @(negedge clk);
+      for (int t = 0; t < NumTiles; t++) begin
+        ev_guard[t] = rnd(4) == 0;
+        ev_drop[t] = rnd(5) == 0;
+        ev_collision[t] = rnd(7) == 0;
+        ev_ecc[t] = rnd(3) == 0;
+        counts[t][0] += ev_guard[t];
+        counts[t][1] += ev_drop[t];
+        counts[t][2] += ev_collision[t];
+        counts[t][3] += ev_ecc[t];
+      end
+    end
+    @(negedge clk);
+    foreach (ev_guard[t]) begin
+      ev_guard[t] = 0;
+      ev_drop[t] = 0;
+      ev_collision[t] = 0;
+      ev_ecc[t] = 0;
+    end
+    cycles(3);
+    for (int t = 0; t < NumTiles; t++)
+      for (int c = 0; c < 4; c++)
+        rd_expect(tile_addr(t, OffCounter + 32'(4 * c)), 32'(counts[t][c]), $sformatf(
+                  "counter %0d of tile %0d", c, t));
+
+    // a write clears one counter
+    wr_ok(tile_addr(5, OffCounter + 8), {$urandom}, "counter clear");
+    rd_expect(tile_addr(5, OffCounter + 8), 0, "cleared counter");
+    rd_expect(tile_addr(5, OffCounter + 4), 32'(counts[5][1]), "neighbour counter kept");
+
+    // saturation
+    wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0, "counter clear");
+    @(negedge clk);
+    unique case (sat_index)
+      0: ev_guard[sat_tile] = 1;
+      1: ev_drop[sat_tile] = 1;
+      2: ev_collision[sat_tile] = 1;
+      default: ev_ecc[sat_tile] = 1;
+    endcase
+    cycles(65535 + 100);
+    ev_guard[sat_tile] = 0;
+    ev_drop[sat_tile] = 0;
+    ev_collision[sat_tile] = 0;
+    ev_ecc[sat_tile] = 0;
+    cycles(3);
+    rd_expect(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 32'hFFFF, "saturated counter");
+    wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0, "saturated counter clear");
+    rd_expect(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0,
+              "counter cleared after saturation");
+  endtask
+
+  task automatic test_levels();
+    logic [MaxTiles-1:0] stopped = 16'($urandom);
+    logic [MaxTiles-1:0] cut = 16'($urandom);
+    logic [MaxTiles-1:0] silent = 16'($urandom);
+    int tile = rnd(NumTiles);
+    logic [31:0] data;
+
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    wr_ok(AddrIrqEnable, 32'h30, "IRQ_ENABLE");
+    @(negedge clk);
+    for (int t = 0; t < NumTiles; t++) begin
+      lv_stopped[t] = stopped[t];
+      lv_cut_off[t] = cut[t];
+      lv_fail_silent[t] = silent[t];
+    end
+    cycles(3);
+    rd_expect(AddrTileStopped, 32'(stopped), "TILE_STOPPED");
+    rd_expect(AddrTileCutoff, 32'(cut), "TILE_CUTOFF");
+    rd_expect(AddrTileFailsilent, 32'(silent), "TILE_FAILSILENT");
+    rd_expect(AddrTileRunning, 32'hFFFF, "TILE_RUNNING");
+    rd_expect(AddrIrqStatus, {26'd0, |cut, |stopped, 4'd0}, "level interrupts");
+    check(irq === (|cut || |stopped), "interrupt for the levels");
+    rd_ok(tile_addr(tile, OffTileStat), data, "TILE_STAT");
+    check(data == {23'd0, cut[tile], stopped[tile], silent[tile], 1'b1, 3'd0, bank_v, 1'b1},
+          $sformatf("TILE_STAT of tile %0d 0x%08h", tile, data));
+
+    // a level that stays high does not set the bit again
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    cycles(10);
+    rd_expect(AddrIrqStatus, 0, "no new edge");
+    check(irq === 1'b0, "interrupt cleared");
+    @(negedge clk);
+    lv_cut_off[tile] = 0;
+    cycles(2);
+    lv_cut_off[tile] = 1;
+    cycles(3);
+    rd_expect(AddrIrqStatus, 32'h20, "CUT_OFF edge");
+    wr_ok(AddrIrqEnable, 32'h10, "IRQ_ENABLE without CUT_OFF");
+    check(irq === 1'b0, "masked interrupt");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    foreach (lv_stopped[t]) begin
+      lv_stopped[t] = 0;
+      lv_cut_off[t] = 0;
+      lv_fail_silent[t] = 0;
+    end
+    wr_ok(AddrIrqEnable, 0, "IRQ_ENABLE");
+
+    // pulses and settings on the broadcast, checked by the monitor
+    for (int k = 0; k < 10; k++) begin
+      wr_ok(AddrResync, {$urandom}, "RESYNC");
+      wr_ok(AddrGuardClear, {$urandom}, "GUARD_CLEAR");
+      wr_ok(AddrGuardLimit, {$urandom}, "GUARD_LIMIT");
+      wr_ok(AddrBeStallLimit, {$urandom}, "BE_STALL_LIMIT");
+    end
+    cycles(5);
+  endtask
+
+  // random entry and window traffic into the inactive bank
+  task automatic test_random_traffic();
+    int inactive = bank_v ? 0 : 1;
+    wr_ok(AddrBankSel, 32'(inactive), "SCHED_BANK_SEL");
+    for (int k = 0; k < 200; k++) begin
+      int tile = rnd(NumTiles);
+      int index = rnd(1024);
+      int choice = rnd(4);
+      cfg_max_delay = rnd(20);
+      unique case (choice)
+        0: entry_write(tile, inactive, index, {$urandom, $urandom, $urandom});
+        1: if (entry_mem.exists(mem_key(tile, inactive, index))) entry_check(tile, inactive, index);
+        2: begin
+          logic [31:0] word = {$urandom};
+          wr_ok(tile_addr(tile, OffWindow + 32'(4 * index)), word, "WINDOW");
+          rd_expect(tile_addr(tile, OffWindow + 32'(4 * index)), word, "WINDOW read");
+        end
+        default: rd_expect(AddrId, 32'h5050_4E01, "ID between config accesses");
+      endcase
+    end
+  endtask
+
+  // tiles whose times disagree: the lowest-numbered valid one is shown
+  // access-phase lengths with a tile that answers on the cycle after the request
+  task automatic test_access_cycles();
+    logic [31:0] data;
+    bit err;
+    cfg_max_delay = 0;
+    rd_ok(AddrStatus, data, "STATUS");
+    check(access_cycles == 1, $sformatf("global read took %0d access cycles", access_cycles));
+    rd_ok(entry_addr(2, 9, 1), data, "entry read");
+    check(access_cycles == 6, $sformatf("entry read took %0d access cycles", access_cycles));
+    wr_ok(tile_addr(2, OffRoute + 32'h4), route_of("W"), "route write");
+    check(access_cycles == 9, $sformatf("accepted route write took %0d access cycles", access_cycles
+          ));
+    wr_refused(tile_addr(2, OffRoute + 32'h4), route_of("S"), "route write");
+    check(access_cycles == 5, $sformatf("refused route write took %0d access cycles", access_cycles
+          ));
+    wr(tile_addr(2, OffRoute + 32'h4), 0, err);
+    check(err && access_cycles == 5, "refused zero route");
+  endtask
+
+  task automatic test_time_source();
+    logic [31:0] data;
+    int lowest;
+    foreach (skew[t]) skew[t] = longint'(t) * 1000;
+    for (int k = 0; k < 20; k++) begin
+      @(negedge clk);
+      lowest = -1;
+      for (int t = 0; t < NumTiles; t++) begin
+        force_invalid[t] = rnd(3) == 0 && t != NumTiles - 1;
+        if (!force_invalid[t] && lowest < 0) lowest = t;
+      end
+      cycles(2);
+      rd_ok(AddrTimeLo, data, "TIME_LO from the lowest valid tile");
+      check(longint'(data) == ((done_now + skew[lowest]) & 64'hFFFF_FFFF), $sformatf(
+            "TIME_LO %0d, tile %0d shows %0d", data, lowest, done_now + skew[lowest]));
+    end
+    foreach (skew[t]) begin
+      skew[t] = 0;
+      force_invalid[t] = 0;
+    end
+  endtask
+
+  // a NoC reset in the middle of a config read, and accesses right after resets
+  task automatic test_reset();
+    logic [31:0] data;
+    bit err;
+    int tile = rnd(NumTiles);
+    int entry = rnd(1024);
+    logic [EntryW-1:0] value = {$urandom, $urandom, $urandom};
+    logic [EntryW-1:0] stored;
+
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
+    if (bank_v == 0) wr_ok(AddrBankSel, 1, "SCHED_BANK_SEL");
+    entry_write(tile, bank_v ? 0 : 1, entry, value);
+    cfg_min_delay = 30;
+    fork
+      rd(entry_addr(tile, entry, 1), data, err);
+      begin
+        cycles(6 + rnd(4));
+        check(apb_req.psel && apb_req.penable, "the read finished before the reset");
+        rst_n = 1'b0;
+        start_edge = -1;
+        cycles(3 + rnd(5));
+        check(apb_rsp.pready === 1'b0, "PREADY high in reset");
+        rst_n = 1'b1;
+      end
+    join
+    // the bank select is back to 0 after the reset, so the held read addresses bank 0
+    stored = entry_mem.exists(mem_key(tile, 0, entry)) ? entry_mem[mem_key(tile, 0, entry)].data :
+        '0;
+    check(!err && data == stored[63:32], $sformatf(
+          "read held across the reset: 0x%08h err %0b", data, err));
+    cfg_min_delay = 0;
+    status_expect('1, 0, "STATUS after a reset in mid-access");
+    rd_expect(AddrBankSel, 0, "SCHED_BANK_SEL after reset");
+    rd_expect(AddrGuardLimit, 32'(Cfg.guard_cut_cycles), "GUARD_LIMIT after reset");
+
+    // an access in the first cycle after a reset ends
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles(2 + rnd(3));
+    rst_n = 1'b1;
+    rd_expect(AddrId, 32'h5050_4E01, "ID in the first cycle after a reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles(2);
+    rst_n = 1'b1;
+    wr_ok(AddrDiag, 32'h1234_5678, "DIAG write in the first cycle after a reset");
+    rd_expect(AddrDiag, 32'h1234_5678, "DIAG after the first-cycle write");
+    wr_refused(AddrCommit, 0, "start after a reset without reload");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    checks = 0;
+    cfg_requests = 0;
+    cfg_max_delay = 4;
+    cfg_min_delay = 0;
+    start_edge = -1;
+    jump_req = 0;
+    foreach (force_invalid[t]) begin
+      force_invalid[t] = 0;
+      skew[t] = 0;
+      hold_running[t] = 0;
+      hold_bank[t] = 0;
+      held_bank[t] = 0;
+      ev_guard[t] = 0;
+      ev_drop[t] = 0;
+      ev_collision[t] = 0;
+      ev_ecc[t] = 0;
+      lv_stopped[t] = 0;
+      lv_cut_off[t] = 0;
+      lv_fail_silent[t] = 0;
+    end
+    foreach (route_mem[s, d]) route_mem[s][d] = '0;
+    foreach (root_mem[t, b, m]) root_mem[t][b][m] = '0;
+    apb_idle();
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // first access right after reset
+    rd_expect(AddrId, 32'h5050_4E01, "ID in the first cycle after reset");
+    test_reset_and_access();
+    $display("tb_regs: registers and bus errors done");
+    test_unloaded();
+    $display("tb_regs: refused starts done");
+    test_config_access();
+    $display("tb_regs: config accesses done");
+    test_routes();
+    $display("tb_regs: route checks done");
+    test_start();
+    $display("tb_regs: start done");
+    test_protection();
+    $display("tb_regs: active bank protection done");
+    test_commit();
+    $display("tb_regs: commit done");
+    test_counters();
+    $display("tb_regs: counters done");
+    test_levels();
+    $display("tb_regs: levels, interrupts and broadcast fields done");
+    test_random_traffic();
+    test_time_source();
+    test_access_cycles();
+    test_reset();
+    check(ctl_starts == 1, "exactly one start broadcast");
+    $display("tb_regs: resets done");
+    $display("tb_regs: %0d checks, %0d config requests, %0d commits broadcast", checks,
+             cfg_requests, ctl_commits);
+    $display("PASS tb_regs");
+    $finish;
+  end
+
+endmodule
