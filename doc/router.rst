@@ -34,9 +34,11 @@ port                  dir  type                meaning
 
 Every output is driven from a register. No combinational path runs from
 ``in_flit_i`` to ``out_flit_o`` or from ``out_credit_i`` to ``in_credit_o``.
-The three event outputs are registered one cycle after the stage-one cycle in
-which the event is decided. Each is one bit, so several events of one kind in
-the same cycle give a single pulse.
+The three event outputs are registered, so each pulse comes one cycle after
+the cycle in which the router decides the event. A TT collision, a TT route
+error and a full-VC drop are decided in stage one. A BE route error is decided
+when the head reaches the front of its VC buffer. Each output is one bit, so
+several events of one kind in the same cycle give a single pulse.
 
 Routing
 -------

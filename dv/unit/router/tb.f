@@ -1,0 +1,1 @@
+dv/unit/router/tb_router.sv
