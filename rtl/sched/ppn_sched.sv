@@ -122,7 +122,7 @@ module ppn_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (ctl_i.start),
-      .list_start_i (list_start),
+      .list_start_i (list_start && !restart),
       .list_root_i  (list_root),
       .list_bank_i  (list_bank),
       .cycle_start_i(cycle_start),

@@ -146,14 +146,21 @@ module ppn_sched_branch
           state_d      = BrIdle;
           if (rsp_fatal_i) begin
             fatal_d = 1'b1;
-          end else if (!rsp_header.valid || rsp_header.branch_root < PtrW'(FirstListEntry)
-                       || (rsp_header.tx_root != PtrNull
-                           && rsp_header.tx_root < PtrW'(FirstListEntry))) begin
+          end else if (!rsp_header.valid) begin
             overrun_d = 1'b1;
           end else begin
-            list_root_d = rsp_header.tx_root;
-            ptr_d       = rsp_header.branch_root;
-            state_d     = BrFirstReq;
+            // a root into the headers ends its own list, the other still runs
+            if (rsp_header.tx_root != PtrNull && rsp_header.tx_root < PtrW'(FirstListEntry)) begin
+              overrun_d = 1'b1;
+            end else begin
+              list_root_d = rsp_header.tx_root;
+            end
+            if (rsp_header.branch_root < PtrW'(FirstListEntry)) begin
+              overrun_d = 1'b1;
+            end else begin
+              ptr_d   = rsp_header.branch_root;
+              state_d = BrFirstReq;
+            end
           end
         end
       end
@@ -294,8 +301,9 @@ module ppn_sched_branch
     req_o  = 1'b0;
     addr_o = {fetch_bank_q, PtrW'(fetch_mode_q)};
     unique case (state_q)
+      // a restart can leave the abandoned read in flight, so wait for its response
       BrHeaderReq: begin
-        req_o = 1'b1;
+        req_o = !pending_q;
       end
       BrFirstReq: begin
         req_o  = 1'b1;

@@ -88,14 +88,15 @@ module ppn_sched_ctl
             bank_q <= armed_bank_q;
           end
         end
-        if (decide_i) begin
+        // branch walk results registered on the start tick belong to the abandoned run
+        if (decide_i && !restart_q) begin
           mode_next_q <= decide_mode_i;
           skip_next_q <= decide_skip_i;
         end
-        if (overrun_i) begin
+        if (overrun_i && !restart_q) begin
           overrun_q <= 1'b1;
         end
-        if (fatal_i) begin
+        if (fatal_i && !restart_q) begin
           fatal_q <= 1'b1;
         end
       end

@@ -22,6 +22,14 @@ module tb_sched;
     int unsigned addr;
   } list_ent_t;
 
+  // header faults written into an image
+  typedef enum int unsigned {
+    HeaderGood,
+    HeaderInvalid,
+    HeaderTxRoot,
+    HeaderBranchRoot
+  } header_fault_e;
+
   typedef struct {
     int unsigned mask;
     int unsigned match;
@@ -79,20 +87,25 @@ module tb_sched;
   );
 
   // image held by the testbench
-  int unsigned            cycle_len        [2];
-  bit                     mode_ok          [2] [   8];
-  list_ent_t              tx_list          [2] [   8] [$];
-  chain_ent_t             chain            [2] [   8] [$];
-  int unsigned            branch_instant   [2] [   8];
-  logic            [69:0] image            [2] [1024];
-  bit                     image_used       [2] [1024];
-  int unsigned            tx_root          [2] [   8];
-  int unsigned            branch_root      [2] [   8];
+  int unsigned            cycle_len          [2];
+  bit                     mode_ok            [2] [   8];
+  list_ent_t              tx_list            [2] [   8] [$];
+  chain_ent_t             chain              [2] [   8] [$];
+  int unsigned            branch_instant     [2] [   8];
+  logic            [69:0] image              [2] [1024];
+  bit                     image_used         [2] [1024];
+  int unsigned            tx_root            [2] [   8];
+  int unsigned            branch_root        [2] [   8];
+
+  // deliberate schedule faults, cleared by build_image
+  header_fault_e          header_fault       [2] [   8];
+  int                     tx_bad_next        [2] [   8];
+  int unsigned            chain_tail_next    [2] [   8];
 
   // expected fire per bank, mode and tick, in list order up to any overrun point
-  int                     fire_index       [2] [   8] [int unsigned];
-  int unsigned            overrun_after    [2] [   8];
-  bit                     has_overrun      [2] [   8];
+  int                     fire_index         [2] [   8] [int unsigned];
+  int unsigned            overrun_after      [2] [   8];
+  bit                     has_overrun        [2] [   8];
 
   // reference state
   bit                     model_on;
@@ -106,14 +119,31 @@ module tb_sched;
   bit                     commit_armed;
   int unsigned            commit_bank;
   longint unsigned        commit_cycle;
-  bit                     modes_seen       [8];
+  bit                     modes_seen         [8];
   int unsigned            deadline_tick;
+  longint unsigned        deadline_cycle;
   bit                     deadline_on;
+  bit                     earliest_on;
+  longint unsigned        earliest_cycle;
+  int unsigned            earliest_tick;
+  bit                     expect_overrun;
+  bit                     power_strict;
+  bit                     power_known_on;
+  int unsigned            power_known_mode;
+  int unsigned            model_prev_mode;
+  int unsigned            power_known_misses;
+  int unsigned            known_issues;
+  longint unsigned        stop_cycle;
+  int unsigned            stop_tick;
+  int unsigned            stopped_switches;
+  int unsigned            start_lead;
 
   // driver requests to the context process
   bit                     force_switch;
   bit                     long_walk;
   bit                     drop_decision;
+  bit                     ctx_hold;
+  logic            [ 7:0] ctx_value;
 
   // counters
   int unsigned            cycles;
@@ -131,6 +161,7 @@ module tb_sched;
   logic            [69:0] last_rdata;
   bit                     last_err;
   int unsigned            start_count;
+  int unsigned            fault_cases;
   int unsigned            seed;
 
   task automatic fail(input string msg);
@@ -230,6 +261,16 @@ module tb_sched;
     return m;
   endfunction
 
+  // a mode's lists and chain as the walkers can reach them
+  function automatic bit lists_live(int unsigned b, int unsigned m);
+    return mode_ok[b][m] && header_fault[b][m] != HeaderInvalid && header_fault[b][m] != HeaderTxRoot;
+  endfunction
+
+  function automatic bit chain_live(int unsigned b, int unsigned m);
+    return mode_ok[b][m] && header_fault[b][m] != HeaderInvalid
+        && header_fault[b][m] != HeaderBranchRoot;
+  endfunction
+
   function automatic int unsigned max2(int unsigned a, int unsigned b);
     return a > b ? a : b;
   endfunction
@@ -250,6 +291,9 @@ module tb_sched;
       tx_list[b][m].delete();
       chain[b][m].delete();
       mode_ok[b][m] = m < NumValidModes;
+      header_fault[b][m] = HeaderGood;
+      tx_bad_next[b][m] = -1;
+      chain_tail_next[b][m] = 0;
     end
     for (int unsigned m = 0; m < NumValidModes; m++) begin
       int unsigned n;
@@ -318,23 +362,47 @@ module tb_sched;
   task automatic pack_image(input int unsigned b);
     for (int unsigned m = 0; m < 8; m++) begin
       int unsigned last;
+      int unsigned ends;
+      int unsigned header_tx;
+      int unsigned header_branch;
       bit cut;
       tx_root[b][m] = mode_ok[b][m] && tx_list[b][m].size() > 0 ? tx_list[b][m][0].addr : 0;
       branch_root[b][m] = mode_ok[b][m] ? chain[b][m][0].addr : 0;
-      image[b][m] = pack_header(tx_root[b][m], branch_root[b][m], mode_ok[b][m]);
+      header_tx = header_fault[b][m] == HeaderTxRoot ? 5 : tx_root[b][m];
+      header_branch = header_fault[b][m] == HeaderBranchRoot ? 3 : branch_root[b][m];
+      image[b][m] = pack_header(header_tx, header_branch,
+                                mode_ok[b][m] && header_fault[b][m] != HeaderInvalid);
       image_used[b][m] = 1'b1;
       fire_index[b][m].delete();
       has_overrun[b][m] = 1'b0;
       overrun_after[b][m] = 0;
       cut = 1'b0;
       last = 0;
+
+      // the list ends at an RX or branch entry, or after a pointer into the headers
+      ends = lists_live(b, m) ? tx_list[b][m].size() : 0;
+      foreach (tx_list[b][m][k]) begin
+        if (k < ends && (tx_list[b][m][k].kind == 1 || tx_list[b][m][k].kind == 2)) begin
+          ends = k;
+        end
+        if (k < ends && tx_bad_next[b][m] == k) begin
+          ends = k + 1;
+        end
+      end
+
       foreach (tx_list[b][m][k]) begin
         list_ent_t   x;
         int unsigned next;
         x = tx_list[b][m][k];
         next = (k + 1 < tx_list[b][m].size()) ? tx_list[b][m][k+1].addr : 0;
+        if (tx_bad_next[b][m] == k) begin
+          next = 6;
+        end
         image[b][x.addr] = pack_list(x, next);
         image_used[b][x.addr] = 1'b1;
+        if (k >= ends) begin
+          continue;
+        end
         // an entry reached after its instant is dropped and costs one tick
         if (k > 0 && x.instant <= last) begin
           if (!cut) begin
@@ -350,7 +418,7 @@ module tb_sched;
       end
       foreach (chain[b][m][k]) begin
         int unsigned next;
-        next = (k + 1 < chain[b][m].size()) ? chain[b][m][k+1].addr : 0;
+        next = (k + 1 < chain[b][m].size()) ? chain[b][m][k+1].addr : chain_tail_next[b][m];
         image[b][chain[b][m][k].addr] =
             pack_branch(k == 0 ? branch_instant[b][m] : 0, chain[b][m][k], next);
         image_used[b][chain[b][m][k].addr] = 1'b1;
@@ -451,7 +519,7 @@ module tb_sched;
         tm.running <= 1'b0;
         tm.tick    <= '0;
         tm.cycle   <= '0;
-        start_count <= StartLead;
+        start_count <= start_lead;
       end else if (start_count != 0) begin
         start_count <= start_count - 1;
         if (start_count == 1) begin
@@ -477,8 +545,9 @@ module tb_sched;
       if ($urandom_range(0, 15) == 0) begin
         agreed_ctx <= 8'($urandom());
       end
-      if (model_on && tm.running && mode_ok[model_bank][model_mode]
-          && tm.tick == branch_instant[model_bank][model_mode]) begin
+      if (model_on && tm.running && chain_live(
+              model_bank, model_mode
+          ) && tm.tick == branch_instant[model_bank][model_mode]) begin
         if (force_switch) begin
           logic [7:0] c;
           c = 8'($urandom());
@@ -499,6 +568,11 @@ module tb_sched;
           decision_ok <= 1'b0;
           drop_decision = 1'b0;
         end
+      end
+
+      // a held context wins over the random drivers above
+      if (ctx_hold) begin
+        agreed_ctx <= ctx_value;
       end
     end
   end
@@ -536,6 +610,10 @@ module tb_sched;
     end
   end
 
+  function automatic bit reached(longint unsigned c, int unsigned t);
+    return tm.cycle > c || (tm.cycle == c && tm.tick >= t);
+  endfunction
+
   task automatic check_tick();
     int unsigned t;
     int idx;
@@ -547,6 +625,7 @@ module tb_sched;
     // boundary transitions
     if (tm.boundary) begin
       if (tm.cycle == 0) begin
+        model_prev_mode = NumModes;
         model_mode      = 0;
         model_next      = 0;
         model_skip      = 0;
@@ -562,7 +641,11 @@ module tb_sched;
         end
         if (model_next != model_mode) begin
           switches++;
+          if (model_stopped) begin
+            stopped_switches++;
+          end
         end
+        model_prev_mode = model_mode;
         model_mode      = model_next;
         model_skip      = model_skip_next;
         model_skip_next = 0;
@@ -586,13 +669,25 @@ module tb_sched;
 
     // stop status
     if (allow_stop) begin
-      if (tt_stopped && !model_skip) begin
+      if (tt_stopped && !model_skip && !model_stopped) begin
         model_stopped = 1'b1;
+        stop_cycle = tm.cycle;
+        stop_tick = t;
+        if (earliest_on && !reached(earliest_cycle, earliest_tick)) begin
+          fail("TT stopped before the fault could be seen");
+        end
       end
       if (model_stopped && !tt_stopped) begin
         fail("TT stop is not sticky");
       end
-      if (deadline_on && !tt_stopped && t >= deadline_tick && tm.cycle == 0) begin
+      if (model_stopped && inj_cmd.valid) begin
+        fail("TT message started after the stop");
+      end
+      if (expect_overrun && model_stopped && (!overrun || ecc_fatal)) begin
+        fail($sformatf(
+             "stop reported as overrun %0d fatal %0d, expected an overrun", overrun, ecc_fatal));
+      end
+      if (deadline_on && !tt_stopped && reached(deadline_cycle, deadline_tick)) begin
         fail("TT not stopped by the faulty entry's deadline");
       end
     end else begin
@@ -647,8 +742,12 @@ module tb_sched;
     if (power_valid && !expect_power) begin
       fail("power entry handed on off its instant");
     end
-    if (expect_power && !power_valid && !model_stopped) begin
-      fail("power entry not handed on at its instant");
+    if (expect_power && !power_valid && (!model_stopped || power_strict)) begin
+      if (model_stopped && power_known_on && model_prev_mode == power_known_mode) begin
+        power_known_misses++;
+      end else begin
+        fail("power entry not handed on at its instant");
+      end
     end
     if (power_valid && (power_op !== 2'(x.op) || power_level !== 4'(x.level))) begin
       fail("power entry fields wrong");
@@ -658,7 +757,7 @@ module tb_sched;
     end
 
     // branch instant
-    if (mode_ok[model_bank][model_mode] && t == branch_instant[model_bank][model_mode]) begin
+    if (chain_live(model_bank, model_mode) && t == branch_instant[model_bank][model_mode]) begin
       model_next = chain_target(model_bank, model_mode, agreed_ctx);
       model_skip_next = !decision_ok;
       if (model_mode == LongMode && agreed_ctx == 0) begin
@@ -717,6 +816,133 @@ module tb_sched;
     ctl.commit = 1'b0;
   endtask
 
+  // schedule fault cases, each on a fresh image in the idle bank
+  function automatic int unsigned free_entry(int unsigned b);
+    for (int unsigned a = FirstListEntry; a < 1024; a++) begin
+      if (!image_used[b][a]) begin
+        image_used[b][a] = 1'b1;
+        return a;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic chain_ent_t branch_ent(int unsigned b, int unsigned mask, int unsigned match,
+                                            int unsigned target);
+    chain_ent_t c;
+    c.mask   = mask;
+    c.match  = match;
+    c.target = target;
+    c.addr   = free_entry(b);
+    return c;
+  endfunction
+
+  // a context that leaves mode m through its chain
+  function automatic logic [7:0] leave_context(int unsigned b, int unsigned m);
+    for (int c = 0; c < 256; c++) begin
+      if (chain_target(b, m, 8'(c)) != m && chain_target(b, m, 8'(c)) != 0) begin
+        return 8'(c);
+      end
+    end
+    for (int c = 0; c < 256; c++) begin
+      if (chain_target(b, m, 8'(c)) != m) begin
+        return 8'(c);
+      end
+    end
+    return 8'd0;
+  endfunction
+
+  function automatic void make_power(int unsigned b, int unsigned m, int unsigned k);
+    tx_list[b][m][k].kind  = 3;
+    tx_list[b][m][k].op    = 1;
+    tx_list[b][m][k].level = 9;
+  endfunction
+
+  // drop the entries a late list can no longer reach on the first ticks
+  function automatic void clear_early(int unsigned b, int unsigned m, int unsigned ticks);
+    while (tx_list[b][m].size() > 0 && tx_list[b][m][0].instant < ticks) begin
+      void'(tx_list[b][m].pop_front());
+    end
+  endfunction
+
+  task automatic fault_begin(output int unsigned b);
+    ctx_hold = 1'b0;
+    b = model_bank ^ 1;
+    build_image(b);
+  endtask
+
+  task automatic fault_start(input int unsigned b);
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    start_bank(b, 1'b1);
+    start_lead = StartLead;
+    stopped_switches = 0;
+  endtask
+
+  // stop window and overrun expectation, set once the new run is armed
+  task automatic expect_stop(input bit early_on, input longint unsigned early_cycle,
+                             input int unsigned early_tick, input longint unsigned late_cycle,
+                             input int unsigned late_tick, input bit strict);
+    earliest_on    = early_on;
+    earliest_cycle = early_cycle;
+    earliest_tick  = early_tick;
+    deadline_on    = 1'b1;
+    deadline_cycle = late_cycle;
+    deadline_tick  = late_tick;
+    expect_overrun = 1'b1;
+    power_strict   = strict;
+    power_known_on = 1'b0;
+    power_known_misses = 0;
+  endtask
+
+  // power entries of a cycle the walker does not prepare are a known gap, reported but not fatal
+  task automatic power_known_gap(input int unsigned m);
+    power_known_on   = 1'b1;
+    power_known_mode = m;
+  endtask
+
+  task automatic fault_end(input string name, input int unsigned min_switches);
+    if (!model_stopped || !overrun || !tt_stopped || ecc_fatal) begin
+      fail($sformatf(
+           "%s: overrun %0d tt_stopped %0d ecc_fatal %0d, expected an overrun",
+           name,
+           overrun,
+           tt_stopped,
+           ecc_fatal
+           ));
+    end
+    if (stopped_switches < min_switches) begin
+      fail($sformatf(
+           "%s: %0d mode switches after the stop, expected at least %0d",
+           name,
+           stopped_switches,
+           min_switches
+           ));
+    end
+    $display("tb_sched: %s: overrun, TT stopped from cycle %0d tick %0d, %0d mode switches after",
+             name, stop_cycle, stop_tick, stopped_switches);
+    if (power_known_misses != 0) begin
+      $display(
+          "KNOWN tb_sched: %s: %0d power entries not handed on in cycles after mode %0d, which get no TX list",
+          name, power_known_misses, power_known_mode);
+      known_issues++;
+    end
+    fault_cases++;
+  endtask
+
+  task automatic run_switching(input int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      force_switch = 1'b1;
+      wait_cycles(1);
+    end
+    force_switch = 1'b0;
+  endtask
+
   task automatic run_normal(input int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       if ($urandom_range(0, 3) == 0) begin
@@ -734,6 +960,9 @@ module tb_sched;
     int unsigned fa;
     longint unsigned n;
     list_ent_t x;
+    int unsigned b;
+    int unsigned k;
+    chain_ent_t c;
 
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
@@ -749,6 +978,17 @@ module tb_sched;
     model_on = 1'b0;
     allow_stop = 1'b0;
     deadline_on = 1'b0;
+    deadline_cycle = 0;
+    earliest_on = 1'b0;
+    expect_overrun = 1'b0;
+    power_strict = 1'b0;
+    power_known_on = 1'b0;
+    power_known_misses = 0;
+    known_issues = 0;
+    start_lead = StartLead;
+    ctx_hold = 1'b0;
+    ctx_value = '0;
+    fault_cases = 0;
     force_switch = 1'b0;
     long_walk = 1'b0;
     drop_decision = 1'b0;
@@ -914,11 +1154,213 @@ module tb_sched;
     // restart clears the sticky status
     start_bank(1, 1'b0);
     run_normal(15);
+    long_walk = 1'b0;
+
+    // chosen mode without a valid header
+    fault_begin(b);
+    chain[b][0].delete();
+    chain[b][0].push_back(branch_ent(b, 8'h01, 8'h01, 2));
+    chain[b][0].push_back(branch_ent(b, 0, 0, 1));
+    header_fault[b][2] = HeaderInvalid;
+    ctx_hold = 1'b1;
+    ctx_value = 8'h01;
+    fault_start(b);
+    expect_stop(1'b1, 0, branch_instant[b][0] + 1, 1, 0, 1'b1);
+    wait_cycles(5);
+    if (mode !== 3'd2) begin
+      fail("mode with an invalid header was not entered and kept");
+    end
+    fault_end("header of the chosen mode not valid", 1);
+
+    // TX root into the headers, chain still in use
+    fault_begin(b);
+    header_fault[b][0] = HeaderTxRoot;
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 0, 0, 1'b1);
+    run_switching(6);
+    fault_end("TX root into the headers", 3);
+
+    // branch root into the headers, TX list still in use
+    fault_begin(b);
+    make_power(b, 0, 1);
+    header_fault[b][0] = HeaderBranchRoot;
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 0, 0, 1'b1);
+    power_known_gap(0);
+    run_switching(4);
+    fault_end("branch root into the headers", 0);
+
+    // TX next pointer into the headers
+    fault_begin(b);
+    k = 3;
+    make_power(b, 0, k - 1);
+    tx_bad_next[b][0] = k;
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 0, tx_list[b][0][k].instant, 1'b1);
+    run_switching(6);
+    fault_end("TX next pointer into the headers", 3);
+
+    // chain pointer into the headers behind an entry not taken
+    fault_begin(b);
+    chain[b][0].delete();
+    chain[b][0].push_back(branch_ent(b, 8'hFF, 8'hA5, 1));
+    chain_tail_next[b][0] = 4;
+    ctx_hold = 1'b1;
+    ctx_value = 8'h00;
+    fault_start(b);
+    expect_stop(1'b1, 0, branch_instant[b][0] + 1, 1, 0, 1'b1);
+    wait_cycles(4);
+    fault_end("chain pointer into the headers", 0);
+
+    // start on the branch instant of the stopped run
+    b = model_bank ^ 1;
+    build_image(b);
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    wait_tick(tm.cycle + 1, branch_instant[model_bank][model_mode] - 1);
+    start_bank(b, 1'b0);
+    ctx_hold       = 1'b0;
+    expect_overrun = 1'b0;
+    deadline_on    = 1'b0;
+    earliest_on    = 1'b0;
+    power_strict   = 1'b0;
+    run_normal(4);
+    $display("tb_sched: start on the branch instant of an overrun cycle runs clean");
+
+    // chain with no entry taken, later matched
+    fault_begin(b);
+    chain[b][0].delete();
+    chain[b][0].push_back(branch_ent(b, 8'hF0, 8'h30, 1));
+    chain[b][0].push_back(branch_ent(b, 8'h0F, 8'h0C, 2));
+    ctx_hold  = 1'b1;
+    ctx_value = 8'h00;
+    fault_start(b);
+    expect_stop(1'b1, 0, branch_instant[b][0] + 1, 1, 0, 1'b1);
+    wait_tick(2, 0);
+    ctx_value = 8'h30;
+    wait_tick(3, 0);
+    ctx_hold = 1'b0;
+    if (mode !== 3'd1) begin
+      fail("chain did not leave the mode once its entry matched");
+    end
+    run_switching(4);
+    fault_end("chain with no entry taken", 3);
+
+    // the walker looks one tick ahead, so a branch instant on tick 0 is always late
+    fault_begin(b);
+    branch_instant[b][0] = 0;
+    tx_list[b][0].delete();
+    ctx_hold  = 1'b1;
+    ctx_value = leave_context(b, 0);
+    fault_start(b);
+    expect_stop(1'b1, 0, 0, 0, 4, 1'b1);
+    wait_cycles(5);
+    fault_end("branch instant on tick 0", 1);
+
+    // start three ticks before cycle 0, first chain entry late
+    fault_begin(b);
+    branch_instant[b][0] = 2;
+    tx_list[b][0].delete();
+    ctx_hold   = 1'b1;
+    ctx_value  = leave_context(b, 0);
+    start_lead = 3;
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 0, 4, 1'b1);
+    wait_cycles(5);
+    fault_end("start three ticks before cycle 0", 1);
+
+    // branch instant past the cycle end
+    fault_begin(b);
+    branch_instant[b][0] = cycle_len[b] + 10;
+    clear_early(b, 0, 4);
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 1, 3, 1'b1);
+    power_known_gap(0);
+    wait_cycles(4);
+    fault_end("branch instant past the cycle end", 0);
+
+    // decision three ticks before the boundary
+    fault_begin(b);
+    branch_instant[b][0] = cycle_len[b] - 3;
+    c = chain[b][0][0];
+    c.mask = 0;
+    c.match = 0;
+    c.target = 1;
+    chain[b][0].delete();
+    chain[b][0].push_back(c);
+    clear_early(b, 1, 4);
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 1, 3, 1'b1);
+    power_known_gap(0);
+    run_switching(6);
+    fault_end("decision three ticks before the boundary", 3);
+
+    // RX entry inside a TX list
+    fault_begin(b);
+    k = 3;
+    make_power(b, 0, k - 1);
+    tx_list[b][0][k].kind = 1;
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 0, tx_list[b][0][k].instant, 1'b1);
+    run_switching(6);
+    fault_end("RX entry in a TX list", 3);
+
+    // branch entry inside a TX list
+    fault_begin(b);
+    k = 2;
+    make_power(b, 0, k - 1);
+    tx_list[b][0][k].kind = 2;
+    fault_start(b);
+    expect_stop(1'b0, 0, 0, 0, tx_list[b][0][k].instant, 1'b1);
+    run_switching(6);
+    fault_end("branch entry in a TX list", 3);
+
+    // clean start on a branch instant that leaves its mode
+    b = model_bank ^ 1;
+    build_image(b);
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    start_bank(b, 1'b0);
+    expect_overrun = 1'b0;
+    deadline_on    = 1'b0;
+    earliest_on    = 1'b0;
+    power_strict   = 1'b0;
+    b = model_bank ^ 1;
+    build_image(b);
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    wait_tick(tm.cycle + 1, 1);
+    ctx_value = leave_context(model_bank, model_mode);
+    ctx_hold  = 1'b1;
+    $display("tb_sched: start on the branch instant of mode %0d, which leaves for mode %0d",
+             model_mode, chain_target(model_bank, model_mode, ctx_value));
+    wait_tick(tm.cycle, branch_instant[model_bank][model_mode] - 1);
+    start_bank(b, 1'b0);
+    ctx_hold = 1'b0;
+    run_normal(10);
+    $display("tb_sched: %0d schedule fault cases, %0d with a known issue", fault_cases,
+             known_issues);
 
     $display(
         "tb_sched: %0d TX fires (%0d on tick 0), %0d power, %0d on tick 1 behind tick 0, %0d mode switches, %0d long chain walks, %0d commits",
         tx_fired, zero_fired, power_fired, after_zero_fired, switches, long_taken, commits_done);
-    if (tx_fired < 100 || zero_fired == 0 || power_fired == 0 || switches == 0 || long_taken == 0) begin
+    if (tx_fired < 100 || zero_fired == 0 || power_fired == 0 || switches == 0 || long_taken == 0
+        || fault_cases != 12) begin
       fail("coverage of the run too thin");
     end
     $display("PASS tb_sched");
