@@ -572,7 +572,10 @@ from 0x1230. Words 10 to 15 of an RX buffer's slot are outside the buffer and
 end with SLVERR. Registers take single-beat accesses only, and a write to a
 read-only register ends with SLVERR. Up to eight writes and eight reads can
 be outstanding. After a NoC reset every access accepted before it ends with
-SLVERR, even a write that was carried out before its response was lost. Writes are carried out in the order
+SLVERR, even a write that was carried out before its response was lost. A
+write response already shown on the B channel when the reset hits keeps its
+value, as AXI requires. Unused register bits are ignored on write and read as
+zero. Writes are carried out in the order
 their AW was accepted and reads in AR order. The order between a read and a
 write is free, and responses keep AXI ID ordering.
 
@@ -639,7 +642,9 @@ Interrupts
 
 IRQ_STATUS bits: 0 BE_RX (the receive queue is not empty, level), 1 RX_NEW (a
 message was published into an RX buffer), 2 TT_STOPPED, 3 TIME_LOST. Bits 1 to
-3 are sticky until written with one. ``irq_tile`` is set when any bit is set
+3 are sticky until written with one. RX_NEW is set only by publications into
+RX buffers, not by syncs or internal messages, and a status bit already high
+when a reset ends does not count as a rise. ``irq_tile`` is set when any bit is set
 in both IRQ_STATUS and IRQ_ENABLE. TT_STOPPED is set when TILE_STATUS bit 7
 rises and TIME_LOST when bit 6 rises. EVENTS, IRQ_ENABLE and the sticky bits
 are cleared by either reset. TILE_STATUS bits: 0 running, 1 active bank, 4:2 mode, 5 time

@@ -268,7 +268,8 @@ module ppn_ni_exec #(
       events_q      <= '0;
       irq_sticky_q  <= '0;
       irq_enable_q  <= '0;
-      status_prev_q <= '0;
+      // a status bit already high when a tile reset ends has not risen, so it sets nothing
+      status_prev_q <= '1;
       be_room_o     <= 1'b0;
     end else begin
       status_prev_q <= tile_status_i;

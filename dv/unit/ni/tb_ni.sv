@@ -11,6 +11,7 @@ module tb_ni;
   localparam int unsigned NocHalf = 1500;
   localparam int unsigned CycleLen = 100;
   localparam longint unsigned WatchdogCycles = 400_000;
+  localparam int unsigned IrqW = 4;
   localparam logic [63:0] Epoch = 64'h0000_0123_4567_0000;
 
   typedef logic [63:0] word_t;
@@ -24,6 +25,9 @@ module tb_ni;
   int unsigned            acl_half;
   longint unsigned        cyc;
   logic            [63:0] now_q;
+  logic            [63:0] time_origin;
+  bit                     now_jump;
+  logic            [63:0] now_jump_to;
   ppn_time_t              time_base;
   int unsigned            noc_epoch;
   int unsigned            failures;
@@ -68,6 +72,8 @@ module tb_ni;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || !live) begin
       now_q <= '0;
+    end else if (now_jump) begin
+      now_q <= now_jump_to;
     end else begin
       now_q <= now_q + 1;
     end
@@ -77,8 +83,8 @@ module tb_ni;
     time_base          = '0;
     time_base.running  = 1'b1;
     time_base.now      = now_q;
-    time_base.tick     = TickW'(now_q % CycleLen);
-    time_base.cycle    = CycleW'(now_q / CycleLen);
+    time_base.tick     = TickW'((now_q - time_origin) % CycleLen);
+    time_base.cycle    = CycleW'((now_q - time_origin) / CycleLen);
     time_base.boundary = time_base.tick == '0;
   end
 
@@ -632,7 +638,9 @@ module tb_ni;
 
   always @(negedge clk) begin
     ppn_flit_t f;
+    bit tt_busy;
     f = FlitIdle;
+    tt_busy = 1'b0;
 
     if (!rst_n || !live) begin
       tt_driving  = 1'b0;
@@ -656,6 +664,7 @@ module tb_ni;
       end
       if (tt_driving) begin
         f = tt_cur_arrival.flits[tt_index];
+        tt_busy = f.valid;
         tt_index++;
         if (tt_index == tt_cur_arrival.flits.size()) begin
           tt_driving = 1'b0;
@@ -680,7 +689,9 @@ module tb_ni;
             publish_expect.push_back(p);
           end
         end
-      end else begin
+      end
+      // an idle entry in a TT arrival is a missing flit, and BE may use that cycle
+      if (!tt_busy) begin
         if (!be_driving && be_arrivals.size() != 0) begin
           be_cur_arrival = be_arrivals.pop_front();
           be_driving = 1'b1;
@@ -824,11 +835,53 @@ module tb_ni;
     wr_kind_e    kind;
     int unsigned buffer;
     int unsigned tag;
+    int unsigned events_seq;
+    bit          strict;
   } b_expect_t;
 
   b_expect_t b_expect[$];
   int unsigned reset_errors;
   bit live;
+
+  // EVENTS as the NoC side must show it: writes take effect in AW order, resets clear it
+  typedef struct {
+    int unsigned     seq;
+    logic [CtxW-1:0] value;
+  } events_write_t;
+
+  events_write_t            events_writes    [$];
+  logic          [CtxW-1:0] events_model;
+  int unsigned              events_seq;
+  int unsigned              events_changes;
+  int unsigned              events_checked;
+  bit                       strict_responses;
+  int unsigned              strict_checked;
+
+  // a reset held from time zero reaches the flops only at their first clock edge
+  always @(posedge clk) begin
+    if (live && cyc >= 2) begin
+      if (!rst_n || !aresetn) begin
+        if (events != '0) fail($sformatf("events_o %h while a reset is asserted", events));
+        events_model  = '0;
+        events_writes = {};
+      end else if (events != events_model) begin
+        // writes of the value already held leave no trace
+        while (events_writes.size() != 0 && events_writes[0].value == events_model) begin
+          void'(events_writes.pop_front());
+        end
+        if (events_writes.size() == 0 || events_writes[0].value != events) begin
+          fail($sformatf(
+               "events_o changed from %h to %h with no such EVENTS write outstanding",
+               events_model,
+               events
+               ));
+        end
+        void'(events_writes.pop_front());
+        events_model = events;
+        events_changes++;
+      end
+    end
+  end
   int unsigned b_checked;
   int unsigned r_checked;
   int unsigned errors_checked;
@@ -889,7 +942,23 @@ module tb_ni;
     b_expect_t e;
     while (b_expect.size() >= 4) @(negedge aclk);
     write_lock.get(1);
-    e = '{id: a.id, resp: resp, epoch: noc_epoch, kind: kind, buffer: buffer, tag: tag};
+    e = '{
+        id: a.id,
+        resp: resp,
+        epoch: noc_epoch,
+        kind: kind,
+        buffer: buffer,
+        tag: tag,
+        events_seq: 0,
+        strict: strict_responses
+    };
+    // a legal EVENTS write may take effect even where a reset turns its response into SLVERR
+    if (a.addr == 16'h1200 && expected_resp(
+            a, 1'b1, strb.size() != 0 && strb[0] == 8'hFF
+        ) == AxiRespOkay) begin
+      events_writes.push_back('{seq: ++events_seq, value: data[0][CtxW-1:0]});
+      e.events_seq = events_seq;
+    end
     req.aw_valid <= 1'b1;
     req.aw       <= '{id: a.id, addr: a.addr, len: a.len, size: a.size, burst: a.burst};
     do @(negedge aclk); while (!aw_hs);
@@ -919,11 +988,27 @@ module tb_ni;
       if (b_expect.size() == 0) fail("write response with nothing outstanding");
       e = b_expect.pop_front();
       if (b_id_c != e.id) fail($sformatf("BID %0d, expected %0d", b_id_c, e.id));
-      if (b_resp_c != e.resp && !(e.epoch != noc_epoch && b_resp_c == AxiRespSlverr)) begin
+      if (b_resp_c != e.resp &&
+          (e.strict || !(e.epoch != noc_epoch && b_resp_c == AxiRespSlverr))) begin
         fail($sformatf("BRESP %0d, expected %0d", b_resp_c, e.resp));
       end
       if (b_resp_c != e.resp) reset_errors++;
+      if (e.strict) strict_checked++;
       b_checked++;
+      // a B for an EVENTS write comes only after the write has reached events_o
+      if (e.events_seq != 0 && e.epoch == noc_epoch && b_resp_c == AxiRespOkay) begin
+        while (events_writes.size() != 0 && events_writes[0].seq <= e.events_seq) begin
+          if (events_writes[0].value != events_model) begin
+            fail($sformatf(
+                 "EVENTS write of %h answered while events_o is still %h",
+                 events_writes[0].value,
+                 events_model
+                 ));
+          end
+          void'(events_writes.pop_front());
+        end
+        events_checked++;
+      end
       if (e.kind == WrTx) begin
         // a write that completed makes its copy the only one older injections can see
         int idx;
@@ -1027,6 +1112,11 @@ module tb_ni;
     axi_write(a, data, strb, resp, (resp == AxiRespOkay) ? WrTx : WrOther, buffer, copy.tag);
   endtask
 
+  function automatic bit has_copy(input tx_copy_t copies[$], input int unsigned tag);
+    foreach (copies[i]) if (copies[i].tag == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic tx_read_check();
     ax_t a;
     word_t data[$];
@@ -1039,6 +1129,7 @@ module tb_ni;
     bit unknown;
     bit matched;
     tx_copy_t seen_copies[$];
+    bit reading;
     epoch = noc_epoch;
     buffer = rnd(16);
     a.id = 4'(rnd(16));
@@ -1056,7 +1147,24 @@ module tb_ni;
     end
     seen_copies = tx_copies[buffer];
     unknown = tx_unknown[buffer];
-    axi_read_epoch(a, data, resp, ar_epoch);
+    // a copy can be published and replaced while a long read is in flight, so collect them all
+    reading = 1'b1;
+    fork
+      begin
+        axi_read_epoch(a, data, resp, ar_epoch);
+        reading = 1'b0;
+      end
+      while (reading) begin
+        @(negedge aclk);
+        if (noc_epoch == epoch) begin
+          foreach (tx_copies[buffer][c]) begin
+            if (!has_copy(seen_copies, tx_copies[buffer][c].tag)) begin
+              seen_copies.push_back(tx_copies[buffer][c]);
+            end
+          end
+        end
+      end
+    join
     foreach (resp[i]) begin
       if (resp[i] != AxiRespOkay && !(epoch != noc_epoch && resp[i] == AxiRespSlverr)) begin
         fail("TX read response");
@@ -1192,6 +1300,7 @@ module tb_ni;
   task automatic noc_reset(input int unsigned cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    time_origin = '0;
     noc_epoch++;
     for (int b = 0; b < 16; b++) begin
       tx_copies[b] = {};
@@ -1531,12 +1640,10 @@ module tb_ni;
       end
     join_any
     disable fork;
-    read_lock = new(1);
+    read_lock  = new(1);
     write_lock = new(1);
-    req.aw_valid = 1'b0;
-    req.w_valid = 1'b0;
-    req.ar_valid = 1'b0;
-    // writes cut off by the reset stay possible copies
+    // the valids fall with the reset in tile_reset, because a valid dropped before its handshake
+    // breaks the AXI rule; writes cut off by the reset stay possible copies
     tile_reset(5 + rnd(20));
     first_access_write();
     wait_noc(200);
@@ -1590,7 +1697,9 @@ module tb_ni;
             epoch: noc_epoch,
             kind: WrOther,
             buffer: 0,
-            tag: 0
+            tag: 0,
+            events_seq: 0,
+            strict: 1'b0
         };
         req.aw_valid <= 1'b1;
         req.aw <= '{id: 4'd9, addr: 16'h0080, len: 8'd7, size: 3'd3, burst: AxiBurstIncr};
@@ -1652,6 +1761,499 @@ module tb_ni;
     load_routes();
   endtask
 
+  // register phases
+  int unsigned irq_checked;
+  int unsigned window_reads;
+  int unsigned gap_messages;
+
+  task automatic settle_irq();
+    wait_noc(4);
+    wait_aclk_cycles(4);
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input word_t value, input string what);
+    word_t v;
+    logic [1:0] r;
+    reg_read(addr, v, r);
+    if (r != AxiRespOkay || v != value) begin
+      fail($sformatf("%s: read of %h gave %h resp %0d, expected %h", what, addr, v, r, value));
+    end
+  endtask
+
+  task automatic write_events(input word_t value);
+    reg_write(16'h1200, value, AxiRespOkay);
+    drain_writes();
+    if (events != value[CtxW-1:0]) fail($sformatf("events_o %h after writing %h", events, value));
+    expect_reg(16'h1200, word_t'(value[CtxW-1:0]), "EVENTS");
+  endtask
+
+  task automatic write_enable(input logic [IrqW-1:0] enable);
+    reg_write(16'h1210, {$urandom, $urandom & ~32'hF} | word_t'(enable), AxiRespOkay);
+    drain_writes();
+  endtask
+
+  task automatic clear_irq(input logic [IrqW-1:0] bits);
+    reg_write(16'h1208, {$urandom, $urandom & ~32'hF} | word_t'(bits), AxiRespOkay);
+    drain_writes();
+  endtask
+
+  // IRQ_STATUS holds exactly status, and irq_o follows status and every enable
+  task automatic check_irq_sweep(input logic [IrqW-1:0] status, input string what);
+    int unsigned order[16];
+    int unsigned pick;
+    for (int i = 0; i < 16; i++) order[i] = i;
+    for (int i = 15; i > 0; i--) begin
+      pick = rnd(i + 1);
+      {order[i], order[pick]} = {order[pick], order[i]};
+    end
+    expect_reg(16'h1208, word_t'(status), {what, " IRQ_STATUS"});
+    foreach (order[i]) begin
+      write_enable(IrqW'(order[i]));
+      expect_reg(16'h1210, word_t'(order[i]), {what, " IRQ_ENABLE"});
+      settle_irq();
+      if (irq !== |(status & IrqW'(order[i]))) begin
+        fail($sformatf(
+             "%s: irq_o %b with status %b and enable %b", what, irq, status, IrqW'(order[i])));
+      end
+      irq_checked++;
+    end
+    expect_reg(16'h1208, word_t'(status), {what, " IRQ_STATUS after the sweep"});
+  endtask
+
+  task automatic wait_publications();
+    int unsigned waited;
+    waited = 0;
+    while (tt_arrivals.size() != 0 || tt_driving || publish_expect.size() != 0) begin
+      wait_noc(1);
+      if (++waited > 2000) fail("arrivals never finished");
+    end
+    wait_noc(2);
+  endtask
+
+  task automatic wait_be_delivered();
+    int unsigned waited;
+    waited = 0;
+    while (be_arrivals.size() != 0 || be_driving) begin
+      wait_noc(1);
+      if (++waited > 2000) fail("BE arrivals never finished");
+    end
+    wait_noc(20);
+  endtask
+
+  function automatic word_t rx_status_word(input int unsigned buffer);
+    word_t   word;
+    rx_msg_t m;
+    word = '0;
+    if (rx_published[buffer].size() == 0) return word;
+    m = rx_published[buffer][$];
+    word[0] = 1'b1;
+    word[7:4] = 4'(m.words);
+    word[15:8] = 8'(m.seq);
+    word[18:16] = 3'(m.mode);
+    word[23:20] = 4'(m.src);
+    word[63:32] = 32'(rx_published[buffer].size());
+    return word;
+  endfunction
+
+  task automatic set_status_bits(input logic [15:0] value);
+    @(negedge clk);
+    tile_status = value;
+    wait_noc(4);
+  endtask
+
+  task automatic phase_events(input int unsigned count);
+    word_t value;
+    logic [CtxW-1:0] last;
+    logic [IrqW-1:0] enable;
+    expect_reg(16'h1200, word_t'(events_model), "EVENTS");
+    for (int i = 0; i < int'(count); i++) begin
+      value = {$urandom, $urandom};
+      if (rnd(6) == 0) value[CtxW-1:0] = events_model;
+      if (rnd(2) == 0) begin
+        write_events(value);
+      end else begin
+        // back-to-back writes, with IRQ_ENABLE and IRQ_STATUS writes between them
+        enable = IrqW'(rnd(16));
+        reg_write(16'h1200, value, AxiRespOkay);
+        reg_write(16'h1210, word_t'(enable), AxiRespOkay);
+        reg_write(16'h1200, ~value, AxiRespOkay);
+        reg_write(16'h1208, '0, AxiRespOkay);
+        drain_writes();
+        last = ~value[CtxW-1:0];
+        if (events != last) fail($sformatf("events_o %h after back-to-back writes", events));
+        expect_reg(16'h1200, word_t'(last), "EVENTS after back-to-back writes");
+        expect_reg(16'h1210, word_t'(enable), "IRQ_ENABLE between EVENTS writes");
+      end
+    end
+    write_enable('0);
+    write_events('0);
+  endtask
+
+  // every interrupt cause, write-one-to-clear and every enable
+  task automatic phase_irq();
+    logic [IrqW-1:0] status;
+    logic [IrqW-1:0] mask;
+    logic [15:0] others;
+    int unsigned buffer;
+    bit got;
+    clear_irq('1);
+    check_irq_sweep('0, "idle");
+
+    // BE_RX follows the receive queue and ignores a write of one
+    be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+    wait_be_delivered();
+    check_irq_sweep(4'b0001, "BE_RX");
+    clear_irq('1);
+    expect_reg(16'h1208, 64'h1, "BE_RX after a write of one");
+    write_enable(4'b0001);
+    be_read_check(got);
+    if (!got) fail("BE packet behind BE_RX missing");
+    be_rx_read++;
+    settle_irq();
+    if (irq !== 1'b0) fail("irq_o stayed after the receive queue emptied");
+    check_irq_sweep('0, "BE_RX emptied");
+
+    // RX_NEW: bad messages and syncs publish nothing, a good message does
+    tt_arrivals.push_back(make_tt_arrival(rnd(16), 1 + rnd(8), 1 + rnd(4)));
+    tt_arrivals.push_back(make_tt_arrival(16, 2, 0));
+    wait_publications();
+    expect_reg(16'h1208, '0, "RX_NEW after a bad message and a sync");
+    buffer = rnd(16);
+    tt_arrivals.push_back(make_tt_arrival(buffer, 1 + rnd(8), 0));
+    wait_publications();
+    check_irq_sweep(4'b0010, "RX_NEW");
+    clear_irq(4'b1101);
+    expect_reg(16'h1208, 64'h2, "RX_NEW after clearing other bits");
+    clear_irq(4'b0010);
+    check_irq_sweep('0, "RX_NEW cleared");
+
+    // TT_STOPPED on a rise of bit 7 and TIME_LOST on a rise of bit 6, never on a level or fall
+    for (int bit_index = 6; bit_index <= 7; bit_index++) begin
+      status = (bit_index == 7) ? 4'b0100 : 4'b1000;
+      others = 16'(rnd(512)) & 16'h013F;
+      set_status_bits(others);
+      expect_reg(16'h1208, '0, "other TILE_STATUS bits");
+      set_status_bits(others | (16'd1 << bit_index));
+      check_irq_sweep(status, $sformatf("rise of TILE_STATUS bit %0d", bit_index));
+      clear_irq(~status);
+      expect_reg(16'h1208, word_t'(status), "sticky bit after clearing other bits");
+      clear_irq(status);
+      wait_noc(20);
+      expect_reg(16'h1208, '0, "sticky bit cleared with its status bit still high");
+      set_status_bits(others ^ 16'h013F | (16'd1 << bit_index));
+      expect_reg(16'h1208, '0, "other bits toggled while the status bit is high");
+      set_status_bits(16'h0000);
+      expect_reg(16'h1208, '0, "fall of the status bit");
+      set_status_bits(16'd1 << bit_index);
+      expect_reg(16'h1208, word_t'(status), "second rise of the status bit");
+      set_status_bits(16'h0000);
+      clear_irq(status);
+      expect_reg(16'h1208, '0, "sticky bit cleared");
+    end
+
+    // all causes at once, then partial clears
+    be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+    tt_arrivals.push_back(make_tt_arrival(rnd(16), 1 + rnd(8), 0));
+    wait_be_delivered();
+    wait_publications();
+    set_status_bits(16'h00C0);
+    check_irq_sweep(4'b1111, "every cause");
+    status = 4'b1111;
+    for (int i = 0; i < 3; i++) begin
+      mask = IrqW'(rnd(16));
+      clear_irq(mask);
+      status = status & ~(mask & 4'b1110);
+      expect_reg(16'h1208, word_t'(status), "partial clear");
+    end
+    write_enable(status);
+    settle_irq();
+    if (irq !== 1'b1) fail("irq_o low with status and enable set");
+    set_status_bits(16'h0000);
+    clear_irq('1);
+    expect_reg(16'h1208, 64'h1, "every sticky bit cleared");
+    be_read_check(got);
+    if (!got) fail("BE packet behind BE_RX missing");
+    be_rx_read++;
+    write_enable('0);
+    settle_irq();
+    if (irq !== 1'b0) fail("irq_o with nothing enabled");
+    expect_reg(16'h1208, '0, "IRQ_STATUS at the end");
+  endtask
+
+  // TILE_STATUS, TIME and CYCLE as driven on some NoC cycle while the read was in flight
+  typedef struct {
+    longint unsigned when;
+    word_t           now;
+    word_t           cycle;
+    logic [15:0]     status;
+  } noc_view_t;
+
+  noc_view_t history      [$];
+  bit        history_on;
+  bit        status_churn;
+
+  always @(posedge clk) begin
+    if (history_on) begin
+      history.push_back('{$time, time_base.now, {time_base.cycle, time_base.tick}, tile_status});
+    end
+  end
+
+  task automatic pause_schedule();
+    int unsigned waited;
+    sched_on = 1'b0;
+    waited   = 0;
+    while (tt_expect.size() != 0 || tt_open) begin
+      wait_noc(1);
+      if (++waited > 200) fail("scheduled messages never drained");
+    end
+    wait_noc(4);
+  endtask
+
+  // moves the time base to a large random now and cycle count, with the schedule paused
+  task automatic time_jump();
+    logic [63:0] target;
+    logic [63:0] offset;
+    pause_schedule();
+    wait_publications();
+    target = {2'b01, 30'($urandom), 32'($urandom)};
+    offset = {14'd0, 18'($urandom), 32'($urandom)};
+    @(negedge clk);
+    now_jump_to = target;
+    now_jump = 1'b1;
+    @(posedge clk);
+    #1;
+    now_jump = 1'b0;
+    time_origin = target - offset;
+    sched_on = 1'b1;
+  endtask
+
+  task automatic phase_status_reads(input int unsigned count);
+    longint unsigned start;
+    word_t v;
+    logic [1:0] r;
+    logic [15:0] addr;
+    bit found;
+    time_jump();
+    history = {};
+    history_on = 1'b1;
+    status_churn = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        while (status_churn) begin
+          tile_status = 16'(rnd(512));
+          wait_noc(1 + rnd(4));
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          addr  = (i % 3 == 0) ? 16'h1218 : (i % 3 == 1) ? 16'h1220 : 16'h1228;
+          start = $time;
+          reg_read(addr, v, r);
+          if (r != AxiRespOkay) fail($sformatf("read of %h resp %0d", addr, r));
+          found = 1'b0;
+          foreach (history[h]) begin
+            if (history[h].when >= start) begin
+              if (addr == 16'h1218 && v == word_t'(history[h].status)) found = 1'b1;
+              if (addr == 16'h1220 && v == history[h].now) found = 1'b1;
+              if (addr == 16'h1228 && v == history[h].cycle) found = 1'b1;
+            end
+          end
+          if (!found) begin
+            fail($sformatf(
+                 "read of %h gave %h, not a value driven while the read was in flight", addr, v));
+          end
+          window_reads++;
+          wait_aclk_cycles(rnd(8));
+        end
+        status_churn = 1'b0;
+      end
+    join
+    history_on = 1'b0;
+    history = {};
+    @(negedge clk);
+    tile_status = '0;
+    wait_noc(4);
+    clear_irq('1);
+    expect_reg(16'h1208, '0, "IRQ_STATUS after the status churn");
+  endtask
+
+  // a TT message with a missing flit is never published, and the next one is
+  task automatic phase_tt_gap(input int unsigned count);
+    arrival_t a;
+    int unsigned port;
+    int unsigned words;
+    int unsigned gap;
+    int unsigned variant;
+    int unsigned published;
+    bit follow;
+    bit got;
+    word_t v;
+    logic [1:0] r;
+    clear_irq('1);
+    for (int i = 0; i < int'(count); i++) begin
+      port = (rnd(4) == 0) ? 16 : rnd(16);
+      words = (port == 16) ? 2 : 1 + rnd(8);
+      a = make_tt_arrival(port, words, 0);
+      gap = 1 + rnd(words + 1);
+      variant = rnd(4);
+      a.flits.insert(gap, FlitIdle);
+      // the rest of the message never comes
+      if (variant == 1 || variant == 3) begin
+        while (a.flits.size() > gap + 1) void'(a.flits.pop_back());
+      end
+      // no free cycle at all: the next head cuts the message short
+      if (variant == 3) void'(a.flits.pop_back());
+      // a BE packet waits, so the free cycle may carry a BE flit
+      if (variant == 2) be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+      a.good = 1'b0;
+      published = (port < 16) ? rx_published[port].size() : 0;
+      follow = rnd(2) == 0 || variant == 3;
+      tt_arrivals.push_back(a);
+      if (follow) tt_arrivals.push_back(make_tt_arrival(port, words, 0));
+      wait_publications();
+      reg_read(16'h1208, v, r);
+      if (v[1] != (follow && port < 16)) begin
+        fail($sformatf(
+             "RX_NEW %b after a message to port %0d with a gap after flit %0d%s",
+             v[1],
+             port,
+             gap - 1,
+             follow ? " and a good one" : ""
+             ));
+      end
+      if (port < 16) begin
+        if (rx_published[port].size() != published + int'(follow)) fail("publication count");
+        expect_reg(16'h0800 + 16'(port * 128) + 16'h40, rx_status_word(port),
+                   "RX status after a message with a gap");
+        rx_read_check(port, 1'b1);
+      end
+      if (v[1]) clear_irq(4'b0010);
+      do begin
+        be_read_check(got);
+        if (got) be_rx_read++;
+      end while (got);
+      gap_messages++;
+    end
+  endtask
+
+  task automatic make_irq_causes(output int unsigned buffer);
+    buffer = rnd(16);
+    be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+    tt_arrivals.push_back(make_tt_arrival(buffer, 1 + rnd(8), 0));
+    wait_be_delivered();
+    wait_publications();
+    set_status_bits(16'h00C0);
+    write_enable('1);
+    settle_irq();
+    expect_reg(16'h1208, 64'hF, "every cause before a reset");
+    if (irq !== 1'b1) fail("irq_o low before a reset");
+  endtask
+
+  // EVENTS, IRQ_ENABLE and the sticky bits are cleared by each reset alone
+  task automatic phase_reg_resets();
+    word_t value;
+    int unsigned buffer;
+    bit got;
+
+    // tile reset alone: the receive queue, RX buffers and TILE_STATUS stay
+    value = {$urandom, $urandom};
+    value[0] = 1'b1;
+    write_events(value);
+    make_irq_causes(buffer);
+    @(negedge aclk);
+    aresetn = 1'b0;
+    req = '0;
+    wait_aclk_cycles(3 + rnd(20));
+    wait_noc(6);
+    if (events != '0) fail("events_o not cleared by the tile reset");
+    if (irq !== 1'b0) fail("irq_o during the tile reset");
+    #(rnd(5000));
+    aresetn = 1'b1;
+    expect_reg(16'h1200, '0, "EVENTS after a tile reset");
+    expect_reg(16'h1210, '0, "IRQ_ENABLE after a tile reset");
+    expect_reg(16'h1208, 64'h1, "IRQ_STATUS after a tile reset");
+    write_enable(4'b1110);
+    settle_irq();
+    if (irq !== 1'b0) fail("irq_o after a tile reset with no sticky bit");
+    rx_read_check(buffer, 1'b1);
+    be_read_check(got);
+    if (!got) fail("BE receive queue lost in a tile reset");
+    be_rx_read++;
+    set_status_bits(16'h0000);
+    write_enable('0);
+
+    // NoC reset alone: TILE_STATUS of a NoC side in reset is zero
+    write_events(value);
+    make_irq_causes(buffer);
+    fork
+      noc_reset(5 + rnd(20));
+      begin
+        wait (!rst_n);
+        tile_status = '0;
+        be_rx_sent  = {};
+        wait_noc(3);
+        if (events != '0) fail("events_o not cleared by the NoC reset");
+      end
+    join
+    expect_reg(16'h1200, '0, "EVENTS after a NoC reset");
+    expect_reg(16'h1210, '0, "IRQ_ENABLE after a NoC reset");
+    expect_reg(16'h1208, '0, "IRQ_STATUS after a NoC reset");
+    settle_irq();
+    if (irq !== 1'b0) fail("irq_o after a NoC reset");
+    load_routes();
+  endtask
+
+  // writes accepted before a NoC reset whose B has not been presented end with SLVERR
+  task automatic noc_reset_write_response();
+    word_t first;
+    word_t second;
+    int unsigned bias;
+    int unsigned responses_before;
+    int unsigned waited;
+    drain_writes();
+    responses_before = strict_checked;
+    bias = ready_bias;
+    ready_bias = 100;
+    wait_aclk_cycles(2);
+    strict_responses = 1'b1;
+    first = {$urandom, $urandom};
+    first[CtxW-1:0] = events_model ^ 8'(1 + rnd(255));
+    second = {$urandom, $urandom};
+    second[CtxW-1:0] = first[CtxW-1:0] ^ 8'(1 + rnd(255));
+
+    // the first response is on the B channel before the reset, so AXI keeps it
+    reg_write(16'h1200, first, AxiRespOkay);
+    waited = 0;
+    while (!(events == first[CtxW-1:0] && rsp.b_valid)) begin
+      wait_aclk_cycles(1);
+      if (++waited > 500) fail("first EVENTS write never answered");
+    end
+
+    // the second has taken effect, but its response has not reached the B channel
+    reg_write(16'h1200, second, AxiRespSlverr);
+    waited = 0;
+    while (events != second[CtxW-1:0]) begin
+      wait_noc(1);
+      if (++waited > 500) fail("second EVENTS write never took effect");
+    end
+    wait_noc(rnd(10));
+
+    // the third may or may not have been carried out
+    reg_write(16'h1210, word_t'(rnd(16)), AxiRespSlverr);
+    wait_noc(rnd(16));
+    noc_reset(5 + rnd(20));
+    ready_bias = bias;
+    drain_writes();
+    strict_responses = 1'b0;
+    if (strict_checked != responses_before + 3) fail("strict responses missing");
+
+    // served normally right after the reset
+    write_events(second ^ 64'h5A);
+    load_routes();
+    write_events('0);
+  endtask
+
   initial begin
     // resets fall after time zero so that every asynchronous reset sees its edge
     rst_n   = 1'b1;
@@ -1677,6 +2279,20 @@ module tb_ni;
     drive_on = 1'b0;
     ready_bias = 30;
     next_instant = 0;
+    time_origin = '0;
+    now_jump = 1'b0;
+    now_jump_to = '0;
+    events_model = '0;
+    events_seq = 0;
+    events_changes = 0;
+    events_checked = 0;
+    strict_responses = 1'b0;
+    strict_checked = 0;
+    irq_checked = 0;
+    window_reads = 0;
+    gap_messages = 0;
+    history_on = 1'b0;
+    status_churn = 1'b0;
     tx_tag = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
     #(20 * NocHalf + 700);
@@ -1689,6 +2305,9 @@ module tb_ni;
 
     // first access right after the tile reset ends
     first_access_write();
+    expect_reg(16'h1200, '0, "EVENTS after reset");
+    expect_reg(16'h1208, '0, "IRQ_STATUS after reset");
+    expect_reg(16'h1210, '0, "IRQ_ENABLE after reset");
 
     phase_tx(400, 1'b1);
     $display("tb_ni: TX phase done, %0d messages sent, %0d payloads and %0d reads checked",
@@ -1696,10 +2315,18 @@ module tb_ni;
     phase_tx(150, 1'b0);
     phase_errors();
     phase_registers();
+    phase_events(20);
+    phase_irq();
+    phase_status_reads(60);
+    $display(
+        "tb_ni: register phases done, %0d EVENTS changes, %0d EVENTS responses, %0d irq_o checks, %0d window reads",
+        events_changes, events_checked, irq_checked, window_reads);
     phase_rx(400);
     phase_atomic(200);
     $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
              sync_rx_count);
+    phase_tt_gap(40);
+    $display("tb_ni: %0d messages with a missing flit, none published", gap_messages);
     phase_be(120);
     phase_be_stall();
     $display("tb_ni: BE phases done, %0d sent, %0d received, %0d flits dropped", be_tx_seen,
@@ -1708,6 +2335,9 @@ module tb_ni;
     phase_noc_reset();
     noc_reset_first_access();
     noc_reset_outstanding();
+    phase_reg_resets();
+    noc_reset_write_response();
+    $display("tb_ni: register resets done, %0d responses checked strictly", strict_checked);
     phase_tx(40, 1'b1);
     phase_rx(40);
     wait_noc(200);
@@ -1718,7 +2348,8 @@ module tb_ni;
         "tb_ni: %0d TT messages, %0d syncs sent, %0d publications, %0d B and %0d R bursts, %0d error cases, %0d SLVERR after NoC reset",
         tt_sent, sync_sent, rx_publish_count, b_checked, r_checked, errors_checked, reset_errors);
     if (tt_payload_checked < 50 || rx_publish_count < 100 || be_tx_seen < 10 || be_rx_read < 10 ||
-        reset_errors == 0) begin
+        reset_errors == 0 || events_checked < 20 || irq_checked < 80 || window_reads < 60 ||
+        gap_messages < 40 || strict_checked < 3) begin
       fail("too little traffic was checked");
     end
     $display("PASS tb_ni");
