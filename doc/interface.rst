@@ -207,8 +207,9 @@ The VC is chosen by the sender and kept end to end. Output arbitration among
 BE inputs is round robin and its order is otherwise free. A BE flit that
 arrives at a full VC is dropped and counted. A BE head that arrives on a VC
 whose previous worm has no tail yet closes that worm with a poisoned tail
-first, and so does a worm that has seen no flit for ``BeWormTimeout`` (256)
-cycles. An output VC that has sent nothing for ``CreditResyncIdle`` (8)
+first, and so does a worm whose input buffer has stayed empty, with no flit
+arriving, for ``BeWormTimeout`` (256) cycles. A worm blocked downstream keeps
+flits in its buffer and is never closed by the timeout. An output VC that has sent nothing for ``CreditResyncIdle`` (8)
 cycles, is not held by a worm and sees its downstream ``empty`` level
 restores its full credit count, so a lost flit costs one packet and no
 credit.
@@ -439,9 +440,13 @@ While running, only the inactive bank, its GUARD_ROOT entries and its
 CYCLE_LEN are writable. A write into the active bank, including its GUARD_ROOT
 and CYCLE_LEN, ends with PSLVERR and changes nothing. A write of
 COMMIT_AT_CYCLE ``n`` names bank SCHED_BANK_SEL. It is accepted only if that
-bank is not the active one, no commit is pending, and the cycle count is at
-most ``n - 2`` on the tick the write completes; otherwise it ends with PSLVERR
-and sets STATUS.COMMIT_REFUSED. An accepted commit sets
+bank is not the active one, is loaded on every tile and has a legal
+CYCLE_LEN, no commit is pending, and the cycle count is at most ``n - 2`` on
+the tick the write completes; otherwise it ends with PSLVERR and sets
+STATUS.COMMIT_REFUSED, which stays set until the next accepted commit. The
+written value is the low word of the target cycle, and the commit is accepted
+when the signed 32-bit difference ``n - 2 - cycle`` is not negative. A write
+while the network is starting is refused. An accepted commit sets
 STATUS.COMMIT_PENDING. It reaches every tile ``CtlLatency`` (3) ticks later,
 so at the latest in tick 2 of cycle ``n - 1``, which is before that cycle's
 branch instant. At the boundary into cycle ``n`` the old bank's branch chain
@@ -698,7 +703,15 @@ offset   name                type  contents
 =======  ==================  ====  =========================================================
 
 The cycle, tick and time registers show the lowest-numbered tile whose time
-is valid. Tile ``t``'s window starts at ``0x0010_0000 + 0x1_0000 t`` and
+is valid, as of the tick on which the read completes. EPOCH is the time
+master's ``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and
+is checked only at a start or commit. A write to a read-only register ends
+with PSLVERR. The two staged words of SCHED_ENTRY are shared by every tile
+and entry, and a write at +C ends with PSLVERR. A bank becomes loaded on an
+error-free entry or window write; GUARD_ROOT and BE_ROUTE writes do not load
+it. Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
+BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write. A counter
+event on the tick of a clear counts as one. Tile ``t``'s window starts at ``0x0010_0000 + 0x1_0000 t`` and
 addresses bank SCHED_BANK_SEL:
 
 ================  =================  ====================================================

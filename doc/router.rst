@@ -132,7 +132,9 @@ An input worm is open from its head until its tail has been written. It is
 closed with a poisoned tail in these cases:
 
 * a BE head arrives on the same VC,
-* no flit has arrived on that VC for ``BeWormTimeout`` (256) cycles,
+* the VC buffer has been empty, with no flit arriving, for ``BeWormTimeout``
+  (256) cycles (a worm blocked downstream still holds flits and is never
+  closed this way),
 * the input is fenced.
 
 When flits of the worm are still in the buffer, the last of them is marked as

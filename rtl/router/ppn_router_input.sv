@@ -286,7 +286,9 @@ module ppn_router_input
         end
         count_q[v] <= remaining[v] + CountW'(accept[v]);
         open_q[v]  <= open_mid[v] && !close_after[v];
-        if (open_mid[v] && !close_after[v] && !arrive[v]) begin
+        // a worm blocked downstream still holds flits here; only a drained worm that
+        // waits for upstream flits counts toward the timeout
+        if (open_mid[v] && !close_after[v] && !arrive[v] && count_q[v] == '0) begin
           idle_q[v] <= idle_q[v] + 1'b1;
         end else begin
           idle_q[v] <= '0;
