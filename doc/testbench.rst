@@ -100,6 +100,9 @@ the running images reaches. For each read the scoreboard does the following:
    specification's constants, and records it per message. A message whose
    samples show two latencies has jitter and fails.
 
+The block's own assertions watch the forced nets, so the testbench switches
+them off while a force or overwrite is applied and for two cycles after it.
+
 The testbench maps the block's ``now`` to its own ``clk_noc`` count by one
 TIME_LO read after the start, taking the value as ``now`` on the edge on which
 the read completed.
@@ -124,6 +127,8 @@ test                    checks
                         routers and ten flits must arrive within 36 ticks. TT collision and guard
                         violation counters, TILE_STOPPED and TILE_CUTOFF must stay zero. With
                         ``+BE_LOAD=1`` every tile also sends and receives BE traffic throughout.
+                        A BE receive queue can then stay full past BE_STALL_LIMIT, so lost BE
+                        packets are allowed only while the BE_DROPS counters show drops.
 ``cold_start``          After reset: ID, HWCFG, and STATUS with nothing running or loaded. A start
                         of unloaded bank 1 is refused with PSLVERR and sends nothing. After
                         ``load_image`` STATUS shows LOADED1 only. The firmware sequence then
@@ -135,7 +140,8 @@ test                    checks
                         the local link of tile 5 and of the time master, once before any load and
                         once after loading but before the start. No router output in the mesh
                         may carry a flit, the destination RX buffer stays unpublished and its
-                        RX_NEW interrupt bit clear. The network then starts and runs.
+                        RX_NEW interrupt bit clear. GUARD_VIOLATIONS of each forced tile must
+                        count the eight blocked flits. The network then starts and runs.
 ``noc_reset``           A NoC reset in mid-traffic. The READY monitors run throughout. Reads
                         that span the reset end with OKAY or with SLVERR and zero data, and at
                         least one must end with SLVERR. An APB read in the first cycle after the
@@ -173,8 +179,9 @@ test                    checks
 ``model_rules``         Every ``bad_*.txt`` case must be refused with the rule that its comment
                         or name gives (``-1`` for a parse error), and every other case accepted.
 ``be_transient``        BE packets from tile 5 to tile 7 cross router 5's east output. The tail
-                        flit of the first packet is made invalid for one cycle on that link.
-                        Twelve later packets on the same VC must all arrive.
+                        flit of the first packet is made invalid for one cycle on that link by
+                        overwriting the output register (a force would also hide the router's
+                        next write). Twelve later packets on the same VC must all arrive.
 ======================  ==========================================================================
 
 Design review coverage

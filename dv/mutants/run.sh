@@ -9,7 +9,8 @@ jobs=${JOBS:-$(nproc)}
 only=${1:-}
 out=$build/mutants
 mkdir -p "$out"
-rm -f "$out"/*.result
+selected=$(grep -v '^#' dv/mutants/mutants.tsv | grep -v '^\s*$' | awk -F'\t' -v u="$only" 'u == "" || $2 == u {print $1}')
+for id in $selected; do rm -f "$out/$id.result"; done
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -20,8 +21,12 @@ run_one() {
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
+if number > len(lines) or lines[number - 1].strip() != old:
+    # the line moved: follow it only where its text is still unique
+    matches = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    number = matches[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
@@ -46,8 +51,9 @@ grep -v '^#' dv/mutants/mutants.tsv | grep -v '^\s*$' | while IFS=$'\t' read -r 
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0; survived=0; errors=0
-for result in "$out"/*.result; do
-  [ -e "$result" ] || continue
+for id in $selected; do
+  result=$out/$id.result
+  if [ ! -e "$result" ]; then echo "ERROR $id (no result)"; errors=$((errors + 1)); continue; fi
   read -r id verdict detail < "$result"
   waived=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/waivers.tsv 2>/dev/null)
   case $verdict in

@@ -1,64 +1,94 @@
 #!/usr/bin/env bash
 # Runs unit, model and top-level tests; prints one line per test and a summary.
+# Builds run side by side, then the tests run side by side.
 set -u
 build=${BUILD:-build}
 seed=${SEED:-1}
 only=${1:-}
 logs=$build/logs
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$logs"
+rm -f "$logs"/*.status
 
 unit_tests=$(ls dv/unit/*/tb.f 2>/dev/null | xargs -n1 dirname | xargs -n1 basename | sort)
 top_tests=$(grep -v '^#' dv/tb/tests.txt 2>/dev/null | awk '{print $1}')
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
 
-passed=0; failed=0; known_failed=0; failed_names=""
-
-record() {
-  local name=$1 status=$2
-  if [ "$status" = 0 ]; then
-    echo "PASS $name"; passed=$((passed + 1))
-  elif echo "$known" | grep -qx "$name"; then
-    echo "KNOWN-FAIL $name (known issue, see README)"; known_failed=$((known_failed + 1))
-  else
-    echo "FAIL $name (log: $logs/$name.log)"; failed=$((failed + 1)); failed_names="$failed_names $name"
-  fi
-}
+selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
 
 run_unit() {
   local t=$1 status=0
-  make -s "unit-build-$t" > "$logs/$t.log" 2>&1 || status=1
+  make -s "unit-build-$t" JOBS=2 > "$logs/$t.log" 2>&1 || status=1
   if [ $status = 0 ]; then
     "$build/unit/$t/Vtb_$t" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 >> "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS tb_$t" "$logs/$t.log" || status=1
   fi
-  record "$t" $status
+  echo $status > "$logs/$t.status"
 }
 
 run_model() {
   local status=0
   make -s model-test > "$logs/model.log" 2>&1 || status=1
   grep -Eq '^[0-9]+ passed, 0 failed' "$logs/model.log" || status=1
-  record model $status
+  echo $status > "$logs/model.status"
 }
 
 run_top() {
   local t=$1 status=0
-  make -s tb-build > "$logs/tb-build.log" 2>&1 || status=1
-  if [ $status = 0 ]; then
+  if [ "$(cat "$logs/tb-build.status" 2>/dev/null)" = 0 ]; then
     make -s tb-run TEST="$t" SEED="$seed" > "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS $t" "$logs/$t.log" || status=1
   else
-    cp "$logs/tb-build.log" "$logs/$t.log"
+    status=1
+    cp "$logs/tb-build.log" "$logs/$t.log" 2>/dev/null
   fi
-  record "$t" $status
+  echo $status > "$logs/$t.status"
 }
 
+build_top() {
+  local status=0
+  make -s tb-build JOBS="$jobs" > "$logs/tb-build.log" 2>&1 || status=1
+  echo $status > "$logs/tb-build.status"
+}
+
+# builds and unit tests side by side with the top-level build
+pids=()
+want_top=0
+for t in $top_tests; do selected "$t" && want_top=1; done
+if [ $want_top = 1 ]; then build_top & pids+=($!); fi
+running=0
 for t in $unit_tests; do
-  if [ -z "$only" ] || [ "$only" = "$t" ]; then run_unit "$t"; fi
+  selected "$t" || continue
+  run_unit "$t" & pids+=($!)
+  running=$((running + 1))
+  if [ $running -ge $((jobs / 2 > 0 ? jobs / 2 : 1)) ]; then wait -n; running=$((running - 1)); fi
 done
-if [ -z "$only" ] || [ "$only" = model ]; then run_model; fi
-for t in $top_tests; do
-  if [ -z "$only" ] || [ "$only" = "$t" ]; then run_top "$t"; fi
+if selected model; then run_model & pids+=($!); fi
+wait "${pids[@]}" 2> /dev/null
+
+# top-level tests side by side
+if [ $want_top = 1 ]; then
+  running=0
+  for t in $top_tests; do
+    selected "$t" || continue
+    run_top "$t" &
+    running=$((running + 1))
+    if [ $running -ge "$jobs" ]; then wait -n; running=$((running - 1)); fi
+  done
+  wait
+fi
+
+passed=0; failed=0; known_failed=0
+for t in $unit_tests model $top_tests; do
+  selected "$t" || continue
+  status=$(cat "$logs/$t.status" 2>/dev/null || echo 1)
+  if [ "$status" = 0 ]; then
+    echo "PASS $t"; passed=$((passed + 1))
+  elif echo "$known" | grep -qx "$t"; then
+    echo "KNOWN-FAIL $t (known issue, see README)"; known_failed=$((known_failed + 1))
+  else
+    echo "FAIL $t (log: $logs/$t.log)"; failed=$((failed + 1))
+  fi
 done
 
 total=$((passed + failed + known_failed))

@@ -1,0 +1,17 @@
+TB_DIR := $(BUILD)/tb
+TB_MODEL_C := $(filter-out dv/model/main.c dv/model/test_model.c,$(wildcard dv/model/*.c))
+TB_TOP_F ?= rtl/ppn_top.f
+
+.PHONY: tb-build tb-run
+
+tb-build:
+	@mkdir -p $(TB_DIR)
+	$(VERILATOR) --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+		--timescale 1ps/1ps --top-module tb_top -j $(JOBS) \
+		-f rtl/ppn_common.f -f $(TB_TOP_F) -f dv/tb/tb.f \
+		$(TB_MODEL_C) dv/tb/tb_files.c -CFLAGS -O1 -LDFLAGS -lz \
+		-Mdir $(TB_DIR) -o Vtb_top > $(TB_DIR)/build.log 2>&1 \
+		|| (tail -40 $(TB_DIR)/build.log; exit 1)
+
+tb-run:
+	$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(TB_ARGS)

@@ -1,0 +1,186 @@
+typedef struct {
+  int serial;
+  int words;
+  bit optional;
+} tb_be_packet_t;
+
+// best-effort load: every tile sends to random tiles and drains its receive queue
+class tb_be_traffic;
+  tb_axi_master  axi        [NumTiles];
+  tb_be_packet_t expected   [NumTiles] [NumTiles][NumVc][$];
+  int            serial_next[NumTiles];
+  bit            sending;
+  bit            receiving;
+  bit            lossy      [NumTiles];
+  bit            hold       [NumTiles];
+  int            dst_fixed  [NumTiles];
+  int            vc_fixed   [NumTiles];
+  int            gap_max;
+
+  int            sent;
+  int            received;
+  int            poisoned;
+  int            lost;
+  int            refused;
+
+  function new(tb_axi_master axi[NumTiles]);
+    this.axi = axi;
+    foreach (lossy[t]) begin
+      lossy[t] = 0;
+      hold[t] = 0;
+      dst_fixed[t] = -1;
+      vc_fixed[t] = -1;
+      serial_next[t] = 0;
+    end
+    gap_max = 4;
+  endfunction
+
+  function automatic int waiting();
+    int count = 0;
+    foreach (expected[s, d, v]) foreach (expected[s][d][v][i]) if (!expected[s][d][v][i].optional) count++;
+    return count;
+  endfunction
+
+  task automatic send_one(int src, int dst, int vc, int words);
+    logic [63:0] beats[$];
+    tb_axi_txn txn;
+    tb_be_packet_t packet;
+
+    packet.serial = serial_next[src]++;
+    packet.words = words;
+    packet.optional = 0;
+    beats.push_back(64'(dst) | (64'(vc) << 4) | (64'(words) << 8));
+    for (int k = 0; k < words; k++) beats.push_back(be_word(src, dst, vc, words, k, packet.serial));
+    expected[src][dst][vc].push_back(packet);
+    axi[src].write_burst(AxiBeTx, beats, AxiBurstIncr, txn);
+    foreach (expected[src][dst][vc][i]) begin
+      if (expected[src][dst][vc][i].serial != packet.serial) continue;
+      if (txn.lost) expected[src][dst][vc][i].optional = 1;
+      else if (txn.resp[0] != AxiRespOkay) begin
+        refused++;
+        expected[src][dst][vc].delete(i);
+        fail($sformatf("be %0d->%0d: BE_TX write response %0d", src, dst, txn.resp[0]));
+      end else sent++;
+      break;
+    end
+  endtask
+
+  task automatic sender(int src);
+    while (sending) begin
+      int dst = dst_fixed[src];
+      int vc = vc_fixed[src];
+      if (dst < 0) begin
+        dst = rnd(NumTiles - 1);
+        if (dst >= src) dst++;
+      end
+      if (vc < 0) vc = rnd(NumVc);
+      if (axi[src].in_reset() || hold[src]) axi[src].tick();
+      else send_one(src, dst, vc, 1 + rnd(MaxWords));
+      axi[src].tick(rnd(gap_max + 1));
+    end
+  endtask
+
+  function automatic void take(int dst, tb_axi_txn txn);
+    logic [63:0] descriptor = txn.data[0];
+    int src = int'(descriptor[3:0]);
+    int vc = int'(descriptor[4]);
+    int words = int'(descriptor[11:8]);
+    int serial;
+    int index = -1;
+
+    if (!descriptor[31]) return;
+    if (descriptor[12]) begin
+      poisoned++;
+      fail($sformatf("be rx %0d: poisoned descriptor 0x%016h, the ejector discards such packets", dst, descriptor));
+      return;
+    end
+    if (words < 1 || words > MaxWords) begin
+      fail($sformatf("be rx %0d: descriptor 0x%016h has %0d words", dst, descriptor, words));
+      return;
+    end
+    serial = int'(txn.data[1][31:0]);
+    for (int k = 0; k < words; k++)
+    if (txn.data[1+k] != be_word(src, dst, vc, words, k, serial))
+      fail($sformatf(
+           "be rx %0d: word %0d is 0x%016h, 0x%016h expected",
+           dst,
+           k,
+           txn.data[1+k],
+           be_word(
+               src, dst, vc, words, k, serial
+           )
+           ));
+    for (int k = words + 1; k < txn.data.size(); k++)
+    if (txn.data[k] != 0) fail($sformatf("be rx %0d: beat %0d past the packet is 0x%016h", dst, k, txn.data[k]));
+    foreach (expected[src][dst][vc][i]) if (expected[src][dst][vc][i].serial == serial) index = i;
+    if (index < 0) begin
+      fail($sformatf("be rx %0d: packet %0d from %0d on vc %0d not sent or received twice", dst, serial, src, vc));
+      return;
+    end
+    for (int i = 0; i < index; i++) begin
+      if (!expected[src][dst][vc][0].optional) begin
+        lost++;
+        if (!lossy[dst] && !lossy[src])
+          fail($sformatf(
+               "be %0d->%0d vc %0d: packet %0d missing, packet %0d arrived",
+               src,
+               dst,
+               vc,
+               expected[src][dst][vc][0].serial,
+               serial
+               ));
+      end
+      void'(expected[src][dst][vc].pop_front());
+    end
+    void'(expected[src][dst][vc].pop_front());
+    received++;
+  endfunction
+
+  task automatic receiver(int dst);
+    tb_axi_txn txn;
+    while (receiving) begin
+      if (axi[dst].in_reset() || hold[dst]) begin
+        axi[dst].tick();
+        continue;
+      end
+      axi[dst].read_burst(AxiBeRx, 1 + MaxWords, txn);
+      if (txn.lost) continue;
+      if (txn.worst_resp() != AxiRespOkay) fail($sformatf("be rx %0d: read response %0d", dst, txn.worst_resp()));
+      else take(dst, txn);
+      axi[dst].tick(rnd(gap_max + 1));
+    end
+  endtask
+
+  task automatic start();
+    sending   = 1;
+    receiving = 1;
+    for (int t = 0; t < NumTiles; t++) begin
+      automatic int tile = t;
+      fork
+        sender(tile);
+        receiver(tile);
+      join_none
+    end
+  endtask
+
+  // stop sending and wait for what is still in the network
+  task automatic drain(int timeout_cycles);
+    longint deadline = noc_cycle + timeout_cycles;
+    sending = 0;
+    while (waiting() != 0 && noc_cycle < deadline) axi[0].tick(16);
+    receiving = 0;
+    foreach (expected[s, d, v]) begin
+      foreach (expected[s][d][v][i]) begin
+        if (expected[s][d][v][i].optional) continue;
+        lost++;
+        if (!lossy[d] && !lossy[s])
+          fail($sformatf("be %0d->%0d vc %0d: packet %0d never arrived", s, d, v, expected[s][d][v][i].serial));
+      end
+      expected[s][d][v].delete();
+    end
+  endtask
+
+  function automatic string summary();
+    return $sformatf("BE load: %0d packets sent, %0d received, %0d poisoned, %0d lost", sent, received, poisoned, lost);
+  endfunction
+endclass

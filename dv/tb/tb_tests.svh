@@ -1,0 +1,879 @@
+// tt_latency: dense image, 200 cycles, every RX buffer read on every tile
+task automatic test_tt_latency();
+  tb_image image;
+  tb_image images[$];
+  int missing;
+  int cycles = 200;
+  bit be_on = be_wanted();
+  int limit_checked = 0;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  check_time_registers();
+  arm_watchdog(longint'(cycles + 8) * image.cycle_len + 400000);
+  // under full load a receive queue may stay full past BE_STALL_LIMIT, and the ejector then drops legally
+  if (be_on) begin
+    start_be();
+    foreach (be.lossy[t]) be.lossy[t] = 1;
+  end
+  start_traffic(images);
+  wait_cycles_of_schedule(cycles);
+  stop_traffic();
+  if (be_on) begin
+    be.drain(100000);
+    check_be_drops();
+  end
+
+  scoreboard.report(image, missing);
+  if (missing != 0) fail($sformatf("%0d scheduled messages never sampled in their RX buffer", missing));
+  if (spec_latency(7, 10) > 36)
+    fail($sformatf("formula gives %0d ticks for 7 routers and 10 flits", spec_latency(7, 10)));
+  for (int mode = 0; mode < NumModes; mode++) begin
+    foreach (image.msgs[mode][i]) begin
+      tb_msg_t msg = image.msgs[mode][i];
+      string   key = scoreboard.message_key(image, msg);
+      if (msg.routers > 7 || msg.words + 2 > 10 || !scoreboard.sample_count.exists(key)) continue;
+      if (msg.routers == 7 && msg.words == 8) limit_checked++;
+      if (scoreboard.latency_max[key] > 36)
+        fail($sformatf(
+             "message %0d->%0d over %0d routers took %0d ticks, the specification's limit is 36",
+             msg.src,
+             msg.dst,
+             msg.routers,
+             scoreboard.latency_max[key]
+             ));
+    end
+  end
+  if (limit_checked == 0)
+    note(
+        "no sampled message has seven routers and ten flits; the 36-tick limit was checked on the formula and on shorter messages");
+  else
+    note($sformatf("%0d messages with seven routers and ten flits measured against the 36-tick limit", limit_checked));
+  check_health();
+  note($sformatf("%0d RX samples (%0d before a first publication)", scoreboard.samples, scoreboard.empty_samples));
+  note(be_on ? be.summary() : "BE load: not run (+BE_LOAD=1 turns it on)");
+endtask
+
+// lost BE packets must show in the drop counters
+task automatic check_be_drops();
+  logic [31:0] count;
+  longint total = 0;
+  for (int t = 0; t < N; t++) begin
+    apb.read_ok(tile_reg(t, TileBeDrops), count);
+    total += count;
+  end
+  note($sformatf("%0d BE packets lost, %0d BE flits counted as dropped", be.lost, total));
+  if (be.lost != 0 && total == 0) fail("BE packets lost while every BE_DROPS counter reads zero");
+endtask
+
+// cold_start: refused start of an unloaded bank, then the firmware sequence
+task automatic test_cold_start();
+  tb_image image;
+  tb_image images[$];
+  logic [31:0] value;
+  longint flits;
+  longint now_at_commit;
+  bit ok;
+  bit err;
+
+  arm_watchdog(200000);
+  power_on_reset();
+
+  // out of reset
+  apb.read_ok(RegId, value);
+  if (value != IdValue) fail($sformatf("ID 0x%08h", value));
+  apb.read_ok(RegHwcfg, value);
+  if (value[19:0] != {4'(Cfg.mgr_tile_b), 4'(Cfg.mgr_tile_a), 4'(Cfg.time_master), 4'(Cfg.mesh_y), 4'(Cfg.mesh_x)})
+    fail($sformatf("HWCFG 0x%08h", value));
+  apb.read_ok(RegStatus, value);
+  if (value[StatusRunning] || value[StatusActiveValid] || value[StatusLoaded0] || value[StatusLoaded1])
+    fail($sformatf("STATUS 0x%08h out of reset, nothing running or loaded expected", value));
+
+  // start of an unloaded bank
+  flits = all_router_flits();
+  apb.write_ok(RegSchedBankSel, 1);
+  apb.write_refused(RegCommitAtCycle, rnd(100), "start of unloaded bank 1");
+  noc_cycles(3000);
+  apb.read_ok(RegStatus, value);
+  if (value[StatusRunning] || value[StatusStarting]) fail($sformatf("STATUS 0x%08h after a refused start", value));
+  if (all_router_flits() != flits)
+    fail($sformatf("%0d flits left routers after a refused start", all_router_flits() - flits));
+
+  // firmware sequence
+  firmware_load(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  apb.read_ok(RegStatus, value);
+  if (!value[StatusLoaded1] || value[StatusLoaded0]) fail($sformatf("STATUS 0x%08h after loading bank 1", value));
+  images.push_back(image);
+  write_all_tx(images);
+  calibrate_time();
+  apb.write_ok(RegSchedBankSel, 1);
+  apb.apb_write(RegCommitAtCycle, rnd(1000), err);
+  now_at_commit = scoreboard.now_of(noc_cycle);
+  if (err) begin
+    fail("start of loaded bank 1 refused");
+    return;
+  end
+  apb.poll(RegStatus, (1 << StatusRunning) | (1 << StatusActiveValid) | (1 << StatusActiveBank),
+           (1 << StatusRunning) | (1 << StatusActiveValid) | (1 << StatusActiveBank), 20000, ok);
+  if (!ok) begin
+    apb.read_ok(RegStatus, value);
+    fail($sformatf("STATUS 0x%08h, bank 1 never became active", value));
+    return;
+  end
+  if (scoreboard.now_of(noc_cycle) > now_at_commit + Cfg.start_lead + 200) fail("ACTIVE_BANK set long after the epoch");
+  calibrate_time();
+  if (last_epoch < now_at_commit + Cfg.start_lead || last_epoch > now_at_commit + Cfg.start_lead + 16)
+    fail($sformatf("epoch %0d, the start at %0d plus start_lead %0d expected", last_epoch, now_at_commit, Cfg.start_lead
+         ));
+  for (int t = 0; t < N; t++) begin
+    apb.read_ok(tile_reg(t, TileStat), value);
+    if (!value[TileStatusRunning] || !value[TileStatusBank] || !value[TileStatusTimeValid])
+      fail($sformatf("tile %0d TILE_STAT 0x%08h, running in bank 1 with valid time expected", t, value));
+  end
+  scoreboard.start(last_epoch, image);
+  check_time_registers();
+
+  // cycles 0 to 9 through the RX buffers
+  arm_watchdog(longint'(20) * image.cycle_len + 200000);
+  start_traffic(images);
+  wait_cycles_of_schedule(10);
+  stop_traffic();
+  if (scoreboard.samples == 0) fail("no RX buffer was read");
+
+  // a second start names the active bank
+  apb.write_refused(RegCommitAtCycle, 32'(current_cycle() + 4), "commit into the active bank");
+  check_health();
+endtask
+
+// prestart_block: a data message forced onto a local link before start goes nowhere
+int forced_tiles[$] = '{5, Cfg.time_master};
+
+task automatic check_prestart(string phase);
+  int tiles[$] = forced_tiles;
+  logic [31:0] value;
+  logic [63:0] data;
+  logic [1:0] resp;
+  foreach (tiles[i]) begin
+    int tile = tiles[i];
+    int dst = neighbor(tile, 1);
+    ppn_head_t head = '0;
+    logic [63:0] words[$];
+    longint prior[N];
+    int dirs[$] = '{1};
+    tb_axi_txn txn;
+
+    head.route = route_of(dirs);
+    head.src   = 4'(tile);
+    head.dst   = 4'(dst);
+    head.port  = 5'd3;
+    head.words = 4'd2;
+    head.kind  = KindData;
+    head.hops  = 4'd1;
+    words.push_back(tt_word(tile, 3, 999, 0));
+    words.push_back(tt_word(tile, 3, 999, 1));
+    for (int t = 0; t < N; t++) prior[t] = router_flits(t);
+    drive_ni_message(tile, head, words);
+    noc_cycles(200);
+    for (int t = 0; t < N; t++)
+    if (router_flits(t) != prior[t])
+      fail(
+          $sformatf(
+          "%s: %0d flits left router %0d after a forced message at tile %0d", phase, router_flits(t) - prior[t], t, tile
+          ));
+    read_rx(dst, 3, txn);
+    if (txn.lost || txn.worst_resp() != AxiRespOkay)
+      fail($sformatf("%s: RX buffer read at tile %0d failed", phase, dst));
+    else if (txn.data[8][0]) fail($sformatf("%s: RX buffer 3 of tile %0d published 0x%016h", phase, dst, txn.data[8]));
+    axi[dst].read_word(AxiIrqStatus, data, resp);
+    if (resp != AxiRespOkay) fail($sformatf("%s: IRQ_STATUS read at tile %0d response %0d", phase, dst, resp));
+    else if (data[TileIrqRxNew]) fail($sformatf("%s: tile %0d IRQ_STATUS.RX_NEW set", phase, dst));
+  end
+  apb.read_ok(RegStatus, value);
+  if (value[StatusRunning]) fail($sformatf("%s: STATUS 0x%08h shows running", phase, value));
+endtask
+
+task automatic test_prestart_block();
+  tb_image image;
+  tb_image images[$];
+  bit ok;
+
+  arm_watchdog(200000);
+  power_on_reset();
+  check_prestart("before load");
+  firmware_load(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  check_prestart("loaded, before start");
+
+  // GUARD_VIOLATIONS counts blocked TT flits: four of each forced message
+  foreach (forced_tiles[i]) begin
+    logic [31:0] count;
+    apb.read_ok(tile_reg(forced_tiles[i], TileGuardViolations), count);
+    if (count != 8)
+      fail($sformatf("tile %0d: GUARD_VIOLATIONS %0d after two forced messages of four flits", forced_tiles[i], count));
+    apb.write_ok(tile_reg(forced_tiles[i], TileGuardViolations), 0);
+  end
+
+  // the network still starts and runs
+  images.push_back(image);
+  write_all_tx(images);
+  firmware_commit(1, ok);
+  if (!ok) return;
+  scoreboard.start(last_epoch, image);
+  arm_watchdog(longint'(10) * image.cycle_len + 200000);
+  start_traffic(images);
+  wait_cycles_of_schedule(4);
+  stop_traffic();
+  check_health();
+endtask
+
+// noc_reset: a NoC reset under traffic, refused restart, reload and restart
+task automatic test_noc_reset();
+  tb_image image;
+  tb_image images[$];
+  logic [31:0] value;
+  logic [63:0] data;
+  longint flits;
+  tb_axi_txn txn;
+  int probe_tile = 1 + rnd(N - 1);
+  bit be_on = be_wanted();
+  bit ok;
+  bit err;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  arm_watchdog(longint'(40) * image.cycle_len + 600000);
+  if (be_on) begin
+    start_be();
+    foreach (be.lossy[t]) be.lossy[t] = 1;
+  end
+  start_traffic(images);
+  wait_cycles_of_schedule(3);
+  noc_cycles(rnd(image.cycle_len));
+
+  // reset in mid-traffic, with the probe tile's port left idle for the access after it
+  reader_pause[probe_tile] = 1;
+  if (be_on) be.hold[probe_tile] = 1;
+  axi[probe_tile].read_lock.get();
+  axi[probe_tile].read_lock.put();
+  @(negedge clk_noc);
+  rst_noc_n = 1'b0;
+  reset_from.push_back(noc_cycle);
+  reset_to.push_back(noc_cycle + 1000000);
+  scoreboard.clear();
+  noc_cycles(20 + rnd(80));
+  reset_to[0] = noc_cycle + 1;
+  rst_noc_n = 1'b1;
+
+  // first cycle after it: an APB read, and a tile read at its next edge
+  apb.immediate = 1;
+  apb.apb_read(RegId, value, err);
+  if (err || value != IdValue)
+    fail($sformatf("ID read in the first cycle after NoC reset: 0x%08h err %0b", value, err));
+  fork
+    begin
+      axi[probe_tile].tick();
+      axi[probe_tile].read_burst(AxiTileStatus, 1, txn, AxiBurstIncr, 1);
+      if (txn.lost || txn.resp[0] != AxiRespOkay)
+        fail($sformatf("tile %0d: TILE_STATUS read in the first cycle after NoC reset not served", probe_tile));
+      else if (txn.data[0][TileStatusRunning]) fail($sformatf("tile %0d: running after NoC reset", probe_tile));
+      reader_pause[probe_tile] = 0;
+      if (be_on) be.hold[probe_tile] = 0;
+    end
+  join_none
+  noc_cycles(2000);
+  stop_traffic();
+  if (be_on) be.drain(20000);
+  note($sformatf(
+       "accesses across the NoC reset: %0d, %0d ended with SLVERR, %0d with OKAY", reset_reads, reset_slverr, reset_okay
+       ));
+  if (reset_slverr == 0) fail("no accepted transaction was caught by the NoC reset, SLVERR not checked");
+
+  // nothing runs, nothing is loaded
+  apb.read_ok(RegStatus, value);
+  if (value[StatusRunning] || value[StatusActiveValid] || value[StatusLoaded0] || value[StatusLoaded1])
+    fail($sformatf("STATUS 0x%08h after NoC reset, nothing running or loaded expected", value));
+  flits = all_router_flits();
+  noc_cycles(2000);
+  if (all_router_flits() != flits) fail("flits in the mesh after a NoC reset");
+  for (int port = 0; port < MsgBufs; port++) begin
+    read_rx(probe_tile, port, txn);
+    if (!txn.lost && txn.data[8][0]) fail($sformatf("rx %0d.%0d valid after NoC reset", probe_tile, port));
+  end
+
+  // restart without reload
+  apb.write_ok(RegSchedBankSel, 1);
+  apb.write_refused(RegCommitAtCycle, 0, "restart after NoC reset without reload");
+  noc_cycles(2000);
+  if (all_router_flits() != flits) fail("flits in the mesh after a refused restart");
+
+  // reload and restart
+  scoreboard.clear_versions();
+  reset_from.delete();
+  reset_to.delete();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.delete();
+  images.push_back(image);
+  start_traffic(images);
+  wait_cycles_of_schedule(6);
+  stop_traffic();
+  if (scoreboard.samples == 0) fail("no RX sample after the restart");
+  check_health();
+  if (be_on) note(be.summary());
+endtask
+
+// tile_reset: each tile's reset alone under traffic
+task automatic test_tile_reset();
+  tb_image image;
+  tb_image images[$];
+  int order[$];
+  bit be_on = be_wanted();
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  arm_watchdog(longint'(N) * (4000 + 2 * image.cycle_len) + longint'(10) * image.cycle_len + 400000);
+  if (be_on) start_be();
+  start_traffic(images);
+  wait_cycles_of_schedule(2);
+  for (int t = 0; t < N; t++) order.push_back(t);
+  order.shuffle();
+
+  foreach (order[i]) begin
+    int tile = order[i];
+    tb_axi_txn txn;
+    logic [63:0] data;
+    int ports[$];
+    noc_cycles(300 + rnd(3000));
+    if (be_on) begin
+      be.lossy[tile] = 1;
+      be.hold[tile]  = 1;
+    end
+    axi[tile].tick();
+    aresetn[tile] = 1'b0;
+    reader_pause[tile] = 1;
+    axi[tile].tick(4 + rnd(40));
+    aresetn[tile] = 1'b1;
+
+    // the port's reset input settles a picosecond later, still inside the first cycle
+    #1;
+
+    // the first cycle after it: a write to one of its TX buffers or a read of its status
+    if (i % 2 == 0) begin
+      for (int port = 0; port < MsgBufs; port++) if (tx_words(images, tile, port) > 0) ports.push_back(port);
+      if (ports.size() != 0) begin
+        write_tx(tile, ports[0], tx_words(images, tile, ports[0]), txn, 1);
+        if (txn.lost || txn.resp[0] != AxiRespOkay)
+          fail($sformatf("tile %0d: TX write in the first cycle after its reset not served", tile));
+      end
+    end
+    if (i % 2 == 1 || ports.size() == 0) begin
+      axi[tile].read_burst(AxiTileStatus, 1, txn, AxiBurstIncr, 1);
+      if (txn.lost || txn.resp[0] != AxiRespOkay)
+        fail($sformatf("tile %0d: TILE_STATUS read in the first cycle after its reset not served", tile));
+      else if (!txn.data[0][TileStatusRunning] || !txn.data[0][TileStatusTimeValid])
+        fail($sformatf("tile %0d: TILE_STATUS 0x%016h after its reset, running expected", tile, txn.data[0]));
+    end
+    reader_pause[tile] = 0;
+    if (be_on) be.hold[tile] = 0;
+    note($sformatf("tile %0d reset and served", tile));
+  end
+  wait_cycles_of_schedule(2);
+  stop_traffic();
+  if (be_on) begin
+    be.drain(100000);
+    note(be.summary());
+  end
+  for (int t = 0; t < N; t++) if (reads_done[t] == 0) fail($sformatf("tile %0d: no RX read completed", t));
+  check_health();
+endtask
+
+// both images loaded before start: bank 1 runs the first, bank 0 holds the second
+task automatic bring_up_two(input string first_name, input string second_name, output tb_image first,
+                            output tb_image second);
+  tb_image images[$];
+  bit ok;
+
+  firmware_load(case_path("IMAGE_B", second_name), 0, second);
+  firmware_load(case_path("IMAGE", first_name), 1, first);
+  if (first == null || second == null) begin
+    first = null;
+    return;
+  end
+  images.push_back(first);
+  images.push_back(second);
+  write_all_tx(images);
+  firmware_commit(1, ok);
+  if (!ok) begin
+    first = null;
+    return;
+  end
+  scoreboard.start(last_epoch, first);
+endtask
+
+// a commit write timed to complete on a given edge; returns the edge it completed on
+task automatic commit_on_edge(longint target_edge, longint n, output bit err, output longint done_edge);
+  do @(negedge clk_noc); while (noc_cycle < target_edge - 2);
+  if (noc_cycle != target_edge - 2) fail("commit write could not be placed on its edge");
+  apb.immediate = 1;
+  apb.apb_write(RegCommitAtCycle, 32'(n), err);
+  done_edge = noc_cycle;
+endtask
+
+task automatic test_commit();
+  tb_image first;
+  tb_image second;
+  tb_image images[$];
+  logic [31:0] value;
+  longint cycle;
+  longint n;
+  longint target_edge;
+  longint done_edge;
+  longint done_now;
+  longint switched;
+  bit expect_accept;
+  bit err;
+  bit ok;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up_two("dense.txt", "detour12.txt", first, second);
+  if (first == null) return;
+  images.push_back(first);
+  images.push_back(second);
+  arm_watchdog(longint'(30) * (first.cycle_len + second.cycle_len) + 600000);
+  start_traffic(images);
+  apb.write_ok(RegSchedBankSel, 0);
+
+  // n = current + 1, mid-cycle
+  wait_cycles_of_schedule(1);
+  wait_until_now(scoreboard.timeline.cycle_start(current_cycle()) + first.cycle_len / 2);
+  cycle = current_cycle();
+  apb.apb_write(RegCommitAtCycle, 32'(cycle + 1), err);
+  if (!err) fail($sformatf("COMMIT_AT_CYCLE %0d accepted in cycle %0d", cycle + 1, cycle));
+  apb.read_ok(RegStatus, value);
+  if (!value[StatusCommitRefused] || value[StatusCommitPending])
+    fail($sformatf("STATUS 0x%08h after a refused commit", value));
+  apb.read_ok(RegIrqStatus, value);
+  if (!value[IrqCommitRefused]) fail($sformatf("IRQ_STATUS 0x%08h after a refused commit", value));
+  apb.write_ok(RegIrqStatus, 32'hFFFF_FFFF);
+
+  // n = current + 2, completing on the last tick of cycle n - 2
+  cycle = current_cycle() + 1;
+  n = cycle + 2;
+  target_edge = scoreboard.timeline.cycle_start(cycle) + first.cycle_len - 1 + scoreboard.now_offset;
+  commit_on_edge(target_edge, n, err, done_edge);
+  done_now = scoreboard.now_of(done_edge);
+  expect_accept = scoreboard.timeline.cycle_at(done_now) <= n - 2;
+  note($sformatf(
+       "commit for cycle %0d completed on tick %0d of cycle %0d",
+       n,
+       done_now - scoreboard.timeline.cycle_start(
+           scoreboard.timeline.cycle_at(done_now)
+       ),
+       scoreboard.timeline.cycle_at(
+           done_now
+       )
+       ));
+  if (done_edge != target_edge) note("the commit write was held by PREADY and missed the last tick");
+  if (err == expect_accept) begin
+    fail($sformatf(
+         "COMMIT_AT_CYCLE %0d completing in cycle %0d %s",
+         n,
+         scoreboard.timeline.cycle_at(
+             done_now
+         ),
+         err ? "refused" : "accepted"
+         ));
+    stop_traffic();
+    return;
+  end
+  if (err) begin
+    stop_traffic();
+    return;
+  end
+  scoreboard.timeline.add_commit(n, second);
+  apb.read_ok(RegStatus, value);
+  if (!value[StatusCommitPending] || !value[StatusActiveBank])
+    fail($sformatf("STATUS 0x%08h after an accepted commit", value));
+  apb.read_ok(RegCommitAtCycle, value);
+  if (value != n[31:0]) fail($sformatf("COMMIT_AT_CYCLE reads %0d, %0d pending", value, n));
+
+  // the switch
+  apb.poll(RegStatus, (1 << StatusActiveBank) | (1 << StatusCommitPending), 0, 3 * (first.cycle_len + second.cycle_len),
+           ok);
+  switched = scoreboard.timeline.cycle_at(scoreboard.now_of(noc_cycle));
+  if (!ok) fail("ACTIVE_BANK never changed to 0");
+  else if (switched < n || switched > n + 1)
+    fail($sformatf("ACTIVE_BANK changed in cycle %0d, cycle %0d expected", switched, n));
+  apb.read_ok(RegIrqStatus, value);
+  if (!value[IrqCommitDone]) fail($sformatf("IRQ_STATUS 0x%08h after the switch", value));
+  wait_cycles_of_schedule(6);
+  stop_traffic();
+  report_sides(n);
+  check_health();
+endtask
+
+// samples on both sides of a commit boundary
+task automatic report_sides(longint n);
+  int earlier = 0;
+  int after = 0;
+  for (int t = 0; t < N; t++)
+    for (int p = 0; p < MsgBufs; p++)
+      if (scoreboard.seen[t][p]) begin
+        if (scoreboard.timeline.cycle_at(scoreboard.last_arrival[t][p]) >= n) after++;
+        else earlier++;
+      end
+  note($sformatf("RX buffers last seen before cycle %0d: %0d, from it on: %0d", n, earlier, after));
+  if (after == 0) fail("no message of the new bank was read");
+endtask
+
+// commit_switch: a commit meeting a mode switch decided in cycle n - 1
+task automatic test_commit_switch();
+  tb_image first;
+  tb_image second;
+  tb_image images[$];
+  logic [31:0] value;
+  logic [1:0] resp;
+  longint cycle;
+  longint n;
+  int event_tile = 1;
+  int ctx = -1;
+  int mode;
+  int cutoff = -1;
+  bit err;
+  bit ok;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up_two("agree.txt", "agree.txt", first, second);
+  if (first == null) return;
+  images.push_back(first);
+  images.push_back(second);
+
+  // a context that switches the first image's mode 0
+  for (int value_try = 1; value_try < 256 && ctx < 0; value_try++)
+    if (first.next_mode[0][value_try] != first.next_mode[0][0] && second.mode_used(first.next_mode[0][value_try]))
+      ctx = value_try;
+  foreach (first.msgs[0][i])
+    if (first.msgs[0][i].kind == KindReport && first.msgs[0][i].src == event_tile &&
+          (cutoff < 0 || first.msgs[0][i].instant - 1 < cutoff))
+      cutoff = first.msgs[0][i].instant - 1;
+  if (ctx < 0 || cutoff < 0) begin
+    fail($sformatf(
+         "images %s and %s hold no context-dependent branch of mode 0 with reports from tile %0d",
+         first.path,
+         second.path,
+         event_tile
+         ));
+    return;
+  end
+  if (first.next_mode[0][0] != 0) fail("mode 0 of the first image does not repeat without events");
+  arm_watchdog(longint'(30) * (first.cycle_len + second.cycle_len) + 600000);
+  start_traffic(images);
+  apb.write_ok(RegSchedBankSel, 0);
+  wait_cycles_of_schedule(1);
+
+  // commit for n, then the event in cycle n - 2 after its cut-off tick
+  cycle = current_cycle();
+  n = cycle + 3;
+  apb.apb_write(RegCommitAtCycle, 32'(n), err);
+  if (err) begin
+    fail($sformatf("COMMIT_AT_CYCLE %0d refused in cycle %0d", n, cycle));
+    stop_traffic();
+    return;
+  end
+  scoreboard.timeline.add_commit(n, second);
+  wait_until_now(scoreboard.timeline.cycle_start(n - 2) + cutoff + 16);
+  axi[event_tile].write_word(AxiEvents, 64'(ctx), resp);
+  if (resp != AxiRespOkay) fail($sformatf("EVENTS write at tile %0d response %0d", event_tile, resp));
+  if (current_cycle() != n - 2) fail("the event write left cycle n - 2; the test timing does not fit this image");
+  scoreboard.timeline.set_context(n - 1, ctx);
+  mode = scoreboard.timeline.mode_of(n);
+  note($sformatf(
+       "commit for cycle %0d with context 0x%02h from cycle %0d: mode %0d of the new bank expected", n, ctx, n - 1, mode
+       ));
+  apb.poll(RegStatus, (1 << StatusActiveBank) | (1 << StatusCommitPending), 0, 3 * (first.cycle_len + second.cycle_len),
+           ok);
+  if (!ok) fail("ACTIVE_BANK never changed to 0");
+  wait_cycles_of_schedule(2);
+  for (int t = 0; t < N; t++) begin
+    apb.read_ok(tile_reg(t, TileStat), value);
+    if (value[4:2] != scoreboard.timeline.mode_of(current_cycle()))
+      fail($sformatf("tile %0d in mode %0d, %0d expected", t, value[4:2], scoreboard.timeline.mode_of(current_cycle())
+           ));
+  end
+  wait_cycles_of_schedule(4);
+  stop_traffic();
+  report_sides(n);
+  check_health();
+endtask
+
+// detour12: the twelve-hop TT message on its tick, and BE route limits
+task automatic test_detour12();
+  tb_image image;
+  tb_image images[$];
+  logic [31:0] prior;
+  logic [31:0] value;
+  logic [25:0] route;
+  int long_messages = 0;
+  int dirs[$];
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "detour12.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  for (int mode = 0; mode < NumModes; mode++)
+    foreach (image.msgs[mode][i]) if (image.msgs[mode][i].hops == 12) long_messages++;
+  if (long_messages == 0) fail($sformatf("%s holds no twelve-hop message", image.path));
+  arm_watchdog(longint'(16) * image.cycle_len + 400000);
+  start_traffic(images);
+  wait_cycles_of_schedule(8);
+  stop_traffic();
+  for (int mode = 0; mode < NumModes; mode++)
+    foreach (image.msgs[mode][i]) begin
+      tb_msg_t msg = image.msgs[mode][i];
+      string   key = scoreboard.message_key(image, msg);
+      if (msg.hops != 12 || !tb_image::is_buffered(msg)) continue;
+      if (!scoreboard.sample_count.exists(key) && scoreboard.mode_seen.exists($sformatf("%s/%0d", image.path, mode)))
+        fail($sformatf("twelve-hop message %0d->%0d port %0d never read", msg.src, msg.dst, msg.port));
+      else if (scoreboard.sample_count.exists(key))
+        note($sformatf(
+             "twelve-hop message %0d->%0d port %0d: latency %0d, formula %0d, %0d samples",
+             msg.src,
+             msg.dst,
+             msg.port,
+             scoreboard.latency_min[key],
+             spec_latency(
+                 msg.routers, msg.words + 2
+             ),
+             scoreboard.sample_count[key]
+             ));
+    end
+
+  // thirteen hops from tile 0: no eject code fits
+  dirs  = '{2, 2, 2, 1, 0, 0, 0, 1, 2, 2, 2, 1, 0};
+  route = route_of(dirs);
+  apb.read_ok(be_route_reg(0, 11), prior);
+  if (ppn_model_route_ok(0, 11, route) != 0) fail("model accepts a thirteen-hop route");
+  apb.write_refused(be_route_reg(0, 11), route, "thirteen-hop BE route");
+  apb.read_ok(be_route_reg(0, 11), value);
+  if (value != prior) fail($sformatf("refused BE route write changed the entry to 0x%08h", value));
+
+  // north then west from tile 5 to tile 0
+  dirs  = '{0, 3};
+  route = route_of(dirs);
+  apb.read_ok(be_route_reg(5, 0), prior);
+  if (ppn_model_route_ok(5, 0, route) != 0) fail("model accepts a route that breaks west-first");
+  apb.write_refused(be_route_reg(5, 0), route, "BE route breaking west-first");
+  apb.read_ok(be_route_reg(5, 0), value);
+  if (value != prior) fail($sformatf("refused BE route write changed the entry to 0x%08h", value));
+
+  // twelve hops from tile 0 to tile 15, west-first
+  dirs  = '{2, 2, 2, 1, 0, 0, 0, 1, 2, 2, 2, 1};
+  route = route_of(dirs);
+  if (ppn_model_route_ok(0, 15, route) != 1) fail("model refuses a legal twelve-hop route");
+  apb.read_ok(be_route_reg(0, 15), prior);
+  apb.write_ok(be_route_reg(0, 15), route);
+  apb.read_ok(be_route_reg(0, 15), value);
+  if (value[25:0] != route) fail($sformatf("BE route reads 0x%08h after writing 0x%07h", value, route));
+  if (be_wanted()) begin
+    be = new(axi);
+    be.receiving = 1;
+    fork
+      be.receiver(15);
+    join_none
+    for (int k = 0; k < 8; k++) be.send_one(0, 15, k % 2, 1 + rnd(MaxWords));
+    be.drain(20000);
+    note($sformatf("twelve-hop BE route: %s", be.summary()));
+  end else note("twelve-hop BE route end to end: not run (+BE_LOAD=1 turns it on)");
+  apb.write_ok(be_route_reg(0, 15), prior);
+  check_health();
+endtask
+
+// rx_atomic: reads of one RX buffer placed across its arrivals while the sender rewrites it
+task automatic test_rx_atomic();
+  tb_image image;
+  tb_msg_t target;
+  int best_gap = -1;
+  int reads = 0;
+  int spanning = 0;
+  longint deadline;
+  bit rewriting;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+
+  // the buffer of mode 0 with the shortest gap between arrivals
+  foreach (image.msgs[0][i]) begin
+    tb_msg_t msg = image.msgs[0][i];
+    int gap = image.cycle_len;
+    if (!tb_image::is_buffered(msg)) continue;
+    foreach (image.msgs[0][k]) begin
+      tb_msg_t other = image.msgs[0][k];
+      int distance = (other.delivery - msg.delivery + image.cycle_len) % image.cycle_len;
+      if (k != i && tb_image::is_buffered(
+              other
+          ) && other.dst == msg.dst && other.port == msg.port && distance < gap && distance > 0)
+        gap = distance;
+    end
+    if (best_gap < 0 || gap < best_gap) begin
+      best_gap = gap;
+      target   = msg;
+    end
+  end
+  if (best_gap < 0) begin
+    fail("no data message in mode 0");
+    return;
+  end
+  note($sformatf(
+       "RX buffer %0d of tile %0d, from tile %0d, shortest gap between arrivals %0d ticks",
+       target.port,
+       target.dst,
+       target.src,
+       best_gap
+       ));
+  arm_watchdog(longint'(310) * image.cycle_len + 400000);
+
+  // the sender writes a new copy back to back
+  rewriting = 1;
+  fork
+    while (rewriting) begin
+      tb_axi_txn txn;
+      write_tx(target.src, target.port, target.words, txn, 1);
+      axi[target.src].tick();
+    end
+  join_none
+
+  deadline = scoreboard.timeline.cycle_start(current_cycle() + 300);
+  while (scoreboard.now_of(
+      noc_cycle
+  ) < deadline && spanning < 100) begin
+    tb_axi_txn txn;
+    longint next = scoreboard.timeline.cycle_start(current_cycle() + 1) + target.delivery;
+
+    wait_until_now(next - 2 - rnd(40));
+    axi[target.dst].tick();
+    read_rx(target.dst, target.port, txn);
+    reads++;
+    if (!txn.lost && scoreboard.now_of(txn.start_cycle) <= next && scoreboard.now_of(txn.end_cycle) >= next) spanning++;
+  end
+  rewriting = 0;
+  axi[target.src].write_lock.get();
+  axi[target.src].write_lock.put();
+  note($sformatf("%0d reads, %0d spanned an arrival", reads, spanning));
+  if (spanning == 0) fail("no read spanned an arrival, atomicity not exercised");
+  check_health();
+endtask
+
+// model_rules: every bad case refused with its rule, every good case accepted
+task automatic test_model_rules();
+  int bad = 0;
+  int good = 0;
+  for (int i = 0; tb_glob({cases_dir, "/*.txt"}, i) != ""; i++) begin
+    string path = tb_glob({cases_dir, "/*.txt"}, i);
+    string base = path.substr(cases_dir.len() + 1, path.len() - 1);
+    int status = ppn_model_load(path);
+    if (base.len() >= 4 && base.substr(0, 3) == "bad_") begin
+      int rule = tb_expected_rule(path);
+      bad++;
+      if (rule == -2) fail($sformatf("%s: no rule named in its name or comments", base));
+      else if (status != rule)
+        fail($sformatf("%s: model returned %0d (%s), rule %0d expected", base, status, ppn_model_error(), rule));
+      else $display("MODEL %s refused (%0d): %s", base, status, ppn_model_error());
+    end else begin
+      good++;
+      if (status != 0) fail($sformatf("%s: model refused it with %0d (%s)", base, status, ppn_model_error()));
+      else $display("MODEL %s accepted, %0d messages, cycle %0d", base, ppn_model_msg_count(0), ppn_model_cycle_len());
+    end
+  end
+  note($sformatf("%0d bad cases, %0d good cases", bad, good));
+  if (bad == 0) fail($sformatf("no bad_*.txt case in %s", cases_dir));
+  if (good == 0) fail($sformatf("no good case in %s", cases_dir));
+endtask
+
+// be_transient: a BE tail lost on one link must not hold its VC
+task automatic test_be_transient();
+  tb_image image;
+  tb_image images[$];
+  int src = 5;
+  int port = 1;
+  int dst = 7;
+  int vc = 0;
+  bit hit = 0;
+  longint deadline;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  arm_watchdog(longint'(20) * image.cycle_len + 400000);
+  start_traffic(images);
+  be = new(axi);
+  be.receiving = 1;
+  fork
+    be.receiver(dst);
+  join_none
+
+  // the first packet's tail vanishes between routers 5 and 6
+  fork
+    be.send_one(src, dst, vc, 1);
+  join_none
+  deadline = noc_cycle + 20000;
+  while (!hit && noc_cycle < deadline) begin
+    @(negedge clk_noc);
+    if (router_out_seen[src][port].valid && router_out_seen[src][port].cls == ClassBe &&
+        router_out_seen[src][port].tail && router_out_seen[src][port].vc == vc) begin
+      // The register is overwritten rather than forced: a forced register would also lose the router's
+      // write on the next edge, which would make the transient two flits long.
+      assertions_off();
+      dut.router_out_flit[5][1].valid = 1'b0;
+      hit = 1;
+      assertions_on();
+    end
+  end
+  if (!hit) begin
+    fail("the BE packet never crossed router 5's east output");
+    stop_traffic();
+    return;
+  end
+  foreach (be.expected[src][dst][vc][i]) be.expected[src][dst][vc][i].optional = 1;
+
+  // later packets on that VC
+  noc_cycles(50);
+  for (int k = 0; k < 12; k++) be.send_one(src, dst, vc, 1 + rnd(MaxWords));
+  be.drain(20000);
+  note(be.summary());
+  if (be.received < 12) fail($sformatf("%0d of 12 later packets on vc %0d arrived", be.received, vc));
+  stop_traffic();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "tt_latency": test_tt_latency();
+    "cold_start": test_cold_start();
+    "prestart_block": test_prestart_block();
+    "noc_reset": test_noc_reset();
+    "tile_reset": test_tile_reset();
+    "commit": test_commit();
+    "commit_switch": test_commit_switch();
+    "detour12": test_detour12();
+    "rx_atomic": test_rx_atomic();
+    "model_rules": test_model_rules();
+    "be_transient": test_be_transient();
+    default: fail($sformatf("no test named %s", name));
+  endcase
+endtask

@@ -1,0 +1,199 @@
+module tb_top;
+  import ppn_pkg::*;
+  import ppn_tb_regs_pkg::*;
+  import ppn_model_dpi_pkg::*;
+  import ppn_tb_pkg::*;
+
+  localparam ppn_cfg_t Cfg = PpnDefaultCfg;
+  localparam int N = NumTiles;
+  localparam int NocHalfPeriod = 1500;
+
+  // clocks and resets
+  logic                      clk_noc;
+  logic                      rst_noc_n;
+  logic         [N-1:0]      aclk;
+  logic         [N-1:0]      aresetn;
+  int                        tile_half_period[N];
+
+  // ports
+  ppn_apb_req_t              apb_req;
+  ppn_apb_rsp_t              apb_rsp;
+  logic                      irq_noc;
+  ppn_axi_req_t [N-1:0]      axi_req;
+  ppn_axi_rsp_t [N-1:0]      axi_rsp;
+  logic         [N-1:0]      irq_tile;
+  logic         [N-1:0]      qreqn;
+  logic         [N-1:0]      qacceptn;
+  logic         [N-1:0]      qdeny;
+  logic         [N-1:0]      qactive;
+  logic         [N-1:0]      perf_req;
+  logic         [N-1:0][3:0] perf_level;
+  logic         [N-1:0]      perf_ack;
+
+  int unsigned               seed;
+  bit                        monitors_on;
+  longint                    watchdog_limit;
+
+  ppn_top #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_noc   (clk_noc),
+      .rst_noc_n (rst_noc_n),
+      .apb_req   (apb_req),
+      .apb_rsp   (apb_rsp),
+      .irq_noc   (irq_noc),
+      .aclk      (aclk),
+      .aresetn   (aresetn),
+      .axi_req   (axi_req),
+      .axi_rsp   (axi_rsp),
+      .irq_tile  (irq_tile),
+      .qreqn     (qreqn),
+      .qacceptn  (qacceptn),
+      .qdeny     (qdeny),
+      .qactive   (qactive),
+      .perf_req  (perf_req),
+      .perf_level(perf_level),
+      .perf_ack  (perf_ack)
+  );
+
+  // clock generation
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    seed_rng(seed);
+    for (int t = 0; t < N; t++) tile_half_period[t] = 1250 + rnd(4751);
+    clk_noc = 1'b0;
+    forever #(NocHalfPeriod) clk_noc = ~clk_noc;
+  end
+
+  for (genvar t = 0; t < N; t++) begin : gen_tile_clock
+    initial begin
+      aclk[t] = 1'b0;
+      #(1 + t * 37);
+      forever #(tile_half_period[t]) aclk[t] = ~aclk[t];
+    end
+  end
+
+  // NoC cycle count and watchdog
+  initial noc_cycle = 0;
+
+  always @(posedge clk_noc) begin
+    noc_cycle <= noc_cycle + 1;
+    if (watchdog_limit > 0 && noc_cycle >= watchdog_limit) begin
+      $display("FAIL %s: watchdog expired after %0d NoC cycles", test_name, noc_cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // apb and axi agents
+  tb_apb_if apb_if (.pclk(clk_noc));
+  assign apb_req = apb_if.req;
+  assign apb_if.rsp = apb_rsp;
+
+  tb_apb_master apb;
+  tb_axi_master axi [N];
+
+  for (genvar t = 0; t < N; t++) begin : gen_axi
+    tb_axi_if axi_if (.aclk(aclk[t]));
+    assign axi_if.aresetn = aresetn[t];
+    assign axi_req[t] = axi_if.req_out;
+    assign axi_if.rsp = axi_rsp[t];
+
+    initial begin
+      axi[t] = new(axi_if, t);
+      axi[t].reset_outputs();
+    end
+
+    // no port accepts a transfer while the logic behind it is in reset
+    always @(posedge aclk[t])
+      if (monitors_on) begin
+        if (aresetn[t] === 1'b0 && (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
+          fail($sformatf("tile %0d in reset: a READY is high", t));
+        if (aresetn[t] === 1'b0 && (axi_rsp[t].b_valid || axi_rsp[t].r_valid))
+          fail($sformatf("tile %0d in reset: BVALID or RVALID high", t));
+        if (rst_noc_n === 1'b0 && aresetn[t] === 1'b1 &&
+          (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
+          fail($sformatf("tile %0d: a READY is high during NoC reset", t));
+      end
+
+    // clock controller and performance handshake answer at once
+    always @(posedge aclk[t]) begin
+      qacceptn[t] <= qreqn[t];
+      perf_ack[t] <= perf_req[t];
+    end
+    assign qdeny[t]   = 1'b0;
+    assign qactive[t] = 1'b0;
+  end
+
+  initial begin
+    apb = new(apb_if);
+    apb.reset_outputs();
+  end
+
+  // router outputs counted, local links forced
+  ppn_flit_t router_out_seen[N][NumPorts];
+  longint router_out_count[N][NumPorts];
+  logic ni_force_on[N];
+  ppn_flit_t ni_force_value[N];
+
+  // forces are applied when a test signals a change, to keep the trigger cheap
+  event force_changed;
+
+  for (genvar t = 0; t < N; t++) begin : gen_probe
+    for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+      assign router_out_seen[t][p] = dut.router_out_flit[t][p];
+
+      initial router_out_count[t][p] = 0;
+
+      always @(posedge clk_noc) if (router_out_seen[t][p].valid === 1'b1) router_out_count[t][p]++;
+    end
+
+    initial begin
+      ni_force_on[t] = 1'b0;
+      ni_force_value[t] = FlitIdle;
+    end
+
+    always @(force_changed) begin
+      if (ni_force_on[t]) force dut.gen_tile[t].u_tile.ni_flit = ni_force_value[t];
+      else release dut.gen_tile[t].u_tile.ni_flit;
+    end
+  end
+
+  function automatic longint router_flits(int tile);
+    longint total = 0;
+    for (int p = 0; p < NumPorts; p++) total += router_out_count[tile][p];
+    return total;
+  endfunction
+
+  function automatic longint all_router_flits();
+    longint total = 0;
+    for (int t = 0; t < N; t++) total += router_flits(t);
+    return total;
+  endfunction
+
+  `include "tb_env.svh"
+  `include "tb_tests.svh"
+
+  // test selection
+  initial begin
+    string name;
+    rst_noc_n = 1'b1;
+    aresetn = '1;
+    monitors_on = 1'b0;
+    watchdog_limit = 0;
+    if (!$value$plusargs("TEST=%s", name)) name = "cold_start";
+    void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
+    test_name = name;
+    // power-on: both resets fall after time zero, so the asynchronous reset takes effect at once
+    #1;
+    rst_noc_n = 1'b0;
+    aresetn = '0;
+    monitors_on = 1'b1;
+    $display("TEST %s seed %0d", name, seed);
+    for (int t = 0; t < N; t++) $display("tile %0d clock period %0d ps", t, 2 * tile_half_period[t]);
+    run_test(name);
+    if (errors != 0) $fatal(1, "FAIL %s: %0d failures", name, errors);
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule
