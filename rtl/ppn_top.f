@@ -1,0 +1,28 @@
+rtl/router/ppn_router_arb.sv
+rtl/router/ppn_router_input.sv
+rtl/router/ppn_router_alloc.sv
+rtl/router/ppn_router_output.sv
+rtl/router/ppn_router.sv
+rtl/ni/ppn_ni_pkg.sv
+rtl/ni/ppn_ni_beq.sv
+rtl/ni/ppn_ni_txbuf.sv
+rtl/ni/ppn_ni_rxbuf.sv
+rtl/ni/ppn_ni_inject.sv
+rtl/ni/ppn_ni_eject.sv
+rtl/ni/ppn_ni_exec.sv
+rtl/ni/ppn_ni_axi.sv
+rtl/ni/ppn_ni.sv
+rtl/sched/ppn_sched_ram.sv
+rtl/sched/ppn_sched_ctl.sv
+rtl/sched/ppn_sched_tx.sv
+rtl/sched/ppn_sched_branch.sv
+rtl/sched/ppn_sched.sv
+rtl/guard/ppn_guard_walk.sv
+rtl/guard/ppn_guard.sv
+rtl/time/ppn_time.sv
+rtl/regs/ppn_regs_route_check.sv
+rtl/regs/ppn_regs_commit.sv
+rtl/regs/ppn_regs_counters.sv
+rtl/regs/ppn_regs.sv
+rtl/top/ppn_tile.sv
+rtl/top/ppn_top.sv
