@@ -204,3 +204,43 @@ R2                  ``be_transient``
 R4                  ``noc_reset``
 DR1, DR2, R3        not covered by these tests (fault injection, diagnosis and recovery)
 ==================  ============================================================================
+
+Planned tests
+-------------
+
+These tests wait for units that are not built yet. Each is written from a
+rule that the interface specification already states.
+
+=========================  =====================================================================
+test                       what it will check
+=========================  =====================================================================
+``mode_switch``            Slack, power and fault events raised at random ticks, one on a branch
+                           instant; every tile changes mode on the same boundary, as the model's
+                           mode sequence gives.
+``fault_sweep``            Drop, corrupt, delay and misroute at each of the 80 resources, one at
+                           a time; a table of detected, localized, ambiguous and missed faults
+                           with the cycles to each result. Includes the rows for tiles and
+                           routers 5 and 10 (DR1).
+``diag_router_fault``      A fault on router 5 (an attachment's router): the other tiles keep
+                           sending and take the detour (DR1).
+``transient_tile``,        A one-flit transient on a tile's injection and on a link: nothing is
+``transient_link``         cut off or fenced, and suspicion decays (DR2).
+``fence_late_reports``     Corner router 3 dies; once it is fenced, reports of the cycle before
+                           the fence charge nothing, and no neighbour is named (R3).
+``agree_stale_copy``       A decision copy held past the boundary is dropped; the tile stays
+                           stopped and rejoins two cycles later in the network's mode (Murphi F1).
+``report_cutoff``          Slack raised between the two report copies with the first copy lost:
+                           the switch comes at the cycle the model predicts (F2).
+``stopped_bank_switch``    A tile that missed both decision copies in cycle ``n - 1`` still
+                           switches bank at ``n`` and rejoins from the new bank (F3).
+``rejoin_after_switch``    A tile that missed the decision of a mode switch runs in the
+                           network's mode two cycles later (F4).
+``commit_late``            COMMIT_AT_CYCLE written in cycle ``n - 1`` is refused; one written on
+                           the last tick of ``n - 2`` is accepted (F5).
+``commit_bank_locked``     Every bank write between a commit's acceptance and the ACTIVE_BANK
+                           change ends with PSLVERR (F6).
+``rejoin_late_copy``       A single decision copy on the tick before the branch instant, the
+                           longest chain and a busy RAM port give no overrun (F7).
+``gated_tile_be``          A clock-gated tile under BE load: other tiles' BE traffic keeps
+                           flowing (DR5).
+=========================  =====================================================================
