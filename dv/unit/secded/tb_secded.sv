@@ -40,8 +40,15 @@ module tb_secded;
     end
   end
 
+  // the done flags start random; each lane clears its own at time zero
   initial begin
+    #1;
     wait (done_entry && done_window);
+    if (u_entry.checks == 0 || u_window.checks == 0) begin
+      $display("FAIL tb_secded: a lane finished without checks");
+      $fatal(1, "tb_secded failed");
+    end
+    $display("tb_secded: %0d checks at 70 bits, %0d at 32 bits", u_entry.checks, u_window.checks);
     $display("PASS tb_secded");
     $finish;
   end
