@@ -34,6 +34,7 @@ all: lint elab test
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 
 lint:
 	@bash dv/scripts/lint.sh $(LINT_TOPS)
