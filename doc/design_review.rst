@@ -6,7 +6,8 @@ in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review, rows R1 to R6 from a second one.
 A test marked *not yet run* does not exist yet, because its unit is not
-built; the README's known issues list it.
+built. It is listed under planned tests in doc/testbench.rst, and the README's
+known issues list the missing unit.
 
 .. list-table::
    :header-rows: 1
@@ -34,8 +35,8 @@ built; the README's known issues list it.
      - The guardian blocks and counts each out-of-window flit and closes its
        packet. It cuts off only after violations in GUARD_LIMIT consecutive
        cycles (two by default) or on a fence.
-     - tb_guard (one violation cycle, no cut-off; two, cut-off); top-level
-       transient tests (not yet run)
+     - tb_guard (one violation cycle, no cut-off; two, cut-off); ``make
+       formal`` guard proofs; top-level transient tests (not yet run)
    * - DR3
      - COMMIT_AT_CYCLE = current + 1 written near a boundary is accepted
        after the walkers fetched the old roots, so tiles overrun or run
@@ -59,7 +60,9 @@ built; the README's known issues list it.
      - The ejector drops, counts and credits BE packets for a tile in reset,
        or once a packet has found the receive queue full past
        BE_STALL_LIMIT.
-     - tb_ni; top-level ``tile_reset`` under BE load
+     - tb_ni (drop after the stall limit and while the tile side is in
+       reset); top-level ``tile_reset`` with ``+BE_LOAD=1`` fails on the BE
+       loss listed in the README
    * - DR6
      - The start-up sync leaves the time master before any window exists,
        so its guardian blocks it and start-up hangs.
@@ -75,7 +78,8 @@ built; the README's known issues list it.
      - Source rule 5: report copies arrive before the evaluation tick, which
        precedes the first decision slot, and both decision copies reach every
        tile before its branch instant. The model enforces it.
-     - model test ``bad_rule5``
+     - model tests ``bad_rule5``, ``bad_rule5_eval``, ``bad_rule5_missing``;
+       top-level ``model_rules``
    * - DR8
      - A twelve-hop route needs thirteen codes, but the head and route table
        held twelve.
@@ -107,7 +111,8 @@ built; the README's known issues list it.
      - Source rule 6: the two decision copies to a tile, and the two report
        copies from a tile, share no link and no router except the end tile's
        own router. The model enforces it.
-     - model test ``bad_rule6``
+     - model tests ``bad_rule6``, ``bad_rule6_decision``; top-level
+       ``model_rules``
    * - R2
      - A transient drops a BE tail. Downstream routers hold the worm's
        output VC for good, a later head is taken as body, and the lost
@@ -116,7 +121,8 @@ built; the README's known issues list it.
      - A BE head on a VC with an open worm closes it with a poisoned tail,
        so does a worm idle for 256 cycles, and an idle output VC whose
        downstream VC reports empty restores its full credit count.
-     - tb_router (lost tail); top-level BE transient (not yet run)
+     - tb_router (lost tail, worm timeout, credit resync); top-level
+       ``be_transient`` fails on the BE loss listed in the README
    * - R3
      - After a router is fenced, reports that still describe the cycle
        before the fence keep charging its neighbours, so a healthy tile is
