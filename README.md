@@ -63,6 +63,7 @@ make lint                         # Verilator -Wall and slang on each shipped bu
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
 make mutants                      # deliberate one-line faults against each unit's test
 make model                        # Murphi models of agreement and bank commit (not in CI)
+make formal                       # SymbiYosys proofs on the guardian and a 2x2 router mesh (not in CI)
 ```
 
 ## Measured results
@@ -100,9 +101,16 @@ run yet, so no clock, area or power figure is claimed.
 - A tile that missed a decision rejoins by its own branch chain; the Murphi
   model shows it must use the decision's mode (doc/agreement_model.rst, F4).
   This waits for the agreement unit.
-- Formal proofs, coverage, synthesis and layout have not been run. The RAM
-  wrappers and the clock gate are behavioural models with no macro or cell
-  mapping yet.
+- `make formal` is not in CI yet. Its guardian cut-off proofs pass (bmc of 20
+  steps with the real window RAM, and an unbounded pdr proof with the RAM's
+  read data left free). The 2x2 router mesh proofs of credit safety and no
+  collision are unfinished: bmc found no counterexample in 8 steps, and pdr
+  did not converge within 25 minutes. The wrappers' concurrent SVA copies have
+  not been run in Verilator.
+- Coverage, synthesis and layout have not been run. The RAM wrappers and the
+  clock gate are behavioural models with no macro or cell mapping yet.
+- Mutants: 19 of the 30 are drawn, for the units built so far. All are killed
+  except two waived as equivalent (dv/mutants/waivers.tsv).
 - A BE worm whose output VC has lost all four credits stays blocked until
   that output is fenced.
 - The top-level AXI agent keeps one write and one read outstanding per tile,
