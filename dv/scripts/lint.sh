@@ -2,6 +2,7 @@
 # Verilator -Wall and slang on each shipped build; arguments are top:filelist pairs.
 set -u
 status=0
+mkdir -p "${BUILD:-build}"
 for pair in "$@"; do
   top=${pair%%:*}
   list=${pair#*:}
