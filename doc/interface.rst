@@ -636,8 +636,11 @@ has had its response. A read of BE_TX returns zero. A read burst at
 BE_RX returns the oldest packet, descriptor first (``valid`` in bit 31, source
 in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in bit 12) and then its
 payload, beats past the packet return zero, and the packet is removed at the
-burst's end. The burst is INCR of up to 16 beats or FIXED of any length. An
-empty queue returns a zero descriptor and removes nothing. Packets keep their
+burst's end. The burst is INCR of up to 16 beats or FIXED of any length. The
+packet a BE_RX burst returns is fixed when the burst starts: a burst that
+starts on an empty queue returns zeros and removes nothing, even if a packet
+arrives meanwhile. A BE_RX read cut off by a tile reset may already have
+removed its packet. Packets keep their
 order within a VC, and the two VCs may overtake each other. A packet with a
 bad CRC, a poisoned flit, a wrong length or another destination is discarded
 at the ejector, so the poisoned bit of a descriptor is always zero.

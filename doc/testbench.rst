@@ -26,6 +26,7 @@ plusarg             meaning
 ``+TEST=<name>``    test to run (default ``cold_start``)
 ``+SEED=<n>``       seed of tile clock periods, delays, backpressure and data
 ``+BE_LOAD=1``      best-effort load from every tile in the tests that take it
+                    (on by default in ``tt_latency``)
 ``+IMAGE=<path>``   schedule text of the first image instead of the test's own
 ``+IMAGE_B=<path>`` schedule text of the second image (commit tests)
 ==================  ==========================================================
@@ -125,10 +126,11 @@ test                    checks
                         one, and fails on any jitter, mismatch, or message never sampled when it
                         is the only one for its buffer. Every measured message of at most seven
                         routers and ten flits must arrive within 36 ticks. TT collision and guard
-                        violation counters, TILE_STOPPED and TILE_CUTOFF must stay zero. With
-                        ``+BE_LOAD=1`` every tile also sends and receives BE traffic throughout.
-                        A BE receive queue can then stay full past BE_STALL_LIMIT, so lost BE
-                        packets are allowed only while the BE_DROPS counters show drops.
+                        violation counters, TILE_STOPPED and TILE_CUTOFF must stay zero. Every
+                        tile also sends BE packets as fast as its port takes them and receives
+                        BE traffic throughout (``+BE_LOAD=0`` switches this off). Every test
+                        with BE traffic fails when the flits of lost packets exceed the sum of
+                        the BE_DROPS counters.
 ``cold_start``          After reset: ID, HWCFG, and STATUS with nothing running or loaded. A start
                         of unloaded bank 1 is refused with PSLVERR and sends nothing. After
                         ``load_image`` STATUS shows LOADED1 only. The firmware sequence then

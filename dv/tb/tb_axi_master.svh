@@ -6,6 +6,7 @@ class tb_axi_txn;
   logic   [ 1:0] resp         [$];
   logic   [ 3:0] id;
   bit            lost;
+  bit            accepted;
   int            w_beats;
   longint        start_cycle;
   longint        accept_cycle;
@@ -198,6 +199,7 @@ class tb_axi_master;
       read_lock.put();
       return;
     end
+    txn.accepted = 1;
 
     // beats with random backpressure
     waited = 0;

@@ -16,11 +16,17 @@ class tb_be_traffic;
   int            dst_fixed  [NumTiles];
   int            vc_fixed   [NumTiles];
   int            gap_max;
+  bit            full_load;
 
   int            sent;
   int            received;
   int            poisoned;
   int            lost;
+  longint        lost_flits;
+  int            excused;
+  int            excuse     [NumTiles];
+  bit            all_optional;
+  longint        reset_cycle;
   int            refused;
 
   function new(tb_axi_master axi[NumTiles]);
@@ -31,8 +37,14 @@ class tb_be_traffic;
       dst_fixed[t] = -1;
       vc_fixed[t] = -1;
       serial_next[t] = 0;
+      excuse[t] = 0;
     end
     gap_max = 4;
+    full_load = 0;
+    lost_flits = 0;
+    excused = 0;
+    all_optional = 0;
+    reset_cycle = 0;
   endfunction
 
   function automatic int waiting();
@@ -48,19 +60,21 @@ class tb_be_traffic;
 
     packet.serial = serial_next[src]++;
     packet.words = words;
-    packet.optional = 0;
+    packet.optional = all_optional;
     beats.push_back(64'(dst) | (64'(vc) << 4) | (64'(words) << 8));
     for (int k = 0; k < words; k++) beats.push_back(be_word(src, dst, vc, words, k, packet.serial));
     expected[src][dst][vc].push_back(packet);
-    axi[src].write_burst(AxiBeTx, beats, AxiBurstIncr, txn);
+    axi[src].write_burst(AxiBeTx, beats, AxiBurstIncr, txn, full_load);
     foreach (expected[src][dst][vc][i]) begin
       if (expected[src][dst][vc][i].serial != packet.serial) continue;
-      if (txn.lost) expected[src][dst][vc][i].optional = 1;
-      else if (txn.resp[0] != AxiRespOkay) begin
+      if (txn.lost || all_optional) expected[src][dst][vc][i].optional = 1;
+      if (txn.lost) break;
+      if (txn.resp[0] == AxiRespOkay) sent++;
+      else if (!cut_by_reset(txn) || txn.resp[0] != AxiRespSlverr) begin
         refused++;
         expected[src][dst][vc].delete(i);
         fail($sformatf("be %0d->%0d: BE_TX write response %0d", src, dst, txn.resp[0]));
-      end else sent++;
+      end
       break;
     end
   endtask
@@ -76,9 +90,54 @@ class tb_be_traffic;
       if (vc < 0) vc = rnd(NumVc);
       if (axi[src].in_reset() || hold[src]) axi[src].tick();
       else send_one(src, dst, vc, 1 + rnd(MaxWords));
-      axi[src].tick(rnd(gap_max + 1));
+      if (!full_load) axi[src].tick(rnd(gap_max + 1));
     end
   endtask
+
+  // A packet counts as lost unless a BE_RX read lost to a reset at its destination may have removed it.
+  function automatic bit count_lost(int dst, tb_be_packet_t packet);
+    if (excuse[dst] > 0) begin
+      excuse[dst]--;
+      excused++;
+      return 0;
+    end
+    lost++;
+    lost_flits += packet.words + 2;
+    return 1;
+  endfunction
+
+  // a read cut off by a tile reset may have removed the packet at the front of the receive queue
+  function automatic void read_lost(int dst, tb_axi_txn txn);
+    int src;
+    int vc;
+    int serial;
+    if (!txn.accepted) return;
+    if (txn.data.size() == 0) begin
+      excuse[dst]++;
+      return;
+    end
+    if (!txn.data[0][31]) return;
+    src = int'(txn.data[0][3:0]);
+    vc  = int'(txn.data[0][4]);
+    if (txn.data.size() < 2) begin
+      if (expected[src][dst][vc].size() != 0) expected[src][dst][vc][0].optional = 1;
+      return;
+    end
+    serial = int'(txn.data[1][31:0]);
+    foreach (expected[src][dst][vc][i]) if (expected[src][dst][vc][i].serial == serial) expected[src][dst][vc][i].optional = 1;
+  endfunction
+
+  // a NoC reset clears every queue and the network sends nothing until it is started again
+  function automatic void reset_all();
+    all_optional = 1;
+    reset_cycle  = noc_cycle;
+    foreach (expected[s, d, v]) foreach (expected[s][d][v][i]) expected[s][d][v][i].optional = 1;
+  endfunction
+
+  // an access that started before a NoC reset may end with SLVERR
+  function automatic bit cut_by_reset(tb_axi_txn txn);
+    return all_optional && txn.start_cycle <= reset_cycle;
+  endfunction
 
   function automatic void take(int dst, tb_axi_txn txn);
     logic [63:0] descriptor = txn.data[0];
@@ -118,8 +177,7 @@ class tb_be_traffic;
       return;
     end
     for (int i = 0; i < index; i++) begin
-      if (!expected[src][dst][vc][0].optional) begin
-        lost++;
+      if (!expected[src][dst][vc][0].optional && count_lost(dst, expected[src][dst][vc][0])) begin
         if (!lossy[dst] && !lossy[src])
           fail($sformatf(
                "be %0d->%0d vc %0d: packet %0d missing, packet %0d arrived",
@@ -144,8 +202,16 @@ class tb_be_traffic;
         continue;
       end
       axi[dst].read_burst(AxiBeRx, 1 + MaxWords, txn);
-      if (txn.lost) continue;
-      if (txn.worst_resp() != AxiRespOkay) fail($sformatf("be rx %0d: read response %0d", dst, txn.worst_resp()));
+      if (txn.lost) begin
+        read_lost(dst, txn);
+        continue;
+      end
+      if (cut_by_reset(txn) && txn.worst_resp() != AxiRespOkay) begin
+        foreach (txn.resp[i])
+        if (txn.resp[i] != AxiRespOkay && (txn.resp[i] != AxiRespSlverr || txn.data[i] != 0))
+          fail($sformatf("be rx %0d: beat %0d across the NoC reset has response %0d and data 0x%016h", dst, i,
+                         txn.resp[i], txn.data[i]));
+      end else if (txn.worst_resp() != AxiRespOkay) fail($sformatf("be rx %0d: read response %0d", dst, txn.worst_resp()));
       else take(dst, txn);
       axi[dst].tick(rnd(gap_max + 1));
     end
@@ -171,8 +237,7 @@ class tb_be_traffic;
     receiving = 0;
     foreach (expected[s, d, v]) begin
       foreach (expected[s][d][v][i]) begin
-        if (expected[s][d][v][i].optional) continue;
-        lost++;
+        if (expected[s][d][v][i].optional || !count_lost(d, expected[s][d][v][i])) continue;
         if (!lossy[d] && !lossy[s])
           fail($sformatf("be %0d->%0d vc %0d: packet %0d never arrived", s, d, v, expected[s][d][v][i].serial));
       end
@@ -181,6 +246,7 @@ class tb_be_traffic;
   endtask
 
   function automatic string summary();
-    return $sformatf("BE load: %0d packets sent, %0d received, %0d poisoned, %0d lost", sent, received, poisoned, lost);
+    return $sformatf("BE load: %0d packets sent, %0d received, %0d poisoned, %0d lost (%0d flits), %0d excused by resets",
+                     sent, received, poisoned, lost, lost_flits, excused);
   endfunction
 endclass

@@ -307,11 +307,11 @@ task automatic stop_traffic();
   while (active_workers != 0) @(negedge clk_noc);
 endtask
 
-// best-effort load when the plusarg asks for it
-function automatic bit be_wanted();
+// best-effort load as the plusarg asks, or the test's default without it
+function automatic bit be_wanted(bit default_on = 0);
   int value;
   if ($value$plusargs("BE_LOAD=%d", value)) return value != 0;
-  return 0;
+  return default_on;
 endfunction
 
 task automatic start_be();

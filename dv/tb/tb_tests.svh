@@ -4,7 +4,7 @@ task automatic test_tt_latency();
   tb_image images[$];
   int missing;
   int cycles = 200;
-  bit be_on = be_wanted();
+  bit be_on = be_wanted(1);
   int limit_checked = 0;
 
   arm_watchdog(400000);
@@ -14,10 +14,13 @@ task automatic test_tt_latency();
   images.push_back(image);
   check_time_registers();
   arm_watchdog(longint'(cycles + 8) * image.cycle_len + 400000);
-  // under full load a receive queue may stay full past BE_STALL_LIMIT, and the ejector then drops legally
+  // Every tile offers its next packet as soon as its port takes it. Under full load a receive queue may stay
+  // full past BE_STALL_LIMIT, and the ejector then drops legally.
   if (be_on) begin
-    start_be();
+    be = new(axi);
+    be.full_load = 1;
     foreach (be.lossy[t]) be.lossy[t] = 1;
+    be.start();
   end
   start_traffic(images);
   wait_cycles_of_schedule(cycles);
@@ -54,19 +57,23 @@ task automatic test_tt_latency();
     note($sformatf("%0d messages with seven routers and ten flits measured against the 36-tick limit", limit_checked));
   check_health();
   note($sformatf("%0d RX samples (%0d before a first publication)", scoreboard.samples, scoreboard.empty_samples));
-  note(be_on ? be.summary() : "BE load: not run (+BE_LOAD=1 turns it on)");
+  note(be_on ? be.summary() : "BE load: not run (+BE_LOAD=0 turned it off)");
 endtask
 
-// lost BE packets must show in the drop counters
+// Every flit of a lost BE packet must show in a BE_DROPS counter. The lost flits are taken before the
+// counters are read, so a drop behind a counted loss is always in the sum.
 task automatic check_be_drops();
   logic [31:0] count;
   longint total = 0;
+  longint lost_flits = be.lost_flits;
+  int lost = be.lost;
   for (int t = 0; t < N; t++) begin
     apb.read_ok(tile_reg(t, TileBeDrops), count);
     total += count;
   end
-  note($sformatf("%0d BE packets lost, %0d BE flits counted as dropped", be.lost, total));
-  if (be.lost != 0 && total == 0) fail("BE packets lost while every BE_DROPS counter reads zero");
+  note($sformatf("BE loss: %0d packets of %0d flits lost, %0d BE flits counted in BE_DROPS", lost, lost_flits, total));
+  if (lost_flits > total)
+    fail($sformatf("%0d flits of lost BE packets, but the BE_DROPS counters account for only %0d", lost_flits, total));
 endtask
 
 // cold_start: refused start of an unloaded bank, then the firmware sequence
@@ -240,6 +247,7 @@ task automatic test_noc_reset();
   tb_axi_txn txn;
   int probe_tile = 1 + rnd(N - 1);
   bit be_on = be_wanted();
+  int be_lost_before;
   bit ok;
   bit err;
 
@@ -262,8 +270,14 @@ task automatic test_noc_reset();
   if (be_on) be.hold[probe_tile] = 1;
   axi[probe_tile].read_lock.get();
   axi[probe_tile].read_lock.put();
+  // the reset clears the drop counters, so the losses before it are checked here
+  if (be_on) begin
+    be_lost_before = be.lost;
+    check_be_drops();
+  end
   @(negedge clk_noc);
   rst_noc_n = 1'b0;
+  if (be_on) be.reset_all();
   reset_from.push_back(noc_cycle);
   reset_to.push_back(noc_cycle + 1000000);
   scoreboard.clear();
@@ -289,7 +303,11 @@ task automatic test_noc_reset();
   join_none
   noc_cycles(2000);
   stop_traffic();
-  if (be_on) be.drain(20000);
+  if (be_on) begin
+    be.drain(20000);
+    if (be.lost != be_lost_before)
+      fail($sformatf("%0d BE packets lost between the drop check and the NoC reset", be.lost - be_lost_before));
+  end
   note($sformatf(
        "accesses across the NoC reset: %0d, %0d ended with SLVERR, %0d with OKAY", reset_reads, reset_slverr, reset_okay
        ));
@@ -392,6 +410,7 @@ task automatic test_tile_reset();
   if (be_on) begin
     be.drain(100000);
     note(be.summary());
+    check_be_drops();
   end
   for (int t = 0; t < N; t++) if (reads_done[t] == 0) fail($sformatf("tile %0d: no RX read completed", t));
   check_health();
@@ -696,6 +715,7 @@ task automatic test_detour12();
     for (int k = 0; k < 8; k++) be.send_one(0, 15, k % 2, 1 + rnd(MaxWords));
     be.drain(20000);
     note($sformatf("twelve-hop BE route: %s", be.summary()));
+    check_be_drops();
   end else note("twelve-hop BE route end to end: not run (+BE_LOAD=1 turns it on)");
   apb.write_ok(be_route_reg(0, 15), prior);
   check_health();
@@ -857,6 +877,7 @@ task automatic test_be_transient();
   for (int k = 0; k < 12; k++) be.send_one(src, dst, vc, 1 + rnd(MaxWords));
   be.drain(20000);
   note(be.summary());
+  check_be_drops();
   if (be.received < 12) fail($sformatf("%0d of 12 later packets on vc %0d arrived", be.received, vc));
   stop_traffic();
 endtask

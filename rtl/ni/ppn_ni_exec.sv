@@ -104,6 +104,7 @@ module ppn_ni_exec #(
   logic         [         7:0] run_beat_q;
   logic         [WordIdxW-1:0] run_word_q;
   logic                        run_copy_q;
+  logic                        run_packet_q;
   logic         [   DataW-1:0] run_word8_q;
   logic         [   DataW-1:0] run_word9_q;
   logic                        read_turn_q;
@@ -171,7 +172,7 @@ module ppn_ni_exec #(
         RegionRx:  run_data = (run_word_q == WordIdxW'(8)) ? run_word8_q : run_word9_q;
         RegionReg: run_data = reg_value(run_cmd_q.index);
         RegionBeRx: begin
-          if (rq_packets_i != '0 && run_beat_q <= {4'd0, rq_head_i[11:8]}) begin
+          if (run_packet_q && run_beat_q <= {4'd0, rq_head_i[11:8]}) begin
             run_data = rq_data_i;
           end
         end
@@ -240,7 +241,7 @@ module ppn_ni_exec #(
   assign rx_read_o = run_issue && run_from_rx;
   assign rx_read_addr_o = {run_cmd_q.index, run_copy_q, run_word_q[2:0]};
   assign rq_pop_o = run_issue && run_last && run_cmd_q.region == RegionBeRx &&
-                    run_cmd_q.resp == AxiRespOkay && rq_packets_i != '0;
+                    run_cmd_q.resp == AxiRespOkay && run_packet_q;
   assign rq_pop_count_o = RecvPtrW'(rq_head_i[11:8]) + 1'b1;
 
   assign tx_publish_o     = write_step && wbeat_i.region == RegionTx && wbeat_i.last &&
@@ -303,6 +304,7 @@ module ppn_ni_exec #(
       run_beat_q     <= '0;
       run_word_q     <= '0;
       run_copy_q     <= 1'b0;
+      run_packet_q   <= 1'b0;
       run_word8_q    <= '0;
       run_word9_q    <= '0;
       read_turn_q    <= 1'b0;
@@ -319,6 +321,9 @@ module ppn_ni_exec #(
         run_copy_q <= (rcmd_i.region == RegionTx) ? tx_published_i[rcmd_i.index] : rx_status_copy_i;
         run_word8_q <= rx_status_word8_i;
         run_word9_q <= rx_status_word9_i;
+        // a BE_RX run serves the packet at the front when it starts, or none at all, so a
+        // packet committed during an empty read is neither shown in part nor removed
+        run_packet_q <= rq_packets_i != '0;
         read_turn_q <= 1'b0;
       end else if (run_issue) begin
         run_beat_q <= run_beat_q + 1'b1;
@@ -385,6 +390,7 @@ module ppn_ni_exec #(
                    run_q && run_cmd_q.region == RegionRx && run_cmd_q.resp == AxiRespOkay &&
                    run_cmd_q.burst != AxiBurstFixed |-> run_issue);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_q && write_step));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_q && run_packet_q |-> rq_packets_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_push_o |-> sq_free_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tx_req_o && tx_write_o |-> tx_addr_o[3] != tx_published_i[tx_addr_o[7:4]]);

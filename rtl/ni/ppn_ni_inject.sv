@@ -294,8 +294,9 @@ module ppn_ni_inject #(
     logic resync;
 
     assign sent = be_send && be_vc == 1'(v);
+    // a head sent on the restoring cycle would go uncounted, so that cycle does not restore
     assign resync = idle_q[v] == IdleW'(CreditResyncIdle) && out_credit_i.empty[v] &&
-                    !(be_active_q && be_vc_q == 1'(v));
+                    !(be_active_q && be_vc_q == 1'(v)) && !sent;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -334,6 +335,12 @@ module ppn_ni_inject #(
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(be_send && tt_flit));
   assert property (@(posedge clk_i) disable iff (!rst_ni) be_send |-> credit_q[be_vc] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   credit_q[0] <= CreditFull && credit_q[1] <= CreditFull);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_credit_i.credit[0] && credit_q[0] == CreditFull && !g_vc[0].sent));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_credit_i.credit[1] && credit_q[1] == CreditFull && !g_vc[1].sent));
 `endif
 
 endmodule

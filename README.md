@@ -71,7 +71,8 @@ make formal                       # SymbiYosys proofs on the guardian and a 2x2 
 | figure | specification | measured | make target |
 |---|---|---|---|
 | latency, 7 routers and 10 flits | at most 36 ticks | 29 ticks, equal to the formula | `make test TEST=tt_latency SEED=1` |
-| jitter of scheduled messages, 112 messages over 200 cycles | zero | zero | `make test TEST=tt_latency SEED=1` |
+| jitter of scheduled messages, 112 messages over 200 cycles under full BE load from every tile | zero | zero | `make test TEST=tt_latency SEED=1` |
+| BE packets lost in that run (5,314 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 
 The latency formula and its fixed delays are in doc/interface.rst, section
@@ -87,10 +88,6 @@ run yet, so no clock, area or power figure is claimed.
   performance-level outputs sit at their idle values and their inputs are
   ignored.
 - commit_switch fails: a commit that meets a mode switch needs agreement.
-- be_transient fails: after a one-flit transient on a link one later BE packet
-  is lost, and BE packets are lost under full load from every tile. The cause
-  is being traced, so tt_latency runs without BE load by default
-  (`+BE_LOAD=1` switches it on).
 - Until the monitor exists, no other arrival vouches for local time, so one
   mismatching sync makes a tile fail-silent.
 - The NI sends zero payloads for probe, report and decision messages, and it
@@ -113,5 +110,10 @@ run yet, so no clock, area or power figure is claimed.
   except two waived as equivalent (dv/mutants/waivers.tsv).
 - A BE worm whose output VC has lost all four credits stays blocked until
   that output is fenced.
+- BE_DROPS can undercount: a router drop and an ejector drop in one cycle, or
+  drops at several router inputs in one cycle, count once, because the tile
+  status carries one drop bit.
+- The ejector's stall-limit drop mode is exercised only in the NI's unit test;
+  the top-level BE load never fills a receive queue for that long.
 - The top-level AXI agent keeps one write and one read outstanding per tile,
   and WRAP and FIXED bursts are exercised only in the NI's unit test.
