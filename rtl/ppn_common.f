@@ -9,3 +9,4 @@ rtl/common/ppn_clk_gate.sv
 rtl/common/ppn_secded_enc.sv
 rtl/common/ppn_secded_dec.sv
 rtl/common/ppn_crc32.sv
+rtl/common/ppn_path_dec.sv

@@ -18,24 +18,6 @@ module ppn_formal_mesh
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   localparam logic [CountW-1:0] FullCount = CountW'(Depth);
 
-  function automatic int unsigned neighbour(int unsigned tile, int unsigned port);
-    int unsigned x;
-    int unsigned y;
-    x = tile % Cfg.mesh_x;
-    y = tile / Cfg.mesh_x;
-    unique case (port)
-      int'(PortNorth): return (y == 0) ? NumTiles : tile - Cfg.mesh_x;
-      int'(PortEast): return (x == Cfg.mesh_x - 1) ? NumTiles : tile + 1;
-      int'(PortSouth): return (y == Cfg.mesh_y - 1) ? NumTiles : tile + Cfg.mesh_x;
-      int'(PortWest): return (x == 0) ? NumTiles : tile - 1;
-      default: return tile;
-    endcase
-  endfunction
-
-  function automatic int unsigned opposite(int unsigned port);
-    return (port + 2) % 4;
-  endfunction
-
   // router outputs a tt route takes, one bit per router and port; a hop that the
   // router refuses (off the mesh or no eject code left) ends the route there
   function automatic logic [SlotW-1:0] route_slots(int unsigned source, logic [RouteW-1:0] route);
@@ -63,7 +45,7 @@ module ppn_formal_mesh
           dir = {1'b0, turn_dir(heading, code)};
         end
         rest = route_shift(rest);
-        next = neighbour(router, int'(dir));
+        next = mesh_neighbour(Cfg, router, int'(dir));
         if (dir == PortLocal) begin
           slots[router*NumPorts+int'(dir)] = 1'b1;
           done = 1'b1;
@@ -107,7 +89,7 @@ module ppn_formal_mesh
           dir = {1'b0, turn_dir(heading, code)};
         end
         rest = route_shift(rest);
-        next = neighbour(router, int'(dir));
+        next = mesh_neighbour(Cfg, router, int'(dir));
         if (dir != PortLocal && (next == NumTiles || rest == '0)) begin
           done = 1'b1;
         end else begin
@@ -139,7 +121,7 @@ module ppn_formal_mesh
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_links
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
-      localparam int unsigned Peer = neighbour(tile, port);
+      localparam int unsigned Peer = mesh_neighbour(Cfg, tile, port);
       if (port == PortLocal) begin : g_local
         assign in_flit[tile][port]    = local_flit_i[tile];
         assign out_credit[tile][port] = sink_credit_q[tile];
@@ -147,8 +129,8 @@ module ppn_formal_mesh
         assign in_flit[tile][port]    = FlitIdle;
         assign out_credit[tile][port] = '0;
       end else begin : g_mesh
-        assign in_flit[tile][port]    = out_flit[Peer][opposite(port)];
-        assign out_credit[tile][port] = in_credit[Peer][opposite(port)];
+        assign in_flit[tile][port]    = out_flit[Peer][port_opposite(port)];
+        assign out_credit[tile][port] = in_credit[Peer][port_opposite(port)];
       end
     end
   end

@@ -330,7 +330,13 @@ package ppn_pkg;
     logic              guard_event;
     logic              collision;
     logic              be_drop;
+    logic [2:0]        be_drops;
     logic              route_error;
+    logic              mon_fail;
+    logic              mon_overrun;
+    logic              pwr_deny;
+    logic              pwr_timeout;
+    logic              quiescent;
   } ppn_tile_stat_t;
 
   // start-up sync request from ppn_time to the injector
@@ -349,6 +355,88 @@ package ppn_pkg;
     logic [DataW-1:0] word0;
     logic [DataW-1:0] word1;
   } ppn_sync_rx_t;
+
+  // monitor results, also the RX status class code
+  typedef enum logic [2:0] {
+    ResultGood       = 3'd0,
+    ResultOmission   = 3'd1,
+    ResultCorruption = 3'd2,
+    ResultDelay      = 3'd3,
+    ResultMisroute   = 3'd4
+  } ppn_result_e;
+
+  // TT arrival at the ejector: the head on the tick it arrives, the end on the publish tick
+  typedef struct packed {
+    logic      valid;
+    ppn_head_t head;
+  } ppn_arrival_head_t;
+
+  typedef struct packed {
+    logic valid;
+    logic crc_ok;
+    logic dst_ok;
+  } ppn_arrival_end_t;
+
+  // tile report: eight payload words, twelve failure records of 30 bits
+  localparam int unsigned ReportRecords = 12;
+  localparam int unsigned RecordW = 30;
+  localparam int unsigned RecordRouteW = 24;
+  localparam int unsigned RecordFieldLsb = 128 + 16;
+
+  typedef struct packed {
+    logic [RecordRouteW-1:0] route;
+    logic [TileIdW-1:0]      src;
+    logic [1:0]              cls;
+  } ppn_record_t;
+
+  typedef logic [MaxWords-1:0][DataW-1:0] ppn_payload_t;
+
+  // a report or decision taken off the network, on its publish tick
+  typedef struct packed {
+    logic               valid;
+    logic [TileIdW-1:0] src;
+    ppn_payload_t       words;
+  } ppn_msg_rx_t;
+
+  // decision word 0
+  typedef struct packed {
+    logic [7:0]        spare;
+    logic [CtxW-1:0]   ctx;
+    logic              spare_mode;
+    logic [ModeW-1:0]  mode;
+    logic [CycleW-1:0] cycle;
+  } ppn_decision_t;
+
+  // path decoder latency, ticks from route to resource vector
+  localparam int unsigned PathDecLatency = 2;
+
+  // diagnosis: ticks from the evaluation tick to a name or group, and to the fault field
+  localparam int unsigned DiagEvalTicks = 96;
+
+  // manager settings from ppn_regs
+  typedef struct packed {
+    logic [3:0]        weight;
+    logic [3:0]        decay;
+    logic [7:0]        threshold;
+    logic [7:0]        margin;
+    logic [TickW-1:0]  eval_tick0;
+    logic [TickW-1:0]  eval_tick1;
+    logic              fence_set;
+    logic              fence_clear;
+    logic [ResIdW-1:0] fence_id;
+  } ppn_mgr_cfg_t;
+
+  // fault log entry classes beyond the monitor results
+  localparam logic [2:0] LogAmbiguous = 3'd5;
+  localparam logic [2:0] LogFenceRefused = 3'd6;
+  localparam logic [2:0] LogManualFence = 3'd7;
+
+  typedef struct packed {
+    logic              valid;
+    logic [2:0]        cls;
+    logic [ResIdW-1:0] resource;
+    logic [TickW:0]    cycle;
+  } ppn_log_t;
 
   // default tile AXI4 and APB4 structs, used as type parameters
   localparam int unsigned AxiIdW = 4;
@@ -423,6 +511,46 @@ package ppn_pkg;
       TurnLeft: return heading - 2'd1;
       TurnRight: return heading + 2'd1;
       default: return heading;
+    endcase
+  endfunction
+
+  // mesh geometry: the tile beyond a port (num_tiles when off the mesh), and the port facing back
+  function automatic int unsigned mesh_neighbour(ppn_cfg_t cfg, int unsigned tile, int unsigned port);
+    int unsigned x;
+    int unsigned y;
+    x = tile % cfg.mesh_x;
+    y = tile / cfg.mesh_x;
+    unique case (port)
+      int'(PortNorth): return (y == 0) ? num_tiles(cfg) : tile - cfg.mesh_x;
+      int'(PortEast): return (x == cfg.mesh_x - 1) ? num_tiles(cfg) : tile + 1;
+      int'(PortSouth): return (y == cfg.mesh_y - 1) ? num_tiles(cfg) : tile + cfg.mesh_x;
+      int'(PortWest): return (x == 0) ? num_tiles(cfg) : tile - 1;
+      default: return tile;
+    endcase
+  endfunction
+
+  function automatic int unsigned port_opposite(int unsigned port);
+    return (port + 2) % 4;
+  endfunction
+
+  // resource ids
+  localparam int unsigned RouterResBase = 16;
+  localparam int unsigned LinkResBase = 32;
+
+  // the link that leaves a tile's router through a mesh port
+  function automatic int unsigned link_res_id(ppn_cfg_t cfg, int unsigned tile, int unsigned port);
+    int unsigned x;
+    int unsigned y;
+    int unsigned vbase;
+    x = tile % cfg.mesh_x;
+    y = tile / cfg.mesh_x;
+    vbase = LinkResBase + 2 * (cfg.mesh_x - 1) * cfg.mesh_y;
+    unique case (port)
+      int'(PortEast): return LinkResBase + 2 * ((cfg.mesh_x - 1) * y + x);
+      int'(PortWest): return LinkResBase + 2 * ((cfg.mesh_x - 1) * y + x - 1) + 1;
+      int'(PortSouth): return vbase + 2 * (cfg.mesh_x * y + x);
+      int'(PortNorth): return vbase + 2 * (cfg.mesh_x * (y - 1) + x) + 1;
+      default: return 0;
     endcase
   endfunction
 

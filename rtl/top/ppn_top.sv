@@ -44,28 +44,9 @@ module ppn_top
   ppn_time_t tile_time[MaxTiles];
   logic [MaxTiles-1:0] tile_time_valid;
 
-  function automatic int unsigned neighbour(int unsigned tile, int unsigned port);
-    int unsigned x;
-    int unsigned y;
-    x = tile % Cfg.mesh_x;
-    y = tile / Cfg.mesh_x;
-    unique case (port)
-      int'(PortNorth): return (y == 0) ? NumTiles : tile - Cfg.mesh_x;
-      int'(PortEast): return (x == Cfg.mesh_x - 1) ? NumTiles : tile + 1;
-      int'(PortSouth): return (y == Cfg.mesh_y - 1) ? NumTiles : tile + Cfg.mesh_x;
-      int'(PortWest): return (x == 0) ? NumTiles : tile - 1;
-      default: return tile;
-    endcase
-  endfunction
-
-  // the port that faces back toward us
-  function automatic int unsigned opposite(int unsigned port);
-    return (port + 2) % 4;
-  endfunction
-
   for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_links
     for (genvar port = 0; port < NumPorts; port++) begin : gen_port
-      localparam int unsigned Peer = neighbour(tile, port);
+      localparam int unsigned Peer = mesh_neighbour(Cfg, tile, port);
       if (port == PortLocal) begin : gen_eject
         assign router_in_flit[tile][port] = router_out_flit[tile][port];
         assign router_out_credit[tile][port] = router_in_credit[tile][port];
@@ -73,8 +54,8 @@ module ppn_top
         assign router_in_flit[tile][port] = FlitIdle;
         assign router_out_credit[tile][port] = '0;
       end else begin : gen_mesh
-        assign router_in_flit[tile][port] = router_out_flit[Peer][opposite(port)];
-        assign router_out_credit[tile][port] = router_in_credit[Peer][opposite(port)];
+        assign router_in_flit[tile][port] = router_out_flit[Peer][port_opposite(port)];
+        assign router_out_credit[tile][port] = router_in_credit[Peer][port_opposite(port)];
       end
     end
   end
