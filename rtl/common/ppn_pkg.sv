@@ -334,6 +334,7 @@ package ppn_pkg;
     logic              route_error;
     logic              mon_fail;
     logic              mon_overrun;
+    logic              decision_lost;
     logic              pwr_deny;
     logic              pwr_timeout;
     logic              quiescent;
