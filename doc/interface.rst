@@ -209,10 +209,10 @@ arrives at a full VC is dropped and counted. A BE head that arrives on a VC
 whose previous worm has no tail yet closes that worm with a poisoned tail
 first, and so does a worm whose input buffer has stayed empty, with no flit
 arriving, for ``BeWormTimeout`` (256) cycles. A worm blocked downstream keeps
-flits in its buffer and is never closed by the timeout. An output VC that has sent nothing for ``CreditResyncIdle`` (8)
-cycles, is not held by a worm and sees its downstream ``empty`` level
-restores its full credit count, so a lost flit costs one packet and no
-credit.
+flits in its buffer and is never closed by the timeout. An output VC that has
+sent nothing for ``CreditResyncIdle`` (8) cycles and sees its downstream
+``empty`` level restores its full credit count, whether or not a worm holds
+it, so a lost flit costs one packet and no credit.
 
 Resources
 ---------

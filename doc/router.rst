@@ -28,7 +28,7 @@ port                  dir  type                meaning
 ``fence_in_i``        in   logic [4:0]         input port fenced
 ``fence_out_i``       in   logic [4:0]         output port fenced
 ``collision_o``       out  logic               pulse in a cycle with a TT collision
-``be_drop_o``         out  logic               pulse in a cycle with a BE flit dropped at a full VC
+``be_drops_o``        out  logic [2:0]         BE flits dropped at full VCs in this cycle, one per input
 ``route_error_o``     out  logic               pulse in a cycle with a head on an impossible route
 ====================  ===  ==================  ==============================================
 
@@ -120,7 +120,7 @@ registered. The downstream credit input is registered before it updates the
 output counters, which start full (``vc_depth``) after reset.
 
 A BE flit that arrives at a full VC is dropped, no credit is returned for it,
-and ``be_drop_o`` pulses. A flit at the front of a buffer that belongs to no
+and ``be_drops_o`` counts it. A flit at the front of a buffer that belongs to no
 worm (a body or tail after its worm was closed, or after its head was
 dropped) is discarded and credited. A head with an impossible route is
 discarded in the same way when it reaches the front.
@@ -150,9 +150,12 @@ A flit lost on a link never returns its credit, so the output counter of that
 VC would stay one short. The counter of an output VC is restored to
 ``vc_depth`` in any cycle in which all of the following hold:
 
-* it has sent nothing for ``CreditResyncIdle`` (8) cycles,
-* no worm holds it,
+* it has sent nothing for ``CreditResyncIdle`` (8) cycles and sends nothing
+  in this cycle,
 * the registered downstream ``empty`` level of that VC is set.
+
+A worm may hold the VC meanwhile. A worm that lost every credit of its VC in
+mid-packet would otherwise stay blocked until a fence.
 
 This is safe against credits in flight. The downstream router writes a flit
 into its buffer two cycles after it leaves this router's output register, and
@@ -225,6 +228,9 @@ tables. It checks:
 * a lost BE tail before the router (the next head closes the worm) and after
   it (the output counter recovers by resync and a stalled downstream then
   takes exactly ``vc_depth`` flits),
+* every credit of a VC lost in mid-worm (four body flits lost behind the
+  router): the held output restores its credits once idle and the worm
+  completes,
 * the worm timeout and a late tail after it,
 * a fenced output and a fenced input,
 * a reset in mid-traffic, with traffic from the first cycle after it.

@@ -116,7 +116,7 @@ module ppn_formal_mesh
   ppn_credit_t out_credit[NumTiles][NumPorts];
   ppn_credit_t sink_credit_q[NumTiles];
   logic [NumTiles-1:0] collision;
-  logic [NumTiles-1:0] be_drop;
+  logic [NumTiles-1:0][DropCountW-1:0] be_drop;
   logic [NumTiles-1:0] route_error;
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_links
@@ -149,7 +149,7 @@ module ppn_formal_mesh
         .fence_in_i   ('0),
         .fence_out_i  ('0),
         .collision_o  (collision[tile]),
-        .be_drop_o    (be_drop[tile]),
+        .be_drops_o   (be_drop[tile]),
         .route_error_o(route_error[tile])
     );
   end
@@ -376,7 +376,7 @@ module ppn_formal_mesh
     assert property (@(posedge clk_i) disable iff (!rst_ni) !collision[tile]);
 
     a_no_be_drop :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !be_drop[tile]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) be_drop[tile] == '0);
 
     for (genvar v = 0; v < NumVc; v++) begin : g_vc
       a_sender_credit_range :

@@ -12,6 +12,8 @@ rm -f "$logs"/*.status
 
 unit_tests=$(ls dv/unit/*/tb.f 2>/dev/null | xargs -n1 dirname | xargs -n1 basename | sort)
 top_tests=$(grep -v '^#' dv/tb/tests.txt 2>/dev/null | awk '{print $1}')
+# a test listed with shards=N runs as N processes side by side and a final <name>_table run that merges them
+shards_of() { grep -v '^#' dv/tb/tests.txt | awk -v t="$1" '$1 == t {for (i = 2; i <= NF; i++) if ($i ~ /^shards=/) {sub("shards=", "", $i); print $i}}'; }
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
 
 selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
@@ -33,9 +35,33 @@ run_model() {
   echo $status > "$logs/model.status"
 }
 
+run_shard() {
+  local t=$1 i=$2 n=$3 status=0
+  make -s tb-run TEST="$t" SEED="$seed" TB_ARGS="+SHARD=$i +SHARDS=$n +SWEEP_OUT=$logs/$t.shard$i.txt" \
+    > "$logs/$t.shard$i.log" 2>&1 || status=1
+  grep -q "^PASS $t" "$logs/$t.shard$i.log" || status=1
+  echo $status > "$logs/$t.shard$i.status"
+}
+
 run_top() {
-  local t=$1 status=0
-  if [ "$(cat "$logs/tb-build.status" 2>/dev/null)" = 0 ]; then
+  local t=$1 status=0 n
+  n=$(shards_of "$t")
+  if [ "$(cat "$logs/tb-build.status" 2>/dev/null)" = 0 ] && [ -n "$n" ]; then
+    rm -f "$logs/$t".shard*
+    local running=0
+    for i in $(seq 0 $((n - 1))); do
+      run_shard "$t" "$i" "$n" &
+      running=$((running + 1))
+      if [ $running -ge "$jobs" ]; then wait -n; running=$((running - 1)); fi
+    done
+    wait
+    for i in $(seq 0 $((n - 1))); do
+      [ "$(cat "$logs/$t.shard$i.status")" = 0 ] || status=1
+      cat "$logs/$t.shard$i.log" >> "$logs/$t.log"
+    done
+    make -s tb-run TEST="${t}_table" SEED="$seed" TB_ARGS="+SWEEP_DIR=$logs +SHARDS=$n" >> "$logs/$t.log" 2>&1 || status=1
+    grep -q "^PASS ${t}_table" "$logs/$t.log" || status=1
+  elif [ "$(cat "$logs/tb-build.status" 2>/dev/null)" = 0 ]; then
     make -s tb-run TEST="$t" SEED="$seed" > "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS $t" "$logs/$t.log" || status=1
   else

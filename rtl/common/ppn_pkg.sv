@@ -314,6 +314,9 @@ package ppn_pkg;
     logic [15:0]          be_stall_limit;
   } ppn_ctl_t;
 
+  // BE flits dropped at one tile in one tick: five router inputs and the ejector
+  localparam int unsigned DropCountW = 3;
+
   // per-tile status toward ppn_regs
   typedef struct packed {
     logic              running;
@@ -330,7 +333,7 @@ package ppn_pkg;
     logic              guard_event;
     logic              collision;
     logic              be_drop;
-    logic [2:0]        be_drops;
+    logic [DropCountW-1:0] be_drops;
     logic              route_error;
     logic              mon_fail;
     logic              mon_overrun;

@@ -13,7 +13,7 @@ module ppn_router
     input  logic        [NumPorts-1:0] fence_in_i,
     input  logic        [NumPorts-1:0] fence_out_i,
     output logic                       collision_o,
-    output logic                       be_drop_o,
+    output logic        [DropCountW-1:0] be_drops_o,
     output logic                       route_error_o
 );
 
@@ -156,11 +156,11 @@ module ppn_router
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       collision_o   <= 1'b0;
-      be_drop_o     <= 1'b0;
+      be_drops_o    <= '0;
       route_error_o <= 1'b0;
     end else begin
       collision_o   <= collision;
-      be_drop_o     <= |be_drop;
+      be_drops_o    <= DropCountW'($countones(be_drop));
       route_error_o <= |route_error;
     end
   end

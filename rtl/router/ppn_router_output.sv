@@ -52,7 +52,9 @@ module ppn_router_output
   always_comb begin
     for (int v = 0; v < NumVc; v++) begin
       send[v]        = be_flit_i.valid && (be_flit_i.vc == 1'(v)) && !fence_i;
-      resync[v]      = (idle_q[v] == IdleLimit) && !busy_i[v] && credit_q.empty[v];
+      // idle long enough for every credit to be back, so an empty downstream VC means a full count,
+      // also while a worm owns the VC and waits for flits
+      resync[v]      = (idle_q[v] == IdleLimit) && credit_q.empty[v] && !send[v];
       overflow[v]    = credit_q.credit[v] && !send[v] && (count_q[v] == FullCount);
       credit_ok_o[v] = count_q[v] != '0;
     end

@@ -63,7 +63,7 @@ module ppn_tile
   logic guard_ecc_corrected;
   logic guard_ecc_fatal;
   logic collision;
-  logic router_be_drop;
+  logic [DropCountW-1:0] router_be_drops;
   logic ni_be_drop;
   logic route_error;
   logic [CtxW-1:0] events;
@@ -96,7 +96,7 @@ module ppn_tile
     .fence_in_i,
     .fence_out_i,
     .collision_o(collision),
-    .be_drop_o(router_be_drop),
+    .be_drops_o(router_be_drops),
     .route_error_o(route_error)
   );
 
@@ -229,7 +229,8 @@ module ppn_tile
     stat_o.ecc_corrected = sched_ecc_corrected || guard_ecc_corrected;
     stat_o.guard_event = violation;
     stat_o.collision = collision;
-    stat_o.be_drop = router_be_drop || ni_be_drop;
+    stat_o.be_drop = router_be_drops != '0 || ni_be_drop;
+    stat_o.be_drops = router_be_drops + DropCountW'(ni_be_drop);
     stat_o.route_error = route_error;
   end
 

@@ -36,7 +36,7 @@ module tb_router;
   logic        [NumPorts-1:0] fence_in;
   logic        [NumPorts-1:0] fence_out;
   logic                       collision;
-  logic                       be_drop;
+  logic [DropCountW-1:0]      be_drop;
   logic                       route_error;
 
   ppn_flit_t                  corner_in_flit     [NumPorts];
@@ -44,7 +44,7 @@ module tb_router;
   ppn_flit_t                  corner_out_flit    [NumPorts];
   ppn_credit_t                corner_out_credit  [NumPorts];
   logic                       corner_collision;
-  logic                       corner_be_drop;
+  logic [DropCountW-1:0]      corner_be_drop;
   logic                       corner_route_error;
 
   always #5 clk = ~clk;
@@ -62,7 +62,7 @@ module tb_router;
       .fence_in_i   (fence_in),
       .fence_out_i  (fence_out),
       .collision_o  (collision),
-      .be_drop_o    (be_drop),
+      .be_drops_o   (be_drop),
       .route_error_o(route_error)
   );
 
@@ -80,7 +80,7 @@ module tb_router;
       .fence_in_i   ('0),
       .fence_out_i  ('0),
       .collision_o  (corner_collision),
-      .be_drop_o    (corner_be_drop),
+      .be_drops_o   (corner_be_drop),
       .route_error_o(corner_route_error)
   );
 
@@ -110,6 +110,7 @@ module tb_router;
   // downstream models and checkers
   int          ds_count            [NumPorts] [NumVc];
   bit          ds_lose_tail        [NumPorts] [NumVc];
+  int          ds_lose_body        [NumPorts] [NumVc];
   int          ds_received         [NumPorts] [NumVc];
   ppn_credit_t ds_credit           [NumPorts];
   tt_expect_t  tt_expect           [NumPorts] [    $];
@@ -313,8 +314,8 @@ module tb_router;
       collisions++;
       last_collision = cyc;
     end
-    if (be_drop) begin
-      drops++;
+    if (be_drop != 0) begin
+      drops += int'(be_drop);
       last_drop = cyc;
     end
     if (route_error) begin
@@ -322,7 +323,7 @@ module tb_router;
       last_route_error = cyc;
     end
     if (corner_route_error) corner_route_errors++;
-    if (corner_collision || corner_be_drop) fail("corner router raised an unexpected event");
+    if (corner_collision || corner_be_drop != 0) fail("corner router raised an unexpected event");
     for (int o = 0; o < NumPorts; o++) begin
       if (corner_out_flit[o].valid) fail($sformatf("corner router output %0d not idle", o));
     end
@@ -369,7 +370,11 @@ module tb_router;
       // be flits: whole packets in order per input, vc and output
       if (flit.valid && flit.cls == ClassBe) begin
         vc = flit.vc;
-        if (ds_lose_tail[o][vc] && flit.tail) begin
+        if (ds_lose_body[o][vc] > 0 && !flit.head && !flit.tail && be_current[o][vc] != null) begin
+          // lost on the link: no buffer slot taken, so no credit comes back for it
+          ds_lose_body[o][vc]--;
+          be_index[o][vc]++;
+        end else if (ds_lose_tail[o][vc] && flit.tail) begin
           ds_lose_tail[o][vc] = 1'b0;
           pkt = be_current[o][vc];
           if (pkt == null || be_index[o][vc] != pkt.flits.size() - 1) begin
@@ -826,6 +831,33 @@ module tb_router;
     $display("lost flit phase done");
   endtask
 
+  // every credit of a VC lost in mid-worm: the owned output must restore them once idle
+  task automatic phase_lost_credits_mid_worm();
+    int seen;
+    int waited;
+    drv_resync_ok = 1'b1;
+    ds_lose_body[PortSouth][1] = Depth;
+    seen = ds_received[PortSouth][1];
+    start_be(PortNorth, 1, new_be(PortNorth, 1, PortSouth, 3 * Depth, 1'b1));
+    waited = 0;
+    while (ds_lose_body[PortSouth][1] != 0) begin
+      tick();
+      if (++waited > 200) $fatal(1, "FAIL tb_router: mid-worm flits never reached the output");
+    end
+    drain("lost credits mid-worm");
+    if (ds_received[PortSouth][1] - seen != 3 * Depth - Depth) begin
+      fail($sformatf(
+           "worm with %0d flits lost in mid-worm delivered %0d flits, expected %0d",
+           Depth,
+           ds_received[PortSouth][1] - seen,
+           3 * Depth - Depth
+           ));
+    end
+    check_credits("lost credits mid-worm");
+    drv_resync_ok = 1'b0;
+    $display("lost credits mid-worm phase done");
+  endtask
+
   task automatic phase_timeout();
     BePacket pkt;
     ppn_flit_t late_tail;
@@ -1021,6 +1053,7 @@ module tb_router;
         drv_hold[p][v] = 1'b0;
         ds_count[p][v] = 0;
         ds_lose_tail[p][v] = 1'b0;
+        ds_lose_body[p][v] = 0;
         ds_received[p][v] = 0;
         be_current[p][v] = null;
       end
@@ -1036,6 +1069,7 @@ module tb_router;
     phase_route_error();
     phase_full_drop();
     phase_lost_tail();
+    phase_lost_credits_mid_worm();
     phase_timeout();
     phase_fence_out();
     phase_fence_in();
