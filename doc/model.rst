@@ -6,13 +6,18 @@ text and computes everything the testbench compares against the design: the
 bank and window images of every tile, the BE route tables, each scheduled
 message's head word, CRC and delivery tick, and the next mode chosen by each
 branch chain. It also refuses any schedule that breaks a source rule of the
-interface specification. It is written from the interface specification
+interface specification. With one fault applied, it simulates the scheduled
+traffic flit by flit and predicts every tile's monitor results and reports,
+the diagnosis, the fences and the mode sequence. It is written from the interface specification
 alone and models the default configuration (4x4 mesh, time master 0, manager
 attachments 5 and 10).
 
 The library is ``dv/model/ppn_model.c`` with its header ``ppn_model.h``.
-``ppn_gen.c`` holds the case generators. ``main.c`` builds the command-line
-tool and ``test_model.c`` the self-test. The library needs zlib and nothing
+``ppn_gen.c`` holds the case generators. ``ppn_sim.c`` holds the flit-level
+fault simulation and the diagnosis, and ``ppn_mode.c`` the event and decision
+loss lists, the agreement rule and the message-level mode sequence, with the
+internal header ``ppn_stim.h`` between them. ``main.c`` builds the
+command-line tool and ``test_model.c`` the self-test. The library needs zlib and nothing
 else, and it also compiles as C++, which is how Verilator builds DPI sources.
 
 Compiled image
@@ -115,6 +120,268 @@ Parse errors include an unknown keyword, a field out of its range (tile 0 to
 in the image, a chain whose last entry is not ``mask 0, match 0``, and a BE
 route from a tile to itself.
 
+Fault sweep image
+-----------------
+
+``ppn_model gen-sweep`` writes ``sweep.txt``, the image of the top-level
+fault sweep. It has one mode and a cycle of 268 ticks, with the eval tick at
+162 and the branch instant at 236. Each cycle carries these messages:
+
+==============  =====  =========================================================
+message         count  sources and routes
+==============  =====  =========================================================
+per-cycle sync  15     time master to every other tile, XY
+report copy     30     every tile to both attachments, except an attachment's
+                       copy to itself, which is taken internally
+decision copy   30     both attachments to every other tile
+probe           240    one for every ordered pair of tiles, XY
+==============  =====  =========================================================
+
+The two report copies of a tile, and the two decision copies to a tile, take
+the shortest pair of routes that shares no link and no router except the end
+tile's own (source rule 6). Reports are placed first, shortest route first,
+then the decisions after the eval tick, longest route first, and then the
+syncs and probes in the slots left. Each message takes the earliest instant
+that keeps every rule. The two decision copies to a tile also keep an idle
+tick between them on the tile's eject output, so that a fault on one or two
+flits of that output cannot take both.
+
+The cycle length is set by the attachments' ejection. Fifteen ten-flit
+reports need 150 ticks of tile 5's local output, so the last report cannot be
+delivered before tick 160. Fifteen four-flit decisions then need 60 ticks of
+each attachment's injection, and the last one arrives at best 13 ticks after
+it is fired. The rules would therefore allow an eval tick of 161, a branch
+instant of 232 and a cycle of 264 ticks. The generator adds one tick after the
+last report delivery and one after the last decision delivery, so that a copy
+delayed by one tick is still taken, and the idle tick between decision copies
+costs two more. It also keeps every delivery within 90 ticks of the eval
+tick, so the last flit of a cycle has left the mesh before a fence is
+registered (eval tick plus 97) and a fence never cuts a message in flight. A
+run of ten cycles is 2,680 NoC cycles.
+
+Every one of the 80 resources lies on a probe path in every cycle, and no two
+resources lie on the same set of probe paths, so the probe set leaves no pair
+of resources that cannot be told apart. The sets nest in 120 pairs: each
+tile's set lies inside its router's (16 pairs), each link's inside the sets of
+both its end routers (96), and the eight horizontal links that leave an edge
+column toward the middle (0>1, 3>2, 4>5, 7>6, 8>9, 11>10, 12>13 and 15>14)
+carry only their sending tile's traffic on XY routes, so each lies inside
+that tile's set (8). Diagnosis separates a nested pair by its count of failed
+paths, which differs by at least three probes per cycle (15 against 12 for a
+tile and its edge link), more than the default DIAG_MARGIN of 2.
+
+Fault kinds
+-----------
+
+A fault has a kind, a site (a resource id), a start (cycle and tick) and a
+duration, which is either permanent from the start or one flit. A one-flit
+fault acts on the start tick alone, except a delay, which holds the flit of
+its start tick for one tick and so acts on the start tick and the next.
+The testbench applies the same fault by force and release on the nets below,
+and the model applies it to the same nets on the same ticks.
+
+==========  ====================================================================
+site        nets
+==========  ====================================================================
+tile ``t``  the NI's output flit before the guardian
+            (``gen_tile[t].u_tile.ni_flit``)
+link        ``router_out_flit[t][p]`` of the sending router ``t`` on port ``p``
+router      drop, corrupt and delay: ``router_out_flit[r][p]`` on all five ports,
+``r``       the local eject output included; misroute: every link into ``r``
+            (``router_out_flit[n][p]`` of each neighbour ``n`` on its port facing
+            ``r``) and ``ni_flit`` of tile ``r``
+==========  ====================================================================
+
+============  ==================================================================
+kind          effect on a net on an active tick
+============  ==================================================================
+drop          ``valid`` is low
+corrupt       data bit 0 is inverted in every valid flit that is not a head
+delay         the net carries the value its driver gave it on the previous tick
+misroute      data bit 0 is inverted in every valid head flit, which is bit 0 of
+              the route code read next: straight and left swap, right and eject
+              swap, and at an NI output north and east, south and west
+============  ==================================================================
+
+A permanent delay shifts every flit by one tick and repeats the flit of the
+tick before its start, so the sweep starts its faults on tick 0, when the
+mesh is empty. A one-flit delay repeats the flit of the tick before its
+start, moves the start tick's flit one tick later and loses the flit after
+it. The value to force for a delay must be taken on the driver's side of the
+net, because the forced net no longer shows it.
+
+A router misroute acts on the router's inputs, unlike the other kinds, which
+act on its outputs. The route field on the eject output is already zero and
+is read by nothing, so a misroute on the outputs spares every message that
+ends at the router, and its tile's report shows the router on good paths. At
+the attachments, whose own report is always taken internally, the router
+could then never be charged. On the inputs, every message through the router
+is misrouted.
+
+Fault simulation
+----------------
+
+``ppn_model_sim_run`` simulates the loaded image tick by tick from tick 0 of
+cycle 0, with the fault, the events and the lost decision copies set
+beforehand. Cycle lengths do not change during a run (one bank), and no
+firmware action is modelled (no resync, GUARD_CLEAR or manual fence).
+
+=================  ===========================================================
+block              behaviour
+=================  ===========================================================
+NI injector        Fires each TX entry of the tile's mode on its instant unless
+                   its TT is stopped. The flits leave on ticks ``i + 1`` to
+                   ``i + F``. A data message carries the words set by
+                   ``ppn_model_sim_tx_word`` (zero by default), a sync and a
+                   probe the epoch plus the global tick, and a sync's word 1 the
+                   cycle and tick.
+guardian           One tick of delay and the windows of the tile's mode as in
+                   the Guardian document. A tile is cut off on its first
+                   violation in the second of two consecutive violation cycles
+                   (GUARD_LIMIT 2) and by a fence of the tile or its router.
+router             As in the Router document: two ticks, the turn table, lower
+                   input port wins, the loser dropped to its tail, a missing
+                   flit closes a packet with a poisoned tail of lowest priority,
+                   route errors dropped, fenced ports sink or ignore flits.
+ejector            The checks of the NI document. A message ends four ticks
+                   after its tail. An open message is also ended, as truncated,
+                   by a poisoned tail, by a tick without a flit or by a new
+                   head, four ticks after that tick.
+time base          A tile other than the master with a late sync (sync
+                   mismatch) and no good arrival other than a sync in a cycle is
+                   fail-silent from the next cycle to the end of the run.
+=================  ===========================================================
+
+The monitor follows the table of the Monitor and fault classes section. Where
+the specification leaves a choice open, the model takes the rules of the
+monitor's unit testbench (``tb_mon``), so that the design can be
+compared with it:
+
+1. An expectation's head tick is its instant less ``words + 5``, the tick on
+   which its head leaves the destination router. A head arriving at the
+   ejector takes the first expectation in RX list order that is not yet taken
+   and has its source and port, if the head is within 4 ticks of that
+   expectation's head tick. Destination and mode tag play no part in this.
+2. When the message ends, an arrival that took no expectation is a misroute
+   with route zero and the source of its head. One that took an expectation is
+   a corruption if ``crc_ok`` is low, else a misroute if the destination or the
+   mode tag is wrong, else a delay if it ends on a tick other than the instant
+   or carries another sequence number, else good. These results carry the
+   expectation's route.
+3. A tile decides one result per tick. An arrival's result is decided two
+   ticks after its end. Every other tick decides an omission: the first
+   expectation in list order that no head took, not yet decided, whose
+   instant less ``words`` has been reached.
+4. Results are recorded in the order decided, and a report keeps the first
+   twelve. Results of a cycle decided after the boundary still belong to it,
+   but a report built before they are decided does not carry them.
+5. A stopped tile checks nothing. A cut-off or fail-silent tile keeps
+   checking, and an attachment's own report is still taken internally.
+
+Reports, the manager and the diagnosis follow the interface of these units:
+
+* A report is built on the tile's cut-off tick, the instant of its first
+  report entry in the cycle, from the previous cycle's results and the event
+  levels on that tick. A stopped tile sends none.
+* Intake takes the first copy of each tile before the eval tick: an
+  attachment's own copy on its cut-off tick, network copies on their publish
+  tick. Copies reach the manager on A's port (A's network copies and tile 5's
+  own report) and on B's port, and on one tick A's port is taken first. On
+  one port, an internal copy comes before a network copy of the same tick.
+* On the first decision slot of the network's mode the manager latches the
+  context (event bits of the reports taken, OR the fault field) and hands both
+  attachments their internal copy. The fault field is the OR of the codes set
+  by ``ppn_model_sim_fault_code`` (zero by default) of the fences applied.
+* The charged vector of an evaluation holds every resource whose count is
+  above zero, as in the diagnosis unit testbench.
+* A resource named at the evaluation is fenced 97 ticks after the eval tick,
+  unless the fence would leave no working attachment (the tile or router of
+  the other attachment already fenced). A named resource's class is that of
+  the latest record that added to its count.
+* A decision copy is kept when it is published (good CRC, own destination,
+  port 19, kind 4) before the branch instant of the tile's mode, or, at a
+  stopped tile, of the copy's mode. At the end of the cycle copies for another
+  cycle are dropped. A tile with no copy left, with copies that differ, or
+  (running) with a copy of another mode stops for the next cycle. Otherwise it
+  runs the next cycle in the mode that the copy's mode chain gives with the
+  copy's context, which is how a stopped tile rejoins. The mode of a stopped
+  tile is not predicted.
+* A mode without decision lines has no agreement, and every running tile
+  takes its chain with context zero.
+
+The first detection is the first cycle with a failure result at any tile, and
+the localization the first evaluation that names a resource or gives a group.
+
+Mode sequence
+-------------
+
+``ppn_model_mode_run`` gives the mode of every cycle at the message level:
+every report arrives and a decision copy is lost only if listed with
+``ppn_model_stim_loss``. An event write (tile, value, cycle, tick) sets the
+tile's EVENTS from that tick on, and the level on a tick is the latest write
+at or before it, so a write on the cut-off tick itself counts in that cycle
+and one on a branch instant counts in the next cycle's decision. The context
+of a cycle is the OR of the levels of the running tiles on their cut-off
+ticks, and the next mode is the chain of the network's mode with that
+context. A tile that loses both copies stops for one cycle and rejoins in the
+network's mode. The same stimulus drives ``ppn_model_sim_run``, which
+computes the same modes with the messages simulated.
+
+Predicted fault sweep
+---------------------
+
+``make model-sweep`` runs every kind at every resource of ``sweep.txt``,
+permanent from tick 0 of cycle 2, for twelve cycles, and prints one line per
+fault and this summary. The counts are the model's prediction and say nothing
+of the design, which ``fault_sweep`` measures.
+
+==========  ======  ==================  ===================  =========
+kind        faults  detected in cycle   named exactly in     groups or
+                    of the fault        cycle 3              misses
+==========  ======  ==================  ===================  =========
+drop        80      80                  80                   0
+corrupt     80      80                  80                   0
+delay       80      80                  80                   0
+misroute    80      80                  80                   0
+==========  ======  ==================  ===================  =========
+
+Every fault is detected in the cycle it starts, and named at the evaluation
+of the next cycle, whose reports carry the failures. The named class is
+omission for drops and misroutes and corruption for corruptions. A delay is
+named as delay at 62 sites and as corruption at 18: eleven tiles, where the
+guardian cuts the last message of a window, and seven links, where a shifted
+flit truncates the next packet.
+
+``make model-transients`` starts a one-flit fault of every kind at every
+resource on every seventh tick of cycle 2 (ticks 1 to 267, 12,480 runs of
+eight cycles, about four minutes on one core). None names, fences, stops or
+cuts off anything. 2,981 are detected, and the others hit no flit. The idle tick
+between the two decision copies to a tile matters here: with the copies
+adjacent on the eject output, a one-flit delay on the tile's router can take
+both, and the tile then stops and is fenced as described below.
+
+Known behaviour
+---------------
+
+A tile that loses both decision copies sends nothing in the next cycle, and
+to the diagnosis of the specification that silence looks like a dead tile:
+every path from it fails and none is good. The model names the tile at the
+following evaluation and fences it, so it stays cut off after it rejoins.
+The directed tests that drop both copies on purpose (for example
+``agree_stale_copy`` and ``rejoin_after_switch``) will see this unless they
+raise DIAG_THRESHOLD.
+
+A misrouted message whose head reaches a tile within the head window of that
+tile's own expectation with the same source and port takes that expectation
+(rule 1 of the monitor readings). Its misroute record then charges the
+expected path, which the message never used. No fault of the sweep leads to a
+wrong name this way.
+
+The Reports and decisions section of the interface specification still gives
+ten 32-bit records in words 3 to 7. The model follows ``ppn_pkg``
+(``ppn_record_t`` and ``RecordFieldLsb``): twelve 30-bit records from payload
+bit 144.
+
 DPI interface
 -------------
 
@@ -146,6 +413,68 @@ function                                           result
 ``int ppn_model_latency(int routers, int flits)``  ``3 + 2 R + (F - 1) + 3``
 =================================================  =========================================
 
+The fault simulation, the mode sequence and the diagnosis add these. Cycles
+are counted from cycle 0 of the run, and a run keeps at most 256 cycles.
+Resource ids, result codes and record words are those of the interface.
+
+=========================================================  ==============================================
+function                                                   result
+=========================================================  ==============================================
+``int ppn_model_eval_tick()``                              eval tick of the image, -1 without one
+``int ppn_model_branch_instant(int mode)``                 branch instant of the mode
+``void ppn_model_stim_clear()``                            clears events and lost copies
+``int ppn_model_stim_event(tile, value, cycle, tick)``     EVENTS of the tile is ``value`` from that tick
+``int ppn_model_stim_loss(tile, cycle, side)``             the copy from A (side 0) or B (1) to the tile
+                                                           is removed at its eject output in that cycle
+``int ppn_model_mode_run(int cycles)``                     0 done, -1 no image or bad count
+``int ppn_model_mode_of(int cycle)``                       network's mode
+``int ppn_model_mode_context(int cycle)``                  context latched in the cycle
+``int ppn_model_mode_tile(int cycle, int tile)``           tile's mode, -1 while stopped
+``void ppn_model_sim_clear()``                             no fault, epoch 0, data words 0, defaults 1, 1,
+                                                           4, 2 for the diagnosis, fault codes 0
+``int ppn_model_sim_fault(kind, site, cycle, tick, p)``    kind 0 none, 1 drop, 2 corrupt, 3 delay,
+                                                           4 misroute; ``p`` 0 for the start tick alone
+``void ppn_model_sim_epoch(longint epoch)``                epoch of cycle 0 (probe and sync payloads)
+``int ppn_model_sim_tx_word(tile, port, word, longint)``   word of a TX buffer
+``int ppn_model_sim_diag_config(w, decay, thr, margin)``   DIAG_WEIGHT, DIAG_DECAY, DIAG_THRESHOLD,
+                                                           DIAG_MARGIN
+``int ppn_model_sim_fault_code(int res, int code)``        fault event code of a resource
+``int ppn_model_sim_run(int cycles)``                      0 done, -1 no image or bad count
+``int ppn_model_sim_detect_cycle()``                       first cycle with a failure result, -1 none
+``int ppn_model_sim_local_cycle()``                        first cycle with a name or group, -1 none
+``int ppn_model_sim_eval(int cycle, int field)``           evaluation of the cycle: 0 kind (0 none,
+                                                           1 named, 2 group), 1 member count, 2 to 4 ids
+                                                           (-1 unused), 5 named class, 6 fence (1
+                                                           applied, 2 refused)
+``int ppn_model_sim_results(cycle, tile, result)``         results of each code decided in the cycle
+``int ppn_model_sim_record(cycle, tile, idx)``             30-bit record ``idx`` of the cycle's results
+``int ppn_model_sim_record_count(cycle, tile)``            records, 0 to 12
+``int ppn_model_sim_overflow(cycle, tile)``                failures beyond twelve, at most 255
+``longint ppn_model_sim_report(cycle, tile, word)``        word of the report sent in the cycle
+``int ppn_model_sim_report_copy(cycle, tile, side)``       copy to A or B: -1 not sent, 0 lost, 1 published
+                                                           before the eval tick, 2 on or after it
+``int ppn_model_sim_report_taken(cycle, tile)``            0 none, 1 A's copy, 2 B's copy, 3 internal
+``int ppn_model_sim_decision_copy(cycle, tile, side)``     -1 not sent, 0 lost or late, 1 kept
+``longint ppn_model_sim_decision(int cycle)``              decision word 0 sent in the cycle
+``int ppn_model_sim_tile(cycle, tile, field)``             0 mode (-1 stopped), 1 TT stopped, 2 cut off
+                                                           at the cycle's end, 3 fail-silent
+``int ppn_model_sim_mode(int cycle)``                      network's mode
+``int ppn_model_sim_context(int cycle)``                   context latched in the cycle
+``int ppn_model_sim_suspicion(int cycle, int res)``        suspicion at the end of the cycle
+``int ppn_model_sim_fenced(int cycle, int res)``           fenced at the end of the cycle
+``int ppn_model_sim_charged(int cycle, int res)``          charged at the cycle's evaluation
+``int ppn_model_sim_counter(int which)``                   whole run: 0 TT collisions, 1 route errors
+``void ppn_model_diag_reset(w, decay, thr, margin)``       clears a stand-alone diagnosis
+``void ppn_model_diag_word(int idx, longint value)``       stages report word ``idx``
+``int ppn_model_diag_take(int src)``                       takes the staged report from ``src``, 0 when
+                                                           that tile was already taken in this cycle
+``int ppn_model_diag_fence(int res, int fenced)``          sets or clears a fence
+``int ppn_model_diag_evaluate()``                          evaluates and returns the kind
+``int ppn_model_diag_out(int field)``                      fields 0 to 5 of the last evaluation
+``int ppn_model_diag_suspicion(int res)``,                 suspicion and charge of a resource
+``ppn_model_diag_charged``
+=========================================================  ==============================================
+
 Command-line tool
 -----------------
 
@@ -154,8 +483,15 @@ command                                             result
 ==================================================  ======================================
 ``ppn_model check FILE``                            exit 0 accepted, 1 refused with the rule
 ``ppn_model list FILE``                             every message with latency and delivery tick
+``ppn_model sweep FILE [CYCLES]``                   every permanent fault from cycle 2, one line
+                                                    each and a summary (12 cycles by default)
+``ppn_model fault FILE KIND SITE [C [T [once]]]``   a cycle-by-cycle trace of one fault from cycle
+                                                    ``C`` (2) tick ``T`` (0), ``none`` for no fault
+``ppn_model transients FILE STEP``                  one-flit faults on every ``STEP``-th tick of cycle
+                                                    2, exit 1 if one has an effect beyond detection
 ``ppn_model gen-dense``                             ``dense.txt``
 ``ppn_model gen-detour``                            ``detour12.txt``
+``ppn_model gen-sweep``                             ``sweep.txt``
 ``ppn_model gen-agree [VARIANT]``                   ``agree.txt``, or a refused variant of it
                                                     (table below)
 ``ppn_model gen-windows``                           ``bad_windows.txt``
@@ -198,3 +534,39 @@ entry words of ``good_basic.txt`` worked out by hand. For every accepted case
 it decodes the image back into lists and checks them against the message
 list, and it checks that the windows cover exactly the ticks of the tile's
 flits. ``make model-cases`` rewrites the generated cases.
+
+The fault, mode and diagnosis tests compute their expected values in the
+test, from the image and the rules, with a path walker and a record packer of
+their own:
+
+* ``sweep.txt``: the cycle, eval tick and branch instant, the message counts,
+  one XY probe per ordered pair, the one-tick slack of every copy, the idle
+  tick between the decision copies to a tile, the quiet end of the cycle, and
+  the coverage and separation of the probe paths. A run
+  without fault has every message good, every report taken and every copy
+  kept, and each report carries the previous cycle's good paths.
+* ``fault_small.txt`` (hand-written): two one-word messages, A from tile 4 to
+  6 east-east on instant 2 and B from 1 to 6 south-east on instant 5, whose
+  flits leave router 5 east on ticks 8 to 10 and 11 to 13. Sixteen faults have
+  their records worked out by hand, among them a link delay that makes A's
+  tail lose to B's head at router 5, a tile delay that the guardian cuts and
+  then cuts off, misroutes that eject at tiles 1 and 9 or leave the mesh, and
+  a one-flit drop that truncates A. Collision and route error counts are
+  checked too.
+* On ``sweep.txt``: a drop on router 5 gives tile 5 one omission a tick in the
+  order of rule 3 above, with the overflow count, its next report carries
+  them, and router 5
+  is named and fenced in cycle 3. Both decision copies lost to tile 7 stop it
+  for one cycle. One-flit faults of every kind and site at three ticks name,
+  stop and cut off nothing. Every permanent fault is run against the targets
+  of the requirements (at least 99 % detected within two cycles, at least 90 %
+  named exactly within eight and the rest in groups of at most three).
+* ``agree.txt``: eight event and loss patterns with their modes worked out by
+  hand (an event on the cut-off tick and one tick after it, an event on a
+  branch instant, one and both copies lost, a stopped tile's events, a rejoin
+  after a switch), each also run through the flit-level simulation, which must
+  give the same modes, contexts and stops.
+* The diagnosis on reports packed in the test: rise and decay, the group of
+  three lowest ids, exoneration by good paths, naming with its class and the
+  clearing of the others, a second copy ignored, fences, route zero, and
+  saturation at 255.

@@ -452,6 +452,160 @@ static int gen_agree(FILE *out, const char *variant) {
   return status;
 }
 
+// fault sweep image: reports, decisions, syncs and all-pairs probes in the shortest cycle found
+enum {
+  SweepPlanTicks = 1024,
+  SweepSlack = 2,
+  SweepQuiet = 90,
+  SweepBranchTail = 32,
+  SweepEndSlack = 6
+};
+
+typedef struct {
+  gen_msg_t msg;
+  int latency;
+} sweep_copy_t;
+
+static int compare_copy(const void *a, const void *b) {
+  const sweep_copy_t *x = (const sweep_copy_t *)a;
+  const sweep_copy_t *y = (const sweep_copy_t *)b;
+  if (x->latency != y->latency) return y->latency - x->latency;
+  if (x->msg.dst != y->msg.dst) return x->msg.dst - y->msg.dst;
+  return x->msg.src - y->msg.src;
+}
+
+// reports and decisions over disjoint pairs, reports shortest first and decisions longest first
+static int sweep_pairs(sweep_copy_t *reports, int *report_count, sweep_copy_t *decisions, int *decision_count) {
+  *report_count = 0;
+  *decision_count = 0;
+  for (int t = 0; t < GenTiles; t++) {
+    path_t first, second;
+    gen_msg_t to_a = make_msg(GenReport, t, GenMgrA, 18, 8);
+    gen_msg_t to_b = make_msg(GenReport, t, GenMgrB, 18, 8);
+    gen_msg_t from_a = make_msg(GenDecision, GenMgrA, t, 19, 2);
+    gen_msg_t from_b = make_msg(GenDecision, GenMgrB, t, 19, 2);
+    if (t != GenMgrA && t != GenMgrB) {
+      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, &first, &second)) return fail("report pair", &to_a);
+      use_path(&to_a, &first);
+      use_path(&to_b, &second);
+      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, &first, &second)) return fail("decision pair", &from_a);
+      use_path(&from_a, &first);
+      use_path(&from_b, &second);
+    }
+    if (t != GenMgrA) {
+      reports[(*report_count)++].msg = to_a;
+      decisions[(*decision_count)++].msg = from_a;
+    }
+    if (t != GenMgrB) {
+      reports[(*report_count)++].msg = to_b;
+      decisions[(*decision_count)++].msg = from_b;
+    }
+  }
+  for (int k = 0; k < *report_count; k++) reports[k].latency = -gen_latency(&reports[k].msg);
+  for (int k = 0; k < *decision_count; k++) decisions[k].latency = gen_latency(&decisions[k].msg);
+  qsort(reports, (size_t)*report_count, sizeof(sweep_copy_t), compare_copy);
+  qsort(decisions, (size_t)*decision_count, sizeof(sweep_copy_t), compare_copy);
+  return 0;
+}
+
+// ticks of a message's flits on its destination's eject output
+static int eject_tick(const gen_msg_t *msg, int instant) { return instant + GenTxDelay + 2 * msg->hops + 1; }
+
+// a decision copy keeps an idle tick between its flits and the other copy's at the tile, so that one
+// faulty flit on the eject output cannot take both copies
+static int place_apart(plan_t *plan, gen_msg_t *msg, int first, int last, int *eject_first, int *eject_last) {
+  int dst = msg->dst;
+  for (int instant = first; instant <= last; instant++) {
+    if (instant + gen_latency(msg) > last) return -1;
+    int head = eject_tick(msg, instant);
+    int tail = head + msg->words + 1;
+    if (eject_first[dst] >= 0 && tail + 1 >= eject_first[dst] && head <= eject_last[dst] + 1) continue;
+    if (!fits(plan, msg, instant, 0)) continue;
+    if (place(plan, msg, instant, instant, last) != instant) return -1;
+    eject_first[dst] = head;
+    eject_last[dst] = tail;
+    return instant;
+  }
+  return -1;
+}
+
+// one attempt with the branch instant held back by extra ticks; the cycle length, or -1
+static int sweep_attempt(plan_t *plan, int extra, int *eval_out, int *branch_out) {
+  sweep_copy_t reports[32];
+  sweep_copy_t decisions[32];
+  int report_count, decision_count;
+  plan_mode(plan, 0);
+  plan->count = 0;
+  if (sweep_pairs(reports, &report_count, decisions, &decision_count)) return -1;
+
+  int last_report = 0;
+  for (int k = 0; k < report_count; k++) {
+    int instant = place(plan, &reports[k].msg, 0, SweepPlanTicks / 2, SweepPlanTicks / 2);
+    if (instant < 0) {
+      fail("report", &reports[k].msg);
+      return -1;
+    }
+    int delivery = instant + gen_latency(&reports[k].msg);
+    if (delivery > last_report) last_report = delivery;
+  }
+
+  // a copy one tick late must still be taken, and the fence lands after the last flit
+  int eval = last_report + SweepSlack;
+  int quiet = eval + SweepQuiet;
+  int last_decision = 0;
+  int eject_first[GenTiles], eject_last[GenTiles];
+  for (int t = 0; t < GenTiles; t++) eject_first[t] = eject_last[t] = -1;
+  for (int k = 0; k < decision_count; k++) {
+    int instant = place_apart(plan, &decisions[k].msg, eval + 1, quiet, eject_first, eject_last);
+    if (instant < 0) {
+      fail("decision", &decisions[k].msg);
+      return -1;
+    }
+    int delivery = instant + gen_latency(&decisions[k].msg);
+    if (delivery > last_decision) last_decision = delivery;
+  }
+  int branch = last_decision + SweepSlack + extra;
+  int cycle = branch + SweepBranchTail;
+  if (cycle < eval + 98) cycle = eval + 98;
+  int last_delivery = cycle - SweepEndSlack < quiet ? cycle - SweepEndSlack : quiet;
+
+  for (int t = 1; t < GenTiles; t++) {
+    gen_msg_t sync = make_msg(GenSync, 0, t, 16, 2);
+    if (place(plan, &sync, 0, branch - 1, last_delivery) < 0) return -1;
+  }
+  for (int shift = 1; shift < GenTiles; shift++)
+    for (int s = 0; s < GenTiles; s++) {
+      gen_msg_t probe = make_msg(GenProbe, s, (s + shift) % GenTiles, 17, 1);
+      if (place(plan, &probe, 0, branch - 1, last_delivery) < 0) return -1;
+    }
+  *eval_out = eval;
+  *branch_out = branch;
+  return cycle;
+}
+
+static int gen_sweep(FILE *out) {
+  plan_t plan;
+  plan_open(&plan, SweepPlanTicks);
+  int cycle = -1;
+  int eval = 0;
+  int branch = 0;
+  for (int extra = 0; extra < 256 && cycle < 0; extra++) cycle = sweep_attempt(&plan, extra, &eval, &branch);
+  if (cycle < 0) {
+    plan_close(&plan);
+    return 1;
+  }
+  fprintf(out, "# generated by \"ppn_model gen-sweep\" from dv/model/ppn_gen.c, do not edit\n");
+  fprintf(out, "# fault sweep image: per-cycle syncs, two report and two decision copies per tile over\n");
+  fprintf(out, "# disjoint routes, and a one-word probe on the XY route between every ordered pair of tiles\n");
+  fprintf(out, "cycle %d\n", cycle);
+  fprintf(out, "eval %d\n", eval);
+  qsort(plan.messages, (size_t)plan.count, sizeof(gen_msg_t), compare_placed);
+  print_mode(out, &plan, 0);
+  fprintf(out, "branch %d 0x00 0x00 0\n", branch);
+  plan_close(&plan);
+  return 0;
+}
+
 // one tile with more windows than a bank holds
 static int gen_windows(FILE *out) {
   const int messages = 1025;
@@ -490,6 +644,7 @@ int ppn_gen_text(int argc, const char *const *argv, FILE *out) {
   if (!strcmp(argv[0], "gen-dense") && argc == 1) return gen_dense(out);
   if (!strcmp(argv[0], "gen-detour") && argc == 1) return gen_detour(out);
   if (!strcmp(argv[0], "gen-agree") && argc <= 2) return gen_agree(out, argc == 2 ? argv[1] : NULL);
+  if (!strcmp(argv[0], "gen-sweep") && argc == 1) return gen_sweep(out);
   if (!strcmp(argv[0], "gen-windows") && argc == 1) return gen_windows(out);
   if (!strcmp(argv[0], "gen-entries") && argc == 2) return gen_entries(out, argv[1]);
   fprintf(stderr, "ppn_model: unknown generator '%s'\n", argv[0]);

@@ -1229,6 +1229,13 @@ void ppn_model_crc_word(long long word) {
 
 int ppn_model_crc_final(void) { return (int)(uint32_t)crc_state; }
 
+int ppn_model_eval_tick(void) { return model.loaded && model.has_eval ? model.eval_tick : -1; }
+
+int ppn_model_branch_instant(int mode) {
+  if (!model.loaded || mode < 0 || mode >= NumModes || !model.mode_defined[mode]) return -1;
+  return model.branches[model.chain[mode][0]].instant;
+}
+
 int ppn_model_next_mode(int mode, int context) {
   if (!model.loaded || mode < 0 || mode >= NumModes || !model.mode_defined[mode]) return -1;
   for (int k = 0; k < model.chain_len[mode]; k++) {

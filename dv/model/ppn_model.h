@@ -32,6 +32,57 @@ int ppn_model_crc_final(void);
 // mode sequence and latency
 int ppn_model_next_mode(int mode, int context);
 int ppn_model_latency(int routers, int flits);
+int ppn_model_eval_tick(void);
+int ppn_model_branch_instant(int mode);
+
+// stimulus for the mode sequence and the fault simulation
+void ppn_model_stim_clear(void);
+int ppn_model_stim_event(int tile, int value, int cycle, int tick);
+int ppn_model_stim_loss(int tile, int cycle, int side);
+
+// mode sequence, message level
+int ppn_model_mode_run(int cycles);
+int ppn_model_mode_of(int cycle);
+int ppn_model_mode_context(int cycle);
+int ppn_model_mode_tile(int cycle, int tile);
+
+// diagnosis algorithm on reports given by the caller
+void ppn_model_diag_reset(int weight, int decay, int threshold, int margin);
+void ppn_model_diag_word(int idx, long long value);
+int ppn_model_diag_take(int src);
+int ppn_model_diag_fence(int res, int fenced);
+int ppn_model_diag_evaluate(void);
+int ppn_model_diag_out(int field);
+int ppn_model_diag_suspicion(int res);
+int ppn_model_diag_charged(int res);
+
+// flit-level fault simulation
+void ppn_model_sim_clear(void);
+int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent);
+void ppn_model_sim_epoch(long long epoch);
+int ppn_model_sim_tx_word(int tile, int port, int word, long long value);
+int ppn_model_sim_diag_config(int weight, int decay, int threshold, int margin);
+int ppn_model_sim_fault_code(int res, int code);
+int ppn_model_sim_run(int cycles);
+int ppn_model_sim_detect_cycle(void);
+int ppn_model_sim_local_cycle(void);
+int ppn_model_sim_eval(int cycle, int field);
+int ppn_model_sim_results(int cycle, int tile, int result);
+int ppn_model_sim_record(int cycle, int tile, int idx);
+int ppn_model_sim_record_count(int cycle, int tile);
+int ppn_model_sim_overflow(int cycle, int tile);
+long long ppn_model_sim_report(int cycle, int tile, int word);
+int ppn_model_sim_report_copy(int cycle, int tile, int side);
+int ppn_model_sim_report_taken(int cycle, int tile);
+int ppn_model_sim_decision_copy(int cycle, int tile, int side);
+long long ppn_model_sim_decision(int cycle);
+int ppn_model_sim_tile(int cycle, int tile, int field);
+int ppn_model_sim_mode(int cycle);
+int ppn_model_sim_context(int cycle);
+int ppn_model_sim_suspicion(int cycle, int res);
+int ppn_model_sim_fenced(int cycle, int res);
+int ppn_model_sim_charged(int cycle, int res);
+int ppn_model_sim_counter(int which);
 
 #ifdef __cplusplus
 }

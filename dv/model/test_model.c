@@ -38,6 +38,8 @@ static const case_t cases[] = {
     {"dense.txt", 0, ""},
     {"detour12.txt", 0, ""},
     {"agree.txt", 0, ""},
+    {"sweep.txt", 0, ""},
+    {"fault_small.txt", 0, ""},
     {"entries_limit.txt", 0, ""},
     {"bad_rule1.txt", 1, "tile 1 fires at 12, 2 ticks after a 3-flit message at 10"},
     {"bad_power.txt", 1, "power entry of tile 3 at 10 is within 2 ticks"},
@@ -108,6 +110,7 @@ static void run_generated(void) {
   const char *dense[] = {"gen-dense"};
   const char *detour[] = {"gen-detour"};
   const char *agree[] = {"gen-agree"};
+  const char *sweep[] = {"gen-sweep"};
   const char *late[] = {"gen-agree", "late-eval"};
   const char *shared[] = {"gen-agree", "shared-route"};
   const char *decision[] = {"gen-agree", "shared-decision"};
@@ -119,6 +122,7 @@ static void run_generated(void) {
   check_generated("dense.txt", 1, dense);
   check_generated("detour12.txt", 1, detour);
   check_generated("agree.txt", 1, agree);
+  check_generated("sweep.txt", 1, sweep);
   check_generated("bad_rule5.txt", 2, late);
   check_generated("bad_rule6.txt", 2, shared);
   check_generated("bad_rule6_decision.txt", 2, decision);
@@ -437,8 +441,8 @@ static int windows_cover(char *detail, size_t size) {
 }
 
 static void run_images(void) {
-  const char *files[] = {"good_basic.txt", "dense.txt", "detour12.txt", "agree.txt",
-                         "entries_limit.txt"};
+  const char *files[] = {"good_basic.txt", "dense.txt",        "detour12.txt",   "agree.txt",
+                         "sweep.txt",      "fault_small.txt", "entries_limit.txt"};
   for (size_t k = 0; k < sizeof files / sizeof files[0]; k++) {
     char name[128];
     char detail[256] = "load refused";
@@ -502,6 +506,585 @@ static void run_dense(void) {
          "route");
 }
 
+// resource sets and paths, written here apart from the model's own walker
+typedef struct {
+  uint64_t w[2];
+} rset_t;
+
+static void rs_add(rset_t *set, int res) { set->w[res / 64] |= 1ull << (res % 64); }
+static int rs_has(const rset_t *set, int res) { return (int)(set->w[res / 64] >> (res % 64) & 1); }
+
+// link ids from the resource table of the specification
+static int link_between(int from, int to) {
+  int fx = from % 4, fy = from / 4, tx = to % 4, ty = to / 4;
+  if (ty == fy && tx == fx + 1) return 32 + 2 * (3 * fy + fx);
+  if (ty == fy && tx == fx - 1) return 32 + 2 * (3 * fy + tx) + 1;
+  if (tx == fx && ty == fy + 1) return 56 + 2 * (4 * fy + fx);
+  return 56 + 2 * (4 * ty + fx) + 1;
+}
+
+static int route_path(int src, unsigned route, rset_t *set) {
+  const int dx[4] = {0, 1, 0, -1};
+  const int dy[4] = {-1, 0, 1, 0};
+  memset(set, 0, sizeof *set);
+  rs_add(set, src);
+  rs_add(set, 16 + src);
+  int x = src % 4, y = src / 4;
+  int heading = (int)(route & 3);
+  for (int k = 1; k <= 12; k++) {
+    int nx = x + dx[heading], ny = y + dy[heading];
+    if (nx < 0 || nx > 3 || ny < 0 || ny > 3) return -1;
+    rs_add(set, link_between(4 * y + x, 4 * ny + nx));
+    x = nx;
+    y = ny;
+    rs_add(set, 16 + 4 * y + x);
+    int code = (int)(route >> (2 * k) & 3);
+    if (code == 3) return 4 * y + x;
+    if (code == 1) heading = (heading + 3) % 4;
+    if (code == 2) heading = (heading + 1) % 4;
+  }
+  return -1;
+}
+
+static unsigned xy_route(int src, int dst) {
+  int dirs[8], n = 0;
+  for (int x = src % 4; x < dst % 4; x++) dirs[n++] = 1;
+  for (int x = src % 4; x > dst % 4; x--) dirs[n++] = 3;
+  for (int y = src / 4; y < dst / 4; y++) dirs[n++] = 2;
+  for (int y = src / 4; y > dst / 4; y--) dirs[n++] = 0;
+  unsigned route = (unsigned)dirs[0];
+  for (int k = 1; k < n; k++) {
+    int turn = (dirs[k] - dirs[k - 1] + 4) % 4;
+    route |= (unsigned)(turn == 0 ? 0 : turn == 3 ? 1 : 2) << (2 * k);
+  }
+  return route | 3u << (2 * n);
+}
+
+static unsigned msg_route(int mode, int k) { return (unsigned)(ppn_model_head(mode, k, 0) & 0x3FFFFFF); }
+
+// report payload packing as the interface gives it
+static void pack_bits(uint64_t *words, int lsb, int width, uint64_t value) {
+  for (int k = 0; k < width; k++)
+    if (value >> k & 1) words[(lsb + k) / 64] |= 1ull << ((lsb + k) % 64);
+}
+
+static uint32_t record_of(unsigned route, int src, int result) {
+  return (route & 0xFFFFFF) << 6 | (uint32_t)src << 2 | (uint32_t)(result - 1);
+}
+
+static void run_sweep_image(void) {
+  char detail[256];
+  if (ppn_model_load(case_path("sweep.txt"))) {
+    result("sweep loads", 0, ppn_model_error());
+    return;
+  }
+  int cycle = ppn_model_cycle_len();
+  int eval = ppn_model_eval_tick();
+  int branch = ppn_model_branch_instant(0);
+  snprintf(detail, sizeof detail, "cycle %d, eval %d, branch %d", cycle, eval, branch);
+  result("sweep cycle 268, eval 162, branch 236", cycle == 268 && eval == 162 && branch == 236, detail);
+
+  int probe_pairs[16][16] = {{0}};
+  int kinds[5] = {0};
+  int probes_xy = 1, slack = 1, quiet = 1;
+  for (int k = 0; k < ppn_model_msg_count(0); k++) {
+    int kind = ppn_model_msg(0, k, 7);
+    int src = ppn_model_msg(0, k, 0);
+    int dst = ppn_model_msg(0, k, 1);
+    int delivery = ppn_model_msg(0, k, 5);
+    kinds[kind]++;
+    if (kind == 2) {
+      probe_pairs[src][dst]++;
+      if (msg_route(0, k) != xy_route(src, dst) || ppn_model_msg(0, k, 3) != 1 || ppn_model_msg(0, k, 2) != 17)
+        probes_xy = 0;
+    }
+    if (kind == 3 && delivery + 1 >= eval) slack = 0;
+    if (kind == 4 && delivery + 1 >= branch) slack = 0;
+    if (delivery > eval + 90) quiet = 0;
+  }
+  int all_pairs = 1;
+  for (int s = 0; s < 16; s++)
+    for (int d = 0; d < 16; d++)
+      if (probe_pairs[s][d] != (s != d)) all_pairs = 0;
+  snprintf(detail, sizeof detail, "tx %d sync %d probe %d report %d decision %d", kinds[0], kinds[1],
+           kinds[2], kinds[3], kinds[4]);
+  result("sweep has 15 syncs, 240 probes, 30 reports, 30 decisions",
+         kinds[0] == 0 && kinds[1] == 15 && kinds[2] == 240 && kinds[3] == 30 && kinds[4] == 30, detail);
+  result("sweep probes one per ordered pair, XY route, port 17, one word", all_pairs && probes_xy, "pattern");
+  result("sweep copies one tick late still count", slack, "report or decision copy without slack");
+
+  // the two decision copies to a tile leave an idle tick between them on its eject output
+  int apart = 1;
+  for (int i = 0; i < ppn_model_msg_count(0); i++)
+    for (int j = i + 1; j < ppn_model_msg_count(0); j++) {
+      if (ppn_model_msg(0, i, 7) != 4 || ppn_model_msg(0, j, 7) != 4) continue;
+      if (ppn_model_msg(0, i, 1) != ppn_model_msg(0, j, 1)) continue;
+      int head_i = ppn_model_msg(0, i, 4) + 3 + 2 * ppn_model_msg(0, i, 6) + 1;
+      int head_j = ppn_model_msg(0, j, 4) + 3 + 2 * ppn_model_msg(0, j, 6) + 1;
+      int tail_i = head_i + ppn_model_msg(0, i, 3) + 1;
+      int tail_j = head_j + ppn_model_msg(0, j, 3) + 1;
+      if (tail_i + 1 >= head_j && tail_j + 1 >= head_i) apart = 0;
+    }
+  result("sweep decision copies to a tile an idle tick apart at its eject", apart, "adjacent copies");
+  result("sweep traffic ends before the fence tick", quiet && eval + 97 < cycle, "late delivery");
+
+  // probe path sets: every resource covered and no two alike
+  int probe_index = 0;
+  uint64_t sets[80][4];
+  memset(sets, 0, sizeof sets);
+  for (int k = 0; k < ppn_model_msg_count(0); k++) {
+    if (ppn_model_msg(0, k, 7) != 2) continue;
+    rset_t path;
+    route_path(ppn_model_msg(0, k, 0), msg_route(0, k), &path);
+    for (int r = 0; r < 80; r++)
+      if (rs_has(&path, r)) sets[r][probe_index / 64] |= 1ull << (probe_index % 64);
+    probe_index++;
+  }
+  int uncovered = 0, alike = 0;
+  for (int r = 0; r < 80; r++) {
+    if (!(sets[r][0] | sets[r][1] | sets[r][2] | sets[r][3])) uncovered++;
+    for (int q = r + 1; q < 80; q++)
+      if (!memcmp(sets[r], sets[q], sizeof sets[r])) alike++;
+  }
+  snprintf(detail, sizeof detail, "%d uncovered, %d pairs alike", uncovered, alike);
+  result("sweep probes cover all 80 resources and separate every pair", !uncovered && !alike, detail);
+}
+
+// the fault-free sweep: every message good, every report taken, good vectors as sent
+static void run_sweep_clean(void) {
+  char detail[256];
+  if (ppn_model_load(case_path("sweep.txt"))) return;
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  int cycles = 4;
+  int ok = ppn_model_sim_run(cycles) == 0;
+  int messages = ppn_model_msg_count(0);
+  int received[16] = {0};
+  rset_t good[16];
+  memset(good, 0, sizeof good);
+  for (int k = 0; k < messages; k++) {
+    int dst = ppn_model_msg(0, k, 1);
+    rset_t path;
+    route_path(ppn_model_msg(0, k, 0), msg_route(0, k), &path);
+    good[dst].w[0] |= path.w[0];
+    good[dst].w[1] |= path.w[1];
+    received[dst]++;
+  }
+  int all_good = ok, reports = ok, copies = ok, vectors = ok;
+  for (int c = 0; c < cycles && ok; c++)
+    for (int t = 0; t < 16; t++) {
+      if (ppn_model_sim_results(c, t, 0) != received[t] || ppn_model_sim_record_count(c, t) != 0) all_good = 0;
+      int how = ppn_model_sim_report_taken(c, t);
+      if (how != (t == 5 || t == 10 ? 3 : 1) && !(how == 2 && t != 5 && t != 10)) reports = 0;
+      for (int side = 0; side < 2; side++)
+        if (ppn_model_sim_decision_copy(c, t, side) != 1 ||
+            ppn_model_sim_report_copy(c, t, side) != ((t == 5 && side == 0) || (t == 10 && side == 1) ? -1 : 1))
+          copies = 0;
+      uint64_t w1 = (uint64_t)ppn_model_sim_report(c, t, 1);
+      uint64_t w2 = (uint64_t)ppn_model_sim_report(c, t, 2);
+      uint64_t want1 = c ? good[t].w[0] : 0;
+      uint64_t want2 = c ? good[t].w[1] & 0xFFFF : 0;
+      if (w1 != want1 || w2 != want2 || (uint64_t)ppn_model_sim_report(c, t, 0) != 0) vectors = 0;
+    }
+  result("sweep without fault: every message good", all_good, "a failure result");
+  result("sweep without fault: every tile's report taken, attachments internally", reports, "report intake");
+  result("sweep without fault: every copy arrives", copies, "copy lost");
+  result("sweep without fault: reports carry the previous cycle's good paths", vectors, "good vector");
+  snprintf(detail, sizeof detail, "detect %d local %d", ppn_model_sim_detect_cycle(), ppn_model_sim_local_cycle());
+  result("sweep without fault: nothing detected or named",
+         ppn_model_sim_detect_cycle() < 0 && ppn_model_sim_local_cycle() < 0, detail);
+}
+
+// fault_small.txt: message A 4 to 6 east east on instant 2, B 1 to 6 south east on instant 5;
+// A leaves router 5 east on ticks 8 to 10 and B on 11 to 13
+enum { RouteA = 0x31, RouteB = 0x36, Link45 = 38, Link56 = 40 };
+
+typedef struct {
+  const char *name;
+  int kind;
+  int site;
+  int tick;
+  int permanent;
+  int tile;
+  int cycle;
+  int good;
+  int records;
+  uint32_t record[2];
+} small_case_t;
+
+static void run_fault_small(void) {
+  const uint32_t omit_a = record_of(RouteA, 4, 1), corrupt_a = record_of(RouteA, 4, 2);
+  const uint32_t delay_a = record_of(RouteA, 4, 3), omit_b = record_of(RouteB, 1, 1);
+  const uint32_t corrupt_b = record_of(RouteB, 1, 2), delay_b = record_of(RouteB, 1, 3);
+  const small_case_t cases_small[] = {
+      {"drop on link 4>5: A omitted at 6", 1, Link45, 0, 1, 6, 1, 1, 1, {omit_a, 0}},
+      {"misroute on link 4>5: A omitted at 6", 4, Link45, 0, 1, 6, 1, 1, 1, {omit_a, 0}},
+      {"misroute on link 4>5: A turns north and ejects at 1", 4, Link45, 0, 1, 1, 1, 0, 1, {record_of(0, 4, 4), 0}},
+      {"corrupt on link 5>6: both corrupted in order", 2, Link56, 0, 1, 6, 1, 0, 2, {corrupt_a, corrupt_b}},
+      {"delay on link 5>6: both delayed in order", 3, Link56, 0, 1, 6, 3, 0, 2, {delay_a, delay_b}},
+      {"delay on tile 4: tail out of window, A corrupted", 3, 4, 0, 1, 6, 1, 1, 1, {corrupt_a, 0}},
+      {"delay on tile 4: second cycle still passes to the violation", 3, 4, 0, 1, 6, 2, 1, 1, {corrupt_a, 0}},
+      {"delay on tile 4: cut off in the third cycle, A omitted", 3, 4, 0, 1, 6, 3, 1, 1, {omit_a, 0}},
+      {"delay on link 4>5: A's tail loses to B's head at router 5", 3, Link45, 0, 1, 6, 2, 1, 1, {corrupt_a, 0}},
+      {"misroute on tile 4: A heads north off the mesh", 4, 4, 0, 1, 6, 1, 1, 1, {omit_a, 0}},
+      {"misroute on router 5: both omitted at 6", 4, 21, 0, 1, 6, 1, 0, 2, {omit_a, omit_b}},
+      {"misroute on router 5: A ejects at 1", 4, 21, 0, 1, 1, 1, 0, 1, {record_of(0, 4, 4), 0}},
+      {"misroute on router 5: B goes straight south and ejects at 9", 4, 21, 0, 1, 9, 1, 0, 1, {record_of(0, 1, 4), 0}},
+      {"one-tick drop of A's body: truncated, corrupted", 1, Link45, 7, 0, 6, 1, 1, 1, {corrupt_a, 0}},
+      {"one-tick drop of A's body: next cycle clean", 1, Link45, 7, 0, 6, 2, 2, 0, {0, 0}},
+      {"drop before the fault starts: cycle 0 clean", 1, Link45, 0, 1, 6, 0, 2, 0, {0, 0}},
+  };
+  if (ppn_model_load(case_path("fault_small.txt"))) {
+    result("fault_small loads", 0, ppn_model_error());
+    return;
+  }
+  for (size_t k = 0; k < sizeof cases_small / sizeof cases_small[0]; k++) {
+    const small_case_t *c = &cases_small[k];
+    ppn_model_stim_clear();
+    ppn_model_sim_clear();
+    ppn_model_sim_fault(c->kind, c->site, 1, c->tick, c->permanent);
+    int ok = ppn_model_sim_run(4) == 0;
+    char name[160], detail[256];
+    snprintf(name, sizeof name, "fault_small %s", c->name);
+    ok = ok && ppn_model_sim_results(c->cycle, c->tile, 0) == c->good &&
+         ppn_model_sim_record_count(c->cycle, c->tile) == c->records;
+    for (int i = 0; i < c->records; i++)
+      if ((uint32_t)ppn_model_sim_record(c->cycle, c->tile, i) != c->record[i]) ok = 0;
+    snprintf(detail, sizeof detail, "good %d, %d records, first %08x %08x", ppn_model_sim_results(c->cycle, c->tile, 0),
+             ppn_model_sim_record_count(c->cycle, c->tile), ppn_model_sim_record(c->cycle, c->tile, 0),
+             ppn_model_sim_record(c->cycle, c->tile, 1));
+    result(name, ok, detail);
+  }
+
+  // side effects worked out with the cases above
+  ppn_model_sim_clear();
+  ppn_model_sim_fault(3, 4, 1, 0, 1);
+  ppn_model_sim_run(4);
+  result("fault_small tile 4 delay: cut off from the second faulty cycle",
+         !ppn_model_sim_tile(1, 4, 2) && ppn_model_sim_tile(2, 4, 2) && ppn_model_sim_tile(3, 4, 2), "cut-off");
+  result("fault_small tile 4 delay: the poisoned tail collides in cycles 1 and 2", ppn_model_sim_counter(0) == 2,
+         "collisions");
+  ppn_model_sim_fault(3, Link45, 1, 0, 1);
+  ppn_model_sim_run(4);
+  result("fault_small link 4>5 delay: one collision per cycle", ppn_model_sim_counter(0) == 3, "collisions");
+  ppn_model_sim_fault(4, 4, 1, 0, 1);
+  ppn_model_sim_run(4);
+  result("fault_small tile 4 misroute: one route error per cycle", ppn_model_sim_counter(1) == 3, "route errors");
+}
+
+// faults on the sweep image with outcomes that follow from the schedule alone
+static void run_sweep_faults(void) {
+  char detail[256];
+  if (ppn_model_load(case_path("sweep.txt"))) return;
+
+  // router 5 drops everything: tile 5 sees only omissions, in delivery order
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_sim_fault(1, 21, 2, 0, 1);
+  ppn_model_sim_run(5);
+  int list[64], order[64], count = 0;
+  for (int k = 0; k < ppn_model_msg_count(0); k++)
+    if (ppn_model_msg(0, k, 1) == 5) list[count++] = k;
+  for (int i = 1; i < count; i++)
+    for (int j = i; j > 0 && ppn_model_msg(0, list[j], 5) < ppn_model_msg(0, list[j - 1], 5); j--) {
+      int swap = list[j];
+      list[j] = list[j - 1];
+      list[j - 1] = swap;
+    }
+  // nothing arrives, so each tick decides the first expectation in list order whose head window has closed
+  int done[64] = {0}, decided = 0;
+  for (int tick = 0; decided < count; tick++)
+    for (int i = 0; i < count; i++)
+      if (!done[i] && tick >= ppn_model_msg(0, list[i], 5) - ppn_model_msg(0, list[i], 3)) {
+        done[i] = 1;
+        order[decided++] = list[i];
+        break;
+      }
+  uint64_t expect[8] = {0};
+  int records_ok = ppn_model_sim_results(2, 5, 1) == count && ppn_model_sim_overflow(2, 5) == count - 12;
+  for (int i = 0; i < 12; i++) {
+    uint32_t record = record_of(msg_route(0, order[i]), ppn_model_msg(0, order[i], 0), 1);
+    if ((uint32_t)ppn_model_sim_record(2, 5, i) != record) records_ok = 0;
+    pack_bits(expect, 144 + 30 * i, 30, record);
+  }
+  expect[0] = (uint64_t)(count - 12) << 8 | 12ull << 16;
+  int report_ok = 1;
+  for (int w = 0; w < 8; w++)
+    if ((uint64_t)ppn_model_sim_report(3, 5, w) != expect[w]) report_ok = 0;
+  snprintf(detail, sizeof detail, "%d expectations, %d omissions, overflow %d", count,
+           ppn_model_sim_results(2, 5, 1), ppn_model_sim_overflow(2, 5));
+  result("sweep router 5 drop: tile 5 records its first twelve omissions, one a tick", records_ok, detail);
+  result("sweep router 5 drop: tile 5's next report carries them", report_ok && ppn_model_sim_report_taken(3, 5) == 3,
+         "report words");
+  result("sweep router 5 drop: named in cycle 3 as omission and fenced",
+         ppn_model_sim_detect_cycle() == 2 && ppn_model_sim_local_cycle() == 3 && ppn_model_sim_eval(3, 0) == 1 &&
+             ppn_model_sim_eval(3, 2) == 21 && ppn_model_sim_eval(3, 5) == 1 && ppn_model_sim_eval(3, 6) == 1 &&
+             ppn_model_sim_fenced(3, 21) == 1 && ppn_model_sim_eval(4, 0) == 0,
+         "diagnosis");
+
+  // a tile silent for one cycle looks like a dead tile to the diagnosis of the specification
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_stim_loss(7, 2, 0);
+  ppn_model_stim_loss(7, 2, 1);
+  ppn_model_sim_run(5);
+  result("sweep both decision copies to tile 7 lost: stopped one cycle",
+         !ppn_model_sim_tile(2, 7, 1) && ppn_model_sim_tile(3, 7, 1) && !ppn_model_sim_tile(4, 7, 1), "stop");
+  result("sweep tile 7 silent for a cycle is then named and fenced",
+         ppn_model_sim_eval(4, 0) == 1 && ppn_model_sim_eval(4, 2) == 7 && ppn_model_sim_tile(4, 7, 2) == 1,
+         "diagnosis");
+
+  // one-flit faults at ticks of report, probe and decision traffic fence and stop nothing
+  const int ticks[] = {20, 120, 180};
+  int quiet = 1, hits = 0;
+  ppn_model_stim_clear();
+  for (int kind = 1; kind <= 4 && quiet; kind++)
+    for (int site = 0; site < 80 && quiet; site++)
+      for (size_t k = 0; k < sizeof ticks / sizeof ticks[0]; k++) {
+        ppn_model_sim_clear();
+        ppn_model_sim_fault(kind, site, 2, ticks[k], 0);
+        ppn_model_sim_run(5);
+        if (ppn_model_sim_detect_cycle() >= 0) hits++;
+        for (int c = 0; c < 5; c++) {
+          if (ppn_model_sim_eval(c, 0)) quiet = 0;
+          for (int t = 0; t < 16; t++)
+            if (ppn_model_sim_tile(c, t, 1) || ppn_model_sim_tile(c, t, 2) || ppn_model_sim_tile(c, t, 3)) quiet = 0;
+        }
+        if (!quiet) {
+          snprintf(detail, sizeof detail, "kind %d site %d tick %d", kind, site, ticks[k]);
+          break;
+        }
+      }
+  if (quiet) snprintf(detail, sizeof detail, "%d of 960 detected", hits);
+  result("sweep one-flit faults name, fence and stop nothing", quiet && hits > 0, detail);
+}
+
+// every permanent fault on the sweep image, against the targets of the requirements
+static void run_sweep_targets(void) {
+  if (ppn_model_load(case_path("sweep.txt"))) return;
+  const int start = 2, cycles = 11;
+  int faults = 0, detected = 0, exact = 0, grouped = 0;
+  for (int kind = 1; kind <= 4; kind++)
+    for (int site = 0; site < 80; site++) {
+      ppn_model_stim_clear();
+      ppn_model_sim_clear();
+      ppn_model_sim_fault(kind, site, start, 0, 1);
+      ppn_model_sim_run(cycles);
+      faults++;
+      int detect = ppn_model_sim_detect_cycle();
+      if (detect >= start && detect - start <= 1) detected++;
+      for (int c = start; c < cycles; c++) {
+        int how = ppn_model_sim_eval(c, 0);
+        if (!how) continue;
+        if (how == 1 && ppn_model_sim_eval(c, 2) == site && c - start <= 7) exact++;
+        if (how == 2 && ppn_model_sim_eval(c, 1) <= 3) grouped++;
+        break;
+      }
+    }
+  char detail[160];
+  snprintf(detail, sizeof detail, "%d faults: %d detected within two cycles, %d named exactly within eight, %d groups",
+           faults, detected, exact, grouped);
+  printf("sweep prediction: %s\n", detail);
+  result("sweep prediction: at least 99% detected within two cycles", detected * 100 >= faults * 99, detail);
+  result("sweep prediction: at least 90% localized exactly within eight, the rest in groups of three",
+         exact * 100 >= faults * 90 && exact + grouped == faults, detail);
+}
+
+// mode sequence on agree.txt: bit 0 of the context selects mode 1, tile 3's cut-off tick is 39,
+// the branch instant 600
+static void run_mode_sequence(void) {
+  char detail[256];
+  if (ppn_model_load(case_path("agree.txt"))) {
+    result("agree loads", 0, ppn_model_error());
+    return;
+  }
+  const int cycles = 9;
+  int first_report_3 = -1;
+  for (int k = 0; k < ppn_model_msg_count(0); k++)
+    if (ppn_model_msg(0, k, 7) == 3 && ppn_model_msg(0, k, 0) == 3 &&
+        (first_report_3 < 0 || ppn_model_msg(0, k, 4) < first_report_3))
+      first_report_3 = ppn_model_msg(0, k, 4);
+  result("agree tile 3 cut-off tick 39, branch 600", first_report_3 == 39 && ppn_model_branch_instant(0) == 600,
+         "image changed");
+
+  struct {
+    const char *name;
+    int events[3][4];
+    int losses[2][3];
+    int modes[9];
+    int tile;
+    int tile_modes[9];
+  } runs[] = {
+      {"event on the cut-off tick counts in that cycle",
+       {{3, 1, 2, 39}, {3, 0, 5, 40}, {-1}},
+       {{-1}},
+       {0, 0, 0, 1, 1, 1, 1, 0, 0},
+       3,
+       {0, 0, 0, 1, 1, 1, 1, 0, 0}},
+      {"event a tick after the cut-off waits a cycle",
+       {{3, 1, 2, 40}, {-1}},
+       {{-1}},
+       {0, 0, 0, 0, 1, 1, 1, 1, 1},
+       3,
+       {0, 0, 0, 0, 1, 1, 1, 1, 1}},
+      {"event on the branch instant lands a cycle later on every tile",
+       {{9, 1, 2, 600}, {-1}},
+       {{-1}},
+       {0, 0, 0, 0, 1, 1, 1, 1, 1},
+       9,
+       {0, 0, 0, 0, 1, 1, 1, 1, 1}},
+      {"both copies lost: stop for one cycle, then rejoin",
+       {{-1}},
+       {{7, 3, 0}, {7, 3, 1}},
+       {0, 0, 0, 0, 0, 0, 0, 0, 0},
+       7,
+       {0, 0, 0, 0, -1, 0, 0, 0, 0}},
+      {"one copy lost: no stop",
+       {{-1}},
+       {{7, 3, 1}, {-1}},
+       {0, 0, 0, 0, 0, 0, 0, 0, 0},
+       7,
+       {0, 0, 0, 0, 0, 0, 0, 0, 0}},
+      {"a stopped tile's events miss the context",
+       {{7, 1, 4, 0}, {7, 0, 5, 0}, {-1}},
+       {{7, 3, 0}, {7, 3, 1}},
+       {0, 0, 0, 0, 0, 0, 0, 0, 0},
+       7,
+       {0, 0, 0, 0, -1, 0, 0, 0, 0}},
+      {"the same events from a running tile switch the mode",
+       {{7, 1, 4, 0}, {7, 0, 5, 0}, {-1}},
+       {{-1}},
+       {0, 0, 0, 0, 0, 1, 0, 0, 0},
+       7,
+       {0, 0, 0, 0, 0, 1, 0, 0, 0}},
+      {"a tile that missed a switch rejoins in the network's mode",
+       {{3, 1, 2, 0}, {-1}},
+       {{12, 2, 0}, {12, 2, 1}},
+       {0, 0, 0, 1, 1, 1, 1, 1, 1},
+       12,
+       {0, 0, 0, -1, 1, 1, 1, 1, 1}},
+  };
+  for (size_t r = 0; r < sizeof runs / sizeof runs[0]; r++) {
+    ppn_model_stim_clear();
+    for (int e = 0; e < 3 && runs[r].events[e][0] >= 0; e++)
+      ppn_model_stim_event(runs[r].events[e][0], runs[r].events[e][1], runs[r].events[e][2], runs[r].events[e][3]);
+    for (int l = 0; l < 2 && runs[r].losses[l][0] >= 0; l++)
+      ppn_model_stim_loss(runs[r].losses[l][0], runs[r].losses[l][1], runs[r].losses[l][2]);
+    int ok = ppn_model_mode_run(cycles) == 0;
+    char got[64] = "", got_tile[64] = "";
+    for (int c = 0; c < cycles; c++) {
+      if (ppn_model_mode_of(c) != runs[r].modes[c]) ok = 0;
+      if (ppn_model_mode_tile(c, runs[r].tile) != runs[r].tile_modes[c]) ok = 0;
+      snprintf(got + strlen(got), sizeof got - strlen(got), "%d", ppn_model_mode_of(c));
+      snprintf(got_tile + strlen(got_tile), sizeof got_tile - strlen(got_tile), "%d ",
+               ppn_model_mode_tile(c, runs[r].tile));
+    }
+    char name[160];
+    snprintf(name, sizeof name, "mode sequence: %s", runs[r].name);
+    snprintf(detail, sizeof detail, "network %s, tile %d: %s", got, runs[r].tile, got_tile);
+    result(name, ok, detail);
+
+    // the flit-level simulation must agree with the message-level run
+    ppn_model_sim_clear();
+    int same = ppn_model_sim_run(cycles) == 0;
+    for (int c = 0; c < cycles && same; c++) {
+      if (ppn_model_sim_mode(c) != ppn_model_mode_of(c) || ppn_model_sim_context(c) != ppn_model_mode_context(c))
+        same = 0;
+      for (int t = 0; t < 16; t++)
+        if (ppn_model_sim_tile(c, t, 0) != ppn_model_mode_tile(c, t)) same = 0;
+    }
+    snprintf(name, sizeof name, "flit simulation agrees: %s", runs[r].name);
+    result(name, same, "modes or stops differ");
+  }
+}
+
+// the diagnosis algorithm on reports written here
+static void diag_report(const uint32_t *records, int count, uint64_t good_lo, uint64_t good_hi) {
+  uint64_t words[8] = {0};
+  words[0] = (uint64_t)count << 16;
+  words[1] = good_lo;
+  words[2] = good_hi & 0xFFFF;
+  for (int i = 0; i < count; i++) pack_bits(words, 144 + 30 * i, 30, records[i]);
+  for (int w = 0; w < 8; w++) ppn_model_diag_word(w, (long long)words[w]);
+}
+
+static void run_diag(void) {
+  char detail[256];
+  // path of route 0x31 from tile 4: tile 4, routers 4, 5, 6, links 4>5 and 5>6
+  const int path[6] = {4, 20, 21, 22, Link45, Link56};
+  const uint32_t omit = record_of(RouteA, 4, 1);
+  ppn_model_diag_reset(1, 1, 4, 2);
+  int kinds = 0;
+  for (int c = 0; c < 4; c++) {
+    diag_report(&omit, 1, 0, 0);
+    ppn_model_diag_take(6);
+    kinds = kinds * 4 + ppn_model_diag_evaluate();
+  }
+  int rising = 1;
+  for (int i = 0; i < 6; i++)
+    if (ppn_model_diag_suspicion(path[i]) != 4) rising = 0;
+  result("diag four cycles of one record: every resource on the path at 4", rising, "suspicion");
+  snprintf(detail, sizeof detail, "kinds %x, group %d %d %d %d", kinds, ppn_model_diag_out(1), ppn_model_diag_out(2),
+           ppn_model_diag_out(3), ppn_model_diag_out(4));
+  result("diag equal suspicion gives the group of the three lowest ids",
+         kinds == 2 && ppn_model_diag_out(0) == 2 && ppn_model_diag_out(1) == 3 && ppn_model_diag_out(2) == 4 &&
+             ppn_model_diag_out(3) == 20 && ppn_model_diag_out(4) == 21,
+         detail);
+
+  // good paths clear everything but link 4>5, which then leads by two
+  uint64_t lo = 0, hi = 0;
+  for (int i = 0; i < 6; i++)
+    if (path[i] != Link45) {
+      if (path[i] < 64)
+        lo |= 1ull << path[i];
+      else
+        hi |= 1ull << (path[i] - 64);
+    }
+  diag_report(&omit, 1, lo, hi);
+  ppn_model_diag_take(6);
+  int second = ppn_model_diag_take(6);
+  ppn_model_diag_evaluate();
+  snprintf(detail, sizeof detail, "kind %d id %d class %d, s %d and %d", ppn_model_diag_out(0), ppn_model_diag_out(2),
+           ppn_model_diag_out(5), ppn_model_diag_suspicion(Link45), ppn_model_diag_suspicion(4));
+  result("diag a second copy of a tile is ignored", second == 0, "taken twice");
+  result("diag link 4>5 rises to 5, the rest decay to 3, link named as omission, others cleared",
+         ppn_model_diag_out(0) == 1 && ppn_model_diag_out(2) == Link45 && ppn_model_diag_out(5) == 1 &&
+             ppn_model_diag_suspicion(Link45) == 5 && ppn_model_diag_suspicion(4) == 0 &&
+             ppn_model_diag_suspicion(22) == 0,
+         detail);
+
+  // a fenced resource freezes and blocks records over it; route zero charges nothing
+  ppn_model_diag_fence(Link45, 1);
+  uint32_t records[3] = {omit, record_of(0, 9, 4), record_of(RouteB, 1, 2)};
+  diag_report(records, 3, 0, 0);
+  ppn_model_diag_take(6);
+  ppn_model_diag_evaluate();
+  snprintf(detail, sizeof detail, "s link %d, router 5 %d, router 1 %d, tile 9 %d", ppn_model_diag_suspicion(Link45),
+           ppn_model_diag_suspicion(21), ppn_model_diag_suspicion(17), ppn_model_diag_suspicion(9));
+  result("diag fenced link frozen, record over it ignored, route zero ignored, B's path charged",
+         ppn_model_diag_suspicion(Link45) == 5 && ppn_model_diag_suspicion(4) == 0 &&
+             ppn_model_diag_suspicion(9) == 0 && ppn_model_diag_suspicion(17) == 1 &&
+             ppn_model_diag_suspicion(21) == 1 && ppn_model_diag_charged(Link56) == 1 &&
+             ppn_model_diag_charged(Link45) == 0 && ppn_model_diag_out(0) == 0,
+         detail);
+
+  // weight 15 and twenty-four records saturate at 255, and a decay of 3 takes 3 off
+  ppn_model_diag_reset(15, 3, 4, 2);
+  uint32_t many[12];
+  for (int i = 0; i < 12; i++) many[i] = omit;
+  diag_report(many, 12, 0, 0);
+  ppn_model_diag_take(6);
+  diag_report(many, 12, 0, 0);
+  ppn_model_diag_take(7);
+  ppn_model_diag_evaluate();
+  int saturated = ppn_model_diag_suspicion(Link45) == 255;
+  ppn_model_diag_evaluate();
+  snprintf(detail, sizeof detail, "s %d", ppn_model_diag_suspicion(Link45));
+  result("diag saturates at 255 and decays by DIAG_DECAY", saturated && ppn_model_diag_suspicion(Link45) == 252 &&
+                                                              ppn_model_diag_out(0) == 2,
+         detail);
+}
+
 int main(int argc, char **argv) {
   if (argc > 1) case_dir = argv[1];
   run_cases();
@@ -512,6 +1095,13 @@ int main(int argc, char **argv) {
   run_basic();
   run_images();
   run_dense();
+  run_sweep_image();
+  run_sweep_clean();
+  run_fault_small();
+  run_sweep_faults();
+  run_sweep_targets();
+  run_mode_sequence();
+  run_diag();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -50,6 +50,145 @@ package ppn_model_dpi_pkg;
     input int flits
   );
 
+  import "DPI-C" function int ppn_model_eval_tick();
+  import "DPI-C" function int ppn_model_branch_instant(input int mode);
+
+  // stimulus shared by the mode sequence and the fault simulation
+  import "DPI-C" function void ppn_model_stim_clear();
+  import "DPI-C" function int ppn_model_stim_event(
+    input int tile,
+    input int value,
+    input int cycle,
+    input int tick
+  );
+  import "DPI-C" function int ppn_model_stim_loss(
+    input int tile,
+    input int cycle,
+    input int side
+  );
+
+  // mode sequence
+  import "DPI-C" function int ppn_model_mode_run(input int cycles);
+  import "DPI-C" function int ppn_model_mode_of(input int cycle);
+  import "DPI-C" function int ppn_model_mode_context(input int cycle);
+  import "DPI-C" function int ppn_model_mode_tile(
+    input int cycle,
+    input int tile
+  );
+
+  // diagnosis on reports given by the testbench
+  import "DPI-C" function void ppn_model_diag_reset(
+    input int weight,
+    input int decay,
+    input int threshold,
+    input int margin
+  );
+  import "DPI-C" function void ppn_model_diag_word(
+    input int idx,
+    input longint value
+  );
+  import "DPI-C" function int ppn_model_diag_take(input int src);
+  import "DPI-C" function int ppn_model_diag_fence(
+    input int res,
+    input int fenced
+  );
+  import "DPI-C" function int ppn_model_diag_evaluate();
+  import "DPI-C" function int ppn_model_diag_out(input int field);
+  import "DPI-C" function int ppn_model_diag_suspicion(input int res);
+  import "DPI-C" function int ppn_model_diag_charged(input int res);
+
+  // flit-level fault simulation
+  import "DPI-C" function void ppn_model_sim_clear();
+  import "DPI-C" function int ppn_model_sim_fault(
+    input int kind,
+    input int site,
+    input int cycle,
+    input int tick,
+    input int permanent
+  );
+  import "DPI-C" function void ppn_model_sim_epoch(input longint epoch);
+  import "DPI-C" function int ppn_model_sim_tx_word(
+    input int tile,
+    input int port,
+    input int word,
+    input longint value
+  );
+  import "DPI-C" function int ppn_model_sim_diag_config(
+    input int weight,
+    input int decay,
+    input int threshold,
+    input int margin
+  );
+  import "DPI-C" function int ppn_model_sim_fault_code(
+    input int res,
+    input int code
+  );
+  import "DPI-C" function int ppn_model_sim_run(input int cycles);
+  import "DPI-C" function int ppn_model_sim_detect_cycle();
+  import "DPI-C" function int ppn_model_sim_local_cycle();
+  import "DPI-C" function int ppn_model_sim_eval(
+    input int cycle,
+    input int field
+  );
+  import "DPI-C" function int ppn_model_sim_results(
+    input int cycle,
+    input int tile,
+    input int result
+  );
+  import "DPI-C" function int ppn_model_sim_record(
+    input int cycle,
+    input int tile,
+    input int idx
+  );
+  import "DPI-C" function int ppn_model_sim_record_count(
+    input int cycle,
+    input int tile
+  );
+  import "DPI-C" function int ppn_model_sim_overflow(
+    input int cycle,
+    input int tile
+  );
+  import "DPI-C" function longint ppn_model_sim_report(
+    input int cycle,
+    input int tile,
+    input int word
+  );
+  import "DPI-C" function int ppn_model_sim_report_copy(
+    input int cycle,
+    input int tile,
+    input int side
+  );
+  import "DPI-C" function int ppn_model_sim_report_taken(
+    input int cycle,
+    input int tile
+  );
+  import "DPI-C" function int ppn_model_sim_decision_copy(
+    input int cycle,
+    input int tile,
+    input int side
+  );
+  import "DPI-C" function longint ppn_model_sim_decision(input int cycle);
+  import "DPI-C" function int ppn_model_sim_tile(
+    input int cycle,
+    input int tile,
+    input int field
+  );
+  import "DPI-C" function int ppn_model_sim_mode(input int cycle);
+  import "DPI-C" function int ppn_model_sim_context(input int cycle);
+  import "DPI-C" function int ppn_model_sim_suspicion(
+    input int cycle,
+    input int res
+  );
+  import "DPI-C" function int ppn_model_sim_fenced(
+    input int cycle,
+    input int res
+  );
+  import "DPI-C" function int ppn_model_sim_charged(
+    input int cycle,
+    input int res
+  );
+  import "DPI-C" function int ppn_model_sim_counter(input int which);
+
   // testbench helpers in tb_files.c
   import "DPI-C" function string tb_glob(
     input string pattern,
@@ -67,5 +206,30 @@ package ppn_model_dpi_pkg;
   localparam int MsgHops = 6;
   localparam int MsgKind = 7;
   localparam int MsgRouters = 8;
+
+  // fault kinds of ppn_model_sim_fault
+  localparam int FaultNone = 0;
+  localparam int FaultDrop = 1;
+  localparam int FaultCorrupt = 2;
+  localparam int FaultDelay = 3;
+  localparam int FaultMisroute = 4;
+
+  // ppn_model_sim_eval and ppn_model_diag_out fields, and the kinds of field 0
+  localparam int EvalKind = 0;
+  localparam int EvalCount = 1;
+  localparam int EvalId0 = 2;
+  localparam int EvalId1 = 3;
+  localparam int EvalId2 = 4;
+  localparam int EvalClass = 5;
+  localparam int EvalFence = 6;
+  localparam int EvalNone = 0;
+  localparam int EvalNamed = 1;
+  localparam int EvalGroup = 2;
+
+  // ppn_model_sim_tile fields
+  localparam int TileMode = 0;
+  localparam int TileStopped = 1;
+  localparam int TileCutOff = 2;
+  localparam int TileFailSilent = 3;
 
 endpackage
