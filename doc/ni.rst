@@ -6,19 +6,19 @@ runs on the tile clock and turns AXI bursts into word commands. Its NoC side
 runs on ``clk_noc`` and owns everything else: sixteen TX and sixteen RX message
 buffers, the BE send and receive queues, the injector, the ejector, the BE
 route table and the tile registers. The two sides meet only in four
-asynchronous FIFOs (``ppn_afifo``) and three level synchronizers
-(``ppn_sync``, ``ppn_rst_sync``).
+asynchronous FIFOs (``ppn_afifo``), three level synchronizers (``ppn_sync``)
+and two reset synchronizers (``ppn_rst_sync``).
 
 =====================  ================================================================
 module                 contents
 =====================  ================================================================
 ``ppn_ni``             crossings, reset views, route table, sub-module wiring
-``ppn_ni_axi``         tile side: decode, burst rules, outstanding IDs, B and R ports
+``ppn_ni_axi``         tile side: decode, burst rules, outstanding IDs, B and R ports, idle
 ``ppn_ni_exec``        NoC side executor: write beats, read runs, tile registers
 ``ppn_ni_txbuf``       TX buffer RAM (``ppn_ram_sp`` 256x64), published copy per buffer
 ``ppn_ni_rxbuf``       RX buffer RAM (``ppn_ram_1r1w`` 256x64), status, publication
 ``ppn_ni_inject``      TT and BE injection, CRC, credits toward the router
-``ppn_ni_eject``       TT checks and publication, BE VC buffers and drain
+``ppn_ni_eject``       TT checks, arrival reports, publication, BE VC buffers and drain
 ``ppn_ni_beq``         packet queue with commit and roll-back, used for both BE queues
 ``ppn_ni_pkg``         address map and internal command types
 =====================  ================================================================
@@ -26,36 +26,46 @@ module                 contents
 Ports
 -----
 
-The module takes ``Cfg``, ``TileId``, ``axi_req_t`` and ``axi_rsp_t``. The
-AXI structs must have the field names of ``ppn_axi_req_t`` and
-``ppn_axi_rsp_t``. Only address bits 15:0 decode, and an address with a
-higher bit set ends with DECERR.
+The module takes ``Cfg``, ``TileId``, ``CollectReports``, ``axi_req_t`` and
+``axi_rsp_t``. ``CollectReports`` (default 0) builds the report sink and is
+set at the two manager attachments only. The AXI structs must have the field
+names of ``ppn_axi_req_t`` and ``ppn_axi_rsp_t``. Only address bits 15:0
+decode, and an address with a higher bit set ends with DECERR.
 
-======================  ===  ===================  =========  ===============================================
-port                    dir  type                 clock      meaning
-======================  ===  ===================  =========  ===============================================
-``clk_i``, ``rst_ni``   in   logic                own        NoC clock and reset
-``aclk_i``              in   logic                own        tile clock
-``aresetn_i``           in   logic                async      tile reset
-``axi_req_i``           in   ``axi_req_t``        tile       AXI4 request
-``axi_rsp_o``           out  ``axi_rsp_t``        tile       AXI4 response, B and R from registers
-``irq_o``               out  logic                tile       tile interrupt, level
-``time_i``              in   ``ppn_time_t``       NoC        the tile's time base
-``inj_cmd_i``           in   ``ppn_inj_cmd_t``    NoC        TT message command, valid on its instant
-``sync_cmd_i``          in   ``ppn_sync_cmd_t``   NoC        start-up sync command, valid on its instant
-``out_flit_o``          out  ``ppn_flit_t``       NoC        flit toward the guardian, registered
-``out_credit_i``        in   ``ppn_credit_t``     NoC        router local input credits via the guardian
-``in_flit_i``           in   ``ppn_flit_t``       NoC        flit from the router's local output
-``in_credit_o``         out  ``ppn_credit_t``     NoC        credit pulse and empty level per ejector VC
-``sync_rx_o``           out  ``ppn_sync_rx_t``    NoC        accepted sync message on its publish tick
-``cfg_req_i``           in   ``ppn_cfg_req_t``    NoC        config bus, target CfgRoute
-``cfg_rsp_o``           out  ``ppn_cfg_rsp_t``    NoC        one ack the cycle after a request for this tile
-``tile_status_i``       in   logic [15:0]         NoC        TILE_STATUS bits
-``events_o``            out  logic [7:0]          NoC        EVENTS register
-``be_drop_o``           out  logic                NoC        pulse per BE flit dropped at the ejector
-``tt_enable_i``         in   logic                NoC        TT commands on ``inj_cmd_i`` are started only while 1
-``be_stall_limit_i``    in   logic [15:0]         NoC        BE_STALL_LIMIT, cycles
-======================  ===  ===================  =========  ===============================================
+=====================  ===  ======================  =====  =====================================================
+port                   dir  type                    clock  meaning
+=====================  ===  ======================  =====  =====================================================
+``clk_i``, ``rst_ni``  in   logic                   own    NoC clock and reset
+``aclk_i``             in   logic                   own    tile clock
+``aresetn_i``          in   logic                   async  tile reset
+``axi_req_i``          in   ``axi_req_t``           tile   AXI4 request
+``axi_rsp_o``          out  ``axi_rsp_t``           tile   AXI4 response, B and R from registers
+``irq_o``              out  logic                   tile   tile interrupt, level
+``time_i``             in   ``ppn_time_t``          NoC    the tile's time base
+``inj_cmd_i``          in   ``ppn_inj_cmd_t``       NoC    TT message command, valid on its instant
+``sync_cmd_i``         in   ``ppn_sync_cmd_t``      NoC    start-up sync command, valid on its instant
+``report_i``           in   ``ppn_payload_t``       NoC    tile report, payload of port 18 messages
+``decision_word_i``    in   logic [63:0]            NoC    decision word 0, payload of port 19 messages
+``out_flit_o``         out  ``ppn_flit_t``          NoC    flit toward the guardian, registered
+``out_credit_i``       in   ``ppn_credit_t``        NoC    router local input credits via the guardian
+``in_flit_i``          in   ``ppn_flit_t``          NoC    flit from the router's local output
+``in_credit_o``        out  ``ppn_credit_t``        NoC    credit pulse and empty level per ejector VC
+``sync_rx_o``          out  ``ppn_sync_rx_t``       NoC    accepted sync message on its publish tick
+``report_rx_o``        out  ``ppn_msg_rx_t``        NoC    accepted report on its publish tick, zero
+                                                           unless ``CollectReports`` is set
+``decision_rx_o``      out  ``ppn_msg_rx_t``        NoC    accepted decision on its publish tick
+``arrival_head_o``     out  ``ppn_arrival_head_t``  NoC    TT head taken by the ejector
+``arrival_end_o``      out  ``ppn_arrival_end_t``   NoC    end of that TT message, on its publish tick
+``rx_class_i``         in   logic [2:0]             NoC    monitor class code, sampled with ``arrival_end_o``
+``cfg_req_i``          in   ``ppn_cfg_req_t``       NoC    config bus, target CfgRoute
+``cfg_rsp_o``          out  ``ppn_cfg_rsp_t``       NoC    one ack the cycle after a request for this tile
+``tile_status_i``      in   logic [15:0]            NoC    TILE_STATUS bits
+``events_o``           out  logic [7:0]             NoC    EVENTS register
+``be_drop_o``          out  logic                   NoC    pulse per BE flit dropped at the ejector
+``tt_enable_i``        in   logic                   NoC    TT commands on ``inj_cmd_i`` are started only while 1
+``be_stall_limit_i``   in   logic [15:0]            NoC    BE_STALL_LIMIT, cycles
+``tile_idle_o``        out  logic                   NoC    tile side idle, level (see Tile idle)
+=====================  ===  ======================  =====  =====================================================
 
 Tile side
 ---------
@@ -131,13 +141,26 @@ while a message is in flight, a port above 19, or ``inj_cmd_i`` with
 ``tt_enable_i`` low is ignored. When both commands arrive on one tick,
 ``inj_cmd_i`` wins. ``sync_cmd_i`` does not depend on ``tt_enable_i``.
 
-=========  ======  =============================================================
+=========  ======  ===================================================================
 port       kind    payload
-=========  ======  =============================================================
-0 to 15    0       TX buffer ``port``, published copy, ``words_m1 + 1`` words
+=========  ======  ===================================================================
+0 to 15    0       TX buffer ``port``, published copy
 16         1       word 0 ``now`` on tick ``i``, word 1 ``{cycle, tick}`` on tick ``i``
-17 to 19   2 to 4  zero words (probe, report and decision sources are not built)
-=========  ======  =============================================================
+17         2       word 0 ``now`` on tick ``i`` (probe)
+18         3       word ``k`` is ``report_i[k]`` as it stands on tick ``i + 1 + k``
+19         4       word 0 is ``decision_word_i`` as it stands on tick ``i + 1``
+=========  ======  ===================================================================
+
+Every scheduled message has ``words_m1 + 1`` payload words, and words the
+table does not name are zero. The schedule gives probes one word, reports
+eight and decisions two. The head's kind follows from the port alone.
+
+Report and decision words are read on the tick their flit is formed, not
+latched with the command, so the monitor can sample the event levels on the
+cut-off tick ``i`` itself and the manager can latch the decision on its first
+decision slot. ``report_i`` must hold from tick ``i + 1`` until the message's
+last payload word, and ``decision_word_i`` on tick ``i + 1``. In the tile both
+hold far longer, until the next boundary and the end of the cycle.
 
 A start-up sync takes its route from the BE route table entry for its
 destination and carries ``startup`` set, mode 0, the low cycle bits as
@@ -154,15 +177,57 @@ count is restored whenever the ``empty`` level of that VC is set.
 Ejection
 --------
 
-A TT message is checked as it arrives. It is published when the tail's bits
+A TT message is checked as it arrives. It is complete when the tail's bits
 31:0 equal the CRC, bits 63:32 are zero, no flit was poisoned, the flits were
-contiguous, the payload count equals ``words``, ``dst`` is the own tile and
-the port fits the kind (data for 0 to 15, sync for 16). The publication is
-made exactly four ticks after the tail was on ``in_flit_i``, which is tick
-``L`` of the specification, and word 9 is ``time_i.now`` of that tick. A
-sync message is handed to ``sync_rx_o`` on that tick instead. Messages for
-ports 17 to 19 are dropped, since their sinks are not built. The class code
-in word 8 is zero.
+contiguous and the payload count equals ``words`` (1 to 8). A complete
+message whose ``dst`` is the own tile and whose port fits its kind is
+accepted. Its publication is made exactly four ticks after the tail was on
+``in_flit_i``, which is tick ``L`` of the specification.
+
+=========  ======  ================================================================
+port       kind    publication
+=========  ======  ================================================================
+0 to 15    0       RX buffer ``port``, with RX_NEW
+16         1       ``sync_rx_o``
+17         2       none: the monitor classifies the probe from the arrival report
+18         3       ``report_rx_o`` with ``src`` and every payload word, where
+                   ``CollectReports`` is set
+19         4       ``decision_rx_o`` with ``src`` and word 0
+=========  ======  ================================================================
+
+Words of ``report_rx_o`` beyond the message's length, and every word of
+``decision_rx_o`` but word 0, are zero. Internal sinks are written to no RX
+buffer and set no RX_NEW. In an RX publication word 9 is ``time_i.now`` and
+the class code in word 8 is ``rx_class_i``, both of the publish tick.
+
+Report words 0 and 1 travel with the publication like the sync words. Words 2
+to 7 are collected in one register of 384 bits, written only by report
+messages. The register needs no second copy, because the next message's word 2
+reaches it on the publish tick at the earliest, after it has been read.
+Without ``CollectReports`` the register is not built and ``report_rx_o`` is
+zero.
+
+Arrival reports
+~~~~~~~~~~~~~~~
+
+The monitor sees every TT message, whatever its port, kind or fate.
+``arrival_head_o`` is valid on the tick a TT head flit without poison is on
+``in_flit_i`` and carries the head word as received. The message ends on the
+first following flit that is not one of its payload words: the tail, a
+missing flit, a BE flit, a poisoned flit, a payload word beyond ``words``, or
+the next head. ``arrival_end_o`` is valid four ticks after that flit, so on
+tick ``L`` for a message that ends with its tail, exactly once per
+``arrival_head_o``.
+
+==========  =============================================================
+field       meaning
+==========  =============================================================
+``crc_ok``  the message is complete (above)
+``dst_ok``  the head's ``dst`` is the own tile
+==========  =============================================================
+
+A message whose head never arrives gives no report. A NoC reset drops the
+reports of messages still open.
 
 BE flits enter two ``vc_depth`` FIFOs, and each pop returns a credit. The
 drain moves one packet at a time into the receive queue, alternating VCs at
@@ -173,6 +238,23 @@ head that finds room clears it. While the tile side is in reset every head is
 dropped. A dropped packet pulses ``be_drop_o`` once per flit. A packet with a
 bad CRC, a poisoned flit, a wrong length or another destination is rolled
 back without a drop pulse.
+
+Tile idle
+---------
+
+A transaction is open from its AW or AR handshake until its B handshake or
+the handshake of its last R beat. ``ppn_ni_axi`` counts open transactions
+and drives a flop that is high when the count after the current edge is zero,
+so it falls on the clock edge of an AW or AR handshake. The flop reaches
+``clk_noc`` through a two-stage ``ppn_sync``. ``tile_idle_o`` is that
+synchronized level while the write-beat and read-command FIFOs show empty on
+the NoC side.
+
+``tile_idle_o`` therefore falls at most three NoC cycles after an accepted AW
+or AR and rises at most three NoC cycles after the last response handshake.
+A transaction whose AW or AR is still waiting for READY is not open. A tile
+in reset has nothing open. The NoC reset holds ``tile_idle_o`` low, and it
+stays low for the two cycles the synchronizer needs after the reset.
 
 Registers
 ---------
@@ -217,17 +299,49 @@ the stall limit, and a tile reset and a NoC reset in mid-traffic with an
 access right after each. A directed case cuts a 256-beat read and a half-written
 burst with a NoC reset and requires SLVERR for both.
 
-==================================  ==========================================================
-command                             result
-==================================  ==========================================================
-``make test TEST=ni SEED=1`` to 5   PASS, 1,600 to 2,900 TT messages, about 600 RX
-                                    publications and 1,500 AXI bursts checked per seed
-``make lint``, ``make elab``        ``ppn_ni`` clean (with the project waivers)
-==================================  ==========================================================
+The monitor and manager side is checked as follows.
+
+* A model of the ejection link opens a message on every TT head and closes it
+  on the first flit that is not one of its payload words. It predicts every
+  ``arrival_head_o`` and every ``arrival_end_o`` with ``crc_ok`` and
+  ``dst_ok`` for good, bad-CRC, short, poisoned, cut and wrong-destination
+  messages, and ``report_rx_o`` and ``decision_rx_o`` on the publish tick of
+  each accepted report and decision, including back-to-back reports and
+  internal ports whose kind does not fit.
+* ``rx_class_i`` takes a new random value on every tick, and every RX read
+  compares the class code with the value driven on the message's publish tick.
+* ``report_i`` and ``decision_word_i`` change on every tick except while the
+  injector may read them, and probe, report and decision payloads must equal
+  ``now`` on the command's tick and the values held from the next tick on.
+* A count of open transactions, taken from the handshakes on the tile port,
+  must match ``tile_idle_o`` whenever it has been steady for four NoC cycles,
+  and a directed case holds B and then R back while it checks the level.
+* A second NI with ``CollectReports`` clear runs on the same inputs. Its
+  ``report_rx_o`` must stay zero and its other outputs must match, except
+  payload and read data of buffers never written and hand-over contents that
+  are not valid.
+
+The unit test binary is built with ``make unit-build-ni`` and run with the
+arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
++verilator+rand+reset+2``).
+
+===============================================  =======================================================
+command                                          result
+===============================================  =======================================================
+``Vtb_ni``, ``n`` = 1 to 20                      PASS, 1,700 to 3,900 TT messages, about 620 RX
+                                                 publications, 960 arrival reports, 48 to 75 reports and
+                                                 29 to 62 decisions taken and 1,100 to 1,300 rises of
+                                                 ``tile_idle_o`` checked per seed
+``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
+                                                 project waivers)
+``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS
+===============================================  =======================================================
 
 Known limits
 ------------
 
-The probe, tile report and decision sources and sinks are not built. The RX
-status class code is always zero until the monitor lands. AW for BE_TX waits
-for room for nine flits whatever the packet's size.
+AW for BE_TX waits for room for nine flits whatever the packet's size. The
+FIFO term of ``tile_idle_o`` cannot change the level in the unit test: every
+FIFO entry belongs to an open transaction, so removing the term leaves the
+test passing. A report shorter than eight words is handed over with the
+missing words zero. A head whose ``words`` exceeds eight is never complete.

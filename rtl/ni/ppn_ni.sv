@@ -1,34 +1,43 @@
 module ppn_ni #(
     parameter ppn_pkg::ppn_cfg_t Cfg = ppn_pkg::PpnDefaultCfg,
     parameter int unsigned TileId = 0,
+    parameter bit CollectReports = 1'b0,
     parameter type axi_req_t = ppn_pkg::ppn_axi_req_t,
     parameter type axi_rsp_t = ppn_pkg::ppn_axi_rsp_t
 ) (
-    input  logic                                       clk_i,
+    input  logic                                            clk_i,
     // the assertions use the resets as disable conditions
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       rst_ni,
+    input  logic                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                       aclk_i,
-    input  logic                                       aresetn_i,
-    input  axi_req_t                                   axi_req_i,
-    output axi_rsp_t                                   axi_rsp_o,
-    output logic                                       irq_o,
-    input  ppn_pkg::ppn_time_t                         time_i,
-    input  ppn_pkg::ppn_inj_cmd_t                      inj_cmd_i,
-    input  ppn_pkg::ppn_sync_cmd_t                     sync_cmd_i,
-    output ppn_pkg::ppn_flit_t                         out_flit_o,
-    input  ppn_pkg::ppn_credit_t                       out_credit_i,
-    input  ppn_pkg::ppn_flit_t                         in_flit_i,
-    output ppn_pkg::ppn_credit_t                       in_credit_o,
-    output ppn_pkg::ppn_sync_rx_t                      sync_rx_o,
-    input  ppn_pkg::ppn_cfg_req_t                      cfg_req_i,
-    output ppn_pkg::ppn_cfg_rsp_t                      cfg_rsp_o,
-    input  logic                   [             15:0] tile_status_i,
-    output logic                   [ppn_pkg::CtxW-1:0] events_o,
-    output logic                                       be_drop_o,
-    input  logic                                       tt_enable_i,
-    input  logic                   [             15:0] be_stall_limit_i
+    input  logic                                            aclk_i,
+    input  logic                                            aresetn_i,
+    input  axi_req_t                                        axi_req_i,
+    output axi_rsp_t                                        axi_rsp_o,
+    output logic                                            irq_o,
+    input  ppn_pkg::ppn_time_t                              time_i,
+    input  ppn_pkg::ppn_inj_cmd_t                           inj_cmd_i,
+    input  ppn_pkg::ppn_sync_cmd_t                          sync_cmd_i,
+    output ppn_pkg::ppn_flit_t                              out_flit_o,
+    input  ppn_pkg::ppn_credit_t                            out_credit_i,
+    input  ppn_pkg::ppn_flit_t                              in_flit_i,
+    output ppn_pkg::ppn_credit_t                            in_credit_o,
+    output ppn_pkg::ppn_sync_rx_t                           sync_rx_o,
+    output ppn_pkg::ppn_arrival_head_t                      arrival_head_o,
+    output ppn_pkg::ppn_arrival_end_t                       arrival_end_o,
+    input  logic                       [               2:0] rx_class_i,
+    input  ppn_pkg::ppn_payload_t                           report_i,
+    input  logic                       [ppn_pkg::DataW-1:0] decision_word_i,
+    output ppn_pkg::ppn_msg_rx_t                            report_rx_o,
+    output ppn_pkg::ppn_msg_rx_t                            decision_rx_o,
+    input  ppn_pkg::ppn_cfg_req_t                           cfg_req_i,
+    output ppn_pkg::ppn_cfg_rsp_t                           cfg_rsp_o,
+    input  logic                       [              15:0] tile_status_i,
+    output logic                       [ ppn_pkg::CtxW-1:0] events_o,
+    output logic                                            be_drop_o,
+    input  logic                                            tt_enable_i,
+    input  logic                       [              15:0] be_stall_limit_i,
+    output logic                                            tile_idle_o
 );
 
   import ppn_pkg::*;
@@ -151,10 +160,12 @@ module ppn_ni #(
       .rdata_o (r_pop)
   );
 
-  // levels toward the tile clock
+  // levels across the crossing
   logic be_room;
   logic be_room_tile;
   logic irq_noc;
+  logic idle_tile;
+  logic idle_noc;
 
   ppn_sync u_be_room_sync (
       .clk_i (aclk_i),
@@ -169,6 +180,15 @@ module ppn_ni #(
       .d_i   (irq_noc),
       .q_o   (irq_o)
   );
+
+  ppn_sync u_idle_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (idle_tile),
+      .q_o   (idle_noc)
+  );
+
+  assign tile_idle_o = idle_noc & ~wbeat_pop_valid & ~rcmd_pop_valid;
 
   // tile side
   ppn_ni_axi #(
@@ -192,7 +212,8 @@ module ppn_ni #(
       .b_ready_o    (b_pop_ready),
       .r_valid_i    (r_pop_valid),
       .r_beat_i     (r_pop),
-      .r_ready_o    (r_pop_ready)
+      .r_ready_o    (r_pop_ready),
+      .idle_o       (idle_tile)
   );
 
   // BE route table on the config bus
@@ -280,23 +301,24 @@ module ppn_ni #(
   logic            [      DataW-1:0] rx_status_word9;
 
   ppn_ni_rxbuf u_rxbuf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_i       (rx_write),
-      .write_buf_i   (rx_write_buf),
-      .write_word_i  (rx_write_word),
-      .write_data_i  (rx_write_data),
-      .publish_i     (rx_publish),
-      .publish_buf_i (rx_publish_buf),
-      .publish_info_i(rx_publish_info),
-      .arrival_i     (time_i.now),
-      .read_i        (rx_read),
-      .read_addr_i   (rx_read_addr),
-      .read_data_o   (rx_rdata),
-      .status_buf_i  (rx_status_buf),
-      .status_copy_o (rx_status_copy),
-      .status_word8_o(rx_status_word8),
-      .status_word9_o(rx_status_word9)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (rx_write),
+      .write_buf_i    (rx_write_buf),
+      .write_word_i   (rx_write_word),
+      .write_data_i   (rx_write_data),
+      .publish_i      (rx_publish),
+      .publish_buf_i  (rx_publish_buf),
+      .publish_info_i (rx_publish_info),
+      .publish_class_i(rx_class_i),
+      .arrival_i      (time_i.now),
+      .read_i         (rx_read),
+      .read_addr_i    (rx_read_addr),
+      .read_data_o    (rx_rdata),
+      .status_buf_i   (rx_status_buf),
+      .status_copy_o  (rx_status_copy),
+      .status_word8_o (rx_status_word8),
+      .status_word9_o (rx_status_word9)
   );
 
   // BE queues
@@ -421,29 +443,32 @@ module ppn_ni #(
       .Cfg   (Cfg),
       .TileId(TileId)
   ) u_inject (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .time_i        (time_i),
-      .inj_cmd_i     (inj_cmd_i),
-      .sync_cmd_i    (sync_cmd_i),
-      .tt_enable_i   (tt_enable_i),
-      .route_table_i (route_q),
-      .ram_req_o     (inj_ram_req),
-      .ram_addr_o    (inj_ram_addr),
-      .ram_rdata_i   (tx_rdata),
-      .published_i   (tx_published),
-      .be_packets_i  (sq_packets),
-      .be_offset_o   (sq_offset),
-      .be_data_i     (sq_rdata),
-      .be_pop_o      (sq_pop),
-      .be_pop_count_o(sq_pop_count),
-      .out_flit_o    (out_flit_o),
-      .out_credit_i  (out_credit_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .time_i         (time_i),
+      .inj_cmd_i      (inj_cmd_i),
+      .sync_cmd_i     (sync_cmd_i),
+      .tt_enable_i    (tt_enable_i),
+      .report_i       (report_i),
+      .decision_word_i(decision_word_i),
+      .route_table_i  (route_q),
+      .ram_req_o      (inj_ram_req),
+      .ram_addr_o     (inj_ram_addr),
+      .ram_rdata_i    (tx_rdata),
+      .published_i    (tx_published),
+      .be_packets_i   (sq_packets),
+      .be_offset_o    (sq_offset),
+      .be_data_i      (sq_rdata),
+      .be_pop_o       (sq_pop),
+      .be_pop_count_o (sq_pop_count),
+      .out_flit_o     (out_flit_o),
+      .out_credit_i   (out_credit_i)
   );
 
   ppn_ni_eject #(
-      .Cfg   (Cfg),
-      .TileId(TileId)
+      .Cfg           (Cfg),
+      .TileId        (TileId),
+      .CollectReports(CollectReports)
   ) u_eject (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -459,6 +484,10 @@ module ppn_ni #(
       .rx_publish_buf_o (rx_publish_buf),
       .rx_publish_info_o(rx_publish_info),
       .sync_rx_o        (sync_rx_o),
+      .report_rx_o      (report_rx_o),
+      .decision_rx_o    (decision_rx_o),
+      .arrival_head_o   (arrival_head_o),
+      .arrival_end_o    (arrival_end_o),
       .rq_push_o        (rq_push),
       .rq_data_o        (rq_data),
       .rq_commit_o      (rq_commit),

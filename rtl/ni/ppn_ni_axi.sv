@@ -19,7 +19,8 @@ module ppn_ni_axi #(
     output logic                            b_ready_o,
     input  logic                            r_valid_i,
     input  ppn_ni_pkg::ppn_ni_rbeat_t       r_beat_i,
-    output logic                            r_ready_o
+    output logic                            r_ready_o,
+    output logic                            idle_o
 );
 
   import ppn_pkg::*;
@@ -30,6 +31,8 @@ module ppn_ni_axi #(
   localparam int unsigned MaxWrites = 8;
   localparam int unsigned MaxReads = 8;
   localparam int unsigned CountW = $clog2(MaxWrites + 1);
+  localparam int unsigned MaxOpen = MaxWrites + MaxReads + 2;
+  localparam int unsigned OpenW = $clog2(MaxOpen + 1);
   localparam int unsigned SettleCycles = 3;
 
   typedef logic [IdW-1:0] id_t;
@@ -431,6 +434,28 @@ module ppn_ni_axi #(
     end
   end
 
+  // open transactions, from the AW or AR handshake to the B or last R handshake
+  logic [OpenW-1:0] open_q;
+  logic [OpenW-1:0] open_d;
+  logic             b_done;
+  logic             r_done;
+
+  assign b_done = b_out_valid_q && axi_req_i.b_ready;
+  assign r_done = r_out_valid_q && r_out_last_q && axi_req_i.r_ready;
+  assign open_d = open_q + OpenW'(aw_accept) + OpenW'(ar_accept) - OpenW'(b_done) - OpenW'(r_done);
+
+  // a flop straight from the next count, so the level feeds a synchronizer glitch-free and
+  // falls on the handshake edge itself
+  always_ff @(posedge aclk_i or negedge aresetn_i) begin
+    if (!aresetn_i) begin
+      open_q <= '0;
+      idle_o <= 1'b1;
+    end else begin
+      open_q <= open_d;
+      idle_o <= open_d == '0;
+    end
+  end
+
   // response port
   always_comb begin
     axi_rsp_o          = '0;
@@ -501,6 +526,13 @@ module ppn_ni_axi #(
   assert property (@(posedge aclk_i) disable iff (!aresetn_i) ar_accept |-> rcmd_ready_i);
   assert property (@(posedge aclk_i) disable iff (!aresetn_i)
                    w_accept && wbeat_valid_o |-> wbeat_ready_i);
+
+  // the open count matches the ID FIFOs and output registers
+  assert property (@(posedge aclk_i) disable iff (!aresetn_i)
+                   32'(open_q) == 32'(wid_count) + 32'(rid_count) + 32'(b_out_valid_q) +
+                   32'(r_out_valid_q && r_out_last_q));
+  assert property (@(posedge aclk_i) disable iff (!aresetn_i) idle_o == (open_q == '0));
+  assert property (@(posedge aclk_i) disable iff (!aresetn_i) 32'(open_q) <= MaxOpen);
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 module ppn_ni_eject #(
     parameter ppn_pkg::ppn_cfg_t Cfg = ppn_pkg::PpnDefaultCfg,
     parameter int unsigned TileId = 0,
+    parameter bit CollectReports = 1'b0,
     localparam int unsigned RecvPtrW = $clog2(Cfg.be_recv_flits) + 1
 ) (
     input  logic                                                  clk_i,
@@ -17,6 +18,10 @@ module ppn_ni_eject #(
     output logic                        [ppn_ni_pkg::BufIdxW-1:0] rx_publish_buf_o,
     output ppn_ni_pkg::ppn_ni_rx_info_t                           rx_publish_info_o,
     output ppn_pkg::ppn_sync_rx_t                                 sync_rx_o,
+    output ppn_pkg::ppn_msg_rx_t                                  report_rx_o,
+    output ppn_pkg::ppn_msg_rx_t                                  decision_rx_o,
+    output ppn_pkg::ppn_arrival_head_t                            arrival_head_o,
+    output ppn_pkg::ppn_arrival_end_t                             arrival_end_o,
     output logic                                                  rq_push_o,
     output logic                        [     ppn_pkg::DataW-1:0] rq_data_o,
     output logic                                                  rq_commit_o,
@@ -34,6 +39,8 @@ module ppn_ni_eject #(
   typedef struct packed {
     logic               to_buffer;
     logic               to_sync;
+    logic               to_report;
+    logic               to_decision;
     logic [BufIdxW-1:0] buffer;
     ppn_ni_rx_info_t    info;
     logic [3:0]         hops;
@@ -42,10 +49,14 @@ module ppn_ni_eject #(
     logic [DataW-1:0]   word1;
   } decided_t;
 
+  // one tick of the receive delay line
   typedef struct packed {
-    logic valid;
+    logic ended;
+    logic crc_ok;
+    logic dst_ok;
+    logic publish;
     logic slot;
-  } publish_t;
+  } delay_t;
 
   // TT receive
   logic                   tt_flit;
@@ -65,9 +76,14 @@ module ppn_ni_eject #(
   logic                   rx_head;
   logic                   rx_payload;
   logic                   rx_tail;
+  logic                   rx_end;
+  logic                   rx_crc_ok;
+  logic                   rx_dst_ok;
   logic                   rx_good;
   logic                   rx_is_data;
   logic                   rx_is_sync;
+  logic                   rx_is_report;
+  logic                   rx_is_decision;
 
   assign tt_flit = in_flit_i.valid & (in_flit_i.cls == ClassTt);
   assign in_head = ppn_head_t'(in_flit_i.data);
@@ -77,10 +93,17 @@ module ppn_ni_eject #(
   assign rx_tail = rx_active_q & tt_flit & ~in_flit_i.head & in_flit_i.tail;
   assign rx_is_data = rx_head_q.kind == KindData && rx_head_q.port < PortW'(NumBufs);
   assign rx_is_sync = rx_head_q.kind == KindSync && rx_head_q.port == PortNumSync;
+  assign rx_is_report = rx_head_q.kind == KindReport && rx_head_q.port == PortNumReport;
+  assign rx_is_decision = rx_head_q.kind == KindDecision && rx_head_q.port == PortNumDecision;
 
-  assign rx_good = rx_tail && !in_flit_i.poison && in_flit_i.data == {32'd0, ~rx_crc_q} &&
-                   rx_count_q == rx_head_q.words && rx_head_q.words != '0 &&
-                   rx_head_q.dst == TileIdW'(TileId) && (rx_is_data || rx_is_sync);
+  // a tail, a gap, a poisoned flit, an extra word or the next head ends the message
+  assign rx_end = rx_active_q & ~rx_payload;
+  assign rx_crc_ok = rx_tail && !in_flit_i.poison && in_flit_i.data == {32'd0, ~rx_crc_q} &&
+                     rx_count_q == rx_head_q.words && rx_head_q.words != '0 &&
+                     rx_head_q.words <= WordsW'(MaxWords);
+  assign rx_dst_ok = rx_head_q.dst == TileIdW'(TileId);
+  assign rx_good = rx_crc_ok && rx_dst_ok &&
+                   (rx_is_data || rx_is_sync || rx_is_decision || (rx_is_report && CollectReports));
 
   assign crc_in = rx_head ? CrcInit : rx_crc_q;
   assign crc_data = rx_head ? crc_head(in_flit_i.data) : in_flit_i.data;
@@ -116,10 +139,11 @@ module ppn_ni_eject #(
         rx_word1_q <= in_flit_i.data;
       end
     end else begin
-      // a tail, a gap, a poisoned flit or an extra word ends the message
       rx_active_q <= 1'b0;
     end
   end
+
+  assign arrival_head_o  = '{valid: rx_head, head: in_head};
 
   // payload into the unpublished copy as it arrives
   assign rx_write_o      = rx_payload & rx_is_data;
@@ -127,11 +151,15 @@ module ppn_ni_eject #(
   assign rx_write_word_o = rx_count_q[2:0];
   assign rx_write_data_o = in_flit_i.data;
 
-  // publication on the fourth tick after the tail
+  // end and publication on the fourth tick after the last flit
   decided_t decided_q  [           2];
-  publish_t publish_q  [PublishDelay];
+  delay_t   delay_q    [PublishDelay];
+  delay_t   delay_out;
   logic     slot_q;
+  // the report flag is unused where reports are not collected
+  /* verilator lint_off UNUSEDSIGNAL */
   decided_t publishing;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,18 +168,26 @@ module ppn_ni_eject #(
         decided_q[i] <= '0;
       end
       for (int i = 0; i < int'(PublishDelay); i++) begin
-        publish_q[i] <= '0;
+        delay_q[i] <= '0;
       end
     end else begin
-      publish_q[0] <= '{valid: rx_good, slot: slot_q};
+      delay_q[0] <= '{
+          ended: rx_end,
+          crc_ok: rx_crc_ok,
+          dst_ok: rx_dst_ok,
+          publish: rx_good,
+          slot: slot_q
+      };
       for (int i = 1; i < int'(PublishDelay); i++) begin
-        publish_q[i] <= publish_q[i-1];
+        delay_q[i] <= delay_q[i-1];
       end
       if (rx_good) begin
         slot_q <= ~slot_q;
         decided_q[slot_q] <= '{
             to_buffer: rx_is_data,
             to_sync: rx_is_sync,
+            to_report: rx_is_report,
+            to_decision: rx_is_decision,
             buffer: rx_head_q.port[BufIdxW-1:0],
             info: '{
                 words: rx_head_q.words,
@@ -168,19 +204,81 @@ module ppn_ni_eject #(
     end
   end
 
-  assign publishing        = decided_q[publish_q[PublishDelay-1].slot];
-  assign rx_publish_o      = publish_q[PublishDelay-1].valid & publishing.to_buffer;
-  assign rx_publish_buf_o  = publishing.buffer;
+  assign delay_out = delay_q[PublishDelay-1];
+  assign publishing = decided_q[delay_out.slot];
+  assign rx_publish_o = delay_out.publish & publishing.to_buffer;
+  assign rx_publish_buf_o = publishing.buffer;
   assign rx_publish_info_o = publishing.info;
+
+  assign arrival_end_o = '{
+          valid: delay_out.ended,
+          crc_ok: delay_out.ended & delay_out.crc_ok,
+          dst_ok: delay_out.ended & delay_out.dst_ok
+      };
 
   always_comb begin
     sync_rx_o         = '0;
-    sync_rx_o.valid   = publish_q[PublishDelay-1].valid & publishing.to_sync;
+    sync_rx_o.valid   = delay_out.publish & publishing.to_sync;
     sync_rx_o.startup = publishing.startup;
     sync_rx_o.hops    = publishing.hops;
     sync_rx_o.words   = publishing.info.words;
     sync_rx_o.word0   = publishing.word0;
     sync_rx_o.word1   = publishing.word1;
+  end
+
+  always_comb begin
+    decision_rx_o          = '0;
+    decision_rx_o.valid    = delay_out.publish & publishing.to_decision;
+    decision_rx_o.src      = publishing.info.src;
+    decision_rx_o.words[0] = publishing.word0;
+  end
+
+  // report words 2 to 7 are collected in place: the next message's word 2 is written on the
+  // publish tick at the earliest, so only words 0 and 1 need a place in the publication slot
+  if (CollectReports) begin : g_collect
+    logic [MaxWords-1:2][DataW-1:0] collect_q;
+    logic                           collect_write;
+
+    assign collect_write = rx_payload && rx_is_report && rx_count_q >= WordsW'(2) &&
+                           rx_count_q < WordsW'(MaxWords);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        collect_q <= '0;
+      end else begin
+        for (int k = 2; k < int'(MaxWords); k++) begin
+          if (collect_write && rx_count_q == WordsW'(k)) begin
+            collect_q[k] <= in_flit_i.data;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      report_rx_o          = '0;
+      report_rx_o.valid    = delay_out.publish & publishing.to_report;
+      report_rx_o.src      = publishing.info.src;
+      report_rx_o.words[0] = publishing.word0;
+      report_rx_o.words[1] = publishing.word1;
+      for (int k = 2; k < int'(MaxWords); k++) begin
+        if (WordsW'(k) < publishing.info.words) begin
+          report_rx_o.words[k] = collect_q[k];
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    // no report word is overwritten before its publication
+    logic [PublishDelay-2:0] report_pending;
+
+    for (genvar i = 0; i < int'(PublishDelay) - 1; i++) begin : g_pending
+      assign report_pending[i] = delay_q[i].publish && decided_q[delay_q[i].slot].to_report;
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) collect_write |-> report_pending == '0);
+`endif
+  end else begin : g_no_collect
+    assign report_rx_o = '0;
   end
 
   // BE virtual channel buffers
@@ -382,7 +480,28 @@ module ppn_ni_eject #(
       rx_good, PublishDelay
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_good |-> rx_tail && !in_flit_i.poison);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_publish_o && sync_rx_o.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {rx_publish_o, sync_rx_o.valid, report_rx_o.valid, decision_rx_o.valid}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   delay_out.publish |-> arrival_end_o.crc_ok && arrival_end_o.dst_ok);
+
+  // one end per head, never before it
+  int unsigned open_arrivals;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_arrivals <= 0;
+    end else begin
+      open_arrivals <= open_arrivals + 32'(arrival_head_o.valid) - 32'(arrival_end_o.valid);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arrival_end_o.valid |-> open_arrivals != 0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_arrivals <= PublishDelay + 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_end |=> ##(PublishDelay - 1)
+                   arrival_end_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rq_push_o |-> rq_free_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_commit_o && rq_abort_o));

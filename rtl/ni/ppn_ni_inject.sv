@@ -13,6 +13,8 @@ module ppn_ni_inject #(
     input ppn_pkg::ppn_inj_cmd_t inj_cmd_i,
     input ppn_pkg::ppn_sync_cmd_t sync_cmd_i,
     input logic tt_enable_i,
+    input ppn_pkg::ppn_payload_t report_i,
+    input logic [ppn_pkg::DataW-1:0] decision_word_i,
     input logic [ppn_pkg::RouteW-1:0] route_table_i[ppn_ni_pkg::NumBufs],
     output logic ram_req_o,
     output logic [ppn_ni_pkg::BufRamAddrW-1:0] ram_addr_o,
@@ -35,7 +37,16 @@ module ppn_ni_inject #(
   localparam int unsigned IdleW = $clog2(CreditResyncIdle + 1);
   localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
 
+  // payload sources
+  typedef enum logic [1:0] {
+    SourceRam,
+    SourceHeld,
+    SourceReport,
+    SourceDecision
+  } source_e;
+
   // command decode
+  source_e                start_source;
   logic                   tt_busy;
   logic                   inj_start;
   logic                   sync_start;
@@ -91,39 +102,64 @@ module ppn_ni_inject #(
   end
 
   assign start_from_ram = inj_cmd_i.valid && inj_cmd_i.port < PortW'(NumBufs);
-  assign start_word0    = (start_head.kind == KindSync) ? time_i.now : '0;
   assign start_words    = start_head.words;
 
+  always_comb begin
+    if (start_from_ram) begin
+      start_source = SourceRam;
+    end else if (start_head.kind == KindReport) begin
+      start_source = SourceReport;
+    end else if (start_head.kind == KindDecision) begin
+      start_source = SourceDecision;
+    end else begin
+      start_source = SourceHeld;
+    end
+  end
+
+  // sync and probe carry now of the command's tick
+  assign start_word0 = (start_head.kind == KindSync || start_head.kind == KindProbe) ?
+      time_i.now : '0;
+
   // TT message state
-  logic               tt_active_q;
-  logic               tt_from_ram_q;
-  logic [BufIdxW-1:0] tt_buffer_q;
-  logic               tt_copy_q;
-  logic [ WordsW-1:0] tt_words_q;
-  logic [ WordsW-1:0] tt_count_q;
-  logic [  DataW-1:0] tt_word0_q;
-  logic [  DataW-1:0] tt_word1_q;
-  logic [       31:0] tt_crc_q;
-  logic [  DataW-1:0] tt_payload;
-  logic               tt_payload_step;
-  logic               tt_tail_step;
-  logic               tt_flit;
+  logic                  tt_active_q;
+  source_e               tt_source_q;
+  logic    [BufIdxW-1:0] tt_buffer_q;
+  logic                  tt_copy_q;
+  logic    [ WordsW-1:0] tt_words_q;
+  logic    [ WordsW-1:0] tt_count_q;
+  logic    [  DataW-1:0] tt_word0_q;
+  logic    [  DataW-1:0] tt_word1_q;
+  logic    [       31:0] tt_crc_q;
+  logic    [  DataW-1:0] tt_payload;
+  logic                  tt_payload_step;
+  logic                  tt_tail_step;
+  logic                  tt_flit;
 
   assign tt_busy         = tt_active_q;
   assign tt_payload_step = tt_active_q && tt_count_q != tt_words_q;
   assign tt_tail_step    = tt_active_q && tt_count_q == tt_words_q;
   assign tt_flit         = tt_start | tt_active_q;
 
+  // report and decision words are read live on the tick their flit is formed: word k of a
+  // message fired on tick i on tick i + 1 + k, after the monitor and manager have latched them
   always_comb begin
-    if (tt_from_ram_q) begin
-      tt_payload = ram_rdata_i;
-    end else if (tt_count_q == '0) begin
-      tt_payload = tt_word0_q;
-    end else if (tt_count_q == WordsW'(1)) begin
-      tt_payload = tt_word1_q;
-    end else begin
-      tt_payload = '0;
-    end
+    tt_payload = '0;
+    unique case (tt_source_q)
+      SourceRam: tt_payload = ram_rdata_i;
+      SourceReport: tt_payload = report_i[tt_count_q[2:0]];
+      SourceDecision: begin
+        if (tt_count_q == '0) begin
+          tt_payload = decision_word_i;
+        end
+      end
+      default: begin
+        if (tt_count_q == '0) begin
+          tt_payload = tt_word0_q;
+        end else if (tt_count_q == WordsW'(1)) begin
+          tt_payload = tt_word1_q;
+        end
+      end
+    endcase
   end
 
   // TX buffer reads, one word ahead of the link
@@ -133,7 +169,8 @@ module ppn_ni_inject #(
     if (tt_start && start_from_ram) begin
       ram_req_o  = 1'b1;
       ram_addr_o = {inj_cmd_i.port[BufIdxW-1:0], published_i[inj_cmd_i.port[BufIdxW-1:0]], 3'd0};
-    end else if (tt_payload_step && tt_from_ram_q && tt_count_q + 1'b1 != tt_words_q) begin
+    end else if (tt_payload_step && tt_source_q == SourceRam &&
+                 tt_count_q + 1'b1 != tt_words_q) begin
       ram_req_o  = 1'b1;
       ram_addr_o = {tt_buffer_q, tt_copy_q, 3'(tt_count_q + 1'b1)};
     end
@@ -238,34 +275,34 @@ module ppn_ni_inject #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_flit_o    <= FlitIdle;
-      tt_active_q   <= 1'b0;
-      tt_from_ram_q <= 1'b0;
-      tt_buffer_q   <= '0;
-      tt_copy_q     <= 1'b0;
-      tt_words_q    <= '0;
-      tt_count_q    <= '0;
-      tt_word0_q    <= '0;
-      tt_word1_q    <= '0;
-      tt_crc_q      <= '0;
-      be_active_q   <= 1'b0;
-      be_vc_q       <= 1'b0;
-      be_words_q    <= '0;
-      be_count_q    <= '0;
-      be_crc_q      <= '0;
+      out_flit_o  <= FlitIdle;
+      tt_active_q <= 1'b0;
+      tt_source_q <= SourceHeld;
+      tt_buffer_q <= '0;
+      tt_copy_q   <= 1'b0;
+      tt_words_q  <= '0;
+      tt_count_q  <= '0;
+      tt_word0_q  <= '0;
+      tt_word1_q  <= '0;
+      tt_crc_q    <= '0;
+      be_active_q <= 1'b0;
+      be_vc_q     <= 1'b0;
+      be_words_q  <= '0;
+      be_count_q  <= '0;
+      be_crc_q    <= '0;
     end else begin
       out_flit_o <= flit_d;
 
       if (tt_start) begin
-        tt_active_q   <= 1'b1;
-        tt_from_ram_q <= start_from_ram;
-        tt_buffer_q   <= inj_cmd_i.port[BufIdxW-1:0];
-        tt_copy_q     <= published_i[inj_cmd_i.port[BufIdxW-1:0]];
-        tt_words_q    <= start_words;
-        tt_count_q    <= '0;
-        tt_word0_q    <= start_word0;
-        tt_word1_q    <= (start_head.kind == KindSync) ? start_word1 : '0;
-        tt_crc_q      <= crc_out;
+        tt_active_q <= 1'b1;
+        tt_source_q <= start_source;
+        tt_buffer_q <= inj_cmd_i.port[BufIdxW-1:0];
+        tt_copy_q   <= published_i[inj_cmd_i.port[BufIdxW-1:0]];
+        tt_words_q  <= start_words;
+        tt_count_q  <= '0;
+        tt_word0_q  <= start_word0;
+        tt_word1_q  <= (start_head.kind == KindSync) ? start_word1 : '0;
+        tt_crc_q    <= crc_out;
       end else if (tt_payload_step) begin
         tt_count_q <= tt_count_q + 1'b1;
         tt_crc_q   <= crc_out;

@@ -8,6 +8,7 @@ module ppn_ni_rxbuf (
     input  logic                                                      publish_i,
     input  logic                        [    ppn_ni_pkg::BufIdxW-1:0] publish_buf_i,
     input  ppn_ni_pkg::ppn_ni_rx_info_t                               publish_info_i,
+    input  logic                        [                        2:0] publish_class_i,
     input  logic                        [         ppn_pkg::TimeW-1:0] arrival_i,
     input  logic                                                      read_i,
     input  logic                        [ppn_ni_pkg::BufRamAddrW-1:0] read_addr_i,
@@ -40,6 +41,7 @@ module ppn_ni_rxbuf (
   logic            [NumBufs-1:0] published_q;
   logic            [NumBufs-1:0] valid_q;
   ppn_ni_rx_info_t               info_q      [   NumBufs];
+  logic            [        2:0] class_q     [   NumBufs];
   logic            [ CountW-1:0] count_q     [   NumBufs];
   logic            [  TimeW-1:0] arrival_q   [   NumBufs];
 
@@ -92,6 +94,7 @@ module ppn_ni_rxbuf (
       valid_q     <= '0;
       for (int i = 0; i < int'(NumBufs); i++) begin
         info_q[i]    <= '0;
+        class_q[i]   <= '0;
         count_q[i]   <= '0;
         arrival_q[i] <= '0;
       end
@@ -99,6 +102,7 @@ module ppn_ni_rxbuf (
       published_q[publish_buf_i] <= ~published_q[publish_buf_i];
       valid_q[publish_buf_i]     <= 1'b1;
       info_q[publish_buf_i]      <= publish_info_i;
+      class_q[publish_buf_i]     <= publish_class_i;
       count_q[publish_buf_i]     <= count_q[publish_buf_i] + 1'b1;
       arrival_q[publish_buf_i]   <= arrival_i;
     end
@@ -114,7 +118,7 @@ module ppn_ni_rxbuf (
     info_q[status_buf_i].mode,
     info_q[status_buf_i].seq,
     info_q[status_buf_i].words,
-    3'd0,
+    class_q[status_buf_i],
     valid_q[status_buf_i]
   };
 

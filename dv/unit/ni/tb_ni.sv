@@ -89,27 +89,36 @@ module tb_ni;
   end
 
   // device under test
-  ppn_axi_req_t             req;
-  ppn_axi_rsp_t             rsp;
-  logic                     irq;
-  ppn_inj_cmd_t             inj_cmd;
-  ppn_sync_cmd_t            sync_cmd;
-  ppn_flit_t                out_flit;
-  ppn_credit_t              out_credit;
-  ppn_flit_t                in_flit;
-  ppn_credit_t              in_credit;
-  ppn_sync_rx_t             sync_rx;
-  ppn_cfg_req_t             cfg_req;
-  ppn_cfg_rsp_t             cfg_rsp;
-  logic          [    15:0] tile_status;
-  logic          [CtxW-1:0] events;
-  logic                     be_drop;
-  logic                     tt_enable;
-  logic          [    15:0] be_stall_limit;
+  ppn_axi_req_t                 req;
+  ppn_axi_rsp_t                 rsp;
+  logic                         irq;
+  ppn_inj_cmd_t                 inj_cmd;
+  ppn_sync_cmd_t                sync_cmd;
+  ppn_flit_t                    out_flit;
+  ppn_credit_t                  out_credit;
+  ppn_flit_t                    in_flit;
+  ppn_credit_t                  in_credit;
+  ppn_sync_rx_t                 sync_rx;
+  ppn_cfg_req_t                 cfg_req;
+  ppn_cfg_rsp_t                 cfg_rsp;
+  logic              [    15:0] tile_status;
+  logic              [CtxW-1:0] events;
+  logic                         be_drop;
+  logic                         tt_enable;
+  logic              [    15:0] be_stall_limit;
+  ppn_arrival_head_t            arrival_head;
+  ppn_arrival_end_t             arrival_end;
+  logic              [     2:0] rx_class;
+  ppn_payload_t                 report_in;
+  word_t                        decision_word;
+  ppn_msg_rx_t                  report_rx;
+  ppn_msg_rx_t                  decision_rx;
+  logic                         tile_idle;
 
   ppn_ni #(
-      .Cfg   (Cfg),
-      .TileId(Tile)
+      .Cfg           (Cfg),
+      .TileId        (Tile),
+      .CollectReports(1'b1)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -126,14 +135,135 @@ module tb_ni;
       .in_flit_i       (in_flit),
       .in_credit_o     (in_credit),
       .sync_rx_o       (sync_rx),
+      .arrival_head_o  (arrival_head),
+      .arrival_end_o   (arrival_end),
+      .rx_class_i      (rx_class),
+      .report_i        (report_in),
+      .decision_word_i (decision_word),
+      .report_rx_o     (report_rx),
+      .decision_rx_o   (decision_rx),
       .cfg_req_i       (cfg_req),
       .cfg_rsp_o       (cfg_rsp),
       .tile_status_i   (tile_status),
       .events_o        (events),
       .be_drop_o       (be_drop),
       .tt_enable_i     (tt_enable),
-      .be_stall_limit_i(be_stall_limit)
+      .be_stall_limit_i(be_stall_limit),
+      .tile_idle_o     (tile_idle)
   );
+
+  // the same NI without report collection, on the same inputs
+  ppn_axi_rsp_t                 plain_rsp;
+  logic                         plain_irq;
+  ppn_flit_t                    plain_out_flit;
+  ppn_credit_t                  plain_in_credit;
+  ppn_sync_rx_t                 plain_sync_rx;
+  ppn_arrival_head_t            plain_arrival_head;
+  ppn_arrival_end_t             plain_arrival_end;
+  ppn_msg_rx_t                  plain_report_rx;
+  ppn_msg_rx_t                  plain_decision_rx;
+  ppn_cfg_rsp_t                 plain_cfg_rsp;
+  logic              [CtxW-1:0] plain_events;
+  logic                         plain_be_drop;
+  logic                         plain_tile_idle;
+
+  ppn_ni #(
+      .Cfg           (Cfg),
+      .TileId        (Tile),
+      .CollectReports(1'b0)
+  ) dut_plain (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .aclk_i          (aclk),
+      .aresetn_i       (aresetn),
+      .axi_req_i       (req),
+      .axi_rsp_o       (plain_rsp),
+      .irq_o           (plain_irq),
+      .time_i          (time_base),
+      .inj_cmd_i       (inj_cmd),
+      .sync_cmd_i      (sync_cmd),
+      .out_flit_o      (plain_out_flit),
+      .out_credit_i    (out_credit),
+      .in_flit_i       (in_flit),
+      .in_credit_o     (plain_in_credit),
+      .sync_rx_o       (plain_sync_rx),
+      .arrival_head_o  (plain_arrival_head),
+      .arrival_end_o   (plain_arrival_end),
+      .rx_class_i      (rx_class),
+      .report_i        (report_in),
+      .decision_word_i (decision_word),
+      .report_rx_o     (plain_report_rx),
+      .decision_rx_o   (plain_decision_rx),
+      .cfg_req_i       (cfg_req),
+      .cfg_rsp_o       (plain_cfg_rsp),
+      .tile_status_i   (tile_status),
+      .events_o        (plain_events),
+      .be_drop_o       (plain_be_drop),
+      .tt_enable_i     (tt_enable),
+      .be_stall_limit_i(be_stall_limit),
+      .tile_idle_o     (plain_tile_idle)
+  );
+
+  // everything but report_rx_o matches, and report_rx_o stays zero; payload and read data of
+  // buffers never written differ, since RAM contents start random, and so do the contents of a
+  // hand-over that is not valid
+  int unsigned plain_checked;
+
+  function automatic ppn_flit_t flit_shape(input ppn_flit_t flit);
+    ppn_flit_t shape;
+    shape = flit;
+    if (!flit.head) shape.data = '0;
+    return shape;
+  endfunction
+
+  function automatic ppn_sync_rx_t sync_shape(input ppn_sync_rx_t sync);
+    return sync.valid ? sync : '0;
+  endfunction
+
+  function automatic ppn_msg_rx_t msg_shape(input ppn_msg_rx_t msg);
+    return msg.valid ? msg : '0;
+  endfunction
+
+  function automatic ppn_axi_rsp_t rsp_shape(input ppn_axi_rsp_t response);
+    ppn_axi_rsp_t shape;
+    shape = response;
+    shape.r_data = '0;
+    return shape;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [$bits(ppn_flit_t)-1:0] flit_diff;
+    logic [$bits(ppn_sync_rx_t)-1:0] sync_diff;
+    logic [$bits(ppn_msg_rx_t)-1:0] decision_diff;
+    logic [$bits(ppn_arrival_head_t)+$bits(ppn_arrival_end_t)-1:0] arrival_diff;
+    logic [$bits(ppn_cfg_rsp_t)+$bits(ppn_credit_t)+CtxW+1:0] other_diff;
+    if (live && cyc >= 2) begin
+      if (plain_report_rx != '0) fail("report_rx_o of an NI without report collection not zero");
+      flit_diff = flit_shape(plain_out_flit) ^ flit_shape(out_flit);
+      sync_diff = sync_shape(plain_sync_rx) ^ sync_shape(sync_rx);
+      decision_diff = msg_shape(plain_decision_rx) ^ msg_shape(decision_rx);
+      arrival_diff = {plain_arrival_head, plain_arrival_end} ^ {arrival_head, arrival_end};
+      other_diff = {plain_cfg_rsp, plain_in_credit, plain_events, plain_be_drop, plain_tile_idle} ^
+          {cfg_rsp, in_credit, events, be_drop, tile_idle};
+      if ({flit_diff, sync_diff, decision_diff, arrival_diff, other_diff} !== '0) begin
+        fail($sformatf(
+             "NoC-side outputs of the NI without report collection differ: %h %h %h %h %h",
+             flit_diff,
+             sync_diff,
+             decision_diff,
+             arrival_diff,
+             other_diff
+             ));
+      end
+      plain_checked++;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (live && {rsp_shape(plain_rsp), plain_irq} !== {rsp_shape(rsp), irq}) begin
+      fail("tile-side outputs differ between the NIs with and without report collection");
+    end
+  end
 
   // shared helpers
   function automatic logic [3:0] hops_of(input logic [RouteW-1:0] route);
@@ -256,6 +386,7 @@ module tb_ni;
     int unsigned     words;
     word_t           word0;
     word_t           word1;
+    word_t           internal[$];
     bit              unknown;
     bit              startup;
     tx_copy_t        copies[$];
@@ -263,6 +394,7 @@ module tb_ni;
 
   tt_expect_t tt_expect[$];
   int unsigned tt_sent;
+  int unsigned internal_sent[3];
   int unsigned tt_payload_checked;
   int unsigned tx_reads_checked;
   int unsigned sync_sent;
@@ -275,7 +407,7 @@ module tb_ni;
     bit          maybe;
   } be_packet_t;
 
-  be_packet_t      be_tx_expect     [$];
+  be_packet_t      be_tx_expect      [$];
   int unsigned     be_tx_seen;
   int unsigned     be_missing_flits;
   int unsigned     be_rx_read;
@@ -285,6 +417,35 @@ module tb_ni;
   bit              sched_sync_only;
   longint unsigned next_instant;
   int unsigned     busy_until;
+
+  // monitor report and manager decision word: a new value from the tick after a command, held
+  // while the injector may read it, random on every other tick
+  ppn_payload_t    report_next;
+  word_t           decision_next;
+  bit              report_load;
+  bit              decision_load;
+  longint unsigned report_hold_until;
+
+  function automatic ppn_payload_t random_payload();
+    ppn_payload_t payload;
+    for (int k = 0; k < 8; k++) payload[k] = {$urandom, $urandom};
+    return payload;
+  endfunction
+
+  always @(posedge clk) begin
+    if (report_load) begin
+      report_in <= report_next;
+      report_load = 1'b0;
+    end else if (cyc > report_hold_until) begin
+      report_in <= random_payload();
+    end
+    if (decision_load) begin
+      decision_word <= decision_next;
+      decision_load = 1'b0;
+    end else begin
+      decision_word <= {$urandom, $urandom};
+    end
+  end
 
   always @(negedge clk) begin
     inj_cmd  <= '0;
@@ -315,13 +476,19 @@ module tb_ni;
         e.word1 = Epoch;
         e.unknown = 1'b0;
         e.copies = {};
+        e.internal = {};
         tt_expect.push_back(e);
         words = 2;
       end else begin
         if (pick < 75) port = rnd(16);
         else if (pick < 85) port = 16;
         else port = 17 + rnd(3);
-        words = (port == 16) ? 2 : 1 + rnd(8);
+        words = 1 + rnd(8);
+        // internal sources mostly with their scheduled lengths
+        if (port == 16) words = 2;
+        if (port == 17 && rnd(4) != 0) words = 1;
+        if (port == 18 && rnd(4) != 0) words = 8;
+        if (port == 19 && rnd(4) != 0) words = 2;
         route = random_route();
         inj_cmd.valid    <= 1'b1;
         inj_cmd.dst      <= 4'(dst);
@@ -341,6 +508,23 @@ module tb_ni;
           e.unknown = (port < 16) ? tx_unknown[port] : 1'b0;
           e.copies  = {};
           if (port < 16) e.copies = tx_copies[port];
+          e.internal = {};
+          if (port == 17) begin
+            e.internal.push_back(now_q);
+            for (int k = 1; k < int'(words); k++) e.internal.push_back('0);
+          end
+          if (port == 18) begin
+            report_next = random_payload();
+            report_load = 1'b1;
+            report_hold_until = cyc + words - 1;
+            for (int k = 0; k < int'(words); k++) e.internal.push_back(report_next[k]);
+          end
+          if (port == 19) begin
+            decision_next = {$urandom, $urandom};
+            decision_load = 1'b1;
+            e.internal.push_back(decision_next);
+            for (int k = 1; k < int'(words); k++) e.internal.push_back('0);
+          end
           tt_expect.push_back(e);
         end
       end
@@ -434,7 +618,10 @@ module tb_ni;
              ));
       end
     end else begin
-      foreach (tt_words[w]) if (tt_words[w] != '0) fail("internal source payload not zero");
+      if (tt_words != tt_cur.internal) begin
+        fail($sformatf("port %0d payload %p, expected %p", tt_cur.port, tt_words, tt_cur.internal));
+      end
+      internal_sent[tt_cur.port-17]++;
     end
     tt_sent++;
   endtask
@@ -521,6 +708,54 @@ module tb_ni;
     end
   end
 
+  // tile idle: transactions open on the tile port, counted from the handshakes
+  int unsigned open_model;
+  bit          idle_seen      [$];
+  int unsigned noc_up_cycles;
+  int unsigned idle_checked;
+  int unsigned idle_rises;
+  int unsigned idle_falls;
+  logic        tile_idle_last;
+
+  always @(posedge aclk or negedge aresetn) begin
+    if (!aresetn) begin
+      open_model = 0;
+    end else begin
+      if (req.aw_valid && rsp.aw_ready) open_model++;
+      if (req.ar_valid && rsp.ar_ready) open_model++;
+      if (rsp.b_valid && req.b_ready) begin
+        if (open_model == 0) fail("B with no transaction open");
+        open_model--;
+      end
+      if (rsp.r_valid && req.r_ready && rsp.r_last) begin
+        if (open_model == 0) fail("last R with no transaction open");
+        open_model--;
+      end
+    end
+  end
+
+  // once the tile side has held still for four NoC cycles, tile_idle_o shows it
+  always @(posedge clk) begin
+    bit steady;
+    noc_up_cycles = rst_n ? noc_up_cycles + 1 : 0;
+    idle_seen.push_back(open_model == 0);
+    if (idle_seen.size() > 4) void'(idle_seen.pop_front());
+    if (!rst_n && tile_idle !== 1'b0) fail("tile_idle_o high during a NoC reset");
+    if (live && noc_up_cycles > 4 && idle_seen.size() == 4) begin
+      steady = 1'b1;
+      foreach (idle_seen[i]) if (idle_seen[i] != idle_seen[0]) steady = 1'b0;
+      if (steady) begin
+        if (tile_idle !== idle_seen[0]) begin
+          fail($sformatf("tile_idle_o %b with %0d transactions open", tile_idle, open_model));
+        end
+        idle_checked++;
+      end
+    end
+    if (rst_n && tile_idle_last === 1'b0 && tile_idle === 1'b1) idle_rises++;
+    if (rst_n && tile_idle_last === 1'b1 && tile_idle === 1'b0) idle_falls++;
+    tile_idle_last = tile_idle;
+  end
+
   // arrivals on the ejection link
   typedef struct {
     ppn_flit_t   flits[$];
@@ -536,6 +771,7 @@ module tb_ni;
     int unsigned src;
     word_t       payload[8];
     word_t       arrival;
+    logic [2:0]  cls;
   } rx_msg_t;
 
   typedef struct {
@@ -560,16 +796,25 @@ module tb_ni;
   int unsigned in_credits       [ 2];
   bit          drive_on;
 
+  function automatic int unsigned kind_of_port(input int unsigned port);
+    return (port < 16) ? 0 : (port == 16) ? 1 : port - 15;
+  endfunction
+
   function automatic arrival_t make_tt_arrival(input int unsigned port, input int unsigned words,
                                                input int unsigned fault);
+    return make_tt_arrival_kind(port, words, fault, kind_of_port(port));
+  endfunction
+
+  // faults: 1 another destination, 2 bad CRC, 3 poisoned tail, 4 last payload word missing
+  function automatic arrival_t make_tt_arrival_kind(
+      input int unsigned port, input int unsigned words, input int unsigned fault,
+      input int unsigned kind);
     arrival_t a;
     word_t    payload[$];
     word_t    head;
     int unsigned dst;
-    int unsigned kind;
     ppn_flit_t f;
     dst  = (fault == 1) ? (Tile + 1) % 16 : Tile;
-    kind = (port < 16) ? 0 : (port == 16) ? 1 : port - 15;
     head = make_head('0, rnd(16), dst, port, rnd(256), rnd(8), words, kind, rnd(2));
     for (int i = 0; i < int'(words); i++) payload.push_back({$urandom, $urandom});
     f = '0;
@@ -593,7 +838,7 @@ module tb_ni;
     if (fault == 2) f.data = f.data ^ (word_t'(1) << rnd(32));
     if (fault == 3) f.poison = 1'b1;
     a.flits.push_back(f);
-    a.good    = fault == 0 && (port < 17);
+    a.good    = fault == 0 && (port < 17) && kind == kind_of_port(port);
     a.buffer  = port;
     a.to_sync = port == 16;
     return a;
@@ -758,6 +1003,7 @@ module tb_ni;
             fail($sformatf("RX buffer %0d not published on tick L", p.buffer));
           end
           p.msg.arrival = now_q;
+          p.msg.cls = rx_class;
           rx_published[p.buffer].push_back(p.msg);
           rx_publish_count++;
         end
@@ -765,6 +1011,126 @@ module tb_ni;
       if (dut.rx_publish && !expect_buffer)
         fail("RX publication off its tick or after a bad check");
       if (sync_rx.valid && !expect_sync) fail("sync hand-over off its tick");
+    end
+  end
+
+  // class code from the monitor, a new random value on every tick
+  always @(posedge clk) rx_class <= 3'(rnd(8));
+
+  // arrival records and internal sinks, from the flits on the ejection link: a TT head opens a
+  // message, and the first flit that is not one of its payload words closes it; the end is
+  // reported four ticks after that flit
+  typedef struct {
+    longint unsigned when;
+    bit              crc_ok;
+    bit              dst_ok;
+    ppn_head_t       head;
+    word_t           words[$];
+  } end_expect_t;
+
+  end_expect_t end_expect     [$];
+  bit          obs_open;
+  ppn_head_t   obs_head;
+  word_t       obs_words      [$];
+  int unsigned arrival_heads;
+  int unsigned ends_good;
+  int unsigned ends_bad_crc;
+  int unsigned ends_poisoned;
+  int unsigned ends_wrong_dst;
+  int unsigned ends_cut;
+  int unsigned reports_rx;
+  int unsigned decisions_rx;
+
+  always @(posedge clk) begin
+    bit        tt;
+    bit        head;
+    bit        tail_ok;
+    ppn_flit_t f;
+    f = in_flit;
+    if (!rst_n || !live || cyc < 2) begin
+      obs_open   = 1'b0;
+      end_expect = {};
+    end else begin
+      tt   = f.valid && f.cls;
+      head = tt && f.head && !f.poison;
+      if (arrival_head.valid !== head || (head && arrival_head.head !== ppn_head_t'(f.data))) begin
+        fail($sformatf("arrival_head_o %p for flit %p", arrival_head, f));
+      end
+      if (head) arrival_heads++;
+
+      if (obs_open) begin
+        if (tt && !f.head && !f.tail && !f.poison && obs_words.size() < int'(obs_head.words)) begin
+          obs_words.push_back(f.data);
+        end else begin
+          end_expect_t e;
+          tail_ok = tt && f.tail && !f.head && !f.poison;
+          e.when = cyc + 4;
+          e.head = obs_head;
+          e.words = obs_words;
+          e.dst_ok = obs_head.dst == 4'(Tile);
+          e.crc_ok = tail_ok && obs_words.size() == int'(obs_head.words) && obs_head.words != 0 &&
+                     obs_head.words <= 8 && f.data == {32'd0, crc_of(obs_head, obs_words)};
+          if (tt && f.tail && f.poison) ends_poisoned++;
+          else if (!tail_ok) ends_cut++;
+          else if (!e.crc_ok) ends_bad_crc++;
+          else if (!e.dst_ok) ends_wrong_dst++;
+          else ends_good++;
+          end_expect.push_back(e);
+          obs_open = 1'b0;
+        end
+      end
+      if (head) begin
+        obs_open  = 1'b1;
+        obs_head  = ppn_head_t'(f.data);
+        obs_words = {};
+      end
+
+      if (end_expect.size() != 0 && end_expect[0].when < cyc) fail("arrival end missed");
+      if (end_expect.size() != 0 && end_expect[0].when == cyc) begin
+        end_expect_t e;
+        bit          good;
+        ppn_msg_rx_t expect_report;
+        ppn_msg_rx_t expect_decision;
+        e = end_expect.pop_front();
+        if (arrival_end !== '{valid: 1'b1, crc_ok: e.crc_ok, dst_ok: e.dst_ok}) begin
+          fail($sformatf(
+               "arrival_end_o %p for head %h, expected crc_ok %0d dst_ok %0d",
+               arrival_end,
+               e.head,
+               e.crc_ok,
+               e.dst_ok
+               ));
+        end
+        good = e.crc_ok && e.dst_ok;
+        expect_report = '0;
+        expect_decision = '0;
+        if (good && e.head.port == 5'd18 && e.head.kind == 3'd3) begin
+          expect_report.valid = 1'b1;
+          expect_report.src   = e.head.src;
+          foreach (e.words[k]) expect_report.words[k] = e.words[k];
+          reports_rx++;
+        end
+        if (good && e.head.port == 5'd19 && e.head.kind == 3'd4) begin
+          expect_decision.valid = 1'b1;
+          expect_decision.src = e.head.src;
+          expect_decision.words[0] = e.words[0];
+          decisions_rx++;
+        end
+        if (report_rx.valid || expect_report.valid) begin
+          if (report_rx !== expect_report) begin
+            fail($sformatf("report_rx_o %p, expected %p", report_rx, expect_report));
+          end
+        end
+        if (decision_rx.valid || expect_decision.valid) begin
+          if (decision_rx !== expect_decision) begin
+            fail($sformatf("decision_rx_o %p, expected %p", decision_rx, expect_decision));
+          end
+        end
+      end else begin
+        if (arrival_end.valid) fail("arrival_end_o with no message ending four ticks before");
+        if (report_rx.valid) fail("report_rx_o off a publish tick");
+        if (decision_rx.valid) fail("decision_rx_o off a publish tick");
+      end
     end
   end
 
@@ -1239,7 +1605,7 @@ module tb_ni;
     if (count == 0) return;
     m = rx_published[buffer][count-1];
     if (data[8][7:4] != 4'(m.words) || data[8][15:8] != 8'(m.seq) || data[8][18:16] != 3'(m.mode) ||
-        data[8][23:20] != 4'(m.src) || data[8][3:1] != '0) begin
+        data[8][23:20] != 4'(m.src) || data[8][3:1] != m.cls) begin
       fail($sformatf("RX status word %h for message %0d of buffer %0d", data[8], count, buffer));
     end
     if (data[9] != m.arrival) fail($sformatf("RX arrival %0d, expected %0d", data[9], m.arrival));
@@ -1847,6 +2213,7 @@ module tb_ni;
     if (rx_published[buffer].size() == 0) return word;
     m = rx_published[buffer][$];
     word[0] = 1'b1;
+    word[3:1] = m.cls;
     word[7:4] = 4'(m.words);
     word[15:8] = 8'(m.seq);
     word[18:16] = 3'(m.mode);
@@ -2254,6 +2621,83 @@ module tb_ni;
     write_events('0);
   endtask
 
+  // reports, decisions and probes back to back, some damaged or with a kind that does not fit
+  task automatic phase_sinks(input int unsigned count);
+    int unsigned reports_before;
+    int unsigned decisions_before;
+    clear_irq('1);
+    reports_before   = reports_rx;
+    decisions_before = decisions_rx;
+    for (int i = 0; i < int'(count); i++) begin
+      case (rnd(
+          10
+      ))
+        0, 1, 2: tt_arrivals.push_back(make_tt_arrival(18, 8, 0));
+        3: tt_arrivals.push_back(make_tt_arrival(18, 1 + rnd(8), rnd(5)));
+        4, 5: tt_arrivals.push_back(make_tt_arrival(19, 2, 0));
+        6: tt_arrivals.push_back(make_tt_arrival(19, 1 + rnd(8), rnd(5)));
+        7: tt_arrivals.push_back(make_tt_arrival(17, 1, (rnd(2) == 0) ? 0 : rnd(5)));
+        default: tt_arrivals.push_back(make_tt_arrival_kind(17 + rnd(3), 1 + rnd(8), 0, rnd(6)));
+      endcase
+      if (rnd(3) == 0) wait_noc(rnd(12));
+    end
+    wait_publications();
+    expect_reg(16'h1208, '0, "IRQ_STATUS after internal messages only");
+    if (reports_rx - reports_before < count / 8 ||
+        decisions_rx - decisions_before < count / 8) begin
+      fail("too few reports or decisions handed over");
+    end
+  endtask
+
+  // tile_idle_o through a write whose B is held back and a read whose R is held back
+  task automatic phase_idle();
+    int unsigned bias;
+    word_t data[$];
+    logic [7:0] strb[$];
+    tx_copy_t copy;
+    int unsigned buffer;
+    drain_writes();
+    wait_noc(10);
+    if (tile_idle !== 1'b1) fail("tile_idle_o low with no transaction open");
+    bias = ready_bias;
+    ready_bias = 100;
+    wait_aclk_cycles(2);
+
+    buffer = rnd(16);
+    copy.defined = '1;
+    for (int i = 0; i < 8; i++) begin
+      data.push_back({$urandom, $urandom});
+      strb.push_back(8'hFF);
+      copy.data[i] = data[i];
+    end
+    copy.definite = 1'b0;
+    copy.tag = ++tx_tag;
+    tx_copies[buffer].push_back(copy);
+    axi_write('{addr: 16'(buffer * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+              data, strb, AxiRespOkay, WrTx, buffer, copy.tag);
+    wait_noc(40);
+    if (b_expect.size() != 1) fail("write response not held back");
+    if (tile_idle !== 1'b0) fail("tile_idle_o high with a write response outstanding");
+    ready_bias = 0;
+    drain_writes();
+    wait_noc(5);
+    if (tile_idle !== 1'b1) fail("tile_idle_o low after the write response");
+
+    ready_bias = 100;
+    wait_aclk_cycles(2);
+    fork
+      rx_read_check(rnd(16), 1'b1);
+      begin
+        wait_noc(40);
+        if (tile_idle !== 1'b0) fail("tile_idle_o high with read data outstanding");
+        ready_bias = 0;
+      end
+    join
+    wait_noc(5);
+    if (tile_idle !== 1'b1) fail("tile_idle_o low after the last read beat");
+    ready_bias = bias;
+  endtask
+
   initial begin
     // resets fall after time zero so that every asynchronous reset sees its edge
     rst_n   = 1'b1;
@@ -2294,6 +2738,10 @@ module tb_ni;
     history_on = 1'b0;
     status_churn = 1'b0;
     tx_tag = 0;
+    report_load = 1'b0;
+    decision_load = 1'b0;
+    report_hold_until = 0;
+    rx_class = '0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
     #(20 * NocHalf + 700);
     rst_n = 1'b1;
@@ -2318,11 +2766,13 @@ module tb_ni;
     phase_events(20);
     phase_irq();
     phase_status_reads(60);
+    phase_idle();
     $display(
         "tb_ni: register phases done, %0d EVENTS changes, %0d EVENTS responses, %0d irq_o checks, %0d window reads",
         events_changes, events_checked, irq_checked, window_reads);
     phase_rx(400);
     phase_atomic(200);
+    phase_sinks(150);
     $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
              sync_rx_count);
     phase_tt_gap(40);
@@ -2347,10 +2797,25 @@ module tb_ni;
     $display(
         "tb_ni: %0d TT messages, %0d syncs sent, %0d publications, %0d B and %0d R bursts, %0d error cases, %0d SLVERR after NoC reset",
         tt_sent, sync_sent, rx_publish_count, b_checked, r_checked, errors_checked, reset_errors);
+    $display("tb_ni: %0d arrival heads, ends %0d good, %0d bad CRC or length, %0d poisoned,",
+             arrival_heads, ends_good, ends_bad_crc, ends_poisoned);
+    $display("tb_ni: %0d for another destination, %0d cut", ends_wrong_dst, ends_cut);
+    $display(
+        "tb_ni: %0d reports and %0d decisions taken, %0d probes, %0d reports, %0d decisions sent",
+        reports_rx, decisions_rx, internal_sent[0], internal_sent[1], internal_sent[2]);
+    $display("tb_ni: tile_idle_o checked on %0d cycles, %0d rises, %0d falls", idle_checked,
+             idle_rises, idle_falls);
+    $display("tb_ni: %0d cycles compared with the NI without report collection", plain_checked);
     if (tt_payload_checked < 50 || rx_publish_count < 100 || be_tx_seen < 10 || be_rx_read < 10 ||
         reset_errors == 0 || events_checked < 20 || irq_checked < 80 || window_reads < 60 ||
         gap_messages < 40 || strict_checked < 3) begin
       fail("too little traffic was checked");
+    end
+    if (ends_good < 200 || ends_bad_crc < 10 || ends_poisoned < 10 || ends_wrong_dst < 10 ||
+        ends_cut < 20 || reports_rx < 20 || decisions_rx < 20 || internal_sent[0] < 20 ||
+        internal_sent[1] < 20 || internal_sent[2] < 20 || idle_rises < 20 || idle_falls < 20 ||
+        idle_checked < 10000) begin
+      fail("too few arrivals, internal messages or idle changes were checked");
     end
     $display("PASS tb_ni");
     $finish;
