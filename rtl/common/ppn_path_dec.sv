@@ -82,7 +82,7 @@ module ppn_path_dec
     walk_start.y = CoordW'(int'(src_i) / Cfg.mesh_x);
     path_mid = '0;
     if (int'(src_i) < NumTiles) begin
-      path_mid[src_i] = 1'b1;
+      path_mid[$clog2(MaxRes)'(src_i)] = 1'b1;
       path_mid[RouterResBase + int'(src_i)] = 1'b1;
     end
     walk_mid = walk_start;

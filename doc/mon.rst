@@ -1,0 +1,326 @@
+Monitor
+=======
+
+``ppn_mon`` checks every TT arrival at its tile against the RX list of the
+running mode and gives each expected message exactly one result and each
+unexpected arrival one misroute. It reads the RX list through the second
+walker port of ``ppn_sched``, keeps the expectations of the cycle in a table
+of flops, collects the cycle's results into a good-path vector and up to
+twelve failure records, and offers the previous cycle's results to the NI as
+the tile report.
+
+========================  ======================================================
+sub-module                contents
+========================  ======================================================
+``ppn_mon_walk``          header read, RX list walk, late-entry check
+``ppn_mon_table``         expectation slots, arrivals in flight, classification,
+                          one result per tick
+``ppn_mon_report``        cycle accumulator, path decoder, report swap, cut-off
+``ppn_mon_pkg``           table size, slot and result types
+========================  ======================================================
+
+Ports
+-----
+
+The unit takes ``Cfg`` and ``TileId``.
+
+=====================  ===  ========================  ==================================================
+port                   dir  type                      meaning
+=====================  ===  ========================  ==================================================
+``clk_i``              in   logic                     NoC clock
+``rst_ni``             in   logic                     NoC reset, active low, asynchronous
+``time_i``             in   ``ppn_time_t``            the tile's time base
+``running_i``          in   logic                     ``running_o`` of ``ppn_sched``
+``bank_i``             in   logic                     active bank, new value on the boundary tick
+``mode_i``             in   logic [2:0]               running mode, new value on the boundary tick
+``tt_stopped_i``       in   logic                     the tile starts no TT message
+``inj_cmd_i``          in   ``ppn_inj_cmd_t``         gated TX command of ``ppn_sched``
+``events_i``           in   logic [7:0]               event levels of the NI's EVENTS register
+``rx_req_o``           out  logic                     bank RAM read request, held until granted
+``rx_addr_o``          out  logic [10:0]              ``{bank, entry}`` of the read
+``rx_gnt_i``           in   logic                     read granted on this tick
+``rx_rsp_valid_i``     in   logic                     corrected entry on ``rx_rsp_data_i``
+``rx_rsp_data_i``      in   logic [69:0]              corrected entry
+``rx_rsp_fatal_i``     in   logic                     the entry is uncorrectable
+``arrival_head_i``     in   ``ppn_arrival_head_t``    TT head taken by the ejector
+``arrival_end_i``      in   ``ppn_arrival_end_t``     publish tick of the oldest arrival in flight
+``sync_mismatch_i``    in   logic                     ``sync_mismatch_o`` of ``ppn_time``
+``rx_class_o``         out  logic [2:0]               class of the arrival ending on this tick
+``timed_ok_o``         out  logic                     a non-sync arrival classified good ends now
+``report_o``           out  ``ppn_payload_t``         report payload, eight words
+``report_local_o``     out  ``ppn_msg_rx_t``          the tile's own report on its cut-off tick
+``fail_o``             out  logic                     pulse per failure result recorded
+``overrun_o``          out  logic                     pulse per monitor overrun
+=====================  ===  ========================  ==================================================
+
+``rx_class_o``, ``timed_ok_o``, ``report_local_o`` and word 0 of ``report_o``
+on the cut-off tick are combinational. ``rx_req_o`` and ``rx_addr_o`` are
+combinational on the boundary tick and on the tick of a response. Every other
+output comes from a register.
+
+Checking
+--------
+
+The monitor starts a cycle on every boundary tick of a running time base at
+which ``running_i`` is set, or ``time_i.cycle`` is zero (``running_i`` rises
+one tick after cycle 0 begins). Before cycle 0, and while ``time_i.running``
+is clear, it is idle and holds an empty report.
+
+The monitor checks arrivals only while the tile is not stopped and the cycle
+has not been suspended by an overrun. While it does not check, the walker
+reads nothing, the expectation table is cleared, arrivals in flight are
+marked to be ignored, and no result is recorded. A result that was decided
+before ``tt_stopped_i`` rose but reaches the report on or after that tick is
+dropped as well. A stopped cycle therefore leaves an empty report behind.
+
+RX walker
+---------
+
+On the first tick of a checked cycle the walker requests the header of
+``mode_i`` at ``{bank_i, mode_i}``. A header whose ``valid`` bit is clear or
+whose ``rx_root`` is zero gives an empty list. Otherwise the walker follows
+the list from ``rx_root`` and arms one slot per RX entry. It keeps one read in
+flight and requests the next entry on the tick the previous response arrives,
+but only when the slot that entry will fill is free, so a read never waits for
+room. A response of an abandoned walk is dropped.
+
+The response comes two ticks after the grant. Each entry therefore takes two
+ticks with a free port and up to four when both grants wait one tick. The
+first entry of a cycle is armed as follows.
+
+==========================================  ===========  =====================
+step                                        free port    each grant one late
+==========================================  ===========  =====================
+header requested and granted                0            1
+header response, first entry requested      2            3
+first entry granted                         2            4
+first entry response, slot written          4            6
+first entry takes part in matching          5            7
+==========================================  ===========  =====================
+
+The earliest head of an on-time message is tick 7 of the cycle (TX instant 1
+by source rule 2, one hop, head entering the ejector on ``i + T_tx + 2R - 1``),
+so the first entry is in place in both cases.
+
+Expectation table
+-----------------
+
+The table has eight slots, written in list order at a rotating write pointer.
+The walker waits while the slot at the write pointer still holds an
+expectation, so the oldest slot is always the first valid one from the write
+pointer onward, and age order is instant order.
+
+================  ====  ============================================================
+field             bits  contents
+================  ====  ============================================================
+``instant``       20    publish tick of the expected message (RX entry instant)
+``head_lo``       20    first tick of the head window, clamped at zero
+``head_hi``       20    last tick of the head window
+``src``           4     expected source (RX entry ``tile``)
+``port``          5     expected message port
+``route``         24    route codes 0 to 11 of the RX entry
+``seq``           8     low eight bits of the cycle count when armed
+``mode``          3     ``mode_i`` when armed
+``tag``           1     bit 0 of the cycle count, the cycle the result belongs to
+================  ====  ============================================================
+
+Each slot also has ``valid``, ``claimed`` (a head has matched it and its
+publish tick is awaited) and ``old`` (set for every slot at a boundary).
+
+The head of a complete message of ``w`` words is taken by the ejector
+``w + 5`` ticks before its publish tick (the payload, head and tail flits
+plus ``T_rx``), so the on-time head tick of an entry is
+``instant - w - 5``. Its head window is that tick plus or minus
+``OmitWindow``, which is the publish window ``instant`` plus or minus
+``OmitWindow`` seen from the head.
+
+Matching arrivals
+-----------------
+
+A head claims the oldest slot that is valid, not claimed, not old, has the
+head's ``src`` and ``port`` and whose head window holds the current tick.
+The arrival goes into an eight-entry queue with the claimed slot, or with no
+slot, and with the comparison of its sequence number and mode tag against the
+slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
+the oldest entry. A message ends at the latest on the next head and its end
+comes four ticks after its last flit, so at most five arrivals are in flight.
+
+A claimed slot is classified on the arrival's end tick by the first row that
+applies.
+
+=============  ==========================================================
+class          condition
+=============  ==========================================================
+corruption     ``crc_ok`` clear (bad CRC, poisoned or truncated)
+misroute       ``dst_ok`` clear, or mode tag not the slot's mode
+delay          end tick not the slot's ``instant``, or stale sequence number
+good           otherwise
+=============  ==========================================================
+
+An arrival that claimed no slot is a misroute with route zero and its own
+source. A slot that is still unclaimed after its head window has closed gets
+an omission with its route, because no arrival can match it any more.
+
+A sync (kind 1) that is good on its end tick is decided two ticks later,
+when ``ppn_time`` has compared it with local time: a ``sync_mismatch_i``
+pulse on that tick makes it a delay. ``rx_class_o`` shows the class on the
+end tick without this check, which does not matter because a sync is never
+published into an RX buffer. ``timed_ok_o`` pulses on the end tick of every
+arrival classified good that is not a sync. While the monitor does not check,
+``rx_class_o`` is 0 and ``timed_ok_o`` stays low.
+
+Results
+-------
+
+At most one result is decided per tick. Arrival results are decided two
+ticks after their end tick for every kind, and the NI reports at most one end
+per tick. An omission is decided on the first tick after
+its slot's head window that carries no arrival result, the oldest waiting
+slot first. In a legal schedule no two omissions ever wait at once. A result
+is registered before it is recorded, so ``fail_o`` pulses two ticks after the
+decision tick, four ticks after the end tick of a failed arrival. Failure
+records are kept in the order of their decision ticks.
+
+A result belongs to the cycle of its slot (``tag``), or for an unexpected
+arrival, to the cycle in which it ended. Source rule 3 keeps every publish
+tick and its window inside the cycle, so only the results of arrivals that
+end on the last three ticks of a cycle reach the report after the boundary,
+at the latest at the end of tick 2 of the next cycle. They are written into
+the report of their own cycle.
+
+A good result feeds ``ppn_path_dec`` with its source and ``{3, route}`` and
+the path is ORed into the good vector of its cycle two ticks later.
+
+Report
+------
+
+The accumulated cycle is swapped into the report at every boundary, so a
+report sent in cycle ``c`` carries the results of cycle ``c - 1``.
+
+=======================  ======================================================
+payload bits             contents
+=======================  ======================================================
+7:0                      event levels sampled on the cut-off tick
+15:8                     failure results beyond twelve, saturating at 255
+19:16                    number of records, 0 to 12
+143:64                   good-path vector, resource id order
+30 bits from 144 + 30 i  record ``i`` of 12 (``ppn_record_t``), zero when
+                         unused
+=======================  ======================================================
+
+A record holds the route codes 0 to 11 of the expected route (bits 29:6),
+the source (bits 5:2) and the class code minus one (bits 1:0).
+
+The cut-off tick is the first tick of the cycle on which ``inj_cmd_i`` is
+valid with port 18. The events are taken from ``events_i`` on that tick and
+held until the next boundary, where they clear. ``report_local_o`` is valid
+on the cut-off tick only, with ``src`` the own tile and the report words as
+sent. A stopped tile has no valid report command, so it has no cut-off and
+sends no report.
+
+Overrun
+-------
+
+The walker reports a monitor overrun and suspends checking for the rest of
+the cycle in these cases.
+
+==================================================  ==========================
+case                                                effect
+==================================================  ==========================
+entry arrives on or after its on-time head tick     not armed, cycle suspended
+uncorrectable header or entry                       walk ends, cycle suspended
+entry of a kind other than RX in the list           walk ends, cycle suspended
+``rx_root`` or a next pointer into entries 1 to 7   walk ends, cycle suspended
+list still being read at the next boundary          ``overrun_o`` only
+==================================================  ==========================
+
+An entry armed after its on-time head tick could already have missed its
+message, so the check is made against that tick rather than against
+``instant + OmitWindow``. Results recorded before the overrun stay in the
+report. The unfinished-list case is reported on the boundary tick, when the
+new cycle starts normally.
+
+Decisions
+---------
+
+The Parapet-NoC interface specification (Monitor and fault classes) leaves
+these points open. The monitor settles
+them as follows, and the testbench's model follows the same rules.
+
+* An arrival matches by source and port only inside the head window. An
+  arrival outside every window is unexpected, and the expectation it missed
+  gets an omission.
+* A matched arrival with a bad CRC is a corruption even when its destination
+  or mode tag is also wrong.
+* A second arrival for an expectation already claimed is unexpected.
+* An unexpected arrival is recorded with its own source.
+* A sync whose time check failed is a delay, decided two ticks after its
+  publish tick.
+* Records are kept in decision order, one decision per tick.
+
+Limits
+------
+
+* The earliest head that can match is the one that arrives after its slot is
+  armed. The walker arms entries in list order as fast as the port allows, so
+  an arrival that comes earlier than that (before tick 5 to 7 for the first
+  entry) is unexpected even when it is inside its head window. On-time
+  messages are always in time.
+* A report whose command fires before tick 3 of a cycle can miss a late
+  result of the previous cycle (an arrival published on one of that cycle's
+  last three ticks), which is written into the report up to tick 2.
+* If the RX port is never granted, the first entries are never armed, the
+  arrivals of the cycle are classified as unexpected and the overrun is only
+  reported at the next boundary. ``ppn_sched`` grants a walker port within
+  two ticks, so this needs a fault in the scheduler.
+
+Assertions
+----------
+
+* A grant follows a request, a request waits for the previous response, and
+  every response was requested. A request not granted is held with its
+  address.
+* A slot is armed only when free. A claim takes a valid unclaimed slot, a
+  claimed slot is valid, and one slot never gets two results on one tick.
+* An arrival end always has an arrival in flight, and the arrival queue never
+  overflows.
+* The record count never exceeds twelve, the record after the last is zero,
+  and the overflow count is nonzero only with twelve records.
+* No read and no ``timed_ok_o`` before cycle 0, nothing checked while
+  stopped, ``report_local_o`` only with a report command, and no unknown
+  value on any output.
+
+Verification
+------------
+
+``tb_mon`` (``make test TEST=mon``, unit test ``mon``) drives the monitor with
+a testbench time base, a bank model that grants within one tick at random
+and answers two ticks after the grant, and arrivals written directly on
+``arrival_head_i`` and ``arrival_end_i``. Its expected values come from its
+own model of the rules above: matching by head window, the class table,
+syncs checked two ticks late, one result per tick, records in decision order
+and the report layout. Every tick it compares ``rx_class_o``,
+``timed_ok_o``, ``fail_o``, ``overrun_o`` and, from the cut-off tick on,
+``report_o`` and ``report_local_o`` with the events driven on the cut-off
+tick.
+
+The run covers 49 cycles in two banks with seven modes: on-time messages,
+early and late within the window, beyond it on both sides, stale sequence
+numbers, wrong mode tags, wrong destinations, bad CRC with and without a wrong
+destination, truncated messages, drops, duplicates, unexpected arrivals,
+syncs with and without a failed time check, five heads on consecutive ticks
+each cutting off the one before, an entry with its head on tick 7,
+a back-to-back run, two expectations of one source and port with overlapping
+windows, two omissions waiting on one tick, a late sync published on the last
+tick of a cycle, more than twelve failures and a saturated overflow count
+(300 unexpected arrivals), an empty list and an invalid header, two stopped
+cycles, a tile stopped in mid-cycle with a result in flight, a port starved
+past the first entry's head tick, an uncorrectable entry, a TX entry in the
+RX list, a list still unread at the boundary, arrivals before cycle 0 and a
+restart. The test fails if any of these never ran.
+
+``tb_path_dec`` (unit test ``path_dec``) checks ``ppn_path_dec`` against its
+own walk of the mesh with the resource ids of the interface specification:
+the specification's example route, 40 random legal routes from every tile
+with every length from 1 to 12, fed back to back and again with gaps and
+with the thirteenth code forced to eject as records are fed.

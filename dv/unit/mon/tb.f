@@ -1,0 +1,1 @@
+dv/unit/mon/tb_mon.sv

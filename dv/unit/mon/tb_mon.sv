@@ -1,0 +1,1382 @@
+module tb_mon;
+
+  import ppn_pkg::*;
+
+  localparam ppn_cfg_t Cfg = PpnDefaultCfg;
+  localparam int unsigned TileId = 6;
+  localparam int unsigned Master = 0;
+  localparam int unsigned MeshX = 4;
+  localparam int unsigned MeshY = 4;
+  localparam int unsigned Tiles = MeshX * MeshY;
+  localparam int unsigned Window = 4;
+  // a head leaves the destination router this many ticks plus one per word before its publish tick
+  localparam int unsigned HeadToPublish = 2 + 3;
+  localparam int unsigned Records = 12;
+  localparam int unsigned RspDelay = 2;
+  localparam int unsigned StartTick = 40;
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  // result codes
+  localparam int unsigned Good = 0;
+  localparam int unsigned Omission = 1;
+  localparam int unsigned Corruption = 2;
+  localparam int unsigned Delay = 3;
+  localparam int unsigned Misroute = 4;
+
+  typedef enum int unsigned {
+    VarGood,
+    VarEarly,
+    VarLate,
+    VarFarEarly,
+    VarFarLate,
+    VarStale,
+    VarWrongMode,
+    VarWrongDst,
+    VarCorrupt,
+    VarTruncated,
+    VarDropped,
+    VarDuplicate,
+    VarMismatch,
+    VarCorruptDst,
+    NumVariants
+  } variant_e;
+
+  typedef enum int unsigned {
+    CycleNormal,
+    CycleStopped,
+    CycleOverflow,
+    CycleSaturate,
+    CycleUnexpected,
+    CycleStarved,
+    CycleFatal,
+    CycleBadList,
+    CycleSpill,
+    CycleOrder,
+    CycleUnfinished,
+    CycleStopMid
+  } cycle_kind_e;
+
+  typedef enum int unsigned {
+    GrantFree,
+    GrantContended,
+    GrantStarved
+  } grant_e;
+
+  typedef struct {
+    int unsigned instant;
+    int unsigned src;
+    int unsigned port;
+    int unsigned words;
+    logic [25:0] route;
+    int unsigned addr;
+  } rx_ent_t;
+
+  typedef struct {
+    int h;
+    int e;
+    int unsigned last;
+    int unsigned src;
+    int unsigned dst;
+    int unsigned port;
+    int unsigned kind;
+    int unsigned words;
+    int unsigned seq;
+    int unsigned mode;
+    bit crc_ok;
+    bit dst_ok;
+    bit mismatch;
+    int match;
+    int unsigned cls;
+  } arrival_t;
+
+  typedef struct {
+    int unsigned cls;
+    int unsigned src;
+    logic [23:0] route;
+  } result_t;
+
+  typedef struct {
+    cycle_kind_e kind;
+    int unsigned bank;
+    int unsigned mode;
+    grant_e grant;
+    bit stopped;
+  } cycle_cfg_t;
+
+  typedef struct {
+    logic [79:0] good;
+    logic [29:0] records[Records];
+    int unsigned count;
+    int unsigned overflow;
+  } report_t;
+
+  logic clk;
+  logic rst_n;
+  ppn_time_t tm;
+  logic running;
+  logic bank;
+  logic [ModeW-1:0] mode;
+  logic tt_stopped;
+  ppn_inj_cmd_t inj_cmd;
+  logic [CtxW-1:0] events;
+  logic rx_req;
+  logic [BankAddrW-1:0] rx_addr;
+  logic rx_gnt;
+  logic rx_rsp_valid;
+  logic [EntryW-1:0] rx_rsp_data;
+  logic rx_rsp_fatal;
+  ppn_arrival_head_t arrival_head;
+  ppn_arrival_end_t arrival_end;
+  logic sync_mismatch;
+  logic [2:0] rx_class;
+  logic timed_ok;
+  ppn_payload_t report;
+  ppn_msg_rx_t report_local;
+  logic fail_pulse;
+  logic overrun;
+
+  ppn_mon #(
+      .Cfg   (Cfg),
+      .TileId(TileId)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .time_i         (tm),
+      .running_i      (running),
+      .bank_i         (bank),
+      .mode_i         (mode),
+      .tt_stopped_i   (tt_stopped),
+      .inj_cmd_i      (inj_cmd),
+      .events_i       (events),
+      .rx_req_o       (rx_req),
+      .rx_addr_o      (rx_addr),
+      .rx_gnt_i       (rx_gnt),
+      .rx_rsp_valid_i (rx_rsp_valid),
+      .rx_rsp_data_i  (rx_rsp_data),
+      .rx_rsp_fatal_i (rx_rsp_fatal),
+      .arrival_head_i (arrival_head),
+      .arrival_end_i  (arrival_end),
+      .sync_mismatch_i(sync_mismatch),
+      .rx_class_o     (rx_class),
+      .timed_ok_o     (timed_ok),
+      .report_o       (report),
+      .report_local_o (report_local),
+      .fail_o         (fail_pulse),
+      .overrun_o      (overrun)
+  );
+
+  // image
+  int unsigned cycle_len[2];
+  bit header_valid[2][8];
+  rx_ent_t lists[2][8][$];
+  logic [69:0] image[2][1024];
+  bit image_used[2][1024];
+  bit image_fatal[2][1024];
+  int unsigned next_addr[2];
+  int unsigned fatal_addr;
+  int unsigned bad_list_mode;
+
+  // events per absolute tick
+  ppn_arrival_head_t head_at[longint];
+  ppn_arrival_end_t end_at[longint];
+  int unsigned class_at[longint];
+  bit timed_at[longint];
+  bit mismatch_at[longint];
+  bit fail_at[longint];
+  ppn_inj_cmd_t cmd_at[longint];
+  report_t expected[longint];
+
+  // time base and run state
+  longint abs_tick;
+  bit run;
+  longint unsigned cycle;
+  int unsigned tick;
+  longint cycle_base;
+  cycle_cfg_t plan[$];
+  cycle_cfg_t now_cfg;
+  int plan_index;
+  bit sched_running;
+  int unsigned stop_tick;
+
+  // RAM port model
+  bit pending;
+  longint rsp_tick;
+  int unsigned rsp_addr;
+  bit last_denied;
+  longint starve_from;
+  longint starve_until;
+
+  // overrun expectations
+  longint overrun_lo;
+  longint overrun_hi;
+  int unsigned overruns_expected;
+  int unsigned overruns_seen;
+
+  // report checks
+  longint cut_tick;
+  logic [CtxW-1:0] cut_events;
+  bit cut_done;
+
+  // counters
+  int unsigned cycles;
+  int unsigned seed;
+  int unsigned checks;
+  int unsigned seen_variant[NumVariants];
+  int unsigned seen_class[5];
+  int unsigned seen_kind[CycleStopMid+1];
+  int unsigned unexpected_count;
+  int unsigned first_tick_heads;
+  int unsigned timed_count;
+  int unsigned spill_records;
+  int unsigned overflow_max;
+  int unsigned reads;
+
+  task automatic fail(input string msg);
+    $display("FAIL tb_mon: %s (cycle %0d tick %0d abs %0d)", msg, cycle, tick, abs_tick);
+    $fatal(1, "tb_mon failed");
+  endtask
+
+  // clock and watchdog
+  initial begin
+    clk    = 1'b0;
+    cycles = 0;
+    forever begin
+      #5 clk = ~clk;
+      if (clk) begin
+        cycles++;
+        if (cycles > WatchdogCycles) begin
+          fail("watchdog expired");
+        end
+      end
+    end
+  end
+
+  // mesh walk and resource ids as the specification gives them
+  function automatic int unsigned link_id(int x, int y, int unsigned dir);
+    int unsigned vertical_base;
+    vertical_base = 32 + 2 * (MeshX - 1) * MeshY;
+    case (dir)
+      1: return 32 + 2 * ((MeshX - 1) * y + x);
+      3: return 32 + 2 * ((MeshX - 1) * y + (x - 1)) + 1;
+      2: return vertical_base + 2 * (MeshX * y + x);
+      default: return vertical_base + 2 * (MeshX * (y - 1) + x) + 1;
+    endcase
+  endfunction
+
+  function automatic bit leaves_mesh(int x, int y, int unsigned dir);
+    case (dir)
+      0: return y == 0;
+      1: return x == MeshX - 1;
+      2: return y == MeshY - 1;
+      default: return x == 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned turned(int unsigned heading, int unsigned turn);
+    case (turn)
+      1: return (heading + 3) % 4;
+      2: return (heading + 1) % 4;
+      default: return heading;
+    endcase
+  endfunction
+
+  function automatic logic [25:0] random_route(int unsigned src);
+    int x;
+    int y;
+    int unsigned heading;
+    int unsigned hops;
+    int unsigned options[$];
+    logic [25:0] route;
+    hops  = $urandom_range(12, 1);
+    route = '0;
+    x     = src % MeshX;
+    y     = src / MeshX;
+    for (int unsigned hop = 0; hop < hops; hop++) begin
+      options.delete();
+      for (int unsigned t = 0; t < ((hop == 0) ? 4 : 3); t++) begin
+        if (!leaves_mesh(x, y, (hop == 0) ? t : turned(heading, t))) begin
+          options.push_back(t);
+        end
+      end
+      route[2*hop+:2] = 2'(options[$urandom_range(options.size()-1)]);
+      heading = (hop == 0) ? route[1:0] : turned(heading, route[2*hop+:2]);
+      case (heading)
+        0: y--;
+        1: x++;
+        2: y++;
+        default: x--;
+      endcase
+    end
+    route[2*hops+:2] = 2'd3;
+    return route;
+  endfunction
+
+  function automatic logic [79:0] path_of(int unsigned src, logic [25:0] route);
+    logic [79:0] path;
+    int x;
+    int y;
+    int unsigned heading;
+    path = '0;
+    x = src % MeshX;
+    y = src / MeshX;
+    path[src] = 1'b1;
+    path[16+src] = 1'b1;
+    heading = route[1:0];
+    for (int unsigned code = 1; code <= 12; code++) begin
+      path[link_id(x, y, heading)] = 1'b1;
+      case (heading)
+        0: y--;
+        1: x++;
+        2: y++;
+        default: x--;
+      endcase
+      path[16+y*MeshX+x] = 1'b1;
+      if (route[2*code+:2] == 2'd3) begin
+        break;
+      end
+      heading = turned(heading, route[2*code+:2]);
+    end
+    return path;
+  endfunction
+
+  // entry layouts as the specification gives them
+  function automatic logic [69:0] pack_header(int unsigned rx_root, bit valid);
+    logic [69:0] e;
+    e = '0;
+    e[9:0] = 10'd8;
+    e[19:10] = rx_root[9:0];
+    e[29:20] = 10'd9;
+    e[30] = valid;
+    return e;
+  endfunction
+
+  function automatic logic [69:0] pack_rx(rx_ent_t x, int unsigned next, int unsigned kind);
+    logic [69:0] e;
+    e = '0;
+    e[1:0] = kind[1:0];
+    e[21:2] = x.instant[19:0];
+    e[31:22] = next[9:0];
+    e[57:32] = x.route;
+    e[61:58] = x.src[3:0];
+    e[66:62] = x.port[4:0];
+    e[69:67] = 3'(x.words - 1);
+    return e;
+  endfunction
+
+  function automatic int unsigned kind_of(int unsigned port);
+    case (port)
+      16: return 1;
+      17: return 2;
+      18: return 3;
+      19: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned words_of(int unsigned port);
+    case (port)
+      16: return 2;
+      17: return 1;
+      18: return 8;
+      19: return 2;
+      default: return $urandom_range(8, 1);
+    endcase
+  endfunction
+
+  function automatic rx_ent_t make_entry(int unsigned instant, int unsigned port, int unsigned src);
+    rx_ent_t x;
+    x.instant = instant;
+    x.port    = port;
+    x.src     = src;
+    x.words   = words_of(port);
+    x.route   = random_route(src);
+    x.addr    = 0;
+    return x;
+  endfunction
+
+  function automatic int unsigned random_src();
+    int unsigned src;
+    do begin
+      src = $urandom_range(Tiles - 1);
+    end while (src == TileId || src == Master);
+    return src;
+  endfunction
+
+  function automatic rx_ent_t random_entry(int unsigned instant);
+    int unsigned port;
+    port = $urandom_range(19);
+    if (port == 16) begin
+      return make_entry(instant, port, Master);
+    end
+    return make_entry(instant, port, random_src());
+  endfunction
+
+  // a list spread over the cycle, one sync among it
+  task automatic random_list(int unsigned b, int unsigned m, int unsigned first,
+                             int unsigned gap_lo, int unsigned gap_hi);
+    int unsigned instant;
+    bit sync_done;
+    instant   = first;
+    sync_done = 1'b0;
+    while (instant + Window + 20 < cycle_len[b]) begin
+      if (!sync_done && $urandom_range(2) == 0) begin
+        lists[b][m].push_back(make_entry(instant, 16, Master));
+        sync_done = 1'b1;
+      end else begin
+        lists[b][m].push_back(random_entry(instant));
+      end
+      instant += $urandom_range(gap_hi, gap_lo);
+    end
+  endtask
+
+  // entries at random addresses, linked in instant order
+  task automatic write_list(int unsigned b, int unsigned m);
+    int unsigned addr;
+    int unsigned root;
+    root = 0;
+    for (int i = lists[b][m].size() - 1; i >= 0; i--) begin
+      do begin
+        addr = $urandom_range(1023, 8);
+      end while (image_used[b][addr]);
+      image_used[b][addr] = 1'b1;
+      lists[b][m][i].addr = addr;
+      image[b][addr] =
+          pack_rx(lists[b][m][i], root, (m == bad_list_mode && b == 0 && i == 2) ? 0 : 1);
+      root = addr;
+    end
+    image[b][m] = pack_header(root, header_valid[b][m]);
+  endtask
+
+  task automatic build_image();
+    int unsigned instant;
+    rx_ent_t x;
+    for (int b = 0; b < 2; b++) begin
+      for (int a = 0; a < 1024; a++) begin
+        image[b][a] = {$urandom(), $urandom(), $urandom()};
+        image_used[b][a] = a < 8;
+        image_fatal[b][a] = 1'b0;
+      end
+      for (int m = 0; m < 8; m++) begin
+        lists[b][m].delete();
+        header_valid[b][m] = 1'b0;
+      end
+    end
+    cycle_len[0]  = 400;
+    cycle_len[1]  = 1024;
+    bad_list_mode = 5;
+
+    // bank 0 mode 0: random spread list
+    random_list(0, 0, $urandom_range(60, 40), 32, 44);
+
+    // mode 1: the earliest possible head on tick 7, a back-to-back run, a sync at the rule 3 limit
+    x = make_entry(13, 3, random_src());
+    x.words = 1;
+    lists[0][1].push_back(x);
+    // publish ticks of a back-to-back run are one message length apart
+    instant = 60;
+    for (int n = 0; n < 6; n++) begin
+      x = make_entry(0, $urandom_range(15), random_src());
+      instant += (n == 0) ? 0 : x.words + 2;
+      x.instant = instant;
+      lists[0][1].push_back(x);
+    end
+    instant += 40;
+    while (instant + 60 < cycle_len[0]) begin
+      x = random_entry(instant);
+      if (x.port == 16) begin
+        x = make_entry(instant, 9, random_src());
+      end
+      lists[0][1].push_back(x);
+      instant += $urandom_range(44, 32);
+    end
+    lists[0][1].push_back(make_entry(cycle_len[0] - Window - 1, 16, Master));
+
+    // mode 2: sixteen entries for the overflow
+    for (int n = 0; n < 16; n++) begin
+      lists[0][2].push_back(random_entry(40 + 20 * n));
+    end
+
+    // mode 3 empty, mode 4 not valid, mode 5 with a TX entry third in its list
+    random_list(0, 5, 50, 32, 44);
+
+    // mode 6: one source and port twice with overlapping head windows, then two expectations
+    // closer than a legal schedule allows, so that two omissions wait on one tick
+    x = make_entry(100, 7, random_src());
+    x.words = 1;
+    lists[0][6].push_back(x);
+    x.instant = 103;
+    x.route   = random_route(x.src);
+    lists[0][6].push_back(x);
+    x = make_entry(200, 8, random_src());
+    x.words = 1;
+    lists[0][6].push_back(x);
+    x = make_entry(201, 9, random_src());
+    x.words = 1;
+    lists[0][6].push_back(x);
+
+    random_list(1, 0, $urandom_range(60, 40), 40, 90);
+
+    for (int m = 0; m < 7; m++) begin
+      header_valid[0][m] = m != 4;
+      write_list(0, m);
+    end
+    header_valid[1][0] = 1'b1;
+    header_valid[1][1] = 1'b1;
+    write_list(1, 0);
+    write_list(1, 1);
+  endtask
+
+  // the eject link carries one flit per tick, so an arrival is placed only where it is free
+  bit link_busy[longint];
+
+  function automatic bit link_free(longint base, int h, int unsigned last);
+    for (int t = h; t <= int'(last); t++) begin
+      if (link_busy.exists(base + t)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic arrival_t arrival_for(rx_ent_t x, int h, int unsigned c_seq,
+                                           int unsigned c_mode);
+    arrival_t a;
+    a.h        = h;
+    a.last     = h + x.words + 1;
+    a.e        = a.last + 4;
+    a.src      = x.src;
+    a.dst      = TileId;
+    a.port     = x.port;
+    a.kind     = kind_of(x.port);
+    a.words    = x.words;
+    a.seq      = c_seq;
+    a.mode     = c_mode;
+    a.crc_ok   = 1'b1;
+    a.dst_ok   = 1'b1;
+    a.mismatch = 1'b0;
+    a.match    = -1;
+    a.cls      = Good;
+    return a;
+  endfunction
+
+  // the model: match, classify, decide one result per tick, fill the event tables
+  task automatic model_cycle(cycle_cfg_t cfg, longint base, longint unsigned c, rx_ent_t ex[$],
+                             arrival_t arr[$], bit checking, int unsigned stop_at);
+    bit claimed[$];
+    bit decided[$];
+    result_t at_tick[int];
+    report_t rep;
+    int unsigned seq;
+    int unsigned len;
+    len = cycle_len[cfg.bank];
+    seq = c % 256;
+    foreach (ex[i]) begin
+      claimed.push_back(1'b0);
+      decided.push_back(1'b0);
+    end
+    arr.sort() with (item.h);
+
+    // match each head against the expectations whose head window holds it, lowest instant first
+    foreach (arr[n]) begin
+      arr[n].match = -1;
+      foreach (ex[i]) begin
+        int eh;
+        eh = int'(ex[i].instant) - int'(ex[i].words) - int'(HeadToPublish);
+        if (!claimed[i] && ex[i].src == arr[n].src && ex[i].port == arr[n].port
+            && arr[n].h >= eh - int'(Window) && arr[n].h <= eh + int'(Window)) begin
+          claimed[i]   = 1'b1;
+          arr[n].match = i;
+          break;
+        end
+      end
+      if (arr[n].match < 0) begin
+        arr[n].cls = Misroute;
+      end else if (!arr[n].crc_ok) begin
+        arr[n].cls = Corruption;
+      end else if (!arr[n].dst_ok || arr[n].mode != cfg.mode) begin
+        arr[n].cls = Misroute;
+      end else if (arr[n].e != int'(ex[arr[n].match].instant) || arr[n].seq != seq) begin
+        arr[n].cls = Delay;
+      end else begin
+        arr[n].cls = Good;
+      end
+    end
+
+    // event tables
+    foreach (arr[n]) begin
+      ppn_arrival_head_t hd;
+      ppn_arrival_end_t en;
+      bit live;
+      if (n > 0 && (arr[n].h <= int'(arr[n-1].last) || arr[n].e <= arr[n-1].e)) begin
+        fail($sformatf("testbench placed overlapping arrivals at %0d and %0d", arr[n-1].h, arr[n].h
+             ));
+      end
+      hd = '0;
+      hd.valid = 1'b1;
+      hd.head.src = 4'(arr[n].src);
+      hd.head.dst = 4'(arr[n].dst);
+      hd.head.port = 5'(arr[n].port);
+      hd.head.seq = 8'(arr[n].seq);
+      hd.head.mode = 3'(arr[n].mode);
+      hd.head.words = 4'(arr[n].words);
+      hd.head.kind = 3'(arr[n].kind);
+      hd.head.hops = 4'($urandom_range(12, 1));
+      head_at[base+arr[n].h] = hd;
+      en.valid = 1'b1;
+      en.crc_ok = arr[n].crc_ok;
+      en.dst_ok = arr[n].dst_ok;
+      end_at[base+arr[n].e] = en;
+      live = checking && arr[n].e < int'(stop_at);
+      class_at[base+arr[n].e] = live ? arr[n].cls : Good;
+      timed_at[base+arr[n].e] = live && arr[n].cls == Good && arr[n].kind != 1;
+      if (arr[n].mismatch) begin
+        mismatch_at[base+arr[n].e+2] = 1'b1;
+      end
+      if (live && arr[n].cls == Good && arr[n].kind != 1) begin
+        timed_count++;
+      end
+    end
+
+    // arrival results two ticks after the publish tick, where a checked sync may turn into a delay
+    foreach (arr[n]) begin
+      result_t r;
+      r.cls = arr[n].cls;
+      if (arr[n].kind == 1 && r.cls == Good && arr[n].mismatch) begin
+        r.cls = Delay;
+      end
+      r.src = arr[n].match < 0 ? arr[n].src : ex[arr[n].match].src;
+      r.route = arr[n].match < 0 ? '0 : ex[arr[n].match].route[23:0];
+      at_tick[arr[n].e+2] = r;
+    end
+
+    // omissions take the ticks left free, oldest expectation first
+    for (int t = 0; t < int'(len) + 4; t++) begin
+      if (!at_tick.exists(t)) begin
+        foreach (ex[i]) begin
+          if (!claimed[i] && !decided[i] && t >= int'(ex[i].instant) - int'(ex[i].words)) begin
+            result_t r;
+            decided[i] = 1'b1;
+            r.cls = Omission;
+            r.src = ex[i].src;
+            r.route = ex[i].route[23:0];
+            at_tick[t] = r;
+            break;
+          end
+        end
+      end
+    end
+    foreach (ex[i]) begin
+      if (!claimed[i] && !decided[i]) begin
+        fail("model left an expectation without a result");
+      end
+    end
+
+    // records in the order decided
+    rep.good = '0;
+    rep.count = 0;
+    rep.overflow = 0;
+    foreach (rep.records[i]) begin
+      rep.records[i] = '0;
+    end
+    // a result reaches the report one tick after its decision and is dropped once the tile stops
+    foreach (at_tick[t]) begin
+      if (!checking || t + 1 >= int'(stop_at)) begin
+        continue;
+      end
+      seen_class[at_tick[t].cls]++;
+      if (at_tick[t].cls == Good) begin
+        rep.good |= path_of(at_tick[t].src, {2'b11, at_tick[t].route});
+      end else begin
+        fail_at[base+t+2] = 1'b1;
+        if (t >= int'(len)) begin
+          spill_records++;
+        end
+        if (rep.count < Records) begin
+          rep.records[rep.count] = {at_tick[t].route, 4'(at_tick[t].src), 2'(at_tick[t].cls - 1)};
+          rep.count++;
+        end else if (rep.overflow < 255) begin
+          rep.overflow++;
+        end
+      end
+    end
+    if (rep.overflow > overflow_max) begin
+      overflow_max = rep.overflow;
+    end
+    expected[c] = rep;
+  endtask
+
+  // arrivals of one cycle by kind
+  task automatic plan_cycle(cycle_cfg_t cfg, longint base, longint unsigned c);
+    rx_ent_t ex[$];
+    arrival_t arr[$];
+    arrival_t a;
+    int unsigned len;
+    int unsigned seq;
+    int unsigned stop_at;
+    int unsigned first_head;
+    bit checking;
+    len = cycle_len[cfg.bank];
+    seq = c % 256;
+    ex = header_valid[cfg.bank][cfg.mode] ? lists[cfg.bank][cfg.mode] : ex;
+    checking = !cfg.stopped;
+    stop_at = len + 8;
+    first_head = 0;
+    link_busy.delete();
+    seen_kind[cfg.kind]++;
+
+    case (cfg.kind)
+      CycleStarved, CycleFatal, CycleBadList: begin
+        // nothing is checked once the walker has overrun, and the list's arrivals come after that
+        checking   = 1'b0;
+        first_head = (cfg.kind == CycleStarved) ? starve_until - base + 12 : 30;
+      end
+      CycleStopMid: begin
+        stop_at = len / 2;
+      end
+      CycleUnfinished: begin
+        // the walker is starved once eight entries are armed, so the rest are never expected
+        while (ex.size() > 8) begin
+          void'(ex.pop_back());
+        end
+        overrun_lo = base + len;
+        overrun_hi = base + len + 2;
+        overruns_expected++;
+      end
+      default: begin
+      end
+    endcase
+
+    // a burst of heads on consecutive ticks, each ending the message before it, five in flight
+    if (cfg.kind == CycleUnexpected) begin
+      int h0;
+      h0 = 100;
+      for (int n = 0; n < 5; n++) begin
+        a = '{
+            h: h0 + n,
+            e: h0 + n + 5,
+            last: h0 + n,
+            src: random_src(),
+            dst: TileId,
+            port: 20 + n,
+            kind: 0,
+            words: 1,
+            seq: seq,
+            mode: cfg.mode,
+            crc_ok: 1'b0,
+            dst_ok: 1'b1,
+            mismatch: 1'b0,
+            match: -1,
+            cls: Misroute
+        };
+        if (n == 4) begin
+          a.last   = a.h + 2;
+          a.e      = a.last + 4;
+          a.crc_ok = 1'b1;
+        end
+        for (int t = a.h; t <= int'(a.last); t++) begin
+          link_busy[base+t] = 1'b1;
+        end
+        arr.push_back(a);
+        unexpected_count++;
+      end
+    end
+
+    // arrivals nobody expects, in the gaps
+    begin
+      int unsigned extra;
+      case (cfg.kind)
+        CycleSaturate: extra = 300;
+        CycleOverflow: extra = 5;
+        CycleUnexpected: extra = 12;
+        CycleNormal, CycleStopped: extra = $urandom_range(3);
+        CycleOrder, CycleStopMid: extra = 1;
+        default: extra = 0;
+      endcase
+      for (int n = 0; n < int'(extra); n++) begin
+        int h;
+        int unsigned tries;
+        tries = 0;
+        do begin
+          h = (cfg.kind == CycleSaturate) ? 10 + 3 * n : $urandom_range(len - 30, 12);
+          a.words = (cfg.kind == CycleSaturate) ? 1 : $urandom_range(3, 1);
+          // the order cycle needs a result on the tick the first of the close pair expires, the
+          // stop cycle one decided on the tick before the stop, which reaches the report stopped
+          if (cfg.kind == CycleOrder) begin
+            a.words = 1;
+            h = 199 - 2 - 6;
+          end else if (cfg.kind == CycleStopMid) begin
+            a.words = 1;
+            h = int'(stop_at) - 1 - 2 - 6;
+          end
+          a.h = h;
+          a.last = h + a.words + 1;
+          tries++;
+        end while (!link_free(
+            base, a.h, a.last
+        ) && tries < 50);
+        if (tries >= 50) begin
+          if (cfg.kind inside {CycleOrder, CycleStopMid}) begin
+            fail("testbench could not place a directed arrival");
+          end
+          continue;
+        end
+        a.e = a.last + 4;
+        a.src = random_src();
+        // port 20 and up never appears in a list
+        a.port = 20 + $urandom_range(11);
+        a.dst = TileId;
+        a.kind = 0;
+        a.seq = seq;
+        a.mode = cfg.mode;
+        a.crc_ok = $urandom_range(1);
+        a.dst_ok = 1'b1;
+        a.mismatch = 1'b0;
+        a.match = -1;
+        for (int t = a.h; t <= int'(a.last); t++) begin
+          link_busy[base+t] = 1'b1;
+        end
+        arr.push_back(a);
+        unexpected_count++;
+      end
+    end
+
+    // arrivals for the list, each with its variant
+    foreach (ex[i]) begin
+      variant_e v;
+      int eh;
+      int late;
+      eh   = int'(ex[i].instant) - int'(ex[i].words) - int'(HeadToPublish);
+      v    = VarGood;
+      late = (cfg.kind == CycleSpill && i == ex.size() - 1) ? Window : $urandom_range(Window, 1);
+      case (cfg.kind)
+        CycleNormal, CycleStopped, CycleStopMid, CycleSpill: begin
+          if (ex[i].instant > 20 && (cfg.bank != 0 || cfg.mode != 1 || ex[i].instant > 200)) begin
+            v = variant_e'($urandom_range(VarDuplicate));
+            if (ex[i].port == 16 && $urandom_range(2) == 0) begin
+              v = VarMismatch;
+            end else if ($urandom_range(12) == 0) begin
+              v = VarCorruptDst;
+            end
+          end
+          if (cfg.kind == CycleSpill && i == ex.size() - 1) begin
+            v = VarLate;
+          end
+        end
+        CycleOverflow: v = VarDropped;
+        CycleOrder: v = (i < 2) ? VarGood : VarDropped;
+        default: v = VarGood;
+      endcase
+      if (first_head != 0 && eh < int'(first_head) + 8) begin
+        continue;
+      end
+      a = arrival_for(ex[i], eh, seq, cfg.mode);
+      case (v)
+        VarEarly: a = arrival_for(ex[i], eh - $urandom_range(Window, 1), seq, cfg.mode);
+        VarLate: a = arrival_for(ex[i], eh + late, seq, cfg.mode);
+        VarFarEarly:
+        a = arrival_for(ex[i], eh - $urandom_range(Window + 4, Window + 1), seq, cfg.mode);
+        VarFarLate:
+        a = arrival_for(ex[i], eh + $urandom_range(Window + 4, Window + 1), seq, cfg.mode);
+        VarStale: a.seq = (seq + 255) % 256;
+        VarWrongMode: a.mode = (cfg.mode + 1 + $urandom_range(6)) % 8;
+        VarWrongDst: begin
+          a.dst_ok = 1'b0;
+          a.dst = (TileId + 1 + $urandom_range(14)) % 16;
+        end
+        VarCorrupt: a.crc_ok = 1'b0;
+        VarTruncated: begin
+          a.crc_ok = 1'b0;
+          a.last = a.h + 1;
+          a.e = a.last + 4;
+        end
+        VarMismatch: a.mismatch = ex[i].port == 16;
+        VarCorruptDst: begin
+          a.crc_ok = 1'b0;
+          a.dst_ok = 1'b0;
+          a.dst = (TileId + 1 + $urandom_range(14)) % 16;
+        end
+        default: begin
+        end
+      endcase
+      if (v == VarDropped) begin
+        seen_variant[v]++;
+        continue;
+      end
+      if (!link_free(base, a.h, a.last) || a.e >= int'(len)) begin
+        a = arrival_for(ex[i], eh, seq, cfg.mode);
+        v = VarGood;
+        if (!link_free(base, a.h, a.last)) begin
+          continue;
+        end
+      end
+      seen_variant[v]++;
+      for (int t = a.h; t <= int'(a.last); t++) begin
+        link_busy[base+t] = 1'b1;
+      end
+      arr.push_back(a);
+      if (a.h < 8 && checking) begin
+        first_tick_heads++;
+      end
+      if (v == VarDuplicate) begin
+        arrival_t d;
+        d = a;
+        d.h = a.last + 1;
+        d.last = d.h + d.words + 1;
+        d.e = d.last + 4;
+        if (link_free(base, d.h, d.last) && d.e + 4 < int'(len)) begin
+          for (int t = d.h; t <= int'(d.last); t++) begin
+            link_busy[base+t] = 1'b1;
+          end
+          arr.push_back(d);
+        end
+      end
+    end
+
+    model_cycle(cfg, base, c, ex, arr, checking, stop_at);
+    if (!checking) begin
+      report_t empty;
+      empty.good = '0;
+      empty.count = 0;
+      empty.overflow = 0;
+      foreach (empty.records[i]) begin
+        empty.records[i] = '0;
+      end
+      expected[c] = empty;
+    end
+  endtask
+
+  // report payload as the interface gives it
+  function automatic ppn_payload_t payload_of(report_t r, logic [7:0] ev);
+    logic [511:0] flat;
+    flat = '0;
+    flat[7:0] = ev;
+    flat[15:8] = 8'(r.overflow);
+    flat[19:16] = 4'(r.count);
+    flat[64+:80] = r.good;
+    for (int i = 0; i < Records; i++) begin
+      flat[144+30*i+:30] = r.records[i];
+    end
+    return ppn_payload_t'(flat);
+  endfunction
+
+  // commands of a cycle: a probe first, then the two report copies
+  task automatic plan_commands(longint base, bit stopped);
+    int unsigned  first;
+    ppn_inj_cmd_t cmd;
+    if (stopped) begin
+      return;
+    end
+    first = $urandom_range(12, 4);
+    cmd = '0;
+    cmd.valid = 1'b1;
+    cmd.port = PortNumProbe;
+    cmd_at[base+first-1] = cmd;
+    cmd.port = PortNumReport;
+    cmd_at[base+first] = cmd;
+    cmd_at[base+first+11] = cmd;
+    cmd.port = 5'd3;
+    cmd_at[base+first+25] = cmd;
+  endtask
+
+  // one tick, driven at the falling edge and checked once the combinational outputs settle
+  task automatic step();
+    @(negedge clk);
+    abs_tick++;
+    if (run) begin
+      tm.boundary = 1'b0;
+      if (tick + 1 >= cycle_len[now_cfg.bank] || abs_tick == cycle_base) begin
+        if (abs_tick != cycle_base) begin
+          cycle++;
+        end
+        tick = 0;
+        tm.boundary = 1'b1;
+      end else begin
+        tick++;
+      end
+      tm.running = 1'b1;
+      tm.tick = TickW'(tick);
+      tm.cycle = CycleW'(cycle);
+    end else begin
+      tm.running  = 1'b0;
+      tm.boundary = 1'b0;
+    end
+    tm.now = 64'(abs_tick);
+
+    // new cycle
+    if (run && tm.boundary) begin
+      if (abs_tick != cycle_base) begin
+        cycle_base = abs_tick;
+      end
+      now_cfg = plan[plan_index];
+      plan_index++;
+      bank = now_cfg.bank;
+      mode = ModeW'(now_cfg.mode);
+      tt_stopped = now_cfg.stopped;
+      stop_tick = cycle_len[now_cfg.bank] + 8;
+      image_fatal[0][fatal_addr] = now_cfg.kind == CycleFatal;
+      cut_done = 1'b0;
+      cut_tick = -1;
+      starve_from = abs_tick;
+      if (now_cfg.kind == CycleStarved) begin
+        starve_until = abs_tick + lists[now_cfg.bank][now_cfg.mode][0].instant
+                     - lists[now_cfg.bank][now_cfg.mode][0].words - HeadToPublish;
+      end else if (now_cfg.kind == CycleUnfinished) begin
+        starve_from  = abs_tick + 30;
+        starve_until = abs_tick + cycle_len[now_cfg.bank];
+      end else begin
+        starve_until = 0;
+      end
+      if (now_cfg.kind inside {CycleStarved, CycleFatal, CycleBadList}) begin
+        overrun_lo = abs_tick;
+        overrun_hi = abs_tick + ((now_cfg.kind == CycleStarved) ? starve_until - abs_tick + 10 : 24);
+        overruns_expected++;
+      end
+      if (now_cfg.kind == CycleStopMid) begin
+        stop_tick = cycle_len[now_cfg.bank] / 2;
+      end
+      plan_cycle(now_cfg, abs_tick, cycle);
+      plan_commands(abs_tick, now_cfg.stopped);
+    end
+    if (run && tick == stop_tick && now_cfg.kind == CycleStopMid) begin
+      tt_stopped = 1'b1;
+    end
+    running = run && !(tm.boundary && cycle == 0 && sched_running == 1'b0);
+    if (run && tm.boundary && cycle == 0) begin
+      sched_running = 1'b1;
+    end
+
+    // inputs from the event tables
+    arrival_head  = head_at.exists(abs_tick) ? head_at[abs_tick] : '0;
+    arrival_end   = end_at.exists(abs_tick) ? end_at[abs_tick] : '0;
+    sync_mismatch = mismatch_at.exists(abs_tick);
+    inj_cmd       = cmd_at.exists(abs_tick) ? cmd_at[abs_tick] : '0;
+    events        = 8'($urandom());
+    rx_gnt        = 1'b0;
+    rx_rsp_valid  = 1'b0;
+    rx_rsp_fatal  = 1'b0;
+    rx_rsp_data   = {$urandom(), $urandom(), $urandom()};
+    if (pending && abs_tick == rsp_tick) begin
+      rx_rsp_valid = 1'b1;
+      rx_rsp_data  = image[rsp_addr/1024][rsp_addr%1024];
+      rx_rsp_fatal = image_fatal[rsp_addr/1024][rsp_addr%1024];
+    end
+
+    #1;
+    check_outputs();
+
+    // RAM port with one read in flight and a grant within one tick unless starved
+    if (rx_req) begin
+      bit grant;
+      if (pending && abs_tick != rsp_tick) begin
+        fail("second RX read while one is in flight");
+      end
+      if (abs_tick >= starve_from && abs_tick < starve_until) begin
+        grant = 1'b0;
+      end else if (now_cfg.grant == GrantContended) begin
+        grant = last_denied || $urandom_range(1);
+      end else begin
+        grant = 1'b1;
+      end
+      last_denied = !grant;
+      rx_gnt = grant;
+      if (grant) begin
+        pending  = 1'b1;
+        rsp_tick = abs_tick + RspDelay;
+        rsp_addr = int'(rx_addr);
+        reads++;
+      end else if (pending && abs_tick == rsp_tick) begin
+        pending = 1'b0;
+      end
+    end else if (pending && abs_tick == rsp_tick) begin
+      pending = 1'b0;
+    end
+  endtask
+
+  task automatic check_outputs();
+    int unsigned want_class;
+    bit want_timed;
+    bit want_fail;
+    want_class = class_at.exists(abs_tick) ? class_at[abs_tick] : Good;
+    want_timed = timed_at.exists(abs_tick) ? timed_at[abs_tick] : 1'b0;
+    want_fail  = fail_at.exists(abs_tick);
+    if (int'(rx_class) != want_class) begin
+      fail($sformatf("rx_class_o %0d, expected %0d", rx_class, want_class));
+    end
+    if (timed_ok !== want_timed) begin
+      fail($sformatf("timed_ok_o %b, expected %b", timed_ok, want_timed));
+    end
+    if (fail_pulse !== want_fail) begin
+      fail($sformatf("fail_o %b, expected %b", fail_pulse, want_fail));
+    end
+    if (overrun) begin
+      overruns_seen++;
+      if (abs_tick < overrun_lo || abs_tick > overrun_hi) begin
+        fail($sformatf("overrun_o outside its window %0d to %0d", overrun_lo, overrun_hi));
+      end
+    end
+    if ((!run || tt_stopped || (run && !sched_running)) && rx_req) begin
+      fail($sformatf(
+           "RX read while stopped or before cycle 0 (run %b stopped %b sched %b)",
+           run,
+           tt_stopped,
+           sched_running
+           ));
+    end
+
+    // the cut-off samples the events, and the report holds until the next boundary
+    if (run && sched_running && inj_cmd.valid && inj_cmd.port == PortNumReport && !cut_done) begin
+      cut_done   = 1'b1;
+      cut_tick   = abs_tick;
+      cut_events = events;
+    end
+    if (report_local.valid !== (cut_tick == abs_tick)) begin
+      fail($sformatf(
+           "report_local_o valid %b on a tick that %s the cut-off",
+           report_local.valid,
+           (cut_tick == abs_tick) ? "is" : "is not"
+           ));
+    end
+    if (cut_done) begin
+      ppn_payload_t want;
+      want = payload_of(expected[longint'(cycle)-1], cut_events);
+      if (report !== want) begin
+        for (int w = 0; w < 8; w++) begin
+          if (report[w] !== want[w]) begin
+            $display("tb_mon: report word %0d is %h, expected %h", w, report[w], want[w]);
+          end
+        end
+        fail($sformatf("report of cycle %0d differs", longint'(cycle) - 1));
+      end
+      if (report_local.valid && (report_local.words !== want || report_local.src != 4'(TileId))) begin
+        fail("report_local_o differs from the report");
+      end
+      checks++;
+    end
+  endtask
+
+  initial begin
+    cycle_cfg_t c;
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_mon: seed %0d", seed);
+
+    build_image();
+    fatal_addr = lists[0][0][1].addr;
+
+    // cycle sequence
+    c = '{kind: CycleNormal, bank: 0, mode: 0, grant: GrantContended, stopped: 1'b0};
+    for (int n = 0; n < 44; n++) begin
+      c.kind = CycleNormal;
+      c.bank = 0;
+      c.mode = $urandom_range(1);
+      c.grant = grant_e'($urandom_range(1));
+      c.stopped = 1'b0;
+      case (n)
+        5, 27: begin
+          c.kind    = CycleStopped;
+          c.stopped = 1'b1;
+        end
+        8: begin
+          c.kind = CycleOverflow;
+          c.mode = 2;
+        end
+        10: begin
+          c.kind = CycleUnexpected;
+          c.mode = 3;
+        end
+        11: begin
+          c.kind = CycleUnexpected;
+          c.mode = 4;
+        end
+        13: begin
+          c.kind  = CycleStarved;
+          c.mode  = 0;
+          c.grant = GrantStarved;
+        end
+        15: begin
+          c.kind = CycleFatal;
+          c.mode = 0;
+        end
+        17: begin
+          c.kind = CycleBadList;
+          c.mode = 5;
+        end
+        19, 33: begin
+          c.kind = CycleSpill;
+          c.mode = 1;
+        end
+        21, 23: begin
+          c.bank = 1;
+          c.mode = 0;
+        end
+        22: begin
+          c.kind = CycleSaturate;
+          c.bank = 1;
+          c.mode = 1;
+        end
+        25, 37: begin
+          c.kind = CycleOrder;
+          c.mode = 6;
+        end
+        29: begin
+          c.kind  = CycleUnfinished;
+          c.mode  = 2;
+          c.grant = GrantFree;
+        end
+        default: begin
+        end
+      endcase
+      plan.push_back(c);
+    end
+    c = '{kind: CycleStopMid, bank: 0, mode: 0, grant: GrantContended, stopped: 1'b0};
+    plan.push_back(c);
+
+    // reset and start
+    rst_n = 1'b0;
+    tm = '0;
+    running = 1'b0;
+    bank = 1'b0;
+    mode = '0;
+    tt_stopped = 1'b0;
+    inj_cmd = '0;
+    events = '0;
+    rx_gnt = 1'b0;
+    rx_rsp_valid = 1'b0;
+    rx_rsp_data = '0;
+    rx_rsp_fatal = 1'b0;
+    arrival_head = '0;
+    arrival_end = '0;
+    sync_mismatch = 1'b0;
+    abs_tick = 0;
+    run = 1'b0;
+    cycle = 0;
+    tick = 0;
+    sched_running = 1'b0;
+    pending = 1'b0;
+    last_denied = 1'b0;
+    starve_from = 0;
+    starve_until = 0;
+    overrun_lo = -1;
+    overrun_hi = -1;
+    overruns_expected = 0;
+    overruns_seen = 0;
+    cut_done = 1'b0;
+    cut_tick = -1;
+    plan_index = 0;
+    checks = 0;
+    expected[-1] = '{good: '0, records: '{default: '0}, count: 0, overflow: 0};
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // arrivals before cycle 0 are ignored, like the start-up syncs
+    begin
+      ppn_arrival_head_t hd;
+      ppn_arrival_end_t  en;
+      hd = '0;
+      hd.valid = 1'b1;
+      hd.head.src = 4'(Master);
+      hd.head.dst = 4'(TileId);
+      hd.head.port = PortNumSync;
+      hd.head.kind = 3'(KindSync);
+      hd.head.words = 4'd2;
+      hd.head.startup = 1'b1;
+      head_at[10] = hd;
+      en = '{valid: 1'b1, crc_ok: 1'b1, dst_ok: 1'b1};
+      end_at[17] = en;
+    end
+    cycle_base = StartTick;
+    now_cfg = plan[0];
+    while (abs_tick + 1 < StartTick) begin
+      step();
+    end
+    run = 1'b1;
+    forever begin
+      step();
+      if (plan_index == plan.size() && tick == cycle_len[now_cfg.bank] - 1) begin
+        break;
+      end
+    end
+
+    // restart, where time stops and cycle 0 begins again with an empty first report
+    run = 1'b0;
+    sched_running = 1'b0;
+    tt_stopped = 1'b0;
+    cut_done = 1'b0;
+    begin
+      ppn_arrival_head_t hd;
+      ppn_arrival_end_t  en;
+      hd = '0;
+      hd.valid = 1'b1;
+      hd.head.src = 4'(random_src());
+      hd.head.dst = 4'(TileId);
+      hd.head.port = 5'd2;
+      hd.head.words = 4'd1;
+      head_at[abs_tick+5] = hd;
+      en = '{valid: 1'b1, crc_ok: 1'b1, dst_ok: 1'b1};
+      end_at[abs_tick+11] = en;
+    end
+    repeat (30) begin
+      step();
+    end
+    plan.delete();
+    plan_index = 0;
+    for (int n = 0; n < 4; n++) begin
+      c = '{kind: CycleNormal, bank: 0, mode: n % 2, grant: GrantContended, stopped: 1'b0};
+      plan.push_back(c);
+    end
+    cycle = 0;
+    tick = 0;
+    cycle_base = abs_tick + 1;
+    run = 1'b1;
+    forever begin
+      step();
+      if (plan_index == plan.size() && tick == cycle_len[now_cfg.bank] - 1) begin
+        break;
+      end
+    end
+    repeat (3) begin
+      step();
+    end
+
+    // every case must have happened
+    if (overruns_seen != overruns_expected) begin
+      fail($sformatf("%0d monitor overruns, expected %0d", overruns_seen, overruns_expected));
+    end
+    for (int v = 0; v < NumVariants; v++) begin
+      if (seen_variant[v] == 0) begin
+        fail($sformatf("variant %s never ran", variant_e'(v)));
+      end
+    end
+    for (int k = 0; k < 5; k++) begin
+      if (seen_class[k] == 0) begin
+        fail($sformatf("result class %0d never expected", k));
+      end
+    end
+    if (overflow_max != 255 || spill_records == 0 || timed_count == 0 || unexpected_count < 300) begin
+      fail($sformatf(
+           "coverage: overflow %0d, late records %0d, timed %0d, unexpected %0d",
+           overflow_max,
+           spill_records,
+           timed_count,
+           unexpected_count
+           ));
+    end
+    for (int k = 0; k <= CycleStopMid; k++) begin
+      if (seen_kind[k] == 0) begin
+        fail($sformatf("cycle kind %s never ran", cycle_kind_e'(k)));
+      end
+    end
+    if (first_tick_heads == 0) begin
+      fail("coverage: no head on tick 7 of a cycle");
+    end
+    $display("tb_mon: %0d report checks, %0d reads, %0d timed_ok", checks, reads, timed_count);
+    $display("tb_mon: results good %0d, omission %0d, corruption %0d, delay %0d, misroute %0d",
+             seen_class[Good], seen_class[Omission], seen_class[Corruption], seen_class[Delay],
+             seen_class[Misroute]);
+    $display("PASS tb_mon");
+    $finish;
+  end
+
+endmodule

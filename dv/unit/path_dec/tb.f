@@ -1,0 +1,1 @@
+dv/unit/path_dec/tb_path_dec.sv

@@ -1,0 +1,181 @@
+module ppn_mon_walk
+  import ppn_pkg::*;
+  import ppn_mon_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    input  logic                           abort_i,
+    input  logic                           bank_i,
+    input  logic           [    ModeW-1:0] mode_i,
+    input  logic           [    TickW-1:0] tick_i,
+    input  logic                           free_now_i,
+    input  logic                           free_next_i,
+    output logic                           rx_req_o,
+    output logic           [BankAddrW-1:0] rx_addr_o,
+    input  logic                           rx_gnt_i,
+    input  logic                           rx_rsp_valid_i,
+    input  logic           [   EntryW-1:0] rx_rsp_data_i,
+    input  logic                           rx_rsp_fatal_i,
+    output logic                           arm_o,
+    output ppn_msg_entry_t                 arm_entry_o,
+    output logic                           overrun_o,
+    output logic                           busy_o
+);
+
+  logic                              want_q;
+  logic                              hdr_q;
+  logic              [BankAddrW-1:0] addr_q;
+  logic                              bank_q;
+  logic                              pend_q;
+  logic                              pend_hdr_q;
+  logic                              drop_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the valid bit and the RX root of a header are read
+  ppn_header_entry_t                 rsp_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ppn_msg_entry_t                    rsp_entry;
+  logic                              rsp_take;
+  logic                              port_free;
+
+  assign rsp_header = ppn_header_entry_t'(rx_rsp_data_i);
+  assign rsp_entry  = ppn_msg_entry_t'(rx_rsp_data_i);
+
+  // a response of an abandoned walk is dropped, and so is one on a start or abort tick
+  assign rsp_take   = rx_rsp_valid_i && pend_q && !drop_q && !start_i && !abort_i;
+  assign port_free  = !pend_q || rx_rsp_valid_i;
+
+  // header root or list entry
+  logic            root_null;
+  logic            root_bad;
+  logic            next_null;
+  logic            next_bad;
+  logic [ TickW:0] head_due;
+  logic            late;
+  logic            go_next;
+  logic [PtrW-1:0] next_ptr;
+  logic            bad;
+
+  assign root_null = !rsp_header.valid || rsp_header.rx_root == PtrNull;
+  assign root_bad  = rsp_header.rx_root < PtrW'(FirstListEntry);
+  assign next_null = rsp_entry.next == PtrNull;
+  assign next_bad  = rsp_entry.next < PtrW'(FirstListEntry);
+
+  // armed on or after the tick its head is due on time is too late to match it
+  assign head_due  = {1'b0, tick_i} + (TickW + 1)'(rsp_entry.words_m1) + (TickW + 1)'(1 + HeadLead);
+  assign late      = head_due >= {1'b0, rsp_entry.instant};
+
+  always_comb begin
+    go_next  = 1'b0;
+    next_ptr = rsp_entry.next;
+    bad      = 1'b0;
+    arm_o    = 1'b0;
+    if (rsp_take && pend_hdr_q) begin
+      if (rx_rsp_fatal_i) begin
+        bad = 1'b1;
+      end else if (!root_null) begin
+        bad      = root_bad;
+        go_next  = !root_bad;
+        next_ptr = rsp_header.rx_root;
+      end
+    end else if (rsp_take) begin
+      if (rx_rsp_fatal_i || rsp_entry.kind != EntryRx || late) begin
+        bad = 1'b1;
+      end else if (!next_null && next_bad) begin
+        bad = 1'b1;
+      end else begin
+        arm_o   = 1'b1;
+        go_next = !next_null;
+      end
+    end
+  end
+
+  assign arm_entry_o = rsp_entry;
+  assign overrun_o   = bad;
+
+  // next read wanted
+  logic                 want;
+  logic                 hdr;
+  logic [BankAddrW-1:0] addr;
+  logic                 room;
+
+  always_comb begin
+    want = want_q;
+    hdr  = hdr_q;
+    addr = addr_q;
+    if (start_i) begin
+      want = 1'b1;
+      hdr  = 1'b1;
+      addr = {bank_i, PtrW'(mode_i)};
+    end else if (abort_i || bad) begin
+      want = 1'b0;
+    end else if (rsp_take) begin
+      want = go_next;
+      hdr  = 1'b0;
+      addr = {bank_q, next_ptr};
+    end
+  end
+
+  // an entry is read only when the slot it will fill is free
+  assign room      = hdr || (arm_o ? free_next_i : free_now_i);
+  assign rx_req_o  = want && port_free && room;
+  assign rx_addr_o = addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q     <= 1'b0;
+      hdr_q      <= 1'b0;
+      addr_q     <= '0;
+      bank_q     <= 1'b0;
+      pend_q     <= 1'b0;
+      pend_hdr_q <= 1'b0;
+      drop_q     <= 1'b0;
+    end else begin
+      hdr_q  <= hdr;
+      addr_q <= addr;
+      if (start_i) begin
+        bank_q <= bank_i;
+      end
+      if (rx_gnt_i) begin
+        want_q     <= 1'b0;
+        pend_q     <= 1'b1;
+        pend_hdr_q <= hdr;
+        drop_q     <= 1'b0;
+      end else begin
+        want_q <= want;
+        if (rx_rsp_valid_i) begin
+          pend_q <= 1'b0;
+          drop_q <= 1'b0;
+        end else if (start_i || abort_i) begin
+          drop_q <= pend_q;
+        end
+      end
+    end
+  end
+
+  assign busy_o = want_q || (pend_q && !drop_q);
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  a_gnt_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_gnt_i |-> rx_req_o);
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_o |-> !pend_q || rx_rsp_valid_i);
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_rsp_valid_i |-> pend_q);
+  a_arm_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_o |-> free_now_i);
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rx_req_o && !rx_gnt_i && !start_i && !abort_i |=> want_q && addr_q == $past(
+      rx_addr_o
+  ));
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {rx_req_o, arm_o, overrun_o, busy_o}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
