@@ -3,19 +3,62 @@ Register block
 
 ``ppn_regs`` is the APB4 slave of the block. It holds the global registers,
 reaches the per-tile RAMs and route tables over the config bus, decides starts
-and bank commits, and drives the control broadcast ``ctl`` to every tile. The
+and bank commits, and drives the control broadcast ``ctl`` to every tile. It
+also keeps the fault log, the settings and status of diagnosis and recovery,
+the per-resource fault counters and event table, and the memory scrub. The
 register map itself is given in the interface specification (APB registers).
 
 ========================  ======================================================
 sub-module                contents
 ========================  ======================================================
 ``ppn_regs``              APB access sequence, decode, global registers, config
-                          bus, loaded flags, interrupts
+                          bus and its sharing with the scrub, loaded flags,
+                          interrupts
+``ppn_regs_pkg``          register offsets, interrupt bits, reset values
 ``ppn_regs_commit``       time view, start and commit decision, network state,
                           epoch, broadcast pipeline
 ``ppn_regs_route_check``  three-stage BE route check
 ``ppn_regs_counters``     tile status stage, per-tile counters, status summaries
+``ppn_regs_fault_log``    16-entry fault log and its drop counter
+``ppn_regs_mgr``          diagnosis settings, evaluation ticks, manual fence,
+                          diagnosis status, FAULT_COUNT and FAULT_EVENT
+``ppn_regs_scrub``        scrub walk, spacing, results
 ========================  ======================================================
+
+Ports
+-----
+
+=======================  ===  ==============================================================
+port                     dir  meaning
+=======================  ===  ==============================================================
+``apb_req_i``            in   APB4 request (type parameter ``apb_req_t``)
+``apb_rsp_o``            out  APB4 response (type parameter ``apb_rsp_t``)
+``irq_o``                out  ``irq_noc``
+``cfg_req_o``            out  config-bus request, a one-tick pulse from a register
+``cfg_rsp_i``            in   config-bus response, registered once in ``ppn_top``
+``ctl_o``                out  control broadcast to every tile
+``tile_stat_i``          in   tile status, ``ppn_tile_stat_t`` per tile, not registered
+                              in ``ppn_top``
+``tile_time_i``          in   tile time bases, with ``tile_time_valid_i``
+``pwr_timeout_o``        out  PWR_TIMEOUT to every ``ppn_pwr``
+``mgr_cfg_o``            out  ``ppn_mgr_cfg_t``: weight, decay, threshold, margin, both
+                              evaluation ticks, and the manual fence pulses with their id
+``event_table_o``        out  FAULT_EVENT, ``[MaxRes][CtxW]``, to ``ppn_recover``
+``records_i``            in   failure records taken by diagnosis this tick (4 bits)
+``named_valid_i``        in   diagnosis names a resource, with ``named_res_i`` and
+                              ``named_cls_i`` (monitor result code)
+``group_valid_i``        in   diagnosis reports an ambiguity group, with
+                              ``group_count_i`` (2 or 3) and ``group_ids_i`` (three ids)
+``susp_addr_o``          out  suspicion readout address (DIAG_SUSP_SEL)
+``susp_i``               in   suspicion of ``susp_addr_o``, one tick later
+``charged_valid_i``      in   an evaluation, with ``charged_i``, the resources charged
+``log_i``                in   ``ppn_log_t`` fault log entry, at most one per tick
+``fence_i``              in   recovery's fence vector
+``fenced_i``             in   pulse: recovery applied a fence
+``refused_i``            in   pulse: recovery refused a fence
+``ambiguous_i``          in   pulse: recovery logged a new ambiguity group
+``context_i``            in   the manager's latched context, with ``mode_i``
+=======================  ===  ==============================================================
 
 Access timing
 -------------
@@ -37,6 +80,10 @@ BE_ROUTE read                            5 + ``d``
 BE_ROUTE write, refused by the check     5
 BE_ROUTE write, accepted by the check    8 + ``d``
 =======================================  ============================================
+
+A config-bus access that finds a scrub read outstanding waits for that read's
+acknowledge and issues its own request on the next cycle, which adds at most
+the time of one scrub read (``d + 4`` cycles).
 
 A config-bus access issues a one-cycle request from a register on the cycle
 after the first access cycle. ``ppn_top`` adds one register stage toward the
@@ -138,17 +185,68 @@ ends elsewhere than tile ``d``. For ``d`` equal to the tile's own id, and for a
 Counters and interrupts
 -----------------------
 
-Every tile status input is registered once. GUARD_VIOLATIONS, BE_DROPS,
-COLLISIONS and ECC_CORRECTED count the ``guard_event``, ``be_drop``,
-``collision`` and ``ecc_corrected`` pulses and stop at 0xFFFF. An event on the
-tick a counter is cleared counts as the first after the clear. The
-``route_error`` pulse is not counted.
+Every tile status input is registered once. The nine per-tile counters take
+an amount per tick: ``be_drops`` (0 to 7) for BE_DROPS, and one for a pulse of
+``guard_event``, ``collision``, ``ecc_corrected``, ``mon_fail``,
+``mon_overrun``, ``pwr_deny``, ``pwr_timeout`` and ``decision_lost``. Each
+counter adds its amount and stops at 0xFFFF. The amount of the tick a counter
+is cleared becomes its new value. ``be_drop`` and ``route_error`` are not
+counted. PWR_STATE reads the registered ``quiescent`` level.
 
 IRQ_STATUS.TT_STOPPED and CUT_OFF are set on a rising edge of any tile's
 ``tt_stopped`` or ``cut_off``. A level that stays high does not set the bit
-again after it was cleared. An event and a write of one to the same bit on one
-tick leave the bit set. FAULT_LOG and AMBIGUOUS are never set, and FAULT_LOG
-and FAULT_LOG_COUNT read zero, until diagnosis is built.
+again after it was cleared. POWER, MON_OVERRUN and DECISION_LOST are set by
+the registered pulses of any tile. AMBIGUOUS, FENCED and FENCE_REFUSED are set
+by the pulses of ``ppn_recover``. An event and a write of one to the same bit
+on one tick leave the bit set. IRQ_STATUS.FAULT_LOG is no register bit: it
+reads the fault log's not-empty level.
+
+Fault log
+---------
+
+The log is a 16-entry circular buffer of flops with its own pointers, because
+``ppn_fifo`` refuses a write while full even when the entry at its head is
+read on the same tick. A FAULT_LOG read removes the head on the tick it
+completes, and an entry arriving on that tick is written into the freed place.
+The valid bit is not stored. A drop sets the drop counter and pulses
+FAULT_LOG_LOST one tick later.
+
+Diagnosis and recovery settings
+-------------------------------
+
+``ppn_regs_mgr`` holds the weights, the evaluation ticks and DIAG_SUSP_SEL in
+flops that drive ``mgr_cfg_o`` and ``susp_addr_o`` directly, so a write takes
+effect on the tick after it completes. FENCE_SET and FENCE_CLEAR load
+``fence_id`` and pulse ``fence_set`` or ``fence_clear`` for that one tick.
+DIAG_RECORDS is a 32-bit saturating sum of ``records_i``. DIAG_NAMED and
+DIAG_GROUP are loaded from the valid pulses. FAULT_COUNT is 80 saturating
+16-bit counters, each incremented by ``charged_valid_i`` with its bit of
+``charged_i``. FAULT_EVENT is 80 byte registers, all driven out on
+``event_table_o``. FENCED and CONTEXT read their inputs without a register.
+
+Scrub
+-----
+
+The scrub holds a 16-bit walk position (tile, RAM, bank, index, index
+fastest), a tick timer and a busy flag. It issues a read when it is enabled,
+its timer has run out, its previous read has been answered and the bus is
+free of APB: no config request is wanted by the APB sequence on that tick and
+none is outstanding. The timer is loaded with INTERVAL minus one on each
+issue. The APB sequence issues its own request at once when no scrub read is
+outstanding, and otherwise waits in a state of its own for the scrub's
+acknowledge, so the two never overlap and APB wins a tie.
+
+A scrub read is a normal config read (``addr`` bit 11 clear), so the tile
+corrects and writes back a single-bit error on its own. The config response
+carries no flag for a corrected word, so the scrub counts a correction when
+the scrubbed tile's ``ecc_corrected``, as registered by
+``ppn_regs_counters``, is set on the tick of the acknowledge. Both
+``ppn_sched_ram`` and ``ppn_guard_walk`` raise ``ecc_corrected`` on the tick
+their config response leaves the tile, ``ppn_top`` registers the response
+once and passes ``tile_stat`` without a register, so the two meet on that
+tick. A walker correction in the tile's other RAM on exactly that tick is
+counted as the scrub's as well. ``cfg_rsp.err`` marks an uncorrectable word:
+the scrub counts it, loads SCRUB_LAST and pulses the SCRUB_FATAL interrupt.
 
 Assertions
 ----------
@@ -156,20 +254,49 @@ Assertions
 The block checks APB sequencing (PENABLE only with PSEL, an access phase after
 every setup phase, address, direction, data and strobes stable while PREADY is
 low), one config request at a time and acknowledges only while one is
-outstanding, a commit or start broadcast exactly ``CtlLatency`` cycles after
-an accepted write and only then, and a change of ACTIVE_BANK only when every
-tile reports the new bank.
+outstanding, that APB and the scrub never issue on one tick and that APB is in
+its config state only with no scrub read outstanding, a commit or start
+broadcast exactly ``CtlLatency`` cycles after an accepted write and only then,
+and a change of ACTIVE_BANK only when every tile reports the new bank. The
+fault log checks its count against its pointers and that it is never written
+while full without a read, and the settings check that fence pulses never
+coincide and name a resource below 80.
 
 Verification
 ------------
 
-The unit test ``tb_regs`` (``make test TEST=regs``) runs the block against a
-model of sixteen tiles. The tiles answer config requests after random delays,
-keep a common time base that starts, counts and wraps like ``ppn_time``, and
-arm and switch commits like ``ppn_sched``. Knobs hold back a tile's running or
-bank report, invalidate or skew a tile's time, move the cycle count to just
-below 2^32, and drive events and levels. The test ends with a NoC reset in the
-middle of a config read and with accesses in the first cycle after a reset. A
-monitor checks every ``ctl`` field on every edge against the APB accesses that
-completed ``CtlLatency`` edges before. BE route verdicts come from the C
+The unit test ``tb_regs`` (``make unit-build-regs``, then ``Vtb_regs``) runs
+the block against a model of sixteen tiles. The tiles answer config requests
+after random delays, keep a common time base that starts, counts and wraps
+like ``ppn_time``, and arm and switch commits like ``ppn_sched``. Knobs hold
+back a tile's running or bank report, invalidate or skew a tile's time, move
+the cycle count to just below 2^32, and drive events and levels. The test ends
+with a NoC reset in the middle of a config read and with accesses in the first
+cycle after a reset. A monitor checks every ``ctl`` field on every edge
+against the APB accesses that completed ``CtlLatency`` edges before, and
+likewise every ``mgr_cfg_o`` field, ``pwr_timeout_o``, ``event_table_o`` and
+each fence pulse one edge after its write. BE route verdicts come from the C
 model's route rule (``ppn_model_route_ok``).
+
+A queue model of the fault log, kept by the monitor, checks every FAULT_LOG
+and FAULT_LOG_COUNT read of the test. Directed cases cover pops in order, an
+empty read, drops while full and their saturation, a clear of the drop count,
+and a read and a new entry on one tick with the log full, partly full and
+empty, followed by random traffic. The nine counters, the clear under events
+and saturation (BE_DROPS with counts of seven), PWR_STATE, each new interrupt
+source with its enable and clear, DIAG_RECORDS, DIAG_NAMED, DIAG_GROUP, the
+suspicion readout through a model of ``ppn_diag``'s port, FENCED, CONTEXT,
+FAULT_COUNT (with a clear under charges and saturation) and FAULT_EVENT are
+checked against values the testbench drives. The EVAL_TICK write rules are
+checked while running, while a commit is pending and after it.
+
+The scrub test injects single and double errors into the tile model, which
+answers a double error with ``err`` and a single one with an ``ecc_corrected``
+pulse on the tick of its response, as the tile RAMs do. It runs one full walk
+and a few reads more, first with an interval of 37 ticks, then disabled and
+resumed, then at speed while APB reads BE routes and guard roots and other
+tiles' walkers report corrections. Every scrub read is checked against the
+walk order and the interval, and the counters, SCRUB_LAST and the interrupt
+against the errors met. The write-back race lives in the tile RAMs and is not
+modelled here. DIAG_RECORDS is not driven to saturation, which would take
+2^28 ticks.

@@ -29,10 +29,34 @@
 #define PPN_BE_STALL_LIMIT        0x060u
 #define PPN_EPOCH_LO              0x064u
 #define PPN_EPOCH_HI              0x068u
+#define PPN_EVAL_TICK0            0x070u
+#define PPN_EVAL_TICK1            0x074u
 #define PPN_DIAG_WEIGHT           0x080u
 #define PPN_DIAG_DECAY            0x084u
 #define PPN_DIAG_THRESHOLD        0x088u
 #define PPN_DIAG_MARGIN           0x08Cu
+#define PPN_DIAG_RECORDS          0x090u
+#define PPN_DIAG_NAMED            0x094u
+#define PPN_DIAG_GROUP            0x098u
+#define PPN_DIAG_SUSP_SEL         0x09Cu
+#define PPN_DIAG_SUSP             0x0A0u
+#define PPN_FENCE_SET             0x0A4u
+#define PPN_FENCE_CLEAR           0x0A8u
+#define PPN_FENCED0               0x0B0u
+#define PPN_FENCED1               0x0B4u
+#define PPN_FENCED2               0x0B8u
+#define PPN_CONTEXT               0x0C0u
+#define PPN_PWR_TIMEOUT           0x0C4u
+#define PPN_SCRUB_CTRL            0x0C8u
+#define PPN_SCRUB_CORRECTED       0x0CCu
+#define PPN_SCRUB_FATAL           0x0D0u
+#define PPN_SCRUB_LAST            0x0D4u
+#define PPN_FAULT_COUNT           0x400u
+#define PPN_FAULT_EVENT           0x600u
+#define PPN_RESOURCES             80u
+
+#define PPN_FAULT_COUNT_ADDR(r)   (PPN_FAULT_COUNT + 4u * (unsigned)(r))
+#define PPN_FAULT_EVENT_ADDR(r)   (PPN_FAULT_EVENT + 4u * (unsigned)(r))
 
 #define PPN_ID_VALUE              0x50504E01u
 
@@ -63,20 +87,65 @@
 #define PPN_GUARD_LIMIT_MASK       0xFu
 #define PPN_BE_STALL_LIMIT_MASK    0xFFFFu
 
-/* FAULT_LOG */
+/* FAULT_LOG and FAULT_LOG_COUNT */
 #define PPN_FAULT_LOG_VALID        (1u << 31)
 #define PPN_FAULT_LOG_CLASS_SHIFT  28
 #define PPN_FAULT_LOG_CLASS_MASK   0x7u
 #define PPN_FAULT_LOG_RES_SHIFT    21
 #define PPN_FAULT_LOG_RES_MASK     0x7Fu
 #define PPN_FAULT_LOG_CYCLE_MASK   0x1FFFFFu
+#define PPN_FAULT_LOG_DEPTH        16u
+#define PPN_FAULT_LOG_WAITING_MASK 0x1Fu
+#define PPN_FAULT_LOG_DROPPED_SHIFT 16
+#define PPN_FAULT_LOG_DROPPED_MASK 0xFFu
 
-/* fault classes */
+/* fault classes: monitor results, then the log's own classes */
 #define PPN_CLASS_GOOD             0u
 #define PPN_CLASS_OMISSION         1u
 #define PPN_CLASS_CORRUPTION       2u
 #define PPN_CLASS_DELAY            3u
 #define PPN_CLASS_MISROUTE         4u
+#define PPN_CLASS_AMBIGUOUS        5u
+#define PPN_CLASS_FENCE_REFUSED    6u
+#define PPN_CLASS_MANUAL_FENCE     7u
+
+/* EVAL_TICK0/1, DIAG_*, FENCE_*, CONTEXT */
+#define PPN_EVAL_TICK_MASK         0xFFFFFu
+#define PPN_DIAG_WEIGHT_MASK       0xFu
+#define PPN_DIAG_DECAY_MASK        0xFu
+#define PPN_DIAG_THRESHOLD_MASK    0xFFu
+#define PPN_DIAG_MARGIN_MASK       0xFFu
+#define PPN_DIAG_WEIGHT_RESET      1u
+#define PPN_DIAG_DECAY_RESET       1u
+#define PPN_DIAG_THRESHOLD_RESET   4u
+#define PPN_DIAG_MARGIN_RESET      2u
+#define PPN_DIAG_VALID             (1u << 31)
+#define PPN_DIAG_NAMED_CLASS_SHIFT 8
+#define PPN_DIAG_NAMED_CLASS_MASK  0x7u
+#define PPN_DIAG_NAMED_RES_MASK    0x7Fu
+#define PPN_DIAG_GROUP_COUNT_SHIFT 24
+#define PPN_DIAG_GROUP_COUNT_MASK  0x3u
+#define PPN_DIAG_GROUP_ID_SHIFT(i) (8 * (unsigned)(i))
+#define PPN_DIAG_GROUP_ID_MASK     0x7Fu
+#define PPN_DIAG_SUSP_MASK         0xFFu
+#define PPN_RES_ID_MASK            0x7Fu
+#define PPN_CONTEXT_CTX_MASK       0xFFu
+#define PPN_CONTEXT_MODE_SHIFT     8
+#define PPN_CONTEXT_MODE_MASK      0x7u
+#define PPN_FAULT_EVENT_MASK       0xFFu
+
+/* PWR_TIMEOUT and the scrub */
+#define PPN_PWR_TIMEOUT_MASK       0xFFFFu
+#define PPN_PWR_TIMEOUT_RESET      256u
+#define PPN_SCRUB_ENABLE           (1u << 0)
+#define PPN_SCRUB_INTERVAL_SHIFT   16
+#define PPN_SCRUB_INTERVAL_MASK    0xFFFFu
+#define PPN_SCRUB_LAST_VALID       (1u << 31)
+#define PPN_SCRUB_LAST_TILE_SHIFT  16
+#define PPN_SCRUB_LAST_TILE_MASK   0xFu
+#define PPN_SCRUB_LAST_WINDOW      (1u << 12)
+#define PPN_SCRUB_LAST_BANK        (1u << 10)
+#define PPN_SCRUB_LAST_INDEX_MASK  0x3FFu
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define PPN_IRQ_COMMIT_DONE        (1u << 0)
@@ -85,6 +154,13 @@
 #define PPN_IRQ_AMBIGUOUS          (1u << 3)
 #define PPN_IRQ_TT_STOPPED         (1u << 4)
 #define PPN_IRQ_CUT_OFF            (1u << 5)
+#define PPN_IRQ_FENCED             (1u << 6)
+#define PPN_IRQ_FENCE_REFUSED      (1u << 7)
+#define PPN_IRQ_SCRUB_FATAL        (1u << 8)
+#define PPN_IRQ_POWER              (1u << 9)
+#define PPN_IRQ_MON_OVERRUN        (1u << 10)
+#define PPN_IRQ_DECISION_LOST      (1u << 11)
+#define PPN_IRQ_FAULT_LOG_LOST     (1u << 12)
 
 /* per-tile windows; each addresses bank SCHED_BANK_SEL */
 #define PPN_TILE_BASE              0x00100000u
@@ -107,6 +183,13 @@
 #define PPN_BE_DROPS               0x5108u
 #define PPN_COLLISIONS             0x510Cu
 #define PPN_ECC_CORRECTED          0x5110u
+#define PPN_MON_FAILS              0x5114u
+#define PPN_MON_OVERRUNS           0x5118u
+#define PPN_PWR_DENIES             0x511Cu
+#define PPN_PWR_TIMEOUTS           0x5120u
+#define PPN_DECISIONS_LOST         0x5124u
+#define PPN_PWR_STATE              0x5128u
+#define PPN_PWR_STATE_QUIESCENT    (1u << 0)
 
 #define PPN_SCHED_ENTRY_ADDR(t, e, w) (PPN_TILE(t) + PPN_SCHED_ENTRY + PPN_SCHED_ENTRY_STRIDE * (unsigned)(e) + (w))
 #define PPN_WINDOW_ADDR(t, w)      (PPN_TILE(t) + PPN_WINDOW + 4u * (unsigned)(w))

@@ -1,74 +1,71 @@
 module ppn_regs
   import ppn_pkg::*;
+  import ppn_regs_pkg::*;
 #(
     parameter ppn_pkg::ppn_cfg_t Cfg = ppn_pkg::PpnDefaultCfg,
     parameter type apb_req_t = ppn_pkg::ppn_apb_req_t,
-    parameter type apb_rsp_t = ppn_pkg::ppn_apb_rsp_t
+    parameter type apb_rsp_t = ppn_pkg::ppn_apb_rsp_t,
+    parameter int unsigned RecordsW = 4
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  apb_req_t                      apb_req_i,
-    output apb_rsp_t                      apb_rsp_o,
-    output logic                          irq_o,
-    output ppn_cfg_req_t                  cfg_req_o,
-    input  ppn_cfg_rsp_t                  cfg_rsp_i,
-    output ppn_ctl_t                      ctl_o,
-    input  ppn_tile_stat_t                tile_stat_i      [MaxTiles],
-    input  ppn_time_t                     tile_time_i      [MaxTiles],
-    input  logic           [MaxTiles-1:0] tile_time_valid_i
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  apb_req_t                                  apb_req_i,
+    output apb_rsp_t                                  apb_rsp_o,
+    output logic                                      irq_o,
+    output ppn_cfg_req_t                              cfg_req_o,
+    input  ppn_cfg_rsp_t                              cfg_rsp_i,
+    output ppn_ctl_t                                  ctl_o,
+    input  ppn_tile_stat_t                            tile_stat_i      [MaxTiles],
+    input  ppn_time_t                                 tile_time_i      [MaxTiles],
+    input  logic           [MaxTiles-1:0]             tile_time_valid_i,
+    // power controllers
+    output logic           [        15:0]             pwr_timeout_o,
+    // manager settings and fault event table
+    output ppn_mgr_cfg_t                              mgr_cfg_o,
+    output logic           [  MaxRes-1:0][  CtxW-1:0] event_table_o,
+    // diagnosis
+    input  logic           [RecordsW-1:0]             records_i,
+    input  logic                                      named_valid_i,
+    input  logic           [  ResIdW-1:0]             named_res_i,
+    input  logic           [         2:0]             named_cls_i,
+    input  logic                                      group_valid_i,
+    input  logic           [         1:0]             group_count_i,
+    input  logic           [         2:0][ResIdW-1:0] group_ids_i,
+    output logic           [  ResIdW-1:0]             susp_addr_o,
+    input  logic           [         7:0]             susp_i,
+    input  logic                                      charged_valid_i,
+    input  logic           [  MaxRes-1:0]             charged_i,
+    // recovery and manager
+    input  ppn_log_t                                  log_i,
+    input  logic           [  MaxRes-1:0]             fence_i,
+    input  logic                                      fenced_i,
+    input  logic                                      refused_i,
+    input  logic                                      ambiguous_i,
+    input  logic           [    CtxW-1:0]             context_i,
+    input  logic           [   ModeW-1:0]             mode_i
 );
 
   localparam int unsigned NumTiles = num_tiles(Cfg);
-  localparam int unsigned IrqW = 6;
   localparam int unsigned CycleLenW = TickW + 1;
   localparam int unsigned IndexW = PtrW;
-
-  // global registers, byte offsets
-  localparam logic [7:0] RegId = 8'h00;
-  localparam logic [7:0] RegHwcfg = 8'h04;
-  localparam logic [7:0] RegStatus = 8'h0C;
-  localparam logic [7:0] RegSchedBankSel = 8'h10;
-  localparam logic [7:0] RegCycleLen0 = 8'h14;
-  localparam logic [7:0] RegCycleLen1 = 8'h18;
-  localparam logic [7:0] RegCommitAtCycle = 8'h1C;
-  localparam logic [7:0] RegCycleLo = 8'h20;
-  localparam logic [7:0] RegCycleHi = 8'h24;
-  localparam logic [7:0] RegTick = 8'h28;
-  localparam logic [7:0] RegTimeLo = 8'h2C;
-  localparam logic [7:0] RegTimeHi = 8'h30;
-  localparam logic [7:0] RegResync = 8'h34;
-  localparam logic [7:0] RegGuardClear = 8'h38;
-  localparam logic [7:0] RegGuardLimit = 8'h3C;
-  localparam logic [7:0] RegFaultLog = 8'h40;
-  localparam logic [7:0] RegFaultLogCount = 8'h44;
-  localparam logic [7:0] RegIrqStatus = 8'h48;
-  localparam logic [7:0] RegIrqEnable = 8'h4C;
-  localparam logic [7:0] RegTileRunning = 8'h50;
-  localparam logic [7:0] RegTileStopped = 8'h54;
-  localparam logic [7:0] RegTileCutoff = 8'h58;
-  localparam logic [7:0] RegTileFailsilent = 8'h5C;
-  localparam logic [7:0] RegBeStallLimit = 8'h60;
-  localparam logic [7:0] RegEpochLo = 8'h64;
-  localparam logic [7:0] RegEpochHi = 8'h68;
-  localparam logic [7:0] RegDiagWeight = 8'h80;
-  localparam logic [7:0] RegDiagDecay = 8'h84;
-  localparam logic [7:0] RegDiagThreshold = 8'h88;
-  localparam logic [7:0] RegDiagMargin = 8'h8C;
+  localparam int unsigned CounterIndexW = $clog2(NumTileCounters);
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned LogCountW = $clog2(LogDepth + 1);
 
   localparam logic [31:0] IdValue = 32'h5050_4E01;
   localparam logic [3:0] TileRegionTag = 4'h1;
   localparam logic [CycleLenW-1:0] MaxCycleLen = CycleLenW'(1) << TickW;
   localparam logic [CycleLenW-1:0] MinCycleLen = CycleLenW'(MinCycleTicks);
 
-  // IRQ_STATUS bits
-  localparam int unsigned IrqCommitDone = 0;
-  localparam int unsigned IrqCommitRefused = 1;
-  localparam int unsigned IrqTtStopped = 4;
-  localparam int unsigned IrqCutOff = 5;
+  // word index in the tile status block at 0x5100
+  localparam logic [3:0] StatBlockStatus = 4'd0;
+  localparam logic [3:0] StatBlockPwrState = 4'd10;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     RegionNone,
     RegionGlobal,
+    RegionFaultCount,
+    RegionFaultEvent,
     RegionEntry,
     RegionWindow,
     RegionRoute,
@@ -81,6 +78,7 @@ module ppn_regs
     ApbIdle,
     ApbAccess,
     ApbRoute,
+    ApbWait,
     ApbCfg,
     ApbDone
   } apb_state_e;
@@ -88,7 +86,7 @@ module ppn_regs
   typedef struct packed {
     region_e            region;
     logic               write;
-    logic [7:0]         offset;
+    logic [OffsetW-1:0] offset;
     logic [TileIdW-1:0] tile;
     logic [IndexW-1:0]  index;
     logic [1:0]         word;
@@ -96,19 +94,30 @@ module ppn_regs
 
   // address decode in the setup phase
   decode_t decode;
-  logic [15:0] tile_offset;
+  logic [15:2] tile_offset;
+  logic [3:0] stat_word;
 
-  assign tile_offset = apb_req_i.paddr[15:0];
+  assign tile_offset = apb_req_i.paddr[15:2];
+  assign stat_word   = tile_offset[5:2];
 
   always_comb begin
     decode        = '0;
     decode.write  = apb_req_i.pwrite;
-    decode.offset = apb_req_i.paddr[7:0];
+    decode.offset = apb_req_i.paddr[OffsetW-1:0];
     decode.tile   = apb_req_i.paddr[16+:TileIdW];
     decode.region = RegionNone;
     if (apb_req_i.paddr[1:0] == 2'b00) begin
-      if (apb_req_i.paddr[31:8] == '0) begin
-        decode.region = RegionGlobal;
+      if (apb_req_i.paddr[31:OffsetW] == '0) begin
+        decode.index = IndexW'(apb_req_i.paddr[ResIdW+1:2]);
+        if (apb_req_i.paddr[OffsetW-1:8] == '0) begin
+          decode.region = RegionGlobal;
+        end else if (32'(apb_req_i.paddr[ResIdW+1:2]) < MaxRes) begin
+          if (apb_req_i.paddr[OffsetW-1:ResIdW+2] == ArrayFaultCount) begin
+            decode.region = RegionFaultCount;
+          end else if (apb_req_i.paddr[OffsetW-1:ResIdW+2] == ArrayFaultEvent) begin
+            decode.region = RegionFaultEvent;
+          end
+        end
       end else if (apb_req_i.paddr[31:24] == '0 && apb_req_i.paddr[23:20] == TileRegionTag
                    && 32'(decode.tile) < NumTiles) begin
         if (tile_offset[15:14] == 2'b00) begin
@@ -124,12 +133,14 @@ module ppn_regs
         end else if (tile_offset[15:5] == 11'h282) begin
           decode.region = RegionRoot;
           decode.index  = IndexW'(tile_offset[4:2]);
-        end else if (tile_offset == 16'h5100) begin
-          decode.region = RegionTileStat;
-        end else if (tile_offset[15:5] == 11'h288 && tile_offset[4:2] >= 3'd1
-                     && tile_offset[4:2] <= 3'd4) begin
-          decode.region = RegionCounter;
-          decode.word   = 2'(tile_offset[4:2] - 3'd1);
+        end else if (tile_offset[15:6] == 10'h144) begin
+          decode.index = IndexW'(stat_word);
+          if (stat_word == StatBlockStatus || stat_word == StatBlockPwrState) begin
+            decode.region = RegionTileStat;
+          end else if (32'(stat_word) <= NumTileCounters) begin
+            decode.region = RegionCounter;
+            decode.index  = IndexW'(stat_word - 4'd1);
+          end
         end
       end
     end
@@ -140,9 +151,9 @@ module ppn_regs
   logic         [CycleLenW-1:0] cycle_len_q       [2];
   logic         [          3:0] guard_limit_q;
   logic         [         15:0] be_stall_limit_q;
+  logic         [         15:0] pwr_timeout_q;
   logic         [     IrqW-1:0] irq_status_q;
   logic         [     IrqW-1:0] irq_enable_q;
-  logic         [         31:0] diag_q            [4];
   logic         [         31:0] time_hi_q;
   logic                         refused_q;
   logic         [         31:0] stage_lo_q;
@@ -172,12 +183,27 @@ module ppn_regs
   logic                         counter_clear;
   logic         [         15:0] counter_value;
   logic         [         15:0] tile_status;
+  logic                         tile_quiescent;
   logic         [ MaxTiles-1:0] tiles_running;
   logic         [ MaxTiles-1:0] tiles_stopped;
   logic         [ MaxTiles-1:0] tiles_cut_off;
   logic         [ MaxTiles-1:0] tiles_fail_silent;
+  logic         [ MaxTiles-1:0] tiles_corrected;
   logic                         stopped_rise;
   logic                         cut_off_rise;
+  logic                         power_event;
+  logic                         mon_overrun;
+  logic                         decision_lost;
+  logic         [         31:0] log_head;
+  logic         [LogCountW-1:0] log_count;
+  logic         [          7:0] log_dropped;
+  logic                         log_lost;
+  logic         [         31:0] mgr_rdata;
+  logic         [         31:0] scrub_rdata;
+  logic                         scrub_issue;
+  logic                         scrub_busy;
+  logic                         scrub_fatal;
+  ppn_cfg_req_t                 scrub_req;
 
   // access state
   apb_state_e                   state_q;
@@ -192,12 +218,15 @@ module ppn_regs
   logic                         global_mapped;
   logic                         tile_protected;
   logic                         tile_cfg_access;
+  logic                         fence_id_bad;
   logic                         access_error;
   logic                         access_done;
   logic         [         31:0] global_rdata;
+  logic         [         31:0] wdata;
 
   assign access     = state_q == ApbAccess && apb_req_i.psel && apb_req_i.penable;
   assign strobe_bad = decode_q.write && apb_req_i.pstrb != 4'hF;
+  assign wdata      = apb_req_i.pwdata;
 
   // global map
   always_comb begin
@@ -205,16 +234,21 @@ module ppn_regs
     global_read_only = 1'b0;
     unique case (decode_q.offset)
       RegId, RegHwcfg, RegStatus, RegCycleLo, RegCycleHi, RegTick, RegTimeLo, RegTimeHi,
-      RegFaultLog, RegFaultLogCount, RegTileRunning, RegTileStopped, RegTileCutoff,
-      RegTileFailsilent, RegEpochLo, RegEpochHi:
+      RegFaultLog, RegTileRunning, RegTileStopped, RegTileCutoff, RegTileFailsilent, RegEpochLo,
+      RegEpochHi, RegDiagNamed, RegDiagGroup, RegDiagSusp, RegFenced0, RegFenced1, RegFenced2,
+      RegContext, RegScrubLast:
       global_read_only = 1'b1;
-      RegResync, RegGuardClear, RegSchedBankSel, RegCycleLen0, RegCycleLen1, RegCommitAtCycle, RegGuardLimit,
-      RegIrqStatus, RegIrqEnable, RegBeStallLimit, RegDiagWeight, RegDiagDecay,
-      RegDiagThreshold, RegDiagMargin:
+      RegResync, RegGuardClear, RegSchedBankSel, RegCycleLen0, RegCycleLen1, RegCommitAtCycle,
+      RegGuardLimit, RegFaultLogCount, RegIrqStatus, RegIrqEnable, RegBeStallLimit, RegEvalTick0,
+      RegEvalTick1, RegDiagWeight, RegDiagDecay, RegDiagThreshold, RegDiagMargin, RegDiagRecords,
+      RegDiagSuspSel, RegFenceSet, RegFenceClear, RegPwrTimeout, RegScrubCtrl, RegScrubCorrected,
+      RegScrubFatal:
       ;
       default: global_mapped = 1'b0;
     endcase
   end
+
+  logic [IrqW-1:0] irq_view;
 
   always_comb begin
     global_rdata = '0;
@@ -250,7 +284,9 @@ module ppn_regs
       RegTimeLo: global_rdata = view_now[31:0];
       RegTimeHi: global_rdata = time_hi_q;
       RegGuardLimit: global_rdata = 32'(guard_limit_q);
-      RegIrqStatus: global_rdata = 32'(irq_status_q);
+      RegFaultLog: global_rdata = log_head;
+      RegFaultLogCount: global_rdata = {8'd0, log_dropped, 11'd0, log_count};
+      RegIrqStatus: global_rdata = 32'(irq_view);
       RegIrqEnable: global_rdata = 32'(irq_enable_q);
       RegTileRunning: global_rdata = 32'(tiles_running);
       RegTileStopped: global_rdata = 32'(tiles_stopped);
@@ -259,10 +295,7 @@ module ppn_regs
       RegBeStallLimit: global_rdata = 32'(be_stall_limit_q);
       RegEpochLo: global_rdata = epoch[31:0];
       RegEpochHi: global_rdata = epoch[TimeW-1:32];
-      RegDiagWeight: global_rdata = diag_q[0];
-      RegDiagDecay: global_rdata = diag_q[1];
-      RegDiagThreshold: global_rdata = diag_q[2];
-      RegDiagMargin: global_rdata = diag_q[3];
+      RegPwrTimeout: global_rdata = 32'(pwr_timeout_q);
       default: ;
     endcase
   end
@@ -270,6 +303,7 @@ module ppn_regs
   // access checks
   logic global_write;
   logic global_read;
+  logic unit_write;
 
   always_comb begin
     tile_protected = 1'b0;
@@ -280,6 +314,8 @@ module ppn_regs
 
   assign tile_cfg_access = decode_q.region inside {RegionWindow, RegionRoute, RegionRoot}
                         || (decode_q.region == RegionEntry && (!decode_q.write || decode_q.word == 2'd2));
+  assign fence_id_bad = decode_q.offset inside {RegFenceSet, RegFenceClear}
+                     && 32'(wdata[ResIdW-1:0]) >= MaxRes;
 
   always_comb begin
     access_error = strobe_bad;
@@ -287,34 +323,44 @@ module ppn_regs
       RegionGlobal: begin
         access_error = access_error || !global_mapped
                     || (decode_q.write && global_read_only)
-                    || (decode_q.write && decode_q.offset == RegCycleLen0 && bank_busy[0])
-                    || (decode_q.write && decode_q.offset == RegCycleLen1 && bank_busy[1])
-                    || (decode_q.write && decode_q.offset == RegCommitAtCycle && !commit_accept);
+                    || (decode_q.write && decode_q.offset inside {RegCycleLen0, RegEvalTick0}
+                        && bank_busy[0])
+                    || (decode_q.write && decode_q.offset inside {RegCycleLen1, RegEvalTick1}
+                        && bank_busy[1])
+                    || (decode_q.write && decode_q.offset == RegCommitAtCycle && !commit_accept)
+                    || (decode_q.write && fence_id_bad);
       end
       RegionEntry: begin
         access_error = access_error || tile_protected || (decode_q.write && decode_q.word == 2'd3);
       end
       RegionWindow, RegionRoot: access_error = access_error || tile_protected;
       RegionTileStat: access_error = access_error || decode_q.write;
-      RegionRoute, RegionCounter: ;
+      RegionRoute, RegionCounter, RegionFaultCount, RegionFaultEvent: ;
       default: access_error = 1'b1;
     endcase
   end
 
   assign global_write  = access && !access_error && decode_q.region == RegionGlobal && decode_q.write;
   assign global_read   = access && !access_error && decode_q.region == RegionGlobal && !decode_q.write;
+  assign unit_write    = access && !access_error && decode_q.write
+                      && decode_q.region inside {RegionGlobal, RegionFaultCount, RegionFaultEvent};
   assign commit_write  = access && !strobe_bad && decode_q.region == RegionGlobal && decode_q.write
                       && decode_q.offset == RegCommitAtCycle;
   assign counter_clear = access && !strobe_bad && decode_q.region == RegionCounter && decode_q.write;
   assign route_valid = access && !access_error && decode_q.region == RegionRoute && decode_q.write;
 
-  // a request that goes out on the config bus now
+  // config bus: an APB request goes out now unless a scrub read is outstanding, and it blocks the scrub
+  logic         apb_cfg_want;
   logic         cfg_issue;
+  logic         scrub_bus_free;
   ppn_cfg_req_t cfg_next;
 
-  assign cfg_issue = (access && !access_error && tile_cfg_access
-                      && !(decode_q.region == RegionRoute && decode_q.write))
-                  || (state_q == ApbRoute && route_done && route_ok);
+  assign apb_cfg_want = (access && !access_error && tile_cfg_access
+                         && !(decode_q.region == RegionRoute && decode_q.write))
+                     || (state_q == ApbRoute && route_done && route_ok)
+                     || state_q == ApbWait;
+  assign cfg_issue = apb_cfg_want && !scrub_busy;
+  assign scrub_bus_free = !apb_cfg_want && state_q != ApbCfg;
 
   always_comb begin
     cfg_next       = '0;
@@ -325,22 +371,22 @@ module ppn_regs
       RegionEntry: begin
         cfg_next.target = 3'(CfgSched);
         cfg_next.addr   = {decode_q.word == 2'd3, bank_sel_q, decode_q.index};
-        cfg_next.wdata  = {apb_req_i.pwdata[EntryW-65:0], stage_hi_q, stage_lo_q};
+        cfg_next.wdata  = {wdata[EntryW-65:0], stage_hi_q, stage_lo_q};
       end
       RegionWindow: begin
         cfg_next.target = 3'(CfgWindow);
         cfg_next.addr   = {1'b0, bank_sel_q, decode_q.index};
-        cfg_next.wdata  = EntryW'(apb_req_i.pwdata);
+        cfg_next.wdata  = EntryW'(wdata);
       end
       RegionRoot: begin
         cfg_next.target = 3'(CfgGuardRoot);
         cfg_next.addr   = {8'd0, bank_sel_q, decode_q.index[ModeW-1:0]};
-        cfg_next.wdata  = EntryW'(apb_req_i.pwdata[PtrW-1:0]);
+        cfg_next.wdata  = EntryW'(wdata[PtrW-1:0]);
       end
       default: begin
         cfg_next.target = 3'(CfgRoute);
         cfg_next.addr   = 12'(decode_q.index[TileIdW-1:0]);
-        cfg_next.wdata  = EntryW'(apb_req_i.pwdata[RouteW-1:0]);
+        cfg_next.wdata  = EntryW'(wdata[RouteW-1:0]);
       end
     endcase
   end
@@ -376,6 +422,8 @@ module ppn_regs
       cfg_req_q.valid <= 1'b0;
       if (cfg_issue) begin
         cfg_req_q <= cfg_next;
+      end else if (scrub_issue) begin
+        cfg_req_q <= scrub_req;
       end
       unique case (state_q)
         ApbIdle: begin
@@ -387,8 +435,8 @@ module ppn_regs
         end
         ApbAccess: begin
           if (access) begin
-            if (cfg_issue) begin
-              state_q <= ApbCfg;
+            if (apb_cfg_want) begin
+              state_q <= scrub_busy ? ApbWait : ApbCfg;
             end else if (route_valid) begin
               state_q <= ApbRoute;
             end else begin
@@ -400,7 +448,16 @@ module ppn_regs
           if (route_done) begin
             rdata_q <= '0;
             error_q <= 1'b1;
-            state_q <= route_ok ? ApbCfg : ApbDone;
+            if (!route_ok) begin
+              state_q <= ApbDone;
+            end else begin
+              state_q <= scrub_busy ? ApbWait : ApbCfg;
+            end
+          end
+        end
+        ApbWait: begin
+          if (!scrub_busy) begin
+            state_q <= ApbCfg;
           end
         end
         ApbCfg: begin
@@ -415,7 +472,7 @@ module ppn_regs
     end
   end
 
-  assign access_done = (access && !cfg_issue && !route_valid) || state_q == ApbDone;
+  assign access_done = (access && !apb_cfg_want && !route_valid) || state_q == ApbDone;
 
   always_comb begin
     apb_rsp_o         = '0;
@@ -425,8 +482,13 @@ module ppn_regs
       apb_rsp_o.prdata = rdata_q;
     end else if (access && !decode_q.write) begin
       unique case (decode_q.region)
-        RegionGlobal: apb_rsp_o.prdata = global_rdata;
-        RegionTileStat: apb_rsp_o.prdata = 32'(tile_status);
+        RegionGlobal, RegionFaultCount, RegionFaultEvent: begin
+          apb_rsp_o.prdata = global_rdata | mgr_rdata | scrub_rdata;
+        end
+        RegionTileStat: begin
+          apb_rsp_o.prdata = decode_q.index[3:0] == StatBlockPwrState ? 32'(tile_quiescent) :
+              32'(tile_status);
+        end
         RegionCounter: apb_rsp_o.prdata = 32'(counter_value);
         default: ;
       endcase
@@ -436,10 +498,6 @@ module ppn_regs
   assign cfg_req_o = cfg_req_q;
 
   // register writes
-  logic [31:0] wdata;
-
-  assign wdata = apb_req_i.pwdata;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_sel_q       <= 1'b0;
@@ -447,13 +505,11 @@ module ppn_regs
       cycle_len_q[1]   <= '0;
       guard_limit_q    <= 4'(Cfg.guard_cut_cycles);
       be_stall_limit_q <= 16'(Cfg.be_stall_limit);
+      pwr_timeout_q    <= PwrTimeoutReset;
       irq_enable_q     <= '0;
-      for (int d = 0; d < 4; d++) begin
-        diag_q[d] <= '0;
-      end
-      time_hi_q  <= '0;
-      stage_lo_q <= '0;
-      stage_hi_q <= '0;
+      time_hi_q        <= '0;
+      stage_lo_q       <= '0;
+      stage_hi_q       <= '0;
     end else begin
       if (global_write) begin
         unique case (decode_q.offset)
@@ -463,10 +519,7 @@ module ppn_regs
           RegGuardLimit: guard_limit_q <= wdata[3:0];
           RegIrqEnable: irq_enable_q <= wdata[IrqW-1:0];
           RegBeStallLimit: be_stall_limit_q <= wdata[15:0];
-          RegDiagWeight: diag_q[0] <= wdata;
-          RegDiagDecay: diag_q[1] <= wdata;
-          RegDiagThreshold: diag_q[2] <= wdata;
-          RegDiagMargin: diag_q[3] <= wdata;
+          RegPwrTimeout: pwr_timeout_q <= wdata[15:0];
           default: ;
         endcase
       end
@@ -483,6 +536,8 @@ module ppn_regs
       end
     end
   end
+
+  assign pwr_timeout_o = pwr_timeout_q;
 
   // write-only pulses, masked to the tiles that exist
   localparam logic [MaxTiles-1:0] TileMask = MaxTiles'((33'd1 << NumTiles) - 1);
@@ -512,10 +567,27 @@ module ppn_regs
     end
   end
 
-  // commit status and interrupts
+  // commit status and interrupts; FAULT_LOG is a level and has no sticky bit
   logic refuse;
+  logic [IrqW-1:0] irq_event;
 
   assign refuse = commit_write && !commit_accept;
+
+  always_comb begin
+    irq_event                   = '0;
+    irq_event[IrqCommitDone]    = commit_done;
+    irq_event[IrqCommitRefused] = refuse;
+    irq_event[IrqAmbiguous]     = ambiguous_i;
+    irq_event[IrqTtStopped]     = stopped_rise;
+    irq_event[IrqCutOff]        = cut_off_rise;
+    irq_event[IrqFenced]        = fenced_i;
+    irq_event[IrqFenceRefused]  = refused_i;
+    irq_event[IrqScrubFatal]    = scrub_fatal;
+    irq_event[IrqPower]         = power_event;
+    irq_event[IrqMonOverrun]    = mon_overrun;
+    irq_event[IrqDecisionLost]  = decision_lost;
+    irq_event[IrqFaultLogLost]  = log_lost;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,24 +600,19 @@ module ppn_regs
         refused_q <= 1'b0;
       end
       if (global_write && decode_q.offset == RegIrqStatus) begin
-        irq_status_q <= irq_status_q & ~wdata[IrqW-1:0];
-      end
-      if (commit_done) begin
-        irq_status_q[IrqCommitDone] <= 1'b1;
-      end
-      if (refuse) begin
-        irq_status_q[IrqCommitRefused] <= 1'b1;
-      end
-      if (stopped_rise) begin
-        irq_status_q[IrqTtStopped] <= 1'b1;
-      end
-      if (cut_off_rise) begin
-        irq_status_q[IrqCutOff] <= 1'b1;
+        irq_status_q <= (irq_status_q & ~wdata[IrqW-1:0]) | irq_event;
+      end else begin
+        irq_status_q <= irq_status_q | irq_event;
       end
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  always_comb begin
+    irq_view              = irq_status_q;
+    irq_view[IrqFaultLog] = log_count != '0;
+  end
+
+  assign irq_o = |(irq_view & irq_enable_q);
 
   // protection attributes are not checked
   logic unused_prot;
@@ -600,22 +667,87 @@ module ppn_regs
   ppn_regs_counters #(
       .Cfg(Cfg)
   ) u_counters (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_stat_i   (tile_stat_i),
-      .clear_i       (counter_clear),
-      .clear_tile_i  (decode_q.tile),
-      .clear_index_i (decode_q.word),
-      .read_tile_i   (decode_q.tile),
-      .read_index_i  (decode_q.word),
-      .read_count_o  (counter_value),
-      .read_status_o (tile_status),
-      .running_o     (tiles_running),
-      .stopped_o     (tiles_stopped),
-      .cut_off_o     (tiles_cut_off),
-      .fail_silent_o (tiles_fail_silent),
-      .stopped_rise_o(stopped_rise),
-      .cut_off_rise_o(cut_off_rise)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_stat_i     (tile_stat_i),
+      .clear_i         (counter_clear),
+      .clear_tile_i    (decode_q.tile),
+      .clear_index_i   (decode_q.index[CounterIndexW-1:0]),
+      .read_tile_i     (decode_q.tile),
+      .read_index_i    (decode_q.index[CounterIndexW-1:0]),
+      .read_count_o    (counter_value),
+      .read_status_o   (tile_status),
+      .read_quiescent_o(tile_quiescent),
+      .running_o       (tiles_running),
+      .stopped_o       (tiles_stopped),
+      .cut_off_o       (tiles_cut_off),
+      .fail_silent_o   (tiles_fail_silent),
+      .stopped_rise_o  (stopped_rise),
+      .cut_off_rise_o  (cut_off_rise),
+      .power_event_o   (power_event),
+      .mon_overrun_o   (mon_overrun),
+      .decision_lost_o (decision_lost),
+      .corrected_o     (tiles_corrected)
+  );
+
+  ppn_regs_fault_log #(
+      .Depth(LogDepth)
+  ) u_fault_log (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .log_i          (log_i),
+      .pop_i          (global_read && decode_q.offset == RegFaultLog),
+      .head_o         (log_head),
+      .count_o        (log_count),
+      .clear_dropped_i(global_write && decode_q.offset == RegFaultLogCount),
+      .dropped_o      (log_dropped),
+      .lost_o         (log_lost)
+  );
+
+  ppn_regs_mgr #(
+      .RecordsW(RecordsW)
+  ) u_mgr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (unit_write),
+      .offset_i       (decode_q.offset),
+      .wdata_i        (wdata[TickW-1:0]),
+      .rdata_o        (mgr_rdata),
+      .mgr_cfg_o      (mgr_cfg_o),
+      .event_table_o  (event_table_o),
+      .records_i      (records_i),
+      .named_valid_i  (named_valid_i),
+      .named_res_i    (named_res_i),
+      .named_cls_i    (named_cls_i),
+      .group_valid_i  (group_valid_i),
+      .group_count_i  (group_count_i),
+      .group_ids_i    (group_ids_i),
+      .susp_addr_o    (susp_addr_o),
+      .susp_i         (susp_i),
+      .charged_valid_i(charged_valid_i),
+      .charged_i      (charged_i),
+      .fence_i        (fence_i),
+      .context_i      (context_i),
+      .mode_i         (mode_i)
+  );
+
+  ppn_regs_scrub #(
+      .Cfg(Cfg)
+  ) u_scrub (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (global_write),
+      .offset_i   (decode_q.offset),
+      .wdata_i    (wdata),
+      .rdata_o    (scrub_rdata),
+      .bus_free_i (scrub_bus_free),
+      .issue_o    (scrub_issue),
+      .req_o      (scrub_req),
+      .busy_o     (scrub_busy),
+      .ack_i      (cfg_rsp_i.ack),
+      .err_i      (cfg_rsp_i.err),
+      .corrected_i(tiles_corrected),
+      .fatal_o    (scrub_fatal)
   );
 
 `ifndef SYNTHESIS
@@ -679,7 +811,15 @@ module ppn_regs
   a_request_is_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_req_o.valid |=> !cfg_req_o.valid);
   a_wait_on_bus :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_outstanding_q |-> !apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cfg_outstanding_q && !scrub_busy |-> !apb_rsp_o.pready);
+  a_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_issue && scrub_issue));
+  a_scrub_waits_for_apb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scrub_issue |-> state_q != ApbCfg && state_q != ApbWait);
+  a_apb_waits_for_scrub :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ApbCfg |-> !scrub_busy);
 
   // commit
   a_commit_from_write :

@@ -1,45 +1,47 @@
 module ppn_regs_counters
   import ppn_pkg::*;
+  import ppn_regs_pkg::*;
 #(
     parameter ppn_pkg::ppn_cfg_t Cfg = ppn_pkg::PpnDefaultCfg,
     parameter int unsigned CountW = 16,
-    localparam int unsigned NumCounters = 4
+    localparam int unsigned IndexW = $clog2(NumTileCounters)
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  ppn_tile_stat_t                tile_stat_i   [MaxTiles],
+    input  ppn_tile_stat_t                tile_stat_i     [MaxTiles],
     // clear one counter of one tile
     input  logic                          clear_i,
     input  logic           [ TileIdW-1:0] clear_tile_i,
-    input  logic           [         1:0] clear_index_i,
+    input  logic           [  IndexW-1:0] clear_index_i,
     // read port
     input  logic           [ TileIdW-1:0] read_tile_i,
-    input  logic           [         1:0] read_index_i,
+    input  logic           [  IndexW-1:0] read_index_i,
     output logic           [  CountW-1:0] read_count_o,
     output logic           [        15:0] read_status_o,
+    output logic                          read_quiescent_o,
     // summaries
     output logic           [MaxTiles-1:0] running_o,
     output logic           [MaxTiles-1:0] stopped_o,
     output logic           [MaxTiles-1:0] cut_off_o,
     output logic           [MaxTiles-1:0] fail_silent_o,
     output logic                          stopped_rise_o,
-    output logic                          cut_off_rise_o
+    output logic                          cut_off_rise_o,
+    output logic                          power_event_o,
+    output logic                          mon_overrun_o,
+    output logic                          decision_lost_o,
+    // ecc corrections, one tick after the tile reported them
+    output logic           [MaxTiles-1:0] corrected_o
 );
 
   localparam int unsigned NumTiles = num_tiles(Cfg);
+  localparam int unsigned AmountW = DropCountW;
   localparam logic [MaxTiles-1:0] TileMask = MaxTiles'((33'd1 << NumTiles) - 1);
 
-  // counter order matches the register order from GUARD_VIOLATIONS on
-  localparam int unsigned CountViolations = 0;
-  localparam int unsigned CountBeDrops = 1;
-  localparam int unsigned CountCollisions = 2;
-  localparam int unsigned CountEccCorrected = 3;
-
   ppn_tile_stat_t stat_q[MaxTiles];
-  logic [NumCounters-1:0] event_q[MaxTiles];
-  logic [CountW-1:0] count_q[MaxTiles][NumCounters];
+  logic [NumTileCounters-1:0][AmountW-1:0] event_q[MaxTiles];
+  logic [CountW-1:0] count_q[MaxTiles][NumTileCounters];
 
-  // input stage
+  // input stage; only BE drops come as a count, every other event as a pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < MaxTiles; t++) begin
@@ -48,30 +50,39 @@ module ppn_regs_counters
       end
     end else begin
       for (int t = 0; t < NumTiles; t++) begin
-        stat_q[t]                     <= tile_stat_i[t];
-        event_q[t][CountViolations]   <= tile_stat_i[t].guard_event;
-        event_q[t][CountBeDrops]      <= tile_stat_i[t].be_drop;
-        event_q[t][CountCollisions]   <= tile_stat_i[t].collision;
-        event_q[t][CountEccCorrected] <= tile_stat_i[t].ecc_corrected;
+        stat_q[t]                      <= tile_stat_i[t];
+        event_q[t][CountViolations]    <= AmountW'(tile_stat_i[t].guard_event);
+        event_q[t][CountBeDrops]       <= tile_stat_i[t].be_drops;
+        event_q[t][CountCollisions]    <= AmountW'(tile_stat_i[t].collision);
+        event_q[t][CountEccCorrected]  <= AmountW'(tile_stat_i[t].ecc_corrected);
+        event_q[t][CountMonFails]      <= AmountW'(tile_stat_i[t].mon_fail);
+        event_q[t][CountMonOverruns]   <= AmountW'(tile_stat_i[t].mon_overrun);
+        event_q[t][CountPwrDenies]     <= AmountW'(tile_stat_i[t].pwr_deny);
+        event_q[t][CountPwrTimeouts]   <= AmountW'(tile_stat_i[t].pwr_timeout);
+        event_q[t][CountDecisionsLost] <= AmountW'(tile_stat_i[t].decision_lost);
       end
     end
   end
 
-  // saturating counters; an event on the clearing tick counts as the first
+  // saturating counters; events on the clearing tick count as the first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < MaxTiles; t++) begin
-        for (int c = 0; c < NumCounters; c++) begin
+        for (int c = 0; c < NumTileCounters; c++) begin
           count_q[t][c] <= '0;
         end
       end
     end else begin
       for (int t = 0; t < NumTiles; t++) begin
-        for (int c = 0; c < NumCounters; c++) begin
-          if (clear_i && clear_tile_i == TileIdW'(t) && clear_index_i == 2'(c)) begin
+        for (int c = 0; c < NumTileCounters; c++) begin
+          logic [CountW:0] sum;
+          sum = {1'b0, count_q[t][c]} + (CountW + 1)'(event_q[t][c]);
+          if (clear_i && clear_tile_i == TileIdW'(t) && clear_index_i == IndexW'(c)) begin
             count_q[t][c] <= CountW'(event_q[t][c]);
-          end else if (event_q[t][c] && count_q[t][c] != '1) begin
-            count_q[t][c] <= count_q[t][c] + 1'b1;
+          end else if (sum[CountW]) begin
+            count_q[t][c] <= '1;
+          end else begin
+            count_q[t][c] <= sum[CountW-1:0];
           end
         end
       end
@@ -79,12 +90,12 @@ module ppn_regs_counters
   end
 
   // read port and summaries
-  // only the TILE_STATUS fields of the stored status are read here
+  // only the TILE_STATUS and PWR_STATE fields of the stored status are read here
   /* verilator lint_off UNUSEDSIGNAL */
   ppn_tile_stat_t read_stat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign read_count_o = count_q[read_tile_i][read_index_i];
+  assign read_count_o = 32'(read_index_i) < NumTileCounters ? count_q[read_tile_i][read_index_i] : '0;
   assign read_stat = stat_q[read_tile_i];
   assign read_status_o = {
     7'd0,
@@ -96,6 +107,7 @@ module ppn_regs_counters
     read_stat.bank,
     read_stat.running
   };
+  assign read_quiescent_o = read_stat.quiescent;
 
   logic [MaxTiles-1:0] stopped_q;
   logic [MaxTiles-1:0] cut_off_q;
@@ -122,6 +134,19 @@ module ppn_regs_counters
   assign stopped_rise_o = |(stopped_o & ~stopped_q);
   assign cut_off_rise_o = |(cut_off_o & ~cut_off_q);
 
+  always_comb begin
+    power_event_o   = 1'b0;
+    mon_overrun_o   = 1'b0;
+    decision_lost_o = 1'b0;
+    for (int t = 0; t < MaxTiles; t++) begin
+      power_event_o = power_event_o || event_q[t][CountPwrDenies] != '0
+                   || event_q[t][CountPwrTimeouts] != '0;
+      mon_overrun_o = mon_overrun_o || event_q[t][CountMonOverruns] != '0;
+      decision_lost_o = decision_lost_o || event_q[t][CountDecisionsLost] != '0;
+      corrected_o[t] = event_q[t][CountEccCorrected] != '0;
+    end
+  end
+
 `ifndef SYNTHESIS
   // the reset also disables the assertions
   /* verilator lint_off SYNCASYNCNET */
@@ -129,6 +154,9 @@ module ppn_regs_counters
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !$isunknown(
       {clear_tile_i, clear_index_i}
   ));
+  a_clear_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_i |-> 32'(clear_index_i) < NumTileCounters);
   a_absent_tiles_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (running_o & ~TileMask) == '0);
   /* verilator lint_on SYNCASYNCNET */

@@ -10,7 +10,7 @@ module tb_regs;
 
   localparam ppn_cfg_t Cfg = PpnDefaultCfg;
   localparam int unsigned NumTiles = Cfg.mesh_x * Cfg.mesh_y;
-  localparam longint unsigned WatchdogCycles = 3_000_000;
+  localparam longint unsigned WatchdogCycles = 6_000_000;
   localparam int unsigned Latency = 3;
 
   // register map as the specification gives it
@@ -40,7 +40,31 @@ module tb_regs;
   localparam logic [31:0] AddrBeStallLimit = 32'h060;
   localparam logic [31:0] AddrEpochLo = 32'h064;
   localparam logic [31:0] AddrEpochHi = 32'h068;
+  localparam logic [31:0] AddrEvalTick0 = 32'h070;
+  localparam logic [31:0] AddrEvalTick1 = 32'h074;
   localparam logic [31:0] AddrDiag = 32'h080;
+  localparam logic [31:0] AddrDiagWeight = 32'h080;
+  localparam logic [31:0] AddrDiagDecay = 32'h084;
+  localparam logic [31:0] AddrDiagThreshold = 32'h088;
+  localparam logic [31:0] AddrDiagMargin = 32'h08C;
+  localparam logic [31:0] AddrDiagRecords = 32'h090;
+  localparam logic [31:0] AddrDiagNamed = 32'h094;
+  localparam logic [31:0] AddrDiagGroup = 32'h098;
+  localparam logic [31:0] AddrDiagSuspSel = 32'h09C;
+  localparam logic [31:0] AddrDiagSusp = 32'h0A0;
+  localparam logic [31:0] AddrFenceSet = 32'h0A4;
+  localparam logic [31:0] AddrFenceClear = 32'h0A8;
+  localparam logic [31:0] AddrFenced0 = 32'h0B0;
+  localparam logic [31:0] AddrFenced1 = 32'h0B4;
+  localparam logic [31:0] AddrFenced2 = 32'h0B8;
+  localparam logic [31:0] AddrContext = 32'h0C0;
+  localparam logic [31:0] AddrPwrTimeout = 32'h0C4;
+  localparam logic [31:0] AddrScrubCtrl = 32'h0C8;
+  localparam logic [31:0] AddrScrubCorrected = 32'h0CC;
+  localparam logic [31:0] AddrScrubFatal = 32'h0D0;
+  localparam logic [31:0] AddrScrubLast = 32'h0D4;
+  localparam logic [31:0] AddrFaultCount = 32'h400;
+  localparam logic [31:0] AddrFaultEvent = 32'h600;
 
   localparam int unsigned StRunning = 0;
   localparam int unsigned StActiveValid = 1;
@@ -53,8 +77,20 @@ module tb_regs;
 
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqRefused = 1;
+  localparam int unsigned IrqFaultLog = 2;
+  localparam int unsigned IrqAmbiguous = 3;
   localparam int unsigned IrqStopped = 4;
   localparam int unsigned IrqCutOff = 5;
+  localparam int unsigned IrqFenced = 6;
+  localparam int unsigned IrqFenceRefused = 7;
+  localparam int unsigned IrqScrubFatal = 8;
+  localparam int unsigned IrqPower = 9;
+  localparam int unsigned IrqMonOverrun = 10;
+  localparam int unsigned IrqDecisionLost = 11;
+  localparam int unsigned IrqFaultLogLost = 12;
+  localparam logic [31:0] IrqMask = 32'h1FFF;
+  localparam int unsigned NumCounters = 9;
+  localparam int unsigned LogDepth = 16;
 
   localparam logic [31:0] TileBase = 32'h0010_0000;
   localparam logic [31:0] TileStride = 32'h0001_0000;
@@ -63,6 +99,7 @@ module tb_regs;
   localparam logic [31:0] OffRoot = 32'h5040;
   localparam logic [31:0] OffTileStat = 32'h5100;
   localparam logic [31:0] OffCounter = 32'h5104;
+  localparam logic [31:0] OffPwrState = 32'h5128;
 
   function automatic logic [31:0] tile_addr(int tile, logic [31:0] offset);
     return TileBase + TileStride * 32'(tile) + offset;
@@ -85,6 +122,27 @@ module tb_regs;
   ppn_tile_stat_t tile_stat[MaxTiles];
   ppn_time_t tile_time[MaxTiles];
   logic [MaxTiles-1:0] tile_time_valid;
+  logic [15:0] pwr_timeout;
+  ppn_mgr_cfg_t mgr_cfg;
+  logic [MaxRes-1:0][CtxW-1:0] event_table;
+  logic [3:0] records;
+  logic named_valid;
+  logic [ResIdW-1:0] named_res;
+  logic [2:0] named_cls;
+  logic group_valid;
+  logic [1:0] group_count;
+  logic [2:0][ResIdW-1:0] group_ids;
+  logic [ResIdW-1:0] susp_addr;
+  logic [7:0] susp;
+  logic charged_valid;
+  logic [MaxRes-1:0] charged;
+  ppn_log_t log_in;
+  logic [MaxRes-1:0] fence;
+  logic fenced;
+  logic fence_refused;
+  logic ambiguous;
+  logic [CtxW-1:0] context_in;
+  logic [ModeW-1:0] mode_in;
 
   ppn_regs #(
       .Cfg(Cfg)
@@ -99,7 +157,28 @@ module tb_regs;
       .ctl_o            (ctl),
       .tile_stat_i      (tile_stat),
       .tile_time_i      (tile_time),
-      .tile_time_valid_i(tile_time_valid)
+      .tile_time_valid_i(tile_time_valid),
+      .pwr_timeout_o    (pwr_timeout),
+      .mgr_cfg_o        (mgr_cfg),
+      .event_table_o    (event_table),
+      .records_i        (records),
+      .named_valid_i    (named_valid),
+      .named_res_i      (named_res),
+      .named_cls_i      (named_cls),
+      .group_valid_i    (group_valid),
+      .group_count_i    (group_count),
+      .group_ids_i      (group_ids),
+      .susp_addr_o      (susp_addr),
+      .susp_i           (susp),
+      .charged_valid_i  (charged_valid),
+      .charged_i        (charged),
+      .log_i            (log_in),
+      .fence_i          (fence),
+      .fenced_i         (fenced),
+      .refused_i        (fence_refused),
+      .ambiguous_i      (ambiguous),
+      .context_i        (context_in),
+      .mode_i           (mode_in)
   );
 
   int unsigned seed;
@@ -156,9 +235,31 @@ module tb_regs;
   ppn_cfg_req_t cfg_held;
   int unsigned cfg_max_delay;
   int unsigned cfg_min_delay;
+  bit scrub_check_on;
 
   function automatic longint mem_key(int tile, int bank, int index);
     return longint'((tile * 2 + bank) * 2048 + index);
+  endfunction
+
+  // injected RAM errors by word (1 single, 2 double); a single error is gone once it is read
+  int inject[longint];
+  bit served_corrected;
+  bit served_fatal;
+
+  function automatic longint word_key(bit window, int tile, int bank, int index);
+    return (window ? 64'h1_0000_0000 : 0) + mem_key(tile, bank, index);
+  endfunction
+
+  function automatic void take_error(longint key, ref ppn_cfg_rsp_t rsp);
+    if (inject.exists(key)) begin
+      if (inject[key] == 1) begin
+        served_corrected = 1;
+        inject.delete(key);
+      end else begin
+        served_fatal = 1;
+        rsp.err = 1'b1;
+      end
+    end
   endfunction
 
   function automatic logic [7:0] check_bits(logic [EntryW-1:0] data);
@@ -181,8 +282,12 @@ module tb_regs;
           rsp.err = 1'b1;
         end else if (req.write) begin
           entry_mem[key] = '{data: req.wdata, check: check_bits(req.wdata)};
-        end else if (entry_mem.exists(key)) begin
-          rsp.rdata = req.addr[11] ? EntryW'(entry_mem[key].check) : entry_mem[key].data;
+          inject.delete(word_key(0, tile, bank, int'(req.addr[PtrW-1:0])));
+        end else begin
+          if (entry_mem.exists(key)) begin
+            rsp.rdata = req.addr[11] ? EntryW'(entry_mem[key].check) : entry_mem[key].data;
+          end
+          if (!req.addr[11]) take_error(word_key(0, tile, bank, int'(req.addr[PtrW-1:0])), rsp);
         end
       end
       3'(CfgWindow): begin
@@ -192,8 +297,10 @@ module tb_regs;
           rsp.err = 1'b1;
         end else if (req.write) begin
           window_mem[key] = req.wdata[31:0];
-        end else if (window_mem.exists(key)) begin
-          rsp.rdata = EntryW'(window_mem[key]);
+          inject.delete(word_key(1, tile, bank, int'(req.addr[PtrW-1:0])));
+        end else begin
+          if (window_mem.exists(key)) rsp.rdata = EntryW'(window_mem[key]);
+          take_error(word_key(1, tile, bank, int'(req.addr[PtrW-1:0])), rsp);
         end
       end
       3'(CfgGuardRoot): begin
@@ -219,15 +326,71 @@ module tb_regs;
     return rsp;
   endfunction
 
+  // scrub walk as the specification orders it, checked on every scrub read
+  bit scrub_on_tb;
+  longint scrub_off_edge;
+  int unsigned scrub_interval_tb;
+  int unsigned scrub_pos;
+  int unsigned scrub_reads;
+  longint scrub_prev_edge;
+  int unsigned exp_scrub_corrected;
+  int unsigned exp_scrub_fatal;
+  logic [31:0] exp_scrub_last;
+  bit scrub_read_q;
+  int unsigned scrub_pos_q;
+  logic [MaxTiles-1:0] cfg_ecc;
+
+  function automatic bit is_scrub_read(ppn_cfg_req_t req);
+    return !req.write && !req.addr[11]
+        && (req.target == 3'(CfgSched) || req.target == 3'(CfgWindow));
+  endfunction
+
+  task automatic check_scrub_read(ppn_cfg_req_t req);
+    int unsigned tile = scrub_pos >> 12;
+    bit window = scrub_pos[11];
+    bit bank = scrub_pos[10];
+    int unsigned index = scrub_pos & 1023;
+    check(scrub_on_tb || edge_count <= scrub_off_edge + 2,
+          "scrub read while the scrub is disabled");
+    check(
+        32'(req.tile) == tile && req.target == (window ? 3'(CfgWindow) : 3'(CfgSched))
+          && req.addr == {1'b0, bank, 10'(index)},
+        $sformatf(
+        "scrub read of tile %0d target %0d addr 0x%03h, tile %0d %s bank %0d index %0d expected",
+        req.tile,
+        req.target,
+        req.addr,
+        tile,
+        window ? "window" : "entry",
+        bank,
+        index
+        ));
+    if (scrub_prev_edge >= 0) begin
+      check(edge_count - scrub_prev_edge >= longint'(scrub_interval_tb > 1 ? scrub_interval_tb : 1),
+            $sformatf(
+            "scrub reads %0d ticks apart, interval %0d",
+            edge_count - scrub_prev_edge,
+            scrub_interval_tb
+            ));
+    end
+    scrub_prev_edge = edge_count;
+    scrub_reads++;
+    scrub_pos = (scrub_pos + 1) % (NumTiles * 4096);
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_req_q <= '0;
       cfg_rsp_q <= '0;
-      cfg_rsp  = '0;
+      cfg_ecc   <= '0;
+      cfg_rsp = '0;
       cfg_busy = 1'b0;
+      scrub_pos = 0;
+      scrub_prev_edge = -1;
     end else begin
       cfg_req_q <= cfg_req;
       cfg_rsp_q <= cfg_rsp;
+      cfg_ecc   <= '0;
       cfg_rsp = '0;
       if (cfg_req_q.valid) begin
         check(!cfg_busy, "second config request while one is outstanding");
@@ -236,13 +399,35 @@ module tb_regs;
         cfg_busy = 1'b1;
         cfg_held = cfg_req_q;
         cfg_wait = cfg_min_delay + rnd(cfg_max_delay + 1);
+        scrub_read_q = scrub_check_on && is_scrub_read(cfg_req_q);
+        scrub_pos_q = scrub_pos;
+        if (scrub_read_q) check_scrub_read(cfg_req_q);
       end else if (cfg_busy) begin
         cfg_wait--;
       end
       // the acknowledge follows the request by one cycle plus the random wait
       if (cfg_busy && cfg_wait == 0) begin
-        cfg_rsp  = serve(cfg_held);
+        served_corrected = 0;
+        served_fatal = 0;
+        cfg_rsp = serve(cfg_held);
         cfg_busy = 1'b0;
+        // the tile pulses ecc_corrected on the tick its response leaves, as ppn_sched_ram does
+        if (served_corrected) cfg_ecc[cfg_held.tile] <= 1'b1;
+        if (scrub_read_q) begin
+          exp_scrub_corrected += served_corrected;
+          exp_scrub_fatal += served_fatal;
+          if (served_fatal) begin
+            exp_scrub_last = {
+              1'b1,
+              11'd0,
+              4'(scrub_pos_q >> 12),
+              3'd0,
+              1'(scrub_pos_q >> 11),
+              1'b0,
+              11'(scrub_pos_q)
+            };
+          end
+        end
       end
     end
   end
@@ -280,6 +465,13 @@ module tb_regs;
   bit ev_drop[MaxTiles];
   bit ev_collision[MaxTiles];
   bit ev_ecc[MaxTiles];
+  logic [2:0] ev_drops[MaxTiles];
+  bit ev_mon_fail[MaxTiles];
+  bit ev_mon_overrun[MaxTiles];
+  bit ev_pwr_deny[MaxTiles];
+  bit ev_pwr_timeout[MaxTiles];
+  bit ev_decision_lost[MaxTiles];
+  bit lv_quiescent[MaxTiles];
   bit lv_stopped[MaxTiles];
   bit lv_cut_off[MaxTiles];
   bit lv_fail_silent[MaxTiles];
@@ -390,8 +582,15 @@ module tb_regs;
         tile_stat[t].cut_off = lv_cut_off[t];
         tile_stat[t].guard_event = ev_guard[t];
         tile_stat[t].be_drop = ev_drop[t];
+        tile_stat[t].be_drops = ev_drops[t];
         tile_stat[t].collision = ev_collision[t];
-        tile_stat[t].ecc_corrected = ev_ecc[t];
+        tile_stat[t].ecc_corrected = ev_ecc[t] || cfg_ecc[t];
+        tile_stat[t].mon_fail = ev_mon_fail[t];
+        tile_stat[t].mon_overrun = ev_mon_overrun[t];
+        tile_stat[t].pwr_deny = ev_pwr_deny[t];
+        tile_stat[t].pwr_timeout = ev_pwr_timeout[t];
+        tile_stat[t].decision_lost = ev_decision_lost[t];
+        tile_stat[t].quiescent = lv_quiescent[t];
       end
     end
   end
@@ -516,6 +715,130 @@ module tb_regs;
 
   initial edge_count = 0;
 
+  // diagnosis readout: the suspicion of the addressed resource one tick later
+  logic [7:0] susp_table[128];
+
+  always @(posedge clk) susp <= susp_table[susp_addr];
+
+  // fault log queue, manager settings and fence pulses, against completed accesses
+  logic [31:0] log_model[$];
+  int unsigned log_drops;
+  int unsigned log_pushes;
+  int unsigned log_reads;
+  int unsigned m_weight;
+  int unsigned m_decay;
+  int unsigned m_threshold;
+  int unsigned m_margin;
+  longint m_eval[2];
+  int unsigned m_pwr_timeout;
+  logic [MaxRes-1:0][CtxW-1:0] m_events;
+  bit fence_set_due[longint];
+  bit fence_clear_due[longint];
+  int unsigned fence_id_due[longint];
+  int unsigned fence_pulses;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_model.delete();
+      log_drops = 0;
+      m_weight = 1;
+      m_decay = 1;
+      m_threshold = 4;
+      m_margin = 2;
+      m_eval[0] = 0;
+      m_eval[1] = 0;
+      m_pwr_timeout = 256;
+      m_events = '0;
+      fence_set_due.delete();
+      fence_clear_due.delete();
+      fence_id_due.delete();
+    end else begin
+      bit done;
+      bit ok_write;
+      bit drop;
+      done = apb_req.psel && apb_req.penable && apb_rsp.pready;
+      ok_write = done && apb_req.pwrite && !apb_rsp.pslverr;
+
+      // outputs show every write completed on an earlier edge
+      check(
+          int'(mgr_cfg.weight) == m_weight && int'(mgr_cfg.decay) == m_decay
+            && int'(mgr_cfg.threshold) == m_threshold && int'(mgr_cfg.margin) == m_margin,
+          $sformatf(
+          "manager weights %0d %0d %0d %0d",
+          mgr_cfg.weight,
+          mgr_cfg.decay,
+          mgr_cfg.threshold,
+          mgr_cfg.margin
+          ));
+      check(longint'(mgr_cfg.eval_tick0) == m_eval[0] && longint'(mgr_cfg.eval_tick1) == m_eval[1],
+            $sformatf("evaluation ticks %0d %0d", mgr_cfg.eval_tick0, mgr_cfg.eval_tick1));
+      check(int'(pwr_timeout) == m_pwr_timeout, $sformatf("pwr_timeout %0d", pwr_timeout));
+      check(event_table == m_events, "fault event table");
+      check(mgr_cfg.fence_set == fence_set_due.exists(edge_count), "fence_set pulse");
+      check(mgr_cfg.fence_clear == fence_clear_due.exists(edge_count), "fence_clear pulse");
+      if (mgr_cfg.fence_set || mgr_cfg.fence_clear) begin
+        check(int'(mgr_cfg.fence_id) == fence_id_due[edge_count], "fence_id");
+        fence_pulses++;
+      end
+
+      if (ok_write) begin
+        unique case (apb_req.paddr)
+          AddrDiagWeight: m_weight = apb_req.pwdata[3:0];
+          AddrDiagDecay: m_decay = apb_req.pwdata[3:0];
+          AddrDiagThreshold: m_threshold = apb_req.pwdata[7:0];
+          AddrDiagMargin: m_margin = apb_req.pwdata[7:0];
+          AddrEvalTick0: m_eval[0] = apb_req.pwdata[19:0];
+          AddrEvalTick1: m_eval[1] = apb_req.pwdata[19:0];
+          AddrPwrTimeout: m_pwr_timeout = apb_req.pwdata[15:0];
+          AddrFenceSet: begin
+            fence_set_due[edge_count+1] = 1;
+            fence_id_due[edge_count+1]  = apb_req.pwdata[6:0];
+          end
+          AddrFenceClear: begin
+            fence_clear_due[edge_count+1] = 1;
+            fence_id_due[edge_count+1] = apb_req.pwdata[6:0];
+          end
+          default: begin
+            if (apb_req.paddr >= AddrFaultEvent && apb_req.paddr < AddrFaultEvent + 4 * MaxRes) begin
+              m_events[(apb_req.paddr-AddrFaultEvent)/4] = apb_req.pwdata[CtxW-1:0];
+            end
+          end
+        endcase
+      end
+
+      // a read pops the head before an entry pushed on the same tick is taken
+      if (done && !apb_req.pwrite && apb_req.paddr == AddrFaultLog) begin
+        check(!apb_rsp.pslverr, "FAULT_LOG read refused");
+        check(apb_rsp.prdata == (log_model.size() > 0 ? log_model[0] : 32'd0), $sformatf(
+              "FAULT_LOG read 0x%08h, 0x%08h expected",
+              apb_rsp.prdata,
+              log_model.size() > 0 ? log_model[0] : 32'd0
+              ));
+        if (log_model.size() > 0) void'(log_model.pop_front());
+        log_reads++;
+      end
+      if (done && !apb_req.pwrite && apb_req.paddr == AddrFaultLogCount) begin
+        check(apb_rsp.prdata == {8'd0, 8'(log_drops), 11'd0, 5'(log_model.size())}, $sformatf(
+              "FAULT_LOG_COUNT 0x%08h, %0d dropped and %0d waiting expected",
+              apb_rsp.prdata,
+              log_drops,
+              log_model.size()
+              ));
+      end
+      drop = 0;
+      if (log_in.valid) begin
+        if (log_model.size() < LogDepth) begin
+          log_model.push_back({1'b1, log_in[30:0]});
+          log_pushes++;
+        end else begin
+          drop = 1;
+        end
+      end
+      if (ok_write && apb_req.paddr == AddrFaultLogCount) log_drops = drop;
+      else if (drop && log_drops < 255) log_drops++;
+    end
+  end
+
   // apb master
 
   task automatic apb_idle();
@@ -620,9 +943,9 @@ module tb_regs;
         '{AddrGuardClear, 0, '0, "WO"},
         '{AddrGuardLimit, 32'(Cfg.guard_cut_cycles), 32'hF, "RW"},
         '{AddrFaultLog, 0, '0, "RO"},
-        '{AddrFaultLogCount, 0, '0, "RO"},
+        '{AddrFaultLogCount, 0, '0, "CLR"},
         '{AddrIrqStatus, 0, '0, "W1C"},
-        '{AddrIrqEnable, 0, 32'h3F, "RW"},
+        '{AddrIrqEnable, 0, IrqMask, "RW"},
         '{AddrTileRunning, 0, '0, "RO"},
         '{AddrTileStopped, 0, '0, "RO"},
         '{AddrTileCutoff, 0, '0, "RO"},
@@ -630,10 +953,34 @@ module tb_regs;
         '{AddrBeStallLimit, 32'(Cfg.be_stall_limit), 32'hFFFF, "RW"},
         '{AddrEpochLo, 0, '0, "RO"},
         '{AddrEpochHi, 0, '0, "RO"},
-        '{AddrDiag + 0, 0, 32'hFFFF_FFFF, "RW"},
-        '{AddrDiag + 4, 0, 32'hFFFF_FFFF, "RW"},
-        '{AddrDiag + 8, 0, 32'hFFFF_FFFF, "RW"},
-        '{AddrDiag + 12, 0, 32'hFFFF_FFFF, "RW"}
+        '{AddrEvalTick0, 0, 32'hF_FFFF, "RW"},
+        '{AddrEvalTick1, 0, 32'hF_FFFF, "RW"},
+        '{AddrDiagWeight, 1, 32'hF, "RW"},
+        '{AddrDiagDecay, 1, 32'hF, "RW"},
+        '{AddrDiagThreshold, 4, 32'hFF, "RW"},
+        '{AddrDiagMargin, 2, 32'hFF, "RW"},
+        '{AddrDiagRecords, 0, '0, "CLR"},
+        '{AddrDiagNamed, 0, '0, "RO"},
+        '{AddrDiagGroup, 0, '0, "RO"},
+        '{AddrDiagSuspSel, 0, 32'h7F, "RW"},
+        '{AddrDiagSusp, 32'(susp_table[0]), '0, "RO"},
+        '{AddrFenceSet, 0, '0, "FENCE"},
+        '{AddrFenceClear, 0, '0, "FENCE"},
+        '{AddrFenced0, 0, '0, "RO"},
+        '{AddrFenced1, 0, '0, "RO"},
+        '{AddrFenced2, 0, '0, "RO"},
+        '{AddrContext, 0, '0, "RO"},
+        '{AddrPwrTimeout, 256, 32'hFFFF, "RW"},
+        '{AddrScrubCtrl, 0, 32'hFFFF_0001, "RW"},
+        '{AddrScrubCorrected, 0, '0, "CLR"},
+        '{AddrScrubFatal, 0, '0, "CLR"},
+        '{AddrScrubLast, 0, '0, "RO"},
+        '{AddrFaultCount, 0, '0, "CLR"},
+        '{AddrFaultCount + 4 * 79, 0, '0, "CLR"},
+        '{AddrFaultCount + 4 * 32'(rnd(80)), 0, '0, "CLR"},
+        '{AddrFaultEvent, 0, 32'hFF, "RW"},
+        '{AddrFaultEvent + 4 * 79, 0, 32'hFF, "RW"},
+        '{AddrFaultEvent + 4 * 32'(rnd(80)), 0, 32'hFF, "RW"}
     };
 
     // reset values
@@ -650,6 +997,8 @@ module tb_regs;
     // access types
     foreach (regs[i]) begin
       value = {$urandom};
+      // the scrub stays off here, so its walk starts at zero in its own test
+      if (regs[i].addr == AddrScrubCtrl) value[0] = 1'b0;
       if (regs[i].kind == "RW") begin
         wr_ok(regs[i].addr, value, "RW register");
         rd_expect(regs[i].addr, value & regs[i].mask, "RW read back");
@@ -662,6 +1011,13 @@ module tb_regs;
       end else if (regs[i].kind == "W1C") begin
         wr_ok(regs[i].addr, value, "W1C register");
         rd_expect(regs[i].addr, 0, "W1C register stays clear");
+      end else if (regs[i].kind == "CLR") begin
+        wr_ok(regs[i].addr, value, "counter clear");
+        rd_expect(regs[i].addr, 0, "cleared counter");
+      end else if (regs[i].kind == "FENCE") begin
+        wr_ok(regs[i].addr, value % MaxRes, "fence write");
+        rd_expect(regs[i].addr, 0, "fence register reads zero");
+        wr_refused(regs[i].addr, MaxRes + value % (128 - MaxRes), "fence of a resource id past 79");
       end
     end
     rd_expect(AddrId, 32'h5050_4E01, "ID unchanged by a write");
@@ -685,11 +1041,19 @@ module tb_regs;
       logic [31:0] unmapped[$] = '{
           32'h008,
           32'h06C,
-          32'h070,
+          32'h078,
           32'h07C,
-          32'h090,
+          32'h0AC,
+          32'h0BC,
+          32'h0D8,
           32'h0FC,
           32'h100,
+          32'h3FC,
+          32'h540,
+          32'h5FC,
+          32'h740,
+          32'h800,
+          32'hFFC,
           32'h011,
           32'h002,
           32'h0001_0000,
@@ -699,7 +1063,8 @@ module tb_regs;
           32'h8010_0000,
           tile_addr(3, 32'h5060),
           tile_addr(3, 32'h50FC),
-          tile_addr(3, 32'h5114),
+          tile_addr(3, 32'h512C),
+          tile_addr(3, 32'h5140),
           tile_addr(3, 32'h6000),
           tile_addr(3, 32'h8000),
           tile_addr(3, 32'hFFFC),
@@ -987,6 +1352,10 @@ module tb_regs;
     wr_refused(tile_addr(tile, OffRoot + 32'h4), {$urandom}, "active bank guard root");
     wr_refused(AddrCycleLen0, 200, "active bank cycle length");
     rd_expect(AddrCycleLen0, len0, "CYCLE_LEN0 unchanged");
+    wr_refused(AddrEvalTick0, 40, "active bank evaluation tick");
+    rd_expect(AddrEvalTick0, 0, "EVAL_TICK0 unchanged");
+    wr_ok(AddrEvalTick1, 32'hFFF0_0000 | 32'(len1 - 20), "inactive bank evaluation tick");
+    rd_expect(AddrEvalTick1, 32'(len1 - 20), "EVAL_TICK1");
     cycles(4);
     check(cfg_requests == prior, "a refused write reached the config bus");
 
@@ -1065,6 +1434,9 @@ module tb_regs;
           Latency - 1
           ));
     rd_expect(AddrCommit, 32'(n), "COMMIT_AT_CYCLE shows the pending target");
+    wr_refused(AddrEvalTick0, 30, "EVAL_TICK0 of the active bank while a commit is pending");
+    wr_refused(AddrEvalTick1, 30, "EVAL_TICK1 of the pending bank");
+    wr_refused(AddrCycleLen1, len1, "CYCLE_LEN1 of the pending bank");
 
     // a second commit while pending, and a commit naming the active bank
     wr_refused(AddrCommit, 32'(n + 10), "second commit while pending");
@@ -1093,6 +1465,8 @@ module tb_regs;
     // bank 0 is now the inactive one: write and commit it back mid-cycle
     wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
     wr_ok(AddrCycleLen0, len0, "CYCLE_LEN0 now writable");
+    wr_ok(AddrEvalTick0, 32'(len0 - 10), "EVAL_TICK0 now writable");
+    wr_refused(AddrEvalTick1, 30, "EVAL_TICK1 of the active bank");
     entry_write(rnd(NumTiles), 0, 300, {$urandom, $urandom, $urandom});
     n = cycle_v + 3 + rnd(3);
     write_on_tick(n - 2, rnd(len1 - 1), AddrCommit, 32'(n), err);
@@ -1118,63 +1492,120 @@ module tb_regs;
     wr_ok(AddrIrqEnable, 0, "IRQ_ENABLE");
   endtask
 
+  // per-tile events in register order from GUARD_VIOLATIONS on
+  task automatic set_event(input int tile, input int index, input int amount);
+    unique case (index)
+      0: ev_guard[tile] = amount != 0;
+      1: begin
+        ev_drops[tile] = 3'(amount);
+        ev_drop[tile]  = amount != 0;
+      end
+      2: ev_collision[tile] = amount != 0;
+      3: ev_ecc[tile] = amount != 0;
+      4: ev_mon_fail[tile] = amount != 0;
+      5: ev_mon_overrun[tile] = amount != 0;
+      6: ev_pwr_deny[tile] = amount != 0;
+      7: ev_pwr_timeout[tile] = amount != 0;
+      default: ev_decision_lost[tile] = amount != 0;
+    endcase
+  endtask
+
+  task automatic clear_events();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int c = 0; c < NumCounters; c++) set_event(t, c, 0);
+    end
+  endtask
+
   task automatic test_counters();
-    int counts[MaxTiles][4];
+    int counts[MaxTiles][NumCounters];
     logic [31:0] data;
     int sat_tile = rnd(NumTiles);
-    int sat_index = rnd(4);
+    int sat_index = rnd(NumCounters);
+    int amount;
+    longint clear_edge;
 
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
     foreach (counts[t, c]) counts[t][c] = 0;
     for (int k = 0; k < 3000; k++) begin
       @(negedge clk);
       for (int t = 0; t < NumTiles; t++) begin
-        ev_guard[t] = rnd(4) == 0;
-        ev_drop[t] = rnd(5) == 0;
-        ev_collision[t] = rnd(7) == 0;
-        ev_ecc[t] = rnd(3) == 0;
-        counts[t][0] += ev_guard[t];
-        counts[t][1] += ev_drop[t];
-        counts[t][2] += ev_collision[t];
-        counts[t][3] += ev_ecc[t];
+        for (int c = 0; c < NumCounters; c++) begin
+          amount = rnd(3 + c) == 0;
+          // BE drops come as a count of up to seven per tick
+          if (c == 1 && amount != 0) amount = 1 + rnd(7);
+          set_event(t, c, amount);
+          counts[t][c] += amount;
+        end
       end
     end
     @(negedge clk);
-    foreach (ev_guard[t]) begin
-      ev_guard[t] = 0;
-      ev_drop[t] = 0;
-      ev_collision[t] = 0;
-      ev_ecc[t] = 0;
-    end
+    clear_events();
     cycles(3);
     for (int t = 0; t < NumTiles; t++)
-      for (int c = 0; c < 4; c++)
+      for (int c = 0; c < NumCounters; c++)
         rd_expect(tile_addr(t, OffCounter + 32'(4 * c)), 32'(counts[t][c]), $sformatf(
                   "counter %0d of tile %0d", c, t));
+    rd_expect(AddrIrqStatus, 32'h0E00, "POWER, MON_OVERRUN and DECISION_LOST set by the events");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
 
     // a write clears one counter
     wr_ok(tile_addr(5, OffCounter + 8), {$urandom}, "counter clear");
     rd_expect(tile_addr(5, OffCounter + 8), 0, "cleared counter");
     rd_expect(tile_addr(5, OffCounter + 4), 32'(counts[5][1]), "neighbour counter kept");
 
-    // saturation
+    // events on the tick of a clear count as the first ones after it
+    for (int c = 0; c < NumCounters; c++) begin
+      amount = c == 1 ? 1 + rnd(7) : 1;
+      @(negedge clk);
+      set_event(sat_tile, c, amount);
+      wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * c)), 0, "counter clear under events");
+      clear_edge = done_edge;
+      rd_ok(tile_addr(sat_tile, OffCounter + 32'(4 * c)), data,
+            "counter after a clear under events");
+      check(longint'(data) == amount * (done_edge - clear_edge), $sformatf(
+            "counter %0d read %0d, %0d per tick for %0d ticks since the clear",
+            c,
+            data,
+            amount,
+            done_edge - clear_edge
+            ));
+      set_event(sat_tile, c, 0);
+    end
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+
+    // saturation, BE drops by their largest count
     wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0, "counter clear");
     @(negedge clk);
-    unique case (sat_index)
-      0: ev_guard[sat_tile] = 1;
-      1: ev_drop[sat_tile] = 1;
-      2: ev_collision[sat_tile] = 1;
-      default: ev_ecc[sat_tile] = 1;
-    endcase
+    set_event(sat_tile, sat_index, 7);
     cycles(65535 + 100);
-    ev_guard[sat_tile] = 0;
-    ev_drop[sat_tile] = 0;
-    ev_collision[sat_tile] = 0;
-    ev_ecc[sat_tile] = 0;
+    set_event(sat_tile, sat_index, 0);
     cycles(3);
     rd_expect(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 32'hFFFF, "saturated counter");
     wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0, "saturated counter clear");
     rd_expect(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0,
               "counter cleared after saturation");
+    wr_ok(tile_addr(sat_tile, OffCounter + 4), 0, "BE_DROPS clear");
+    @(negedge clk);
+    set_event(sat_tile, 1, 7);
+    cycles(65535 / 7 + 10);
+    set_event(sat_tile, 1, 0);
+    cycles(3);
+    rd_expect(tile_addr(sat_tile, OffCounter + 4), 32'hFFFF,
+              "BE_DROPS saturated by counts of seven");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+
+    // PWR_STATE follows the tile's quiescent level
+    for (int k = 0; k < 4; k++) begin
+      logic [MaxTiles-1:0] quiet = 16'($urandom);
+      @(negedge clk);
+      for (int t = 0; t < NumTiles; t++) lv_quiescent[t] = quiet[t];
+      cycles(2);
+      for (int t = 0; t < NumTiles; t++) begin
+        rd_expect(tile_addr(t, OffPwrState), 32'(quiet[t]), $sformatf("PWR_STATE of tile %0d", t));
+      end
+      wr_refused(tile_addr(rnd(NumTiles), OffPwrState), 1, "PWR_STATE write");
+    end
+    foreach (lv_quiescent[t]) lv_quiescent[t] = 0;
   endtask
 
   task automatic test_levels();
@@ -1343,9 +1774,415 @@ module tb_regs;
     rst_n = 1'b0;
     cycles(2);
     rst_n = 1'b1;
-    wr_ok(AddrDiag, 32'h1234_5678, "DIAG write in the first cycle after a reset");
-    rd_expect(AddrDiag, 32'h1234_5678, "DIAG after the first-cycle write");
+    wr_ok(AddrDiagThreshold, 32'h1234_5678,
+          "DIAG_THRESHOLD write in the first cycle after a reset");
+    rd_expect(AddrDiagThreshold, 32'h78, "DIAG_THRESHOLD after the first-cycle write");
     wr_refused(AddrCommit, 0, "start after a reset without reload");
+  endtask
+
+  // manager settings: every output is compared on every edge by the monitor
+  task automatic test_settings();
+    int unsigned prior = fence_pulses;
+    for (int k = 0; k < 20; k++) begin
+      wr_ok(AddrDiagWeight, {$urandom}, "DIAG_WEIGHT");
+      wr_ok(AddrDiagDecay, {$urandom}, "DIAG_DECAY");
+      wr_ok(AddrDiagThreshold, {$urandom}, "DIAG_THRESHOLD");
+      wr_ok(AddrDiagMargin, {$urandom}, "DIAG_MARGIN");
+      wr_ok(AddrPwrTimeout, {$urandom}, "PWR_TIMEOUT");
+      wr_ok(AddrFenceSet, 32'hFFFF_FF80 | 32'(rnd(MaxRes)), "FENCE_SET, bits above 6 ignored");
+      wr_ok(AddrFenceClear, 32'(rnd(MaxRes)), "FENCE_CLEAR");
+      wr_refused(AddrFenceSet, 32'(MaxRes + rnd(128 - MaxRes)), "FENCE_SET of an unknown resource");
+      wr_refused(AddrFenceClear, 32'(MaxRes + rnd(128 - MaxRes)),
+                 "FENCE_CLEAR of an unknown resource");
+    end
+    cycles(2);
+    check(fence_pulses == prior + 40, $sformatf(
+          "%0d fence pulses, 40 expected", fence_pulses - prior));
+    wr_ok(AddrDiagWeight, 1, "DIAG_WEIGHT back to its reset value");
+    wr_ok(AddrDiagDecay, 1, "DIAG_DECAY back to its reset value");
+    wr_ok(AddrDiagThreshold, 4, "DIAG_THRESHOLD back to its reset value");
+    wr_ok(AddrDiagMargin, 2, "DIAG_MARGIN back to its reset value");
+    wr_ok(AddrPwrTimeout, 256, "PWR_TIMEOUT back to its reset value");
+  endtask
+
+  task automatic push_log(input logic [30:0] fields);
+    log_in = {1'b1, fields};
+    @(negedge clk);
+    log_in = '0;
+  endtask
+
+  // a FAULT_LOG read whose completing tick also takes a new entry
+  task automatic read_log_with_push(input logic [30:0] fields);
+    logic [31:0] data;
+    bit err;
+    fork
+      rd(AddrFaultLog, data, err);
+      begin
+        @(negedge clk);
+        push_log(fields);
+      end
+    join
+    check(!err, "FAULT_LOG read refused");
+  endtask
+
+  task automatic test_fault_log();
+    logic [31:0] data;
+    int unsigned reads = log_reads;
+
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    wr_ok(AddrIrqEnable, 32'h1 << IrqFaultLog, "IRQ_ENABLE FAULT_LOG");
+    rd_expect(AddrFaultLog, 0, "empty FAULT_LOG reads zero");
+    rd_expect(AddrFaultLogCount, 0, "empty FAULT_LOG_COUNT");
+    check(irq === 1'b0, "interrupt with an empty log");
+
+    // pops in order
+    for (int k = 0; k < 5; k++) begin
+      push_log(31'($urandom));
+      cycles(rnd(3));
+    end
+    rd_ok(AddrFaultLogCount, data, "FAULT_LOG_COUNT with five entries");
+    check(irq === 1'b1, "FAULT_LOG interrupt with entries waiting");
+    rd_expect(AddrIrqStatus, 32'h1 << IrqFaultLog, "FAULT_LOG status is a level");
+    wr_ok(AddrIrqStatus, '1, "FAULT_LOG status cannot be cleared");
+    rd_expect(AddrIrqStatus, 32'h1 << IrqFaultLog, "FAULT_LOG status stays while entries wait");
+    for (int k = 0; k < 5; k++) rd_ok(AddrFaultLog, data, "FAULT_LOG pop");
+    rd_ok(AddrFaultLog, data, "FAULT_LOG read when empty again");
+    check(data == 0, "empty FAULT_LOG read after pops");
+    check(irq === 1'b0, "FAULT_LOG interrupt after the last pop");
+    wr_refused(AddrFaultLog, 0, "FAULT_LOG write");
+
+    // full: drops are counted and interrupt, a write of FAULT_LOG_COUNT clears only the drops
+    wr_ok(AddrIrqEnable, 32'h1 << IrqFaultLogLost, "IRQ_ENABLE FAULT_LOG_LOST");
+    for (int k = 0; k < LogDepth + 7; k++) push_log(31'($urandom));
+    rd_ok(AddrFaultLogCount, data, "FAULT_LOG_COUNT after drops");
+    check(data == {8'd0, 8'd7, 11'd0, 5'(LogDepth)}, $sformatf("FAULT_LOG_COUNT 0x%08h", data));
+    check(irq === 1'b1, "FAULT_LOG_LOST interrupt");
+    rd_expect(AddrIrqStatus, (32'h1 << IrqFaultLogLost) | (32'h1 << IrqFaultLog), "lost entries");
+    wr_ok(AddrIrqStatus, 32'h1 << IrqFaultLogLost, "IRQ clear");
+    check(irq === 1'b0, "FAULT_LOG_LOST interrupt cleared");
+    wr_ok(AddrFaultLogCount, {$urandom}, "FAULT_LOG_COUNT clear");
+    rd_expect(AddrFaultLogCount, {8'd0, 8'd0, 11'd0, 5'(LogDepth)}, "drops cleared, entries kept");
+
+    // read and push on one tick, full and not full
+    read_log_with_push(31'($urandom));
+    rd_expect(AddrFaultLogCount, {8'd0, 8'd0, 11'd0, 5'(LogDepth)},
+              "full log after a read and a push");
+    rd_ok(AddrFaultLog, data, "FAULT_LOG pop");
+    read_log_with_push(31'($urandom));
+    rd_expect(AddrFaultLogCount, {8'd0, 8'd0, 11'd0, 5'(LogDepth - 1)}, "read and push below full");
+    while (log_model.size() > 0) rd_ok(AddrFaultLog, data, "FAULT_LOG drain");
+    read_log_with_push(31'($urandom));
+    rd_expect(AddrFaultLogCount, 32'd1, "a push while reading an empty log stays");
+
+    // drops saturate at 255
+    for (int k = 0; k < LogDepth + 300; k++) push_log(31'($urandom));
+    rd_expect(AddrFaultLogCount, {8'd0, 8'hFF, 11'd0, 5'(LogDepth)}, "drops saturate");
+
+    // random traffic against the model
+    for (int k = 0; k < 400; k++) begin
+      if (rnd(3) == 0) read_log_with_push(31'($urandom));
+      else if (rnd(2) == 0) push_log(31'($urandom));
+      else rd_ok(AddrFaultLog, data, "FAULT_LOG random read");
+      if (rnd(20) == 0) wr_ok(AddrFaultLogCount, 0, "FAULT_LOG_COUNT clear");
+      if (rnd(10) == 0) rd_ok(AddrFaultLogCount, data, "FAULT_LOG_COUNT");
+    end
+    while (log_model.size() > 0) rd_ok(AddrFaultLog, data, "FAULT_LOG drain");
+    wr_ok(AddrFaultLogCount, 0, "FAULT_LOG_COUNT clear");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    wr_ok(AddrIrqEnable, 0, "IRQ_ENABLE");
+    check(log_reads > reads + 200, "FAULT_LOG reads checked by the model");
+  endtask
+
+  // diagnosis and recovery status registers
+  task automatic test_diag_status();
+    logic [31:0] data;
+    longint total;
+    logic [ResIdW-1:0] ids[3];
+
+    // DIAG_RECORDS: a count per tick, cleared by a write, a count on the clear tick is the first
+    wr_ok(AddrDiagRecords, 0, "DIAG_RECORDS clear");
+    total = 0;
+    for (int k = 0; k < 500; k++) begin
+      @(negedge clk);
+      records = 4'(rnd(3) == 0 ? rnd(16) : 0);
+      total += records;
+    end
+    @(negedge clk);
+    records = '0;
+    rd_expect(AddrDiagRecords, 32'(total), "DIAG_RECORDS");
+    @(negedge clk);
+    records = 4'd5;
+    wr_ok(AddrDiagRecords, 0, "DIAG_RECORDS clear under records");
+    total = done_edge;
+    rd_ok(AddrDiagRecords, data, "DIAG_RECORDS after a clear under records");
+    check(longint'(data) == 5 * (done_edge - total), $sformatf("DIAG_RECORDS %0d", data));
+    records = '0;
+
+    // last name and last group
+    for (int k = 0; k < 10; k++) begin
+      @(negedge clk);
+      named_valid = 1;
+      named_res   = 7'(rnd(MaxRes));
+      named_cls   = 3'(1 + rnd(4));
+      @(negedge clk);
+      named_valid = 0;
+      rd_expect(AddrDiagNamed, {1'b1, 20'd0, named_cls, 1'b0, named_res}, "DIAG_NAMED");
+      foreach (ids[i]) ids[i] = 7'(rnd(MaxRes));
+      group_valid = 1;
+      group_count = 2'(2 + rnd(2));
+      group_ids   = {ids[2], ids[1], ids[0]};
+      @(negedge clk);
+      group_valid = 0;
+      rd_expect(AddrDiagGroup, {
+                1'b1,
+                5'd0,
+                group_count,
+                1'b0,
+                group_count == 2'd3 ? ids[2] : 7'd0,
+                1'b0,
+                ids[1],
+                1'b0,
+                ids[0]
+                }, "DIAG_GROUP");
+      rd_expect(AddrDiagNamed, {1'b1, 20'd0, named_cls, 1'b0, named_res}, "DIAG_NAMED kept");
+    end
+    wr_refused(AddrDiagNamed, 0, "DIAG_NAMED write");
+    wr_refused(AddrDiagGroup, 0, "DIAG_GROUP write");
+
+    // suspicion readout through the selected resource
+    for (int k = 0; k < 30; k++) begin
+      int r = k < 2 ? 79 * k : rnd(128);
+      wr_ok(AddrDiagSuspSel, 32'hFFFF_FF80 | 32'(r), "DIAG_SUSP_SEL");
+      rd_expect(AddrDiagSuspSel, 32'(r), "DIAG_SUSP_SEL read");
+      check(int'(susp_addr) == r, "suspicion readout address");
+      rd_expect(AddrDiagSusp, r < MaxRes ? 32'(susp_table[r]) : 0, $sformatf("DIAG_SUSP of %0d", r
+                ));
+    end
+    wr_refused(AddrDiagSusp, 0, "DIAG_SUSP write");
+
+    // fence vector and manager context
+    for (int k = 0; k < 10; k++) begin
+      @(negedge clk);
+      fence = {$urandom, $urandom, $urandom};
+      context_in = 8'($urandom);
+      mode_in = 3'($urandom);
+      rd_expect(AddrFenced0, fence[31:0], "FENCED0");
+      rd_expect(AddrFenced1, fence[63:32], "FENCED1");
+      rd_expect(AddrFenced2, 32'(fence[MaxRes-1:64]), "FENCED2");
+      rd_expect(AddrContext, {21'd0, mode_in, context_in}, "CONTEXT");
+    end
+    wr_refused(AddrFenced1, 0, "FENCED1 write");
+    wr_refused(AddrContext, 0, "CONTEXT write");
+    fence = '0;
+    context_in = '0;
+    mode_in = '0;
+  endtask
+
+  // per-resource fault counters and the fault event table
+  task automatic test_fault_arrays();
+    int counts[MaxRes];
+    int r;
+    longint clear_edge;
+    logic [31:0] data;
+
+    for (int k = 0; k < MaxRes; k++) wr_ok(AddrFaultCount + 32'(4 * k), 0, "FAULT_COUNT clear");
+    foreach (counts[k]) counts[k] = 0;
+    for (int k = 0; k < 2000; k++) begin
+      @(negedge clk);
+      charged_valid = rnd(4) == 0;
+      charged = {$urandom, $urandom, $urandom};
+      if (charged_valid) foreach (counts[i]) counts[i] += charged[i];
+    end
+    @(negedge clk);
+    charged_valid = 0;
+    for (int k = 0; k < MaxRes; k++) begin
+      rd_expect(AddrFaultCount + 32'(4 * k), 32'(counts[k]), $sformatf("FAULT_COUNT[%0d]", k));
+    end
+    wr_refused(AddrFaultCount + 32'(4 * MaxRes), 0, "FAULT_COUNT past the last resource");
+
+    // a clear under charges, and saturation
+    r = rnd(MaxRes);
+    charged = '0;
+    charged[r] = 1'b1;
+    charged_valid = 1;
+    wr_ok(AddrFaultCount + 32'(4 * r), 0, "FAULT_COUNT clear under charges");
+    clear_edge = done_edge;
+    rd_ok(AddrFaultCount + 32'(4 * r), data, "FAULT_COUNT after a clear under charges");
+    check(longint'(data) == done_edge - clear_edge, $sformatf("FAULT_COUNT[%0d] %0d", r, data));
+    cycles(65535 + 10);
+    charged_valid = 0;
+    rd_expect(AddrFaultCount + 32'(4 * r), 32'hFFFF, "saturated FAULT_COUNT");
+    wr_ok(AddrFaultCount + 32'(4 * r), 0, "FAULT_COUNT clear");
+    rd_expect(AddrFaultCount + 32'(4 * r), 0, "FAULT_COUNT cleared after saturation");
+
+    // fault event codes: stored, read back and driven out, as the monitor checks
+    for (int k = 0; k < MaxRes; k++) begin
+      wr_ok(AddrFaultEvent + 32'(4 * k), {$urandom}, "FAULT_EVENT");
+    end
+    for (int k = 0; k < MaxRes; k++) begin
+      rd_expect(AddrFaultEvent + 32'(4 * k), 32'(m_events[k]), $sformatf("FAULT_EVENT[%0d]", k));
+    end
+    wr_refused(AddrFaultEvent + 32'(4 * MaxRes), 0, "FAULT_EVENT past the last resource");
+  endtask
+
+  // every new interrupt source: status, enable, the output and write-one-to-clear
+  task automatic pulse_source(input int bit_index);
+    int tile = rnd(NumTiles);
+    @(negedge clk);
+    unique case (bit_index)
+      IrqAmbiguous: ambiguous = 1;
+      IrqFenced: fenced = 1;
+      IrqFenceRefused: fence_refused = 1;
+      IrqPower: begin
+        if (rnd(2) == 0) ev_pwr_deny[tile] = 1;
+        else ev_pwr_timeout[tile] = 1;
+      end
+      IrqMonOverrun: ev_mon_overrun[tile] = 1;
+      IrqDecisionLost: ev_decision_lost[tile] = 1;
+      default: ;
+    endcase
+    @(negedge clk);
+    ambiguous = 0;
+    fenced = 0;
+    fence_refused = 0;
+    ev_pwr_deny[tile] = 0;
+    ev_pwr_timeout[tile] = 0;
+    ev_mon_overrun[tile] = 0;
+    ev_decision_lost[tile] = 0;
+    cycles(2);
+  endtask
+
+  task automatic test_irq_sources();
+    int sources[$] = '{
+        IrqAmbiguous,
+        IrqFenced,
+        IrqFenceRefused,
+        IrqPower,
+        IrqMonOverrun,
+        IrqDecisionLost
+    };
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    foreach (sources[i]) begin
+      int b = sources[i];
+      wr_ok(AddrIrqEnable, IrqMask & ~(32'h1 << b), "IRQ_ENABLE without the source");
+      pulse_source(b);
+      rd_expect(AddrIrqStatus, 32'h1 << b, $sformatf("IRQ_STATUS bit %0d", b));
+      check(irq === 1'b0, $sformatf("masked interrupt bit %0d", b));
+      wr_ok(AddrIrqEnable, 32'h1 << b, "IRQ_ENABLE of the source");
+      check(irq === 1'b1, $sformatf("interrupt bit %0d", b));
+      wr_ok(AddrIrqStatus, IrqMask & ~(32'h1 << b), "IRQ clear of the other bits");
+      check(irq === 1'b1, $sformatf("interrupt bit %0d kept", b));
+      wr_ok(AddrIrqStatus, 32'h1 << b, "IRQ clear of the source");
+      check(irq === 1'b0, $sformatf("interrupt bit %0d cleared", b));
+      rd_expect(AddrIrqStatus, 0, "IRQ_STATUS clear");
+    end
+    wr_ok(AddrIrqEnable, 0, "IRQ_ENABLE");
+  endtask
+
+  // the scrub walks every entry and window of every tile against injected errors
+  task automatic inject_error(input bit window, input int tile, input int bank, input int index,
+                              input int kind);
+    inject[word_key(window, tile, bank, index)] = kind;
+  endtask
+
+  task automatic scrub_enable(input int interval);
+    scrub_interval_tb = interval;
+    scrub_prev_edge = -1;
+    scrub_on_tb = 1;
+    wr_ok(AddrScrubCtrl, {16'(interval), 15'd0, 1'b1}, "SCRUB_CTRL enable");
+  endtask
+
+  task automatic scrub_disable();
+    wr_ok(AddrScrubCtrl, 0, "SCRUB_CTRL disable");
+    scrub_on_tb = 0;
+    scrub_off_edge = done_edge;
+    cycles(20);
+  endtask
+
+  task automatic test_scrub();
+    logic [31:0] data;
+    int singles = 0;
+    int doubles = 0;
+    int pass = NumTiles * 4096;
+    int max_wait = 0;
+    int ecc_tile;
+
+    inject.delete();
+    inject_error(0, 0, 0, 0, 1);
+    inject_error(1, NumTiles - 1, 1, 1023, 2);
+    for (int k = 0; k < 80; k++)
+      inject_error(rnd(2), rnd(NumTiles), rnd(2), rnd(1024), 1 + (rnd(3) == 0));
+    foreach (inject[key]) begin
+      if (inject[key] == 1) singles++;
+      else doubles++;
+    end
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    wr_ok(AddrIrqEnable, 32'h1 << IrqScrubFatal, "IRQ_ENABLE SCRUB_FATAL");
+    scrub_check_on = 1;
+    cfg_max_delay  = 3;
+
+    // a slow start with an interval, stopped and resumed where it was
+    scrub_enable(37);
+    while (scrub_reads < 60) @(negedge clk);
+    scrub_disable();
+    check(scrub_reads < 70, "the scrub kept reading after it was disabled");
+    scrub_enable(1 + rnd(3));
+
+    // the rest of a full pass at speed, while APB uses the config bus and walkers correct words
+    while (scrub_reads < pass + 5) begin
+      int tile = rnd(NumTiles);
+      int dst = rnd(NumTiles);
+      int pick = rnd(8);
+      @(negedge clk);
+      ecc_tile = rnd(NumTiles);
+      // a walker correction elsewhere is not the scrub's
+      if (ecc_tile != int'(scrub_pos >> 12) && ecc_tile != int'((scrub_pos + 1) % pass >> 12)) begin
+        ev_ecc[ecc_tile] = rnd(4) == 0;
+      end
+      unique case (pick)
+        0: begin
+          rd_ok(tile_addr(tile, OffRoute + 32'(4 * dst)), data, "BE_ROUTE read during the scrub");
+          check(data == 32'(route_mem[tile][dst]), "BE_ROUTE read during the scrub");
+          if (access_cycles > max_wait) max_wait = access_cycles;
+        end
+        1: begin
+          rd_ok(tile_addr(tile, OffRoot + 32'(4 * rnd(8))), data,
+                "GUARD_ROOT read during the scrub");
+          if (access_cycles > max_wait) max_wait = access_cycles;
+        end
+        2: rd_expect(AddrId, 32'h5050_4E01, "ID during the scrub");
+        default: ;
+      endcase
+      ev_ecc[ecc_tile] = 0;
+    end
+    scrub_disable();
+    scrub_check_on = 0;
+    foreach (ev_ecc[t]) ev_ecc[t] = 0;
+
+    check(exp_scrub_corrected == singles, $sformatf(
+          "%0d corrections met, %0d injected", exp_scrub_corrected, singles));
+    check(exp_scrub_fatal >= doubles, "double errors missed by the walk");
+    rd_expect(AddrScrubCorrected, 32'(exp_scrub_corrected), "SCRUB_CORRECTED");
+    rd_expect(AddrScrubFatal, 32'(exp_scrub_fatal), "SCRUB_FATAL");
+    rd_expect(AddrScrubLast, exp_scrub_last, "SCRUB_LAST");
+    rd_expect(AddrIrqStatus, 32'h1 << IrqScrubFatal, "SCRUB_FATAL interrupt");
+    check(irq === 1'b1, "SCRUB_FATAL interrupt line");
+    // 5 + d for the access and at most d + 4 behind a scrub read, d up to 1 + cfg_max_delay
+    check(max_wait <= 2 * (1 + cfg_max_delay) + 9, $sformatf(
+          "an APB config access waited %0d cycles behind the scrub", max_wait));
+    $display("tb_regs: longest APB config access behind the scrub %0d cycles", max_wait);
+    wr_ok(AddrScrubCorrected, {$urandom}, "SCRUB_CORRECTED clear");
+    wr_ok(AddrScrubFatal, {$urandom}, "SCRUB_FATAL clear");
+    rd_expect(AddrScrubCorrected, 0, "SCRUB_CORRECTED cleared");
+    rd_expect(AddrScrubFatal, 0, "SCRUB_FATAL cleared");
+    rd_expect(AddrScrubLast, exp_scrub_last, "SCRUB_LAST kept");
+    wr_refused(AddrScrubLast, 0, "SCRUB_LAST write");
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    wr_ok(AddrIrqEnable, 0, "IRQ_ENABLE");
+    for (int t = 0; t < NumTiles; t++)
+      wr_ok(tile_addr(t, OffCounter + 12), 0, "ECC_CORRECTED clear");
+    inject.delete();
+    cfg_max_delay = 4;
   endtask
 
   initial begin
@@ -1367,10 +2204,42 @@ module tb_regs;
       ev_drop[t] = 0;
       ev_collision[t] = 0;
       ev_ecc[t] = 0;
+      ev_drops[t] = 0;
+      ev_mon_fail[t] = 0;
+      ev_mon_overrun[t] = 0;
+      ev_pwr_deny[t] = 0;
+      ev_pwr_timeout[t] = 0;
+      ev_decision_lost[t] = 0;
+      lv_quiescent[t] = 0;
       lv_stopped[t] = 0;
       lv_cut_off[t] = 0;
       lv_fail_silent[t] = 0;
     end
+    records = '0;
+    named_valid = 0;
+    named_res = '0;
+    named_cls = '0;
+    group_valid = 0;
+    group_count = '0;
+    group_ids = '0;
+    charged_valid = 0;
+    charged = '0;
+    log_in = '0;
+    fence = '0;
+    fenced = 0;
+    fence_refused = 0;
+    ambiguous = 0;
+    context_in = '0;
+    mode_in = '0;
+    scrub_check_on = 0;
+    scrub_on_tb = 0;
+    scrub_off_edge = 0;
+    scrub_interval_tb = 0;
+    scrub_reads = 0;
+    exp_scrub_corrected = 0;
+    exp_scrub_fatal = 0;
+    exp_scrub_last = '0;
+    foreach (susp_table[r]) susp_table[r] = 8'($urandom);
     foreach (route_mem[s, d]) route_mem[s][d] = '0;
     foreach (root_mem[t, b, m]) root_mem[t][b][m] = '0;
     apb_idle();
@@ -1399,6 +2268,15 @@ module tb_regs;
     test_levels();
     $display("tb_regs: levels, interrupts and broadcast fields done");
     test_random_traffic();
+    test_settings();
+    test_fault_log();
+    $display("tb_regs: settings and fault log done");
+    test_diag_status();
+    test_fault_arrays();
+    test_irq_sources();
+    $display("tb_regs: diagnosis registers, fault arrays and interrupt sources done");
+    test_scrub();
+    $display("tb_regs: scrub done");
     test_time_source();
     test_access_cycles();
     test_reset();

@@ -1,0 +1,1 @@
+dv/unit/pwr/tb_pwr.sv

@@ -1,0 +1,1 @@
+rtl/pwr/ppn_pwr.sv
