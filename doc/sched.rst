@@ -3,17 +3,20 @@ Scheduler
 
 ``ppn_sched`` holds a tile's two schedule banks and starts every TT message
 and power request of the tile on its exact tick. It walks the TX list of the
-current mode, evaluates the mode's branch chain at the branch instant and
-fetches the next mode's roots, so that the next cycle's first entry is ready
-on tick 0. It also answers config-bus accesses to the banks (target
-``CfgSched``) and corrects single-bit errors in place.
+current mode, evaluates the mode's branch chain at the branch instant with the
+decision that the agreement agent (``ppn_agree_agent``) presents, and fetches
+the next mode's roots, so that the next cycle's first entry is ready on tick
+0. A tile that has stopped TT transmission for a missing decision rejoins
+through the chain of the next decision it hears. The scheduler also gives the
+monitor's RX walker a read port on the bank RAM, answers config-bus accesses
+to the banks (target ``CfgSched``) and corrects single-bit errors in place.
 
 ========================  ======================================================
 sub-module                contents
 ========================  ======================================================
 ``ppn_sched_ram``         bank RAM, SECDED, port arbiter, config access, write-back
 ``ppn_sched_tx``          TX walker, prefetch slots, fire compare
-``ppn_sched_branch``      header fetch, branch chain walk, decision
+``ppn_sched_branch``      header fetch, branch chain walk, decision, rejoin
 ``ppn_sched_ctl``         start, commit, active bank, mode, stop status
 ========================  ======================================================
 
@@ -26,25 +29,37 @@ port                   dir  meaning
 ``ctl_i``              in   start (with ``bank``), commit (with ``bank`` and
                             ``commit_cycle``), ``cycle_last0`` and ``cycle_last1``
 ``time_i``             in   the tile's time base
-``context_i``          in   agreed context, sampled on the branch instant
-``decision_ok_i``      in   a valid decision was heard, sampled on the branch instant
+``context_i``          in   context of the decision, sampled with ``decision_ok_i``
+``decision_ok_i``      in   the decision may be applied, sampled while ``branch_now_o``
+                            is set
+``decision_heard_i``   in   a decision copy for this cycle has been taken
+``decision_mode_i``    in   mode field of that copy
+``branch_now_o``       out  tick on which ``context_i`` and ``decision_ok_i`` are sampled
+``branch_instant_o``   out  instant of the first entry of the chain being evaluated
 ``cfg_req_i``          in   config-bus request
 ``cfg_rsp_o``          out  config-bus response, zero unless ``ack``
+``rx_req_i``           in   RX walker read request, held until granted
+``rx_addr_i``          in   RX walker address ``{bank, entry}``
+``rx_gnt_o``           out  RX walker request granted on this tick
+``rx_rsp_valid_o``     out  RX walker read data valid
+``rx_rsp_data_o``      out  corrected entry, shared with the scheduler's own walks
+``rx_rsp_fatal_o``     out  the entry read is uncorrectable
 ``inj_cmd_o``          out  TT message start, valid on the entry's instant
+``decision_slot_o``    out  a TX entry with port 19 fires, whether or not TT is stopped
 ``cycle_last_o``       out  last tick of the running cycle, for ``ppn_time``
 ``running_o``          out  a bank is active and cycle 0 has begun
 ``bank_o``             out  active bank
 ``bank_valid_o``       out  a bank has been started
 ``mode_o``             out  mode of the running cycle
 ``tt_stopped_o``       out  no TT message is started (overrun, uncorrectable entry,
-                            or a missing decision for this cycle)
+                            or no decision applied in the previous cycle)
 ``overrun_o``          out  schedule overrun, level until the next start
 ``ecc_corrected_o``    out  pulse per corrected read
 ``ecc_fatal_o``        out  uncorrectable entry needed by a walker, level until the
                             next start
 ``power_valid_o``      out  power entry on its instant, with ``power_op_o`` and
                             ``power_level_o``
-=====================  ===========================================================
+=====================  ===  ===========================================================
 
 ``bank_o``, ``mode_o`` and ``cycle_last_o`` take their new values on the
 boundary tick itself (the tick where ``time_i.boundary`` is set), so the
@@ -64,14 +79,33 @@ SECDED decode is registered at the end of the second, so the corrected entry
 is seen on the third. The port takes at most one access per tick, in this
 order:
 
-1. walker reads (the scheduler's own walks, and later the monitor's RX
-   walker, in round robin among walker ports),
+1. walker reads: a TX read asked for on the tick its predecessor's response
+   arrives, then the two walker ports (the scheduler's own walks and the
+   monitor's RX walker) in round robin,
 2. the pending config-bus access,
 3. a scrub write-back.
 
-A request on a walker port is granted within as many ticks as there are
-walker ports. The scheduler's own walks share one port, the branch walk ahead
-of the TX walk, and each keeps at most one read in flight.
+A request on a walker port is granted on the tick it is raised or the next
+one. The scheduler's own walks share one port and each keeps at most one read
+in flight. The branch walk goes ahead of the TX walk, except the read of the
+next mode's first chain entry, which waits for the TX walker because the TX
+list is needed first.
+
+The monitor reads its RX list through the second walker port.
+
+=========  ======================================================================
+tick       RX walker port
+=========  ======================================================================
+``g``      ``rx_req_i`` and ``rx_addr_i`` are held; ``rx_gnt_o`` is set in the same
+           tick when the request is granted
+``g + 2``  ``rx_rsp_valid_o`` for one tick, with ``rx_rsp_data_o`` and
+           ``rx_rsp_fatal_o``
+=========  ======================================================================
+
+The RX walker keeps at most one read in flight. It may raise its next request
+on the tick of the response. An uncorrectable entry read through this port
+sets ``ecc_fatal_o`` like one of the scheduler's own reads, and a single-bit
+error is corrected and written back.
 
 Every read that finds a single-bit error, whether from a walker or a config
 read, pulses ``ecc_corrected_o`` and places the corrected entry in a one-entry
@@ -95,9 +129,10 @@ TX walker
 
 The walker holds up to three entries: the head, which is the next to fire,
 and two prefetched entries. It reads the next entry whenever a slot is free,
-following the next pointers. One entry is read every two ticks when the port
-is free, because the next pointer is known only once the previous entry is
-decoded.
+following the next pointers. While it holds at most one entry, the next read
+is asked for on the response tick itself, from the decoded next pointer, and
+goes ahead of the RX walker, so one entry is read every two ticks whatever
+the monitor reads.
 
 A head entry fires when the tick before its instant compares equal, and
 ``inj_cmd_o`` or ``power_valid_o`` is then driven from a register on the
@@ -114,6 +149,12 @@ consecutive ticks overruns. Two entries one tick apart are safe when the gap
 before the first of them is at least three ticks, which the testbench's
 images follow. TX entries are at least three ticks apart by source rule 1, so
 only runs of power entries are concerned.
+
+On a stopped tile the list of the running cycle is still handed on to its
+end. A list start for the next cycle that arrives while that list has entries
+left, which happens when the tile rejoins through a chain that is decided
+early, waits until the list has run out. If the boundary comes first, the
+rest is dropped and ``overrun_o`` is set.
 
 Branch chain and mode switch
 ----------------------------
@@ -146,10 +187,62 @@ the boundary tick to fire on tick 0. Source rule 4 leaves
 instant exactly at the limit of rule 4 and its last entry taken, into a mode
 whose first TX entry is at tick 0.
 
-If ``decision_ok_i`` is low on the branch instant, the chain is still
-evaluated and the mode still changes, but no TT message is started in the next
-cycle (``tt_stopped_o`` is set for that cycle only). Power entries are still
-handed on.
+``branch_now_o`` marks the tick on which ``context_i`` and ``decision_ok_i``
+are sampled, and ``branch_instant_o`` holds the instant of the chain's first
+entry, against which the agent checks the arrival ticks of its copies. If
+``decision_ok_i`` is low, the chain is not evaluated. The mode is kept, its
+header is read for the next cycle as after any decision, and no TT message is
+started in the next cycle (``tt_stopped_o`` is set for that cycle only).
+Power entries of the kept mode are handed on at their instants.
+
+A tile that has taken no decision by tick ``cycle_len - BranchMargin`` (32
+ticks before the cycle end) decides there. A chain armed with a later first
+instant, which breaks source rule 4, is evaluated on that tick and
+``overrun_o`` is set. A tile without a usable chain, or a stopped tile that
+has heard no decision, keeps its mode and reads its header, so the next
+cycle's power entries are ready on time.
+
+Stop and rejoin
+---------------
+
+A tile whose ``tt_stopped_o`` is set ignores its own chain. When
+``decision_heard_i`` rises, at the latest on the margin tick, it reads the
+header of ``decision_mode_i`` in the bank active in this cycle and then that
+mode's first chain entry. It samples the decision at that entry's instant, or
+at once if the instant has passed, and evaluates the chain with ``context_i``
+like a running tile. If ``decision_ok_i`` is high, the next mode's header is
+read from the bank of the next cycle and the tile runs from the next
+boundary, in cycle ``n - 1`` of a commit too, where the old bank's chain picks
+the mode and the new bank supplies its roots. Otherwise it keeps its mode and
+stays stopped. A header of the decision's mode that is not valid, or an entry
+that is not a branch entry, sets ``overrun_o``. The bank switches at ``n`` on
+a stopped tile as on every other.
+
+The rejoin is latest when the copy arrives on the tick before the branch
+instant ``b`` of the decision's mode. The agent stages it, so the header read
+is granted on ``b``, the header arrives on ``b + 2``, the first chain entry is
+read on ``b + 3`` and sampled on ``b + 5``. From there the walk is that of a
+running tile. The table counts the ticks from ``b`` until the next mode's
+first TX entry is in the head slot, for a chain of ``n`` entries whose last
+is taken. With the port shared, each of these reads can wait one tick for the
+RX walker, which the last column adds.
+
+============================  =====  =======================  ============
+path                          reads  free port                port shared
+============================  =====  =======================  ============
+running tile                  n + 1  ``3 n + 5``              ``4 n + 6``
+rejoin, copy on ``b - 1``     n + 3  ``3 n + 10``             ``4 n + 13``
+source rule 4 margin                 ``max(32, 16 + 4 n)``
+============================  =====  =======================  ============
+
+The entry must be in the head slot by the boundary tick. The rejoin path
+therefore keeps at least 3 ticks in hand for every ``n`` (``16 + 4 n - (4 n +
+13)`` from four entries on, and ``32 - (4 n + 13)`` below), and a running
+tile at least 10. ``tb_sched`` (``make test``, unit test ``sched``) runs the
+latest rejoin through an eight-entry chain with its instant at the limit of
+rule 4, into a mode whose first TX entry is at tick 0, with the RX walker
+asking for the port whenever the scheduler does, and finds the entry in the
+head slot 5 ticks before the boundary at the least.
 
 Start
 -----
@@ -176,26 +269,33 @@ the latest arrival (tick 2 of cycle ``n - 1``) always meets.
 Errors
 ------
 
-==============================================  ======================================
+==============================================  ==========================================
 event                                           action
-==============================================  ======================================
+==============================================  ==========================================
 TX list entry reached after its instant         entry dropped, ``overrun_o``
 entry of kind RX or branch in a TX list         list ends, ``overrun_o``
 next pointer or root into the header area       list ends, ``overrun_o``
 header of the chosen mode not valid             empty lists, ``overrun_o``
 chain ends with no entry taken                  mode kept, ``overrun_o``
 first chain entry reached after its instant     chain evaluated at once, ``overrun_o``
-TX list left with entries at the decision       entries dropped, ``overrun_o``
-next cycle not prepared at the boundary         ``overrun_o``
+first chain instant later than the margin tick  chain evaluated on the margin tick,
+                                                ``overrun_o``
+TX list left with entries at the decision       entries dropped, ``overrun_o`` (a stopped
+                                                tile hands them on first)
+next mode's header not read by the boundary     ``overrun_o``
 uncorrectable entry read by a walker            that list or chain ends, ``ecc_fatal_o``
-``decision_ok_i`` low on the branch instant     no TT message in the next cycle
-==============================================  ======================================
+uncorrectable entry read by the RX walker       ``ecc_fatal_o``
+header of the decision's mode not valid on a    mode kept, ``overrun_o``
+rejoin
+``decision_ok_i`` low when sampled              mode kept, no TT message in the next cycle
+no decision heard by a stopped tile             mode kept, no TT message in the next cycle
+==============================================  ==========================================
 
 ``overrun_o`` and ``ecc_fatal_o`` set ``tt_stopped_o`` until the next start.
-The walker keeps walking and the mode keeps following the branch chain, so
-``mode_o`` stays correct for the guardian and the monitor. Power entries keep
-being handed on. No ``inj_cmd_o`` is driven while ``tt_stopped_o`` is set, so
-no message ever leaves off its tick.
+The walker keeps walking, and the mode follows the decisions the tile hears
+through the rejoin path, so ``mode_o`` stays correct for the guardian and the
+monitor. Power entries keep being handed on. No ``inj_cmd_o`` is driven while
+``tt_stopped_o`` is set, so no message ever leaves off its tick.
 
 Verification
 ------------
@@ -203,13 +303,26 @@ Verification
 ``tb_sched`` (``make test``, unit test ``sched``) writes two random banks over
 the config bus from its own entry encoder and SECDED encoder, starts bank 0
 and checks every tick against a reference walk of the image: each
-``inj_cmd_o`` and power entry with its fields on its instant, ``mode_o``,
-``bank_o``, ``cycle_last_o`` and the stop status. It covers mode changes by
-context, including context changes on the branch instant itself, a commit
-arriving on tick 2 of cycle ``n - 1`` together with a forced mode switch, a
-commit arriving on the last tick of cycle ``n - 2`` while the other bank is
-reloaded, a commit whose cycle has passed, a missing decision, single-bit
-errors corrected in use and written back, a config read of a corrupted entry
-with a raw read of its check bits, a refused raw write, an uncorrectable TX
-entry, an overrun and a restart that clears them. A cycle watchdog ends a
-hung run.
+``inj_cmd_o``, ``decision_slot_o`` and power entry with its fields on its
+instant, ``mode_o``, ``bank_o``, ``cycle_last_o``, the stop status and the
+ticks of ``branch_now_o`` with ``branch_instant_o``. The testbench keeps the
+network's mode apart from the tile's and drives the agent's outputs from its
+own model. A monitor model reads random entries through the RX walker port
+throughout and checks each response's tick, data and error flag.
+
+It covers mode changes by context, including context changes on the branch
+instant itself, a commit arriving on tick 2 of cycle ``n - 1`` together with
+a forced mode switch, a commit arriving on the last tick of cycle ``n - 2``
+while the other bank is reloaded, a commit whose cycle has passed, missing
+decisions, and stopped cycles in which the copy arrives early, on the tick
+before the branch instant, after it, never, or is refused. It covers a rejoin
+into a mode the network switched to (F4), a commit reaching a stopped tile, a
+rejoin in cycle ``n - 1`` of a commit, the latest rejoin through the longest
+chain with the RX port loaded (F7), a power entry of the stale mode handed on
+after an early rejoin decision, and the densest lists that source rule 1
+allows with the RX walker asking for the port whenever the scheduler does.
+It also covers single-bit errors corrected in use and written back, a config
+read of a corrupted entry with a raw read of its check bits, a refused raw
+write, an uncorrectable TX entry, an uncorrectable entry read by the RX
+walker, an overrun and a restart that clears them, and eleven schedule
+faults. A cycle watchdog ends a hung run.

@@ -1075,8 +1075,13 @@ static void compile_banks(void) {
             k + 1 < model.chain_len[m] ? model.branches[model.chain[m][k + 1]].addr[t] : 0;
       }
       int branch_root = model.branches[model.chain[m][0]].addr[t];
+      // a mode with decision slots takes its branch by agreement
+      int agreed = 0;
+      for (int k = 0; k < model.mode_message_count[m]; k++)
+        if (model.messages[model.mode_messages[m][k]].kind == KindDecision) agreed = 1;
       model.entry_lo[t][m] = (uint64_t)tx_root | (uint64_t)rx_root << 10 |
-                             (uint64_t)branch_root << 20 | (uint64_t)1 << 30;
+                             (uint64_t)branch_root << 20 | (uint64_t)1 << 30 |
+                             (uint64_t)agreed << 31;
     }
 
     for (int a = FirstListEntry; a < next_addr[t]; a++) {

@@ -5,16 +5,22 @@ module ppn_sched_branch
     input  logic                      rst_ni,
     input  logic                      restart_i,
     input  logic                      cycle_start_i,
+    input  logic                      active_i,
+    input  logic                      stopped_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tick is read
     input  ppn_time_t                 time_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [    TickW-1:0] cycle_last_i,
     input  logic      [    ModeW-1:0] mode_i,
     input  logic                      bank_i,
     input  logic                      fetch_bank_i,
     input  logic      [     CtxW-1:0] context_i,
     input  logic                      decision_ok_i,
+    input  logic                      decision_heard_i,
+    input  logic      [    ModeW-1:0] decision_mode_i,
     output logic                      req_o,
+    output logic                      req_urgent_o,
     output logic      [BankAddrW-1:0] addr_o,
     input  logic                      gnt_i,
     input  logic                      rsp_valid_i,
@@ -26,11 +32,14 @@ module ppn_sched_branch
     output logic                      list_start_o,
     output logic      [     PtrW-1:0] list_root_o,
     output logic                      list_bank_o,
+    output logic                      branch_now_o,
+    output logic      [    TickW-1:0] branch_instant_o,
+    output logic                      agreed_o,
     output logic                      overrun_o,
     output logic                      fatal_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     BrIdle,
     BrHeaderReq,
     BrHeaderWait,
@@ -38,7 +47,9 @@ module ppn_sched_branch
     BrFirstWait,
     BrArmed,
     BrNextReq,
-    BrNextWait
+    BrNextWait,
+    BrJoinReq,
+    BrJoinWait
   } br_state_e;
 
   br_state_e                     state_q;
@@ -50,9 +61,11 @@ module ppn_sched_branch
   logic              [ PtrW-1:0] ptr_q;
   logic              [ PtrW-1:0] ptr_d;
   logic                          chain_next_q;
+  logic                          join_q;
+  logic              [ModeW-1:0] join_mode_q;
   ppn_branch_entry_t             first_q;
   logic              [ CtxW-1:0] context_q;
-  logic                          ok_q;
+  logic              [TickW-1:0] margin_tick_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the RX root belongs to the monitor, and spare bits are ignored
@@ -60,21 +73,34 @@ module ppn_sched_branch
   /* verilator lint_on UNUSEDSIGNAL */
   ppn_branch_entry_t             rsp_branch;
   logic                          rsp_use;
+  logic                          rsp_branch_ok;
   logic                          current;
+  logic                          watch;
   logic                          first_due;
   logic                          first_past;
   logic                          late_start;
+  logic                          open_cycle;
+  logic                          past_margin;
+  logic                          join_go;
+  logic                          hold_go;
+  logic                          force_eval;
 
-  // chain evaluation, on the first entry at the branch instant or on a fetched entry
+  // the tick on which context and decision_ok are sampled
+  logic                          sample_armed;
+  logic                          sample_join;
+  logic                          sample;
+
+  // chain evaluation, on the first entry or on a fetched entry
   logic                          eval;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the first entry of a chain uses its instant
   ppn_branch_entry_t             eval_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic              [ CtxW-1:0] eval_context;
-  logic                          eval_ok;
   logic                          taken;
   logic                          chain_end;
+  logic                          keep;
+  logic                          join_fail;
 
   logic                          decide_d;
   logic              [ModeW-1:0] decide_mode_d;
@@ -84,32 +110,71 @@ module ppn_sched_branch
   logic                          overrun_d;
   logic                          fatal_d;
   logic                          branch_now_q;
+  logic                          branch_now_d;
   logic                          fetch_new;
+  // the running mode takes its branch by agreement; a mode without decision slots never waits for one
+  logic                          agreed_q;
+  logic                          agreed_next_q;
   logic              [ModeW-1:0] fetch_mode_d;
 
   assign rsp_header = ppn_header_entry_t'(rsp_data_i);
   assign rsp_branch = ppn_branch_entry_t'(rsp_data_i);
   assign rsp_use = rsp_valid_i && !drop_q;
+  assign rsp_branch_ok = rsp_use && !rsp_fatal_i && rsp_branch.kind == EntryBranch;
 
-  // first entry waits for its own cycle and instant
+  // first entry waits for its own cycle and instant; a stopped tile ignores its own chain
   assign current = !chain_next_q || cycle_start_i;
-  assign first_due  = state_q == BrArmed && current
+  assign watch = join_q || !stopped_i || !agreed_q;
+  assign first_due  = state_q == BrArmed && current && watch
                    && {1'b0, time_i.tick} + 1'b1 == {1'b0, first_q.instant};
-  assign first_past = state_q == BrArmed && current && first_q.instant <= time_i.tick;
-  assign late_start = cycle_start_i && (chain_next_q ? state_q != BrArmed && state_q != BrIdle
+  assign first_past = state_q == BrArmed && current && watch && first_q.instant <= time_i.tick;
+
+  // the next mode's header must be read by the boundary; its first chain entry may still be on
+  // its way, and counts as late only when it arrives after its instant
+  assign late_start = cycle_start_i && (chain_next_q ? state_q == BrHeaderReq
+                                                       || state_q == BrHeaderWait
                                                      : state_q != BrIdle);
+
+  // no decision for the next cycle has been taken yet in this one
+  assign open_cycle = active_i && !chain_next_q && !cycle_start_i;
+
+  // latest legal branch instant: BranchMargin ticks before the cycle end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      margin_tick_q <= '0;
+    end else begin
+      margin_tick_q <= cycle_last_i - TickW'(BranchMargin - 1);
+    end
+  end
+
+  assign past_margin = time_i.tick >= margin_tick_q;
+
+  // rejoin: a stopped tile that hears a decision reads that mode's header in the running bank
+  assign join_go = open_cycle && stopped_i && decision_heard_i && !join_q && !pending_q
+                && (state_q == BrArmed || state_q == BrIdle) && time_i.tick <= margin_tick_q;
+
+  // no usable decision by the margin tick: keep the mode and prepare its lists
+  assign hold_go = open_cycle && past_margin && !join_go
+                && (state_q == BrIdle || (state_q == BrArmed && !watch));
+
+  // a branch instant beyond the margin tick breaks source rule 4 and is taken there
+  assign force_eval = open_cycle && past_margin && state_q == BrArmed && watch && !branch_now_q;
+
+  // a restart abandons a chain due on its first tick
+  assign sample_armed = active_i && state_q == BrArmed && watch && (branch_now_q || force_eval);
+  assign sample_join = active_i && state_q == BrFirstWait && join_q && rsp_branch_ok
+                    && rsp_branch.instant <= time_i.tick;
+  assign sample = sample_armed || sample_join;
 
   always_comb begin
     eval         = 1'b0;
     eval_entry   = first_q;
     eval_context = context_q;
-    eval_ok      = ok_q;
-    if (state_q == BrArmed && branch_now_q) begin
-      eval         = 1'b1;
-      eval_context = context_i;
-      eval_ok      = decision_ok_i;
-    end else if (state_q == BrNextWait && rsp_use && !rsp_fatal_i
-                 && rsp_branch.kind == EntryBranch) begin
+    if (sample) begin
+      eval         = decision_ok_i || !agreed_q;
+      eval_entry   = sample_join ? rsp_branch : first_q;
+      eval_context = agreed_q ? context_i : '0;
+    end else if (state_q == BrNextWait && rsp_branch_ok) begin
       eval       = 1'b1;
       eval_entry = rsp_branch;
     end
@@ -124,13 +189,14 @@ module ppn_sched_branch
     ptr_d         = ptr_q;
     decide_d      = 1'b0;
     decide_mode_d = mode_i;
-    decide_skip_d = !eval_ok;
+    decide_skip_d = 1'b0;
     list_start_d  = 1'b0;
     list_root_d   = PtrNull;
-    overrun_d     = first_past && !branch_now_q;
+    overrun_d     = (first_past && !branch_now_q && !join_q) || force_eval;
     fatal_d       = 1'b0;
     fetch_new     = 1'b0;
     fetch_mode_d  = mode_i;
+    join_fail     = 1'b0;
 
     unique case (state_q)
       BrIdle: begin
@@ -172,11 +238,13 @@ module ppn_sched_branch
       BrFirstWait: begin
         if (rsp_use) begin
           if (rsp_fatal_i) begin
-            fatal_d = 1'b1;
-            state_d = BrIdle;
+            fatal_d   = 1'b1;
+            state_d   = BrIdle;
+            join_fail = join_q;
           end else if (rsp_branch.kind != EntryBranch) begin
             overrun_d = 1'b1;
             state_d   = BrIdle;
+            join_fail = join_q;
           end else begin
             state_d = BrArmed;
           end
@@ -195,6 +263,25 @@ module ppn_sched_branch
           overrun_d = !rsp_fatal_i;
           decide_d  = 1'b1;
           fetch_new = 1'b1;
+        end
+      end
+      BrJoinReq: begin
+        if (gnt_i) begin
+          state_d = BrJoinWait;
+        end
+      end
+      BrJoinWait: begin
+        if (rsp_use) begin
+          if (rsp_fatal_i) begin
+            fatal_d   = 1'b1;
+            join_fail = 1'b1;
+          end else if (!rsp_header.valid || rsp_header.branch_root < PtrW'(FirstListEntry)) begin
+            overrun_d = 1'b1;
+            join_fail = 1'b1;
+          end else begin
+            ptr_d   = rsp_header.branch_root;
+            state_d = BrFirstReq;
+          end
         end
       end
       default: begin
@@ -218,8 +305,32 @@ module ppn_sched_branch
         state_d = BrNextReq;
       end
     end
+
+    // no decision applied: the mode is kept and the next cycle sends no TT message
+    keep = (sample && agreed_q && !decision_ok_i) || hold_go || join_fail;
+    if (keep) begin
+      decide_d      = 1'b1;
+      decide_skip_d = 1'b1;
+      fetch_new     = 1'b1;
+    end
+
+    if (join_go) begin
+      state_d = gnt_i ? BrJoinWait : BrJoinReq;
+    end
     if (fetch_new) begin
       state_d = BrHeaderReq;
+    end
+  end
+
+  // a first entry due on the next tick is taken from the response directly
+  always_comb begin
+    branch_now_d = 1'b0;
+    if (state_d == BrArmed) begin
+      if (state_q == BrFirstWait) begin
+        branch_now_d = join_q && {1'b0, time_i.tick} + 1'b1 == {1'b0, rsp_branch.instant};
+      end else begin
+        branch_now_d = first_due || (first_past && !branch_now_q);
+      end
     end
   end
 
@@ -232,9 +343,12 @@ module ppn_sched_branch
       fetch_bank_q  <= 1'b0;
       ptr_q         <= '0;
       chain_next_q  <= 1'b0;
+      join_q        <= 1'b0;
+      join_mode_q   <= '0;
       first_q       <= '0;
       context_q     <= '0;
-      ok_q          <= 1'b0;
+      agreed_q      <= 1'b0;
+      agreed_next_q <= 1'b0;
       branch_now_q  <= 1'b0;
       decide_o      <= 1'b0;
       decide_mode_o <= '0;
@@ -253,12 +367,13 @@ module ppn_sched_branch
       if (rsp_valid_i) begin
         drop_q <= 1'b0;
       end
-      branch_now_q <= 1'b0;
       if (restart_i) begin
         state_q      <= BrHeaderReq;
         fetch_mode_q <= '0;
         fetch_bank_q <= fetch_bank_i;
         chain_next_q <= 1'b1;
+        join_q       <= 1'b0;
+        branch_now_q <= 1'b0;
         drop_q       <= gnt_i || (pending_q && !rsp_valid_i);
         decide_o     <= 1'b0;
         list_start_o <= 1'b0;
@@ -267,6 +382,7 @@ module ppn_sched_branch
       end else begin
         state_q       <= state_d;
         ptr_q         <= ptr_d;
+        branch_now_q  <= branch_now_d;
         decide_o      <= decide_d;
         decide_mode_o <= decide_mode_d;
         decide_skip_o <= decide_skip_d;
@@ -278,45 +394,67 @@ module ppn_sched_branch
         if (cycle_start_i) begin
           chain_next_q <= 1'b0;
         end
+        if (join_go) begin
+          join_q      <= 1'b1;
+          join_mode_q <= decision_mode_i;
+        end
         if (fetch_new) begin
           fetch_mode_q <= fetch_mode_d;
           fetch_bank_q <= fetch_bank_i;
           chain_next_q <= 1'b1;
+          join_q       <= 1'b0;
         end
         if (state_q == BrFirstWait && rsp_use) begin
           first_q <= rsp_branch;
         end
-        if (first_due || (first_past && !branch_now_q)) begin
-          branch_now_q <= 1'b1;
+        if (sample) begin
+          context_q <= agreed_q ? context_i : '0;
         end
-        if (eval && state_q == BrArmed) begin
-          context_q <= context_i;
-          ok_q      <= decision_ok_i;
+        if (state_q == BrHeaderWait && rsp_use) begin
+          agreed_next_q <= rsp_header.agreed;
+        end
+        if (cycle_start_i) begin
+          agreed_q <= agreed_next_q;
         end
       end
     end
   end
 
+  // the chain being joined is read from the running bank, the next cycle's from the fetch bank
   always_comb begin
-    req_o  = 1'b0;
-    addr_o = {fetch_bank_q, PtrW'(fetch_mode_q)};
+    req_o        = 1'b0;
+    req_urgent_o = 1'b1;
+    addr_o       = {fetch_bank_q, PtrW'(fetch_mode_q)};
     unique case (state_q)
       // a restart can leave the abandoned read in flight, so wait for its response
       BrHeaderReq: begin
         req_o = !pending_q;
       end
       BrFirstReq: begin
-        req_o  = 1'b1;
-        addr_o = {fetch_bank_q, ptr_q};
+        req_o        = 1'b1;
+        req_urgent_o = join_q;
+        addr_o       = {join_q ? bank_i : fetch_bank_q, ptr_q};
       end
       BrNextReq: begin
         req_o  = 1'b1;
         addr_o = {bank_i, ptr_q};
       end
+      BrJoinReq: begin
+        req_o  = 1'b1;
+        addr_o = {bank_i, PtrW'(join_mode_q)};
+      end
+      BrIdle, BrArmed: begin
+        req_o  = join_go;
+        addr_o = {bank_i, PtrW'(decision_mode_i)};
+      end
       default: begin
       end
     endcase
   end
+
+  assign branch_now_o = sample;
+  assign branch_instant_o = state_q == BrFirstWait ? rsp_branch.instant : first_q.instant;
+  assign agreed_o = agreed_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
@@ -325,6 +463,11 @@ module ppn_sched_branch
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(decide_o && list_start_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) branch_now_q |-> state_q == BrArmed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({join_go, hold_go, sample}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_q |-> state_q != BrHeaderWait);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sample |-> active_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   join_go |-> stopped_i && decision_heard_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -9,6 +9,7 @@ module ppn_sched_ram
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic         [Walkers-1:0]                walk_req_i,
+    input  logic         [Walkers-1:0]                walk_prio_i,
     input  logic         [Walkers-1:0][BankAddrW-1:0] walk_addr_i,
     input  logic         [Walkers-1:0][     TagW-1:0] walk_tag_i,
     output logic         [Walkers-1:0]                walk_gnt_o,
@@ -126,11 +127,18 @@ module ppn_sched_ram
     end
   end
 
-  // walkers round robin, then config, then write-back
+  // a priority request first, then the walkers round robin, then config, then write-back
   always_comb begin
     walk_gnt  = '0;
     walk_port = '0;
     walk_any  = 1'b0;
+    for (int unsigned port = 0; port < Walkers; port++) begin
+      if (!walk_any && walk_req_i[port] && walk_prio_i[port]) begin
+        walk_any       = 1'b1;
+        walk_port      = WalkerIdxW'(port);
+        walk_gnt[port] = 1'b1;
+      end
+    end
     for (int unsigned n = 0; n < Walkers; n++) begin
       int unsigned port;
       port = 32'(rr_q) + n;
@@ -342,6 +350,7 @@ module ppn_sched_ram
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({walk_any, cfg_gnt, wb_gnt}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(walk_gnt));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_gnt & ~walk_req_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(walk_prio_i & walk_req_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_hit |-> !cfg_pend_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_bad && s2_src_q == SrcCfg));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_write_gnt && s2_src_q == SrcCfg));

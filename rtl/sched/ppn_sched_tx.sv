@@ -7,6 +7,7 @@ module ppn_sched_tx
     input  logic                         list_start_i,
     input  logic         [     PtrW-1:0] list_root_i,
     input  logic                         list_bank_i,
+    input  logic                         hold_i,
     input  logic                         cycle_start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tick and the low cycle bits are read
@@ -14,6 +15,7 @@ module ppn_sched_tx
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [    ModeW-1:0] mode_i,
     output logic                         req_o,
+    output logic                         req_fast_o,
     output logic         [BankAddrW-1:0] addr_o,
     input  logic                         gnt_i,
     input  logic                         rsp_valid_i,
@@ -42,6 +44,17 @@ module ppn_sched_tx
   logic                          pending_q;
   logic                          drop_q;
 
+  // next list held back while a stopped tile still hands on the running one
+  logic                          defer_q;
+  logic             [  PtrW-1:0] defer_root_q;
+  logic                          defer_bank_q;
+  logic                          drained;
+  logic                          defer;
+  logic                          defer_go;
+  logic                          start;
+  logic             [  PtrW-1:0] start_root;
+  logic                          start_bank;
+
   ppn_msg_entry_t                head;
   /* verilator lint_off UNUSEDSIGNAL */
   // power views of an entry, only op and level are read
@@ -62,6 +75,7 @@ module ppn_sched_tx
   logic                          push;
   logic                          overrun_d;
   logic                          leftover;
+  logic                          fast_req;
 
   // registered fire for instants after tick 0
   logic                          fire_q;
@@ -86,15 +100,27 @@ module ppn_sched_tx
   // an entry at instant 1 behind one at instant 0 is due while the head fires
   assign zero_next = zero_fire && count_q >= CountW'(2) && slot_q[1].instant == TickW'(1);
 
-  // list read, one entry in flight
-  assign req_o = ptr_valid_q && !pending_q && count_q < CountW'(Slots);
-  assign addr_o = {list_bank_q, ptr_q};
+  // list read, one entry in flight; the next one is asked for on the response tick itself, from
+  // the decoded pointer, so that the walker keeps pace with entries two ticks apart
+  assign fast_req = push && !flush_i && !start && rsp_entry.next != PtrNull && !rsp_next_bad
+                 && count_q < CountW'(Slots - 1);
+  assign req_o = fast_req || (ptr_valid_q && !pending_q && count_q < CountW'(Slots));
+  assign addr_o = {list_bank_q, fast_req ? rsp_entry.next : ptr_q};
+  assign req_fast_o = fast_req;
 
   assign rsp_use = rsp_valid_i && !drop_q;
   assign rsp_kind_ok = rsp_entry.kind == EntryTx || rsp_entry.kind == EntryPower;
   assign rsp_next_bad = rsp_entry.next != PtrNull && rsp_entry.next < PtrW'(FirstListEntry);
   assign push = rsp_use && !rsp_fatal_i && rsp_kind_ok;
   assign leftover = !list_next_q && (head_valid || ptr_valid_q);
+
+  // a stopped tile keeps handing on power entries until its list runs out
+  assign drained = count_q == '0 && !ptr_valid_q && !pending_q;
+  assign defer = list_start_i && hold_i && leftover;
+  assign defer_go = defer_q && (drained || cycle_start_i);
+  assign start = (list_start_i && !defer) || defer_go;
+  assign start_root = defer_go ? defer_root_q : list_root_i;
+  assign start_bank = defer_go ? defer_bank_q : list_bank_i;
 
   always_comb begin
     slot_d  = slot_q;
@@ -117,7 +143,7 @@ module ppn_sched_tx
   end
 
   assign overrun_d = past || (rsp_use && !rsp_fatal_i && (!rsp_kind_ok || rsp_next_bad))
-                  || (list_start_i && leftover);
+                  || (start && leftover);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +158,7 @@ module ppn_sched_tx
       fatal_o     <= 1'b0;
     end else begin
       overrun_o <= overrun_d && !flush_i;
-      fatal_o   <= rsp_use && rsp_fatal_i && !flush_i && !list_start_i;
+      fatal_o   <= rsp_use && rsp_fatal_i && !flush_i && !start;
       if (gnt_i) begin
         pending_q <= 1'b1;
       end else if (rsp_valid_i) begin
@@ -141,12 +167,12 @@ module ppn_sched_tx
       if (rsp_valid_i) begin
         drop_q <= 1'b0;
       end
-      if (flush_i || list_start_i) begin
+      if (flush_i || start) begin
         count_q     <= '0;
-        list_next_q <= list_start_i;
-        list_bank_q <= list_bank_i;
-        ptr_q       <= list_root_i;
-        ptr_valid_q <= list_start_i && list_root_i != PtrNull;
+        list_next_q <= start && !(defer_go && cycle_start_i);
+        list_bank_q <= start_bank;
+        ptr_q       <= start_root;
+        ptr_valid_q <= !flush_i && start && start_root != PtrNull;
         drop_q      <= gnt_i || (pending_q && !rsp_valid_i);
       end else begin
         count_q <= count_d;
@@ -167,12 +193,26 @@ module ppn_sched_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      defer_q      <= 1'b0;
+      defer_root_q <= '0;
+      defer_bank_q <= 1'b0;
+    end else if (flush_i || defer_go) begin
+      defer_q <= 1'b0;
+    end else if (defer) begin
+      defer_q      <= 1'b1;
+      defer_root_q <= list_root_i;
+      defer_bank_q <= list_bank_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       fire_q       <= 1'b0;
       fire_entry_q <= '0;
       fire_mode_q  <= '0;
       fire_seq_q   <= '0;
     end else begin
-      fire_q <= (due || zero_next) && !flush_i && !list_start_i;
+      fire_q <= (due || zero_next) && !flush_i && !start;
       if (zero_next) begin
         fire_entry_q <= slot_q[1];
         fire_mode_q  <= mode_i;
@@ -226,10 +266,13 @@ module ppn_sched_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Slots);
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !pop || count_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> pop || count_q != CountW'(Slots));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> !pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> !pending_q || fast_req);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_req |-> rsp_valid_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({zero_fire, due, past}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(list_start_i && defer_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !list_next_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

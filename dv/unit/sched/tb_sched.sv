@@ -7,8 +7,10 @@ module tb_sched;
   localparam int unsigned LongMode = 3;
   localparam int unsigned LongChain = 8;
   localparam int unsigned StartLead = 300;
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned WatchdogCycles = 600_000;
   localparam int unsigned AckTimeout = 200;
+  localparam int unsigned Margin = 32;
+  localparam int unsigned RxLatency = 2;
 
   typedef struct {
     int unsigned kind;
@@ -21,6 +23,24 @@ module tb_sched;
     int unsigned level;
     int unsigned addr;
   } list_ent_t;
+
+  // what a stopped tile hears in its cycle, as its agent presents it
+  typedef enum int unsigned {
+    JoinEarly,
+    JoinEdge,
+    JoinLate,
+    JoinNone,
+    JoinRefused,
+    JoinCases
+  } join_e;
+
+  // load the monitor's RX walker puts on the bank RAM port
+  typedef enum int unsigned {
+    RxOff,
+    RxLight,
+    RxHeavy,
+    RxAdverse
+  } rx_load_e;
 
   // header faults written into an image
   typedef enum int unsigned {
@@ -43,6 +63,17 @@ module tb_sched;
   ppn_time_t           tm;
   logic         [ 7:0] agreed_ctx;
   logic                decision_ok;
+  logic                decision_heard;
+  logic         [ 2:0] decision_mode;
+  logic                branch_now;
+  logic         [19:0] branch_instant_out;
+  logic                rx_req;
+  logic         [10:0] rx_addr;
+  logic                rx_gnt;
+  logic                rx_rsp_valid;
+  logic         [69:0] rx_rsp_data;
+  logic                rx_rsp_fatal;
+  logic                decision_slot;
   ppn_cfg_req_t        cfg_req;
   ppn_cfg_rsp_t        cfg_rsp;
   ppn_inj_cmd_t        inj_cmd;
@@ -63,49 +94,60 @@ module tb_sched;
       .Cfg   (PpnDefaultCfg),
       .TileId(TileId)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ctl_i          (ctl),
-      .time_i         (tm),
-      .context_i      (agreed_ctx),
-      .decision_ok_i  (decision_ok),
-      .cfg_req_i      (cfg_req),
-      .cfg_rsp_o      (cfg_rsp),
-      .inj_cmd_o      (inj_cmd),
-      .cycle_last_o   (cycle_last),
-      .running_o      (running),
-      .bank_o         (bank),
-      .bank_valid_o   (bank_valid),
-      .mode_o         (mode),
-      .tt_stopped_o   (tt_stopped),
-      .overrun_o      (overrun),
-      .ecc_corrected_o(ecc_corrected),
-      .ecc_fatal_o    (ecc_fatal),
-      .power_valid_o  (power_valid),
-      .power_op_o     (power_op),
-      .power_level_o  (power_level)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ctl_i           (ctl),
+      .time_i          (tm),
+      .context_i       (agreed_ctx),
+      .decision_ok_i   (decision_ok),
+      .decision_heard_i(decision_heard),
+      .decision_mode_i (decision_mode),
+      .branch_now_o    (branch_now),
+      .branch_instant_o(branch_instant_out),
+      .cfg_req_i       (cfg_req),
+      .cfg_rsp_o       (cfg_rsp),
+      .rx_req_i        (rx_req),
+      .rx_addr_i       (rx_addr),
+      .rx_gnt_o        (rx_gnt),
+      .rx_rsp_valid_o  (rx_rsp_valid),
+      .rx_rsp_data_o   (rx_rsp_data),
+      .rx_rsp_fatal_o  (rx_rsp_fatal),
+      .inj_cmd_o       (inj_cmd),
+      .decision_slot_o (decision_slot),
+      .cycle_last_o    (cycle_last),
+      .running_o       (running),
+      .bank_o          (bank),
+      .bank_valid_o    (bank_valid),
+      .mode_o          (mode),
+      .tt_stopped_o    (tt_stopped),
+      .overrun_o       (overrun),
+      .ecc_corrected_o (ecc_corrected),
+      .ecc_fatal_o     (ecc_fatal),
+      .power_valid_o   (power_valid),
+      .power_op_o      (power_op),
+      .power_level_o   (power_level)
   );
 
   // image held by the testbench
-  int unsigned            cycle_len          [2];
-  bit                     mode_ok            [2] [   8];
-  list_ent_t              tx_list            [2] [   8] [$];
-  chain_ent_t             chain              [2] [   8] [$];
-  int unsigned            branch_instant     [2] [   8];
-  logic            [69:0] image              [2] [1024];
-  bit                     image_used         [2] [1024];
-  int unsigned            tx_root            [2] [   8];
-  int unsigned            branch_root        [2] [   8];
+  int unsigned            cycle_len            [        2];
+  bit                     mode_ok              [        2] [   8];
+  list_ent_t              tx_list              [        2] [   8] [$];
+  chain_ent_t             chain                [        2] [   8] [$];
+  int unsigned            branch_instant       [        2] [   8];
+  logic            [69:0] image                [        2] [1024];
+  bit                     image_used           [        2] [1024];
+  int unsigned            tx_root              [        2] [   8];
+  int unsigned            branch_root          [        2] [   8];
 
   // deliberate schedule faults, cleared by build_image
-  header_fault_e          header_fault       [2] [   8];
-  int                     tx_bad_next        [2] [   8];
-  int unsigned            chain_tail_next    [2] [   8];
+  header_fault_e          header_fault         [        2] [   8];
+  int                     tx_bad_next          [        2] [   8];
+  int unsigned            chain_tail_next      [        2] [   8];
 
   // expected fire per bank, mode and tick, in list order up to any overrun point
-  int                     fire_index         [2] [   8] [int unsigned];
-  int unsigned            overrun_after      [2] [   8];
-  bit                     has_overrun        [2] [   8];
+  int                     fire_index           [        2] [   8] [int unsigned];
+  int unsigned            overrun_after        [        2] [   8];
+  bit                     has_overrun          [        2] [   8];
 
   // reference state
   bit                     model_on;
@@ -119,7 +161,7 @@ module tb_sched;
   bit                     commit_armed;
   int unsigned            commit_bank;
   longint unsigned        commit_cycle;
-  bit                     modes_seen         [8];
+  bit                     modes_seen           [        8];
   int unsigned            deadline_tick;
   longint unsigned        deadline_cycle;
   bit                     deadline_on;
@@ -128,15 +170,39 @@ module tb_sched;
   int unsigned            earliest_tick;
   bit                     expect_overrun;
   bit                     power_strict;
-  bit                     power_known_on;
-  int unsigned            power_known_mode;
-  int unsigned            model_prev_mode;
-  int unsigned            power_known_misses;
-  int unsigned            known_issues;
   longint unsigned        stop_cycle;
   int unsigned            stop_tick;
   int unsigned            stopped_switches;
   int unsigned            start_lead;
+
+  // the network's mode, which a tile that missed a decision no longer follows
+  int unsigned            net_mode;
+  int unsigned            net_next;
+
+  // decision as the agent presents it in the current cycle
+  join_e                  join_case;
+  bit                     join_active;
+  bit                     heard_on;
+  int unsigned            heard_from;
+  bit                     join_ok;
+  logic            [ 7:0] join_ctx;
+  bit                     join_forced;
+  join_e                  join_force_case;
+  logic            [ 7:0] join_force_ctx;
+  int unsigned            join_count           [JoinCases];
+  int unsigned            rejoins;
+  int unsigned            rejoins_moved;
+  int unsigned            rejoins_across;
+  bit                     random_drops;
+  int unsigned            stale_power;
+  int unsigned            stopped_power;
+  int unsigned            skip_power;
+  int unsigned            stopped_commits;
+  int unsigned            branch_pulses;
+  int unsigned            branch_pulse_tick;
+  int unsigned            branch_pulse_instant;
+  bit                     measure_slack;
+  int                     min_slack;
 
   // driver requests to the context process
   bit                     force_switch;
@@ -144,6 +210,26 @@ module tb_sched;
   bit                     drop_decision;
   bit                     ctx_hold;
   logic            [ 7:0] ctx_value;
+
+  // RX walker model
+  rx_load_e               rx_load;
+  bit                     rx_pause;
+  bit                     rx_inflight;
+  bit                     rx_granted;
+  int unsigned            rx_wait;
+  longint unsigned        rx_due;
+  int unsigned            rx_bank_q;
+  int unsigned            rx_entry_q;
+  bit                     rx_avoid             [        2] [1024];
+  bit                     rx_force;
+  int unsigned            rx_force_bank;
+  int unsigned            rx_force_entry;
+  int unsigned            rx_reads;
+  int unsigned            rx_waits;
+  int unsigned            rx_fatals;
+  int unsigned            decision_slots;
+  int unsigned            stopped_slots;
+  int                     head_slack;
 
   // counters
   int unsigned            cycles;
@@ -218,6 +304,8 @@ module tb_sched;
     e[19:10] = 10'd0;
     e[29:20] = brr[9:0];
     e[30] = valid;
+    // every mode of these images takes its branch by agreement
+    e[31] = 1'b1;
     return e;
   endfunction
 
@@ -259,6 +347,11 @@ module tb_sched;
       end
     end
     return m;
+  endfunction
+
+  // a branch instant later than the margin allows is taken at the margin
+  function automatic int unsigned eval_tick(int unsigned b, int unsigned m);
+    return branch_instant[b][m] < cycle_len[b] - Margin ? branch_instant[b][m] : cycle_len[b] - Margin;
   endfunction
 
   // a mode's lists and chain as the walkers can reach them
@@ -333,6 +426,21 @@ module tb_sched;
         end
         tx_list[b][m].push_back(x);
       end
+      // a power entry just before the branch instant, still due when a stopped tile rejoins
+      if (m != LongMode && (tx_list[b][m].size() == 0
+          || tx_list[b][m][$].instant + 4 < branch_instant[b][m] - 2)) begin
+        list_ent_t x;
+        x.kind     = 3;
+        x.instant  = branch_instant[b][m] - 2;
+        x.addr     = pool.pop_front();
+        x.op       = $urandom_range(0, 2);
+        x.level    = $urandom_range(0, 15);
+        x.dst      = 0;
+        x.port     = 0;
+        x.route    = 0;
+        x.words_m1 = 0;
+        tx_list[b][m].push_back(x);
+      end
       for (int unsigned k = 0; k < n; k++) begin
         chain_ent_t c;
         c.addr = pool.pop_front();
@@ -348,9 +456,13 @@ module tb_sched;
           end
           c.target = $urandom_range(0, NumValidModes - 1);
         end
-        // every chain can leave its mode
+        // every chain can leave its mode; by default mode 0 goes to the long chain and the
+        // others to mode 0
         if (k == 0 && m != LongMode) begin
           c.target = (m + $urandom_range(1, NumValidModes - 1)) % NumValidModes;
+        end
+        if (k + 1 == n && m != LongMode) begin
+          c.target = m == 0 ? LongMode : 0;
         end
         chain[b][m].push_back(c);
       end
@@ -472,6 +584,7 @@ module tb_sched;
     if (err) begin
       fail($sformatf("write of bank %0d entry %0d refused", b, entry));
     end
+    rx_avoid[b][entry] = 1'b0;
   endtask
 
   task automatic load_image(input int unsigned b);
@@ -538,16 +651,69 @@ module tb_sched;
     end
   end
 
+  // a running tile hears the decision early; a stopped one as its cycle's case says
+  task automatic plan_cycle();
+    int unsigned bi;
+    join_active = model_skip && !model_stopped;
+    heard_on    = 1'b1;
+    heard_from  = 1;
+    join_ok     = 1'b1;
+    if (!join_active) begin
+      return;
+    end
+    bi = branch_instant[model_bank][net_mode];
+    if (join_forced) begin
+      join_case   = join_force_case;
+      join_ctx    = join_force_ctx;
+      join_forced = 1'b0;
+    end else begin
+      join_ctx = 8'($urandom());
+      unique case ($urandom_range(
+          0, 9
+      ))
+        5: join_case = JoinEdge;
+        6: join_case = JoinLate;
+        7: join_case = JoinNone;
+        8: join_case = JoinRefused;
+        default: join_case = JoinEarly;
+      endcase
+    end
+    unique case (join_case)
+      JoinEarly: begin
+        heard_from = $urandom_range(1, bi - 12);
+      end
+      JoinEdge: begin
+        heard_from = bi;
+      end
+      JoinLate: begin
+        heard_from = bi + 1 + $urandom_range(0, 4);
+        join_ok    = 1'b0;
+      end
+      JoinNone: begin
+        heard_on = 1'b0;
+      end
+      default: begin
+        heard_from = $urandom_range(1, bi - 12);
+        join_ok    = 1'b0;
+      end
+    endcase
+    join_count[join_case]++;
+  endtask
+
   // agreed_ctx and decision drivers
   always @(negedge clk) begin
     if (rst_n) begin
-      decision_ok <= 1'b1;
+      decision_ok <= join_active ? join_ok : 1'b1;
+      decision_heard <= model_on && tm.running && heard_on && !tm.boundary && tm.tick >= heard_from;
+      decision_mode <= 3'(join_active ? net_mode : model_mode);
       if ($urandom_range(0, 15) == 0) begin
         agreed_ctx <= 8'($urandom());
       end
-      if (model_on && tm.running && chain_live(
+      if (model_on && tm.running && !join_active && chain_live(
               model_bank, model_mode
-          ) && tm.tick == branch_instant[model_bank][model_mode]) begin
+          ) && tm.tick == eval_tick(
+              model_bank, model_mode
+          )) begin
         if (force_switch) begin
           logic [7:0] c;
           c = 8'($urandom());
@@ -570,12 +736,110 @@ module tb_sched;
         end
       end
 
-      // a held context wins over the random drivers above
+      // a stopped tile's context comes from the one decision it hears; a held context wins
+      if (join_active) begin
+        agreed_ctx <= join_ctx;
+      end
       if (ctx_hold) begin
         agreed_ctx <= ctx_value;
       end
     end
   end
+
+  // monitor's RX walker: one read in flight, a new request from the response tick on
+  function automatic int unsigned rx_pick(int unsigned b);
+    int unsigned a;
+    for (int n = 0; n < 40; n++) begin
+      a = $urandom_range(0, 1023);
+      if (a < FirstListEntry || (image_used[b][a] && !rx_avoid[b][a])) begin
+        return a;
+      end
+    end
+    return $urandom_range(0, FirstListEntry - 1);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rx_granted) begin
+        rx_req <= 1'b0;
+        rx_granted = 1'b0;
+      end else if (!rx_req && (!rx_inflight || rx_rsp_valid) && !rx_pause && model_on && tm.running)
+          begin
+        if (rx_force) begin
+          rx_bank_q  = rx_force_bank;
+          rx_entry_q = rx_force_entry;
+          rx_force   = 1'b0;
+          rx_req <= 1'b1;
+        end else if (rx_load == RxHeavy || (rx_load == RxLight && $urandom_range(
+                0, 3
+            ) == 0) || (rx_load == RxAdverse && u_dut.walk_req[0])) begin
+          rx_bank_q  = model_bank;
+          rx_entry_q = rx_pick(model_bank);
+          rx_req <= 1'b1;
+        end
+        rx_addr <= {rx_bank_q[0], rx_entry_q[9:0]};
+        rx_wait = 0;
+      end
+    end
+  end
+
+  // response two ticks after the grant, with the image's entry
+  always @(posedge clk) begin
+    int unsigned fl_bank;
+    int unsigned fl_entry;
+    longint unsigned ticks;
+    if (rst_n) begin
+      ticks++;
+      if (rx_rsp_valid) begin
+        if (!rx_inflight || ticks != rx_due) begin
+          fail("RX response off its tick");
+        end
+        if (rx_rsp_fatal !== rx_avoid[fl_bank][fl_entry]) begin
+          fail($sformatf("RX read of bank %0d entry %0d: fatal %0d", fl_bank, fl_entry, rx_rsp_fatal
+               ));
+        end
+        if (!rx_rsp_fatal && rx_rsp_data !== image[fl_bank][fl_entry]) begin
+          fail($sformatf(
+               "RX read of bank %0d entry %0d gave %h, expected %h",
+               fl_bank,
+               fl_entry,
+               rx_rsp_data,
+               image[fl_bank][fl_entry]
+               ));
+        end
+        if (rx_rsp_fatal) begin
+          rx_fatals++;
+        end
+        rx_inflight = 1'b0;
+      end
+      if (rx_gnt && !rx_req) begin
+        fail("RX grant without a request");
+      end
+      if (rx_req) begin
+        if (rx_gnt) begin
+          rx_inflight = 1'b1;
+          rx_granted  = 1'b1;
+          rx_due      = ticks + RxLatency;
+          fl_bank     = rx_bank_q;
+          fl_entry    = rx_entry_q;
+          rx_reads++;
+        end else begin
+          rx_wait++;
+          rx_waits++;
+          if (rx_wait >= 2) begin
+            fail("RX request not granted within two ticks");
+          end
+        end
+      end
+    end
+  end
+
+  task automatic rx_quiet();
+    rx_pause = 1'b1;
+    while (rx_req || rx_inflight) begin
+      @(negedge clk);
+    end
+  endtask
 
   // reference check on every tick
   always @(posedge clk) begin
@@ -614,29 +878,77 @@ module tb_sched;
     return tm.cycle > c || (tm.cycle == c && tm.tick >= t);
   endfunction
 
+  // a stopped tile samples the decision once, at the branch instant of the decision's mode
+  task automatic check_join_cycle();
+    int unsigned bi;
+    bi = branch_instant[model_bank][net_mode];
+
+    // a copy heard after the margin is too late for every mode and starts no rejoin
+    if (join_case == JoinNone || heard_from > cycle_len[model_bank] - Margin) begin
+      if (branch_pulses != 0) begin
+        fail("stopped tile sampled a decision it never heard");
+      end
+      return;
+    end
+    if (branch_pulses != 1) begin
+      fail($sformatf("stopped tile sampled the decision %0d times", branch_pulses));
+    end
+    if (branch_pulse_instant != bi) begin
+      fail($sformatf(
+           "stopped tile sampled at instant %0d, the decision's mode has %0d",
+           branch_pulse_instant,
+           bi
+           ));
+    end
+    if (((join_case == JoinEarly || join_case == JoinRefused) && branch_pulse_tick != bi)
+        || (join_case == JoinEdge && (branch_pulse_tick < bi || branch_pulse_tick > bi + 10))
+        || (join_case == JoinLate && branch_pulse_tick < heard_from)) begin
+      fail($sformatf(
+           "stopped tile sampled on tick %0d (case %s, heard from %0d, instant %0d)",
+           branch_pulse_tick,
+           join_case.name(),
+           heard_from,
+           bi
+           ));
+    end
+  endtask
+
   task automatic check_tick();
     int unsigned t;
     int idx;
     list_ent_t x;
     bit expect_tx;
     bit expect_power;
+    bit expect_slot;
+    bit joined;
     t = tm.tick;
 
     // boundary transitions
     if (tm.boundary) begin
       if (tm.cycle == 0) begin
-        model_prev_mode = NumModes;
         model_mode      = 0;
         model_next      = 0;
         model_skip      = 0;
         model_skip_next = 0;
+        net_mode        = 0;
+        net_next        = 0;
       end else begin
+        if (join_active && !allow_stop) begin
+          check_join_cycle();
+        end
+        // ready no earlier than the boundary tick itself
+        if (measure_slack && join_active && join_case == JoinEdge && net_mode == LongMode && join_ctx == 0 && head_slack < 0) begin
+          min_slack = 0;
+        end
         if (commit_armed && tm.cycle == commit_cycle) begin
           model_bank   = commit_bank;
           commit_armed = 1'b0;
           commits_done++;
           if (model_next != model_mode) begin
             commit_switches++;
+          end
+          if (model_skip_next) begin
+            stopped_commits++;
           end
         end
         if (model_next != model_mode) begin
@@ -645,15 +957,21 @@ module tb_sched;
             stopped_switches++;
           end
         end
-        model_prev_mode = model_mode;
         model_mode      = model_next;
         model_skip      = model_skip_next;
         model_skip_next = 0;
+        net_mode        = net_next;
         if (model_skip) begin
           skipped_cycles++;
         end
       end
       modes_seen[model_mode] = 1'b1;
+      branch_pulses = 0;
+      head_slack = -1;
+      plan_cycle();
+      if (!model_skip && net_mode != model_mode) begin
+        fail("testbench lost the network's mode");
+      end
     end
 
     if (!running && !(tm.boundary && tm.cycle == 0)) begin
@@ -710,11 +1028,13 @@ module tb_sched;
     // fires
     expect_tx    = 1'b0;
     expect_power = 1'b0;
+    expect_slot  = 1'b0;
     if (fire_index[model_bank][model_mode].exists(t)) begin
       idx = fire_index[model_bank][model_mode][t];
       x = tx_list[model_bank][model_mode][idx];
       expect_tx    = x.kind == 0 && !tt_stopped;
       expect_power = x.kind == 3;
+      expect_slot  = x.kind == 0 && x.port == 19;
     end
     if (inj_cmd.valid !== expect_tx) begin
       fail($sformatf(
@@ -743,22 +1063,88 @@ module tb_sched;
       fail("power entry handed on off its instant");
     end
     if (expect_power && !power_valid && (!model_stopped || power_strict)) begin
-      if (model_stopped && power_known_on && model_prev_mode == power_known_mode) begin
-        power_known_misses++;
-      end else begin
-        fail("power entry not handed on at its instant");
-      end
+      fail("power entry not handed on at its instant");
     end
     if (power_valid && (power_op !== 2'(x.op) || power_level !== 4'(x.level))) begin
       fail("power entry fields wrong");
     end
     if (power_valid) begin
       power_fired++;
+      if (tt_stopped) begin
+        stopped_power++;
+      end
+      if (model_skip) begin
+        skip_power++;
+      end
+      if (join_active && u_dut.u_tx.defer_q) begin
+        stale_power++;
+      end
     end
 
-    // branch instant
-    if (chain_live(model_bank, model_mode) && t == branch_instant[model_bank][model_mode]) begin
-      model_next = chain_target(model_bank, model_mode, agreed_ctx);
+    // decision slots are counted on a stopped tile too
+    if (decision_slot && !expect_slot) begin
+      fail("decision slot off a port 19 entry");
+    end
+    if (expect_slot && !decision_slot && (!model_stopped || power_strict)) begin
+      fail("port 19 entry fired without a decision slot");
+    end
+    if (decision_slot) begin
+      decision_slots++;
+      if (tt_stopped) begin
+        stopped_slots++;
+      end
+    end
+
+    // decision sampling
+    if (branch_now) begin
+      branch_pulses++;
+      branch_pulse_tick = t;
+      branch_pulse_instant = branch_instant_out;
+    end
+    if (!allow_stop && !join_active) begin
+      if (branch_now !== (chain_live(
+              model_bank, model_mode
+          ) && t == eval_tick(
+              model_bank, model_mode
+          ))) begin
+        fail($sformatf("branch_now_o %0d off the branch instant", branch_now));
+      end
+      if (branch_now && branch_instant_out !== 20'(branch_instant[model_bank][model_mode])) begin
+        fail("branch_instant_o is not the running mode's branch instant");
+      end
+    end
+    if (measure_slack && join_active && join_case == JoinEdge && net_mode == LongMode && join_ctx == 0 && head_slack < 0 && !tm.boundary
+        && u_dut.u_tx.list_next_q && u_dut.u_tx.count_q != 0) begin
+      head_slack = cycle_len[model_bank] - t;
+      if (head_slack < min_slack) begin
+        min_slack = head_slack;
+      end
+    end
+
+    // branch instant of the running mode, or of the decision's mode on a stopped tile
+    if (join_active) begin
+      if (t == eval_tick(model_bank, net_mode)) begin
+        net_next = chain_live(model_bank, net_mode) ?
+            chain_target(model_bank, net_mode, agreed_ctx) : net_mode;
+        joined = heard_on && heard_from <= branch_instant[model_bank][net_mode] && join_ok;
+        model_next = joined ? net_next : model_mode;
+        model_skip_next = !joined;
+        if (joined) begin
+          rejoins++;
+          if (commit_armed && tm.cycle + 1 == commit_cycle) begin
+            rejoins_across++;
+          end
+          if (net_mode != model_mode) begin
+            rejoins_moved++;
+          end
+          if (net_mode == LongMode && agreed_ctx == 0) begin
+            long_taken++;
+          end
+        end
+      end
+    end else if (chain_live(model_bank, model_mode) && t == eval_tick(model_bank, model_mode)) begin
+      net_next = chain_target(model_bank, model_mode, agreed_ctx);
+      model_next = decision_ok ? net_next : model_mode;
       model_skip_next = !decision_ok;
       if (model_mode == LongMode && agreed_ctx == 0) begin
         long_taken++;
@@ -792,6 +1178,8 @@ module tb_sched;
     model_stopped = 1'b0;
     commit_armed = 1'b0;
     allow_stop = stop_allowed;
+    join_active = 1'b0;
+    heard_on = 1'b0;
     if (overrun || ecc_fatal || running || !bank_valid) begin
       fail("start did not clear status or arm the bank");
     end
@@ -858,13 +1246,6 @@ module tb_sched;
     tx_list[b][m][k].level = 9;
   endfunction
 
-  // drop the entries a late list can no longer reach on the first ticks
-  function automatic void clear_early(int unsigned b, int unsigned m, int unsigned ticks);
-    while (tx_list[b][m].size() > 0 && tx_list[b][m][0].instant < ticks) begin
-      void'(tx_list[b][m].pop_front());
-    end
-  endfunction
-
   task automatic fault_begin(output int unsigned b);
     ctx_hold = 1'b0;
     b = model_bank ^ 1;
@@ -896,14 +1277,6 @@ module tb_sched;
     deadline_tick  = late_tick;
     expect_overrun = 1'b1;
     power_strict   = strict;
-    power_known_on = 1'b0;
-    power_known_misses = 0;
-  endtask
-
-  // power entries of a cycle the walker does not prepare are a known gap, reported but not fatal
-  task automatic power_known_gap(input int unsigned m);
-    power_known_on   = 1'b1;
-    power_known_mode = m;
   endtask
 
   task automatic fault_end(input string name, input int unsigned min_switches);
@@ -926,12 +1299,6 @@ module tb_sched;
     end
     $display("tb_sched: %s: overrun, TT stopped from cycle %0d tick %0d, %0d mode switches after",
              name, stop_cycle, stop_tick, stopped_switches);
-    if (power_known_misses != 0) begin
-      $display(
-          "KNOWN tb_sched: %s: %0d power entries not handed on in cycles after mode %0d, which get no TX list",
-          name, power_known_misses, power_known_mode);
-      known_issues++;
-    end
     fault_cases++;
   endtask
 
@@ -948,8 +1315,58 @@ module tb_sched;
       if ($urandom_range(0, 3) == 0) begin
         force_switch = 1'b1;
       end
+      if (random_drops && $urandom_range(0, 4) == 0) begin
+        drop_decision = 1'b1;
+      end
       wait_cycles(1);
     end
+    drop_decision = 1'b0;
+  endtask
+
+  // a context that moves mode m to the target, or -1
+  function automatic int ctx_to(int unsigned b, int unsigned m, int unsigned target);
+    for (int c = 0; c < 256; c++) begin
+      if (chain_target(b, m, 8'(c)) == target) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  // the tile misses the decision that moves the network to the target mode, then hears the
+  // next one as the case says
+  task automatic miss_into(input int unsigned target, input join_e jc, input logic [7:0] jctx);
+    int c;
+    c = -1;
+    for (int tries = 0; tries < 20 && c < 0; tries++) begin
+      wait_cycles(1);
+      @(negedge clk);
+      if (!model_skip && model_mode != target) begin
+        c = ctx_to(model_bank, model_mode, target);
+      end
+      // every mode reaches mode 0, and mode 0 the long chain
+      if (c < 0 && !model_skip && model_mode != 0) begin
+        ctx_value = 8'(ctx_to(model_bank, model_mode, 0));
+        ctx_hold  = 1'b1;
+        wait_tick(tm.cycle, eval_tick(model_bank, model_mode) + 1);
+        ctx_hold = 1'b0;
+      end
+    end
+    if (c < 0) begin
+      fail($sformatf("no mode leads to mode %0d", target));
+    end
+    ctx_value       = 8'(c);
+    ctx_hold        = 1'b1;
+    drop_decision   = 1'b1;
+    join_forced     = 1'b1;
+    join_force_case = jc;
+    join_force_ctx  = jctx;
+    wait_tick(tm.cycle, eval_tick(model_bank, model_mode) + 1);
+    ctx_hold = 1'b0;
+    if (!model_skip_next || net_next != target) begin
+      fail("decision not dropped as planned");
+    end
+    wait_cycles(1);
   endtask
 
   initial begin
@@ -982,9 +1399,24 @@ module tb_sched;
     earliest_on = 1'b0;
     expect_overrun = 1'b0;
     power_strict = 1'b0;
-    power_known_on = 1'b0;
-    power_known_misses = 0;
-    known_issues = 0;
+    decision_heard = 1'b0;
+    decision_mode = '0;
+    join_active = 1'b0;
+    heard_on = 1'b0;
+    heard_from = 0;
+    join_ok = 1'b1;
+    join_forced = 1'b0;
+    random_drops = 1'b0;
+    measure_slack = 1'b0;
+    min_slack = 1 << 20;
+    head_slack = -1;
+    rx_req = 1'b0;
+    rx_addr = '0;
+    rx_load = RxLight;
+    rx_pause = 1'b0;
+    rx_force = 1'b0;
+    rx_inflight = 1'b0;
+    rx_granted = 1'b0;
     start_lead = StartLead;
     ctx_hold = 1'b0;
     ctx_value = '0;
@@ -1063,6 +1495,96 @@ module tb_sched;
     end
     run_normal(6);
 
+    // a commit reaches a tile stopped in cycle n, which rejoins from the new bank
+    n = tm.cycle + 3;
+    commit_at(1, n, n - 2, 5);
+    wait_tick(n - 1, 1);
+    drop_decision   = 1'b1;
+    join_forced     = 1'b1;
+    join_force_case = JoinEarly;
+    join_force_ctx  = 8'($urandom());
+    wait_cycles(3);
+    if (bank !== 1'b1 || commits_done != 3 || stopped_commits != 1) begin
+      fail("commit not applied on a stopped tile");
+    end
+
+    // a tile stopped in cycle n - 1 rejoins by the old bank's chain into the new bank's roots
+    n = tm.cycle + 3;
+    commit_at(0, n, n - 2, 5);
+    drop_decision   = 1'b1;
+    join_forced     = 1'b1;
+    join_force_case = JoinEarly;
+    join_force_ctx  = 8'($urandom());
+    wait_cycles(4);
+    if (bank !== 1'b0 || commits_done != 4 || rejoins_across != 1) begin
+      fail("rejoin in cycle n - 1 not applied across the commit");
+    end
+    $display("tb_sched: commits met a stopped tile and a rejoin");
+
+    // the network switches mode in the cycle the tile misses (F4)
+    n = rejoins_moved;
+    wait_cycles(1);
+    force_switch    = 1'b1;
+    drop_decision   = 1'b1;
+    join_forced     = 1'b1;
+    join_force_case = JoinEarly;
+    join_force_ctx  = 8'($urandom());
+    wait_cycles(3);
+    if (rejoins_moved != n + 1) begin
+      fail("tile did not rejoin in the network's new mode");
+    end
+
+    // a stopped cycle that hears nothing: the tile stays stopped and hands on power entries
+    n = skipped_cycles;
+    wait_cycles(1);
+    drop_decision   = 1'b1;
+    join_forced     = 1'b1;
+    join_force_case = JoinNone;
+    wait_tick(tm.cycle + 1, 5);
+    join_forced     = 1'b1;
+    join_force_case = JoinEarly;
+    join_force_ctx  = 8'($urandom());
+    wait_cycles(3);
+    @(negedge clk);
+    if (skipped_cycles < n + 2 || model_skip) begin
+      fail("tile without a decision did not stay stopped, or did not rejoin");
+    end
+
+    // random losses, each stopped cycle hearing early, on the last tick, late, nothing or a refusal
+    random_drops = 1'b1;
+    run_normal(80);
+    random_drops = 1'b0;
+    for (int i = 0; i < JoinCases; i++) begin
+      if (join_count[i] == 0) begin
+        miss_into(0, join_e'(i), 8'($urandom()));
+        run_normal(3);
+      end
+    end
+    $display(
+        "tb_sched: %0d stopped cycles: %0d early, %0d last tick, %0d late, %0d none, %0d refused; %0d rejoins, %0d into another mode",
+        skipped_cycles, join_count[JoinEarly], join_count[JoinEdge], join_count[JoinLate],
+        join_count[JoinNone], join_count[JoinRefused], rejoins, rejoins_moved);
+
+    // copy on the tick before the branch instant of the longest chain, RX port loaded (F7); the
+    // adverse load asks for the port whenever the scheduler does
+    measure_slack = 1'b1;
+    for (int unsigned i = 0; i < 8; i++) begin
+      rx_load = i % 2 == 0 ? RxAdverse : RxHeavy;
+      miss_into(LongMode, JoinEdge, 8'h00);
+      wait_cycles(1);
+      @(negedge clk);
+      if (model_skip || model_mode != 0) begin
+        fail("rejoin through the longest chain did not fire its tick 0 entry");
+      end
+      run_normal(2);
+    end
+    measure_slack = 1'b0;
+    run_normal(10);
+    rx_load = RxLight;
+    $display(
+        "tb_sched: rejoin on the last tick through %0d chain entries with the RX port loaded: first entry in the head slot %0d ticks before the boundary at the least",
+        LongChain, min_slack);
+
     // single-bit errors in entries the walkers use
     wait_tick(tm.cycle + 1, 1);
     flipped.delete();
@@ -1122,7 +1644,8 @@ module tb_sched;
     x = tx_list[1][0][1];
     flip_bit(1, x.addr, 3);
     flip_bit(1, x.addr, 50);
-    deadline_on   = 1'b1;
+    rx_avoid[1][x.addr] = 1'b1;
+    deadline_on = 1'b1;
     deadline_tick = x.instant;
     start_bank(1, 1'b1);
     wait_cycles(3);
@@ -1136,19 +1659,23 @@ module tb_sched;
     cfg_write(1, x.addr, image[1][x.addr]);
 
     // overrun: an entry whose instant has passed when it is reached
+    rx_quiet();
     x = tx_list[1][0][2];
     tx_list[1][0][2].instant = tx_list[1][0][1].instant;
     pack_image(1);
     cfg_write(1, x.addr, image[1][x.addr]);
+    rx_pause = 1'b0;
     deadline_tick = overrun_after[1][0] + 4;
     start_bank(1, 1'b1);
     wait_cycles(3);
     if (!overrun || !tt_stopped || ecc_fatal) begin
       fail("overrun did not stop TT");
     end
+    rx_quiet();
     tx_list[1][0][2].instant = x.instant;
     pack_image(1);
     cfg_write(1, x.addr, image[1][x.addr]);
+    rx_pause = 1'b0;
     deadline_on = 1'b0;
 
     // restart clears the sticky status
@@ -1186,7 +1713,6 @@ module tb_sched;
     header_fault[b][0] = HeaderBranchRoot;
     fault_start(b);
     expect_stop(1'b0, 0, 0, 0, 0, 1'b1);
-    power_known_gap(0);
     run_switching(4);
     fault_end("branch root into the headers", 0);
 
@@ -1274,17 +1800,15 @@ module tb_sched;
     wait_cycles(5);
     fault_end("start three ticks before cycle 0", 1);
 
-    // branch instant past the cycle end
+    // branch instant past the cycle end, taken at the margin with every entry of the next cycle
     fault_begin(b);
     branch_instant[b][0] = cycle_len[b] + 10;
-    clear_early(b, 0, 4);
     fault_start(b);
     expect_stop(1'b0, 0, 0, 1, 3, 1'b1);
-    power_known_gap(0);
     wait_cycles(4);
     fault_end("branch instant past the cycle end", 0);
 
-    // decision three ticks before the boundary
+    // branch instant three ticks before the boundary, taken at the margin
     fault_begin(b);
     branch_instant[b][0] = cycle_len[b] - 3;
     c = chain[b][0][0];
@@ -1293,12 +1817,10 @@ module tb_sched;
     c.target = 1;
     chain[b][0].delete();
     chain[b][0].push_back(c);
-    clear_early(b, 1, 4);
     fault_start(b);
     expect_stop(1'b0, 0, 0, 1, 3, 1'b1);
-    power_known_gap(0);
     run_switching(6);
-    fault_end("decision three ticks before the boundary", 3);
+    fault_end("branch instant three ticks before the boundary", 3);
 
     // RX entry inside a TX list
     fault_begin(b);
@@ -1319,6 +1841,39 @@ module tb_sched;
     expect_stop(1'b0, 0, 0, 0, tx_list[b][0][k].instant, 1'b1);
     run_switching(6);
     fault_end("branch entry in a TX list", 3);
+
+    // uncorrectable entry read by the RX walker
+    fault_begin(b);
+    fa = free_entry(b);
+    image[b][fa] = {6'($urandom()), 32'($urandom()), 32'($urandom())};
+    fault_start(b);
+    expect_overrun = 1'b0;
+    deadline_on    = 1'b0;
+    run_normal(2);
+    rx_quiet();
+    flip_bit(b, fa, 7);
+    flip_bit(b, fa, 61);
+    rx_avoid[b][fa] = 1'b1;
+    earliest_on     = 1'b1;
+    earliest_cycle  = tm.cycle;
+    earliest_tick   = tm.tick;
+    rx_force_bank   = b;
+    rx_force_entry  = fa;
+    rx_force        = 1'b1;
+    rx_pause        = 1'b0;
+    wait_cycles(2);
+    if (rx_fatals != 1 || !model_stopped || !ecc_fatal || overrun) begin
+      fail($sformatf(
+           "RX read of an uncorrectable entry: %0d fatal responses, ecc_fatal %0d overrun %0d",
+           rx_fatals,
+           ecc_fatal,
+           overrun
+           ));
+    end
+    $display(
+        "tb_sched: uncorrectable entry read by the RX walker: TT stopped from cycle %0d tick %0d",
+        stop_cycle, stop_tick);
+    fault_cases++;
 
     // clean start on a branch instant that leaves its mode
     b = model_bank ^ 1;
@@ -1353,15 +1908,134 @@ module tb_sched;
     start_bank(b, 1'b0);
     ctx_hold = 1'b0;
     run_normal(10);
-    $display("tb_sched: %0d schedule fault cases, %0d with a known issue", fault_cases,
-             known_issues);
+    $display("tb_sched: %0d schedule fault cases", fault_cases);
+
+    // a rejoin decided while the stale mode still has a power entry to hand on: mode 0 leads to
+    // mode 1, which the tile keeps when it misses the move to mode 2, whose branch instant is
+    // 60 ticks earlier
+    b = model_bank ^ 1;
+    build_image(b);
+    chain[b][0].delete();
+    chain[b][0].push_back(branch_ent(b, 8'h02, 8'h02, 1));
+    chain[b][0].push_back(branch_ent(b, 0, 0, LongMode));
+    chain[b][1].delete();
+    chain[b][1].push_back(branch_ent(b, 8'h01, 8'h01, 2));
+    chain[b][1].push_back(branch_ent(b, 0, 0, 0));
+    branch_instant[b][1] = cycle_len[b] - Margin;
+    branch_instant[b][2] = branch_instant[b][1] - 60;
+    while (tx_list[b][2].size() > 0 && tx_list[b][2][$].instant + 1 >= branch_instant[b][2]) begin
+      void'(tx_list[b][2].pop_back());
+    end
+    while (tx_list[b][1].size() > 0 && tx_list[b][1][$].instant + 8 >= branch_instant[b][1]) begin
+      void'(tx_list[b][1].pop_back());
+    end
+    x.kind = 3;
+    x.instant = branch_instant[b][1] - 2;
+    x.addr = free_entry(b);
+    x.op = 1;
+    x.level = 5;
+    x.dst = 0;
+    x.port = 0;
+    x.route = 0;
+    x.words_m1 = 0;
+    tx_list[b][1].push_back(x);
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    start_bank(b, 1'b0);
+    n = stale_power;
+    ctx_value = 8'h02;
+    ctx_hold = 1'b1;
+    wait_tick(1, 1);
+    ctx_value       = 8'h01;
+    drop_decision   = 1'b1;
+    join_forced     = 1'b1;
+    join_force_case = JoinEarly;
+    join_force_ctx  = 8'h00;
+    wait_tick(2, 1);
+    ctx_hold = 1'b0;
+    if (!model_skip || model_mode != 1 || net_mode != 2) begin
+      fail("deferred list case not set up");
+    end
+    wait_cycles(2);
+    if (model_skip || stale_power == n) begin
+      fail("stale mode's last power entry not handed on behind the rejoin decision");
+    end
+    run_normal(5);
+    $display("tb_sched: power entry of the stale mode handed on after the rejoin decision");
+
+    // densest lists that source rule 1 allows, with the RX walker asking whenever the
+    // scheduler does: one-word messages three ticks apart, then power entries two ticks apart
+    b = model_bank ^ 1;
+    build_image(b);
+    for (int unsigned m = 0; m < NumValidModes; m++) begin
+      int unsigned t;
+      t = m == 0 ? 0 : 1;
+      tx_list[b][m].delete();
+      for (int unsigned i = 0; i < 24; i++) begin
+        x.kind = i < 12 ? 0 : 3;
+        x.instant = t;
+        x.addr = free_entry(b);
+        x.dst = $urandom_range(0, 15);
+        x.port = $urandom_range(0, 19);
+        x.route = $urandom() & 32'h03FF_FFFF;
+        x.words_m1 = 0;
+        x.op = $urandom_range(0, 2);
+        x.level = $urandom_range(0, 15);
+        tx_list[b][m].push_back(x);
+        t += i < 12 ? 3 : 2;
+      end
+    end
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    rx_load = RxAdverse;
+    n = tx_fired;
+    start_bank(b, 1'b0);
+    run_normal(8);
+    rx_load = RxLight;
+    $display("tb_sched: dense lists with the RX port loaded: %0d TX fires", tx_fired - n);
 
     $display(
         "tb_sched: %0d TX fires (%0d on tick 0), %0d power, %0d on tick 1 behind tick 0, %0d mode switches, %0d long chain walks, %0d commits",
         tx_fired, zero_fired, power_fired, after_zero_fired, switches, long_taken, commits_done);
+    $display(
+        "tb_sched: %0d power entries on stopped tiles (%0d in cycles after a lost decision, %0d behind a rejoin decision), %0d decision slots (%0d stopped), %0d RX reads (%0d waits)",
+        stopped_power, skip_power, stale_power, decision_slots, stopped_slots, rx_reads, rx_waits);
     if (tx_fired < 100 || zero_fired == 0 || power_fired == 0 || switches == 0 || long_taken == 0
-        || fault_cases != 12) begin
+        || fault_cases != 13) begin
       fail("coverage of the run too thin");
+    end
+    foreach (join_count[i]) begin
+      if (join_count[i] == 0) begin
+        fail($sformatf("no stopped cycle of case %0d", i));
+      end
+    end
+    if (rejoins == 0 || rejoins_moved == 0 || rejoins_across == 0 || stopped_commits == 0
+        || skip_power == 0 || stale_power == 0 || decision_slots == 0 || stopped_slots == 0
+        || rx_reads == 0 || rx_waits == 0 || min_slack < 0) begin
+      fail($sformatf(
+           "agreement coverage of the run too thin: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+           rejoins,
+           rejoins_moved,
+           rejoins_across,
+           stopped_commits,
+           skip_power,
+           stale_power,
+           decision_slots,
+           stopped_slots,
+           rx_reads,
+           rx_waits,
+           min_slack
+           ));
     end
     $display("PASS tb_sched");
     $finish;

@@ -1,0 +1,1 @@
+dv/unit/agree/tb_agree.sv
