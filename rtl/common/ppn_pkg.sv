@@ -239,7 +239,8 @@ package ppn_pkg;
 
   // bank header, one per mode at entry address = mode
   typedef struct packed {
-    logic [38:0]     spare;
+    logic [37:0]     spare;
+    logic            agreed;
     logic            valid;
     logic [PtrW-1:0] branch_root;
     logic [PtrW-1:0] rx_root;
