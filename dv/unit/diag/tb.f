@@ -1,0 +1,1 @@
+dv/unit/diag/tb_diag.sv

@@ -1,0 +1,1131 @@
+module tb_diag;
+
+  import ppn_pkg::*;
+  import ppn_diag_pkg::*;
+
+  localparam ppn_cfg_t Cfg = PpnDefaultCfg;
+  localparam int unsigned MeshX = Cfg.mesh_x;
+  localparam int unsigned MeshY = Cfg.mesh_y;
+  localparam int unsigned Tiles = MeshX * MeshY;
+  localparam int unsigned NumRes = 80;
+  localparam int unsigned ResultTicks = 96;
+  localparam int unsigned ReportGap = 10;
+  localparam longint unsigned WatchdogTicks = 600_000;
+
+  typedef bit [NumRes-1:0] resvec_t;
+
+  localparam resvec_t NoRes = '0;
+
+  typedef struct {
+    int unsigned src;
+    bit [7:0] events;
+    bit [7:0] overflow;
+    resvec_t good;
+    int unsigned count;
+    bit [11:0][29:0] rec;
+  } report_t;
+
+  typedef struct {
+    int unsigned tick;
+    int unsigned att;
+    report_t rep;
+  } delivery_t;
+
+  typedef struct {
+    longint unsigned due;
+    bit named;
+    bit group;
+    int unsigned cls;
+    int unsigned count;
+    int unsigned ids[3];
+  } result_t;
+
+  typedef struct {
+    longint unsigned eval_period;
+    resvec_t charged;
+  } charge_t;
+
+  logic clk;
+  logic rst_n;
+  ppn_msg_rx_t report_a;
+  ppn_msg_rx_t report_b;
+  ppn_time_t time_in;
+  logic bank;
+  ppn_mgr_cfg_t mgr;
+
+  // settings for the coming ticks, applied with the other inputs in step()
+  logic bank_next;
+  ppn_mgr_cfg_t mgr_next;
+  logic [MaxRes-1:0] fence;
+  ppn_diag_name_t named;
+  ppn_diag_group_t group;
+  ppn_diag_events_t events;
+  logic [MaxRes-1:0] charged;
+  logic charged_valid;
+  logic [RecordCountW-1:0] records;
+  logic [ResIdW-1:0] susp_addr;
+  logic [SuspW-1:0] susp;
+
+  ppn_diag #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .report_a_i     (report_a),
+      .report_b_i     (report_b),
+      .time_i         (time_in),
+      .bank_i         (bank),
+      .cfg_i          (mgr),
+      .fence_i        (fence),
+      .named_o        (named),
+      .group_o        (group),
+      .report_events_o(events),
+      .charged_o      (charged),
+      .charged_valid_o(charged_valid),
+      .records_o      (records),
+      .susp_addr_i    (susp_addr),
+      .susp_o         (susp)
+  );
+
+  // testbench state
+  int unsigned seed;
+  longint unsigned period;
+  longint unsigned checks;
+  longint unsigned cycle_count;
+  string phase;
+
+  // reference model of the diagnosis algorithm
+  int unsigned m_susp[NumRes];
+  int unsigned m_count[NumRes];
+  bit m_good[NumRes];
+  int unsigned m_cls[NumRes];
+  bit m_taken[Tiles];
+  result_t exp_results[$];
+  charge_t exp_charges[$];
+  bit exp_events_valid;
+  bit [7:0] exp_events;
+  int unsigned exp_records;
+  longint unsigned last_eval;
+  bit have_eval;
+
+  // what the model saw, for scenario checks
+  int unsigned names_seen;
+  int unsigned groups_seen;
+  int unsigned group3_seen;
+  int unsigned last_named;
+  int unsigned last_group_count;
+  int unsigned takes_b;
+  int unsigned late_copies;
+  int unsigned dup_copies;
+  int unsigned records_ignored;
+
+  // stand-in for recovery: fence a name on the tick after it appears
+  bit auto_fence;
+  resvec_t fence_q;
+  resvec_t fence_due;
+  bit fence_due_valid;
+
+  // suspicion readout
+  int unsigned scan_addr;
+  bit scan_check;
+  int unsigned scan_expect;
+  int unsigned scan_addr_prev;
+  longint unsigned scans;
+
+  delivery_t plan[$];
+  int unsigned next_free[2];
+
+  // corners of the pipeline the random streams must reach, read from inside the design
+  longint unsigned held_ticks;
+  longint unsigned overlap_evals;
+  longint unsigned queued_evals;
+  int unsigned queue_peak;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_count.avail && !u_dut.u_count.issue) held_ticks++;
+      if (u_dut.eval && u_dut.u_eval.result_wr_q != u_dut.u_eval.result_rd_q) overlap_evals++;
+      if (u_dut.u_eval.request_wr_q - u_dut.u_eval.request_rd_q == 2'd2) queued_evals++;
+      if (int'(u_dut.u_count.used) > queue_peak) queue_peak = int'(u_dut.u_count.used);
+    end
+  end
+
+  function automatic void fail(input string msg);
+    $display("FAIL tb_diag: %s (period %0d, phase %s)", msg, period, phase);
+    $fatal(1, "tb_diag failed");
+  endfunction
+
+  // clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5 clk = ~clk;
+    end
+  end
+
+  initial begin
+    repeat (WatchdogTicks) @(posedge clk);
+    fail("watchdog expired");
+  end
+
+  // mesh geometry from the resource table of the specification
+  function automatic int unsigned router_id(int unsigned x, int unsigned y);
+    return 16 + y * MeshX + x;
+  endfunction
+
+  function automatic int unsigned link_id(int unsigned x, int unsigned y, int unsigned dir);
+    int unsigned vbase;
+    vbase = 32 + 2 * (MeshX - 1) * MeshY;
+    case (dir)
+      0: return vbase + 2 * (MeshX * (y - 1) + x) + 1;
+      1: return 32 + 2 * ((MeshX - 1) * y + x);
+      2: return vbase + 2 * (MeshX * y + x);
+      default: return 32 + 2 * ((MeshX - 1) * y + x - 1) + 1;
+    endcase
+  endfunction
+
+  function automatic bit on_mesh_step(int unsigned x, int unsigned y, int unsigned dir,
+                                      output int unsigned nx, output int unsigned ny);
+    nx = x;
+    ny = y;
+    case (dir)
+      0: begin
+        if (y == 0) return 1'b0;
+        ny = y - 1;
+      end
+      1: begin
+        if (x == MeshX - 1) return 1'b0;
+        nx = x + 1;
+      end
+      2: begin
+        if (y == MeshY - 1) return 1'b0;
+        ny = y + 1;
+      end
+      default: begin
+        if (x == 0) return 1'b0;
+        nx = x - 1;
+      end
+    endcase
+    return 1'b1;
+  endfunction
+
+  // resources of a record's path: code 0 absolute, then turns, eject after code 11 at the latest
+  function automatic resvec_t path_of(int unsigned src, bit [23:0] route);
+    int unsigned last;
+    return path_end(src, route, last);
+  endfunction
+
+  function automatic resvec_t path_end(int unsigned src, bit [23:0] route,
+                                       output int unsigned last);
+    resvec_t path;
+    int unsigned x;
+    int unsigned y;
+    int unsigned heading;
+    path = '0;
+    x = src % MeshX;
+    y = src / MeshX;
+    path[src] = 1'b1;
+    path[router_id(x, y)] = 1'b1;
+    heading = route[1:0];
+    for (int c = 1; c <= 12; c++) begin
+      int unsigned nx;
+      int unsigned ny;
+      int unsigned code;
+      if (!on_mesh_step(x, y, heading, nx, ny)) break;
+      path[link_id(x, y, heading)] = 1'b1;
+      x = nx;
+      y = ny;
+      path[router_id(x, y)] = 1'b1;
+      code = (c == 12) ? 3 : int'(route[2*c+:2]);
+      if (code == 3) break;
+      if (code == 1) heading = (heading + 3) % 4;
+      if (code == 2) heading = (heading + 1) % 4;
+    end
+    last = y * MeshX + x;
+    return path;
+  endfunction
+
+  // a random legal route of one to twelve hops
+  function automatic bit [23:0] random_route(int unsigned src);
+    bit [23:0] route;
+    int unsigned x;
+    int unsigned y;
+    int unsigned heading;
+    int unsigned hops;
+    int unsigned want;
+    int unsigned dirs[$];
+    int unsigned nx;
+    int unsigned ny;
+    route = '0;
+    x = src % MeshX;
+    y = src / MeshX;
+    want = 1 + $urandom % 12;
+    for (int d = 0; d < 4; d++) begin
+      if (on_mesh_step(x, y, d, nx, ny)) dirs.push_back(d);
+    end
+    heading = dirs[$urandom%dirs.size()];
+    route[1:0] = 2'(heading);
+    void'(on_mesh_step(x, y, heading, x, y));
+    hops = 1;
+    while (hops < want) begin
+      int unsigned turns[$];
+      int unsigned pick;
+      for (int t = 0; t < 3; t++) begin
+        int unsigned h;
+        h = (t == 0) ? heading : (t == 1) ? (heading + 3) % 4 : (heading + 1) % 4;
+        if (on_mesh_step(x, y, h, nx, ny)) turns.push_back(t);
+      end
+      if (turns.size() == 0) break;
+      pick = turns[$urandom%turns.size()];
+      route[2*hops+:2] = 2'(pick);
+      if (pick == 1) heading = (heading + 3) % 4;
+      if (pick == 2) heading = (heading + 1) % 4;
+      void'(on_mesh_step(x, y, heading, x, y));
+      hops++;
+    end
+    if (hops < 12) route[2*hops+:2] = 2'd3;
+    return route;
+  endfunction
+
+  // a record whose path contains every resource of want and none of avoid
+  function automatic bit [29:0] record_through(resvec_t want, resvec_t avoid, int unsigned cls,
+                                               int src_fixed, int end_tile = -1);
+    bit [29:0] rec;
+    bit found;
+    found = 1'b0;
+    rec = '0;
+    for (int attempt = 0; attempt < 20000 && !found; attempt++) begin
+      int unsigned src;
+      int unsigned last;
+      bit [23:0] route;
+      resvec_t path;
+      bit fits;
+      src = (src_fixed >= 0) ? src_fixed : $urandom % Tiles;
+      route = random_route(src);
+      path = path_end(src, route, last);
+      fits = end_tile < 0 || int'(last) == end_tile;
+      // bit by bit: the 80-bit mask compare came out wrong in this function under verilator 5.052
+      for (int r = 0; r < NumRes; r++) begin
+        if ((want[r] && !path[r]) || (avoid[r] && path[r])) fits = 1'b0;
+      end
+      if (fits) begin
+        rec = {route, 4'(src), 2'(cls)};
+        found = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("no route found for a record: want %h avoid %h", want, avoid));
+    return rec;
+  endfunction
+
+  function automatic resvec_t good_paths(int unsigned paths, resvec_t avoid);
+    resvec_t good;
+    good = '0;
+    for (int i = 0; i < paths; i++) begin
+      bit [29:0] rec;
+      rec = record_through(NoRes, avoid, 0, -1);
+      good |= path_of(rec[5:2], rec[29:6]);
+    end
+    return good;
+  endfunction
+
+  function automatic ppn_msg_rx_t message_of(report_t rep);
+    ppn_msg_rx_t msg;
+    bit [511:0] payload;
+    payload = '0;
+    payload[7:0] = rep.events;
+    payload[15:8] = rep.overflow;
+    payload[19:16] = 4'(rep.count);
+    payload[64+:64] = rep.good[63:0];
+    payload[128+:16] = rep.good[79:64];
+    for (int i = 0; i < 12; i++) begin
+      payload[144+30*i+:30] = rep.rec[i];
+    end
+    msg = '0;
+    msg.valid = 1'b1;
+    msg.src = 4'(rep.src);
+    msg.words = payload;
+    return msg;
+  endfunction
+
+  function automatic bit present(int unsigned r);
+    return r < Tiles || (r >= 16 && r < 16 + Tiles)
+        || (r >= 32 && r < 32 + 2 * ((MeshX - 1) * MeshY + (MeshY - 1) * MeshX));
+  endfunction
+
+  // intake of one copy on its arrival tick
+  task automatic model_take(input report_t rep, input int unsigned att, input bit open);
+    if (!open) begin
+      late_copies++;
+      return;
+    end
+    if (m_taken[rep.src]) begin
+      dup_copies++;
+      return;
+    end
+    m_taken[rep.src] = 1'b1;
+    if (att == 1) takes_b++;
+    exp_events_valid = 1'b1;
+    exp_events |= rep.events;
+    exp_records += rep.count;
+    for (int r = 0; r < NumRes; r++) begin
+      if (rep.good[r]) m_good[r] = 1'b1;
+    end
+    for (int i = 0; i < 12; i++) begin
+      resvec_t path;
+      bit [23:0] route;
+      route = rep.rec[i][29:6];
+      if (route == '0) continue;
+      path = path_of(rep.rec[i][5:2], route);
+      if ((path & fence_q) != '0) begin
+        records_ignored++;
+        continue;
+      end
+      for (int r = 0; r < NumRes; r++) begin
+        if (path[r]) begin
+          if (m_count[r] < 255) m_count[r]++;
+          m_cls[r] = rep.rec[i][1:0];
+        end
+      end
+    end
+  endtask
+
+  function automatic bit ranks_above(int unsigned a, int unsigned b);
+    return m_susp[a] > m_susp[b] || (m_susp[a] == m_susp[b] && a < b);
+  endfunction
+
+  task automatic model_eval();
+    int unsigned top[$];
+    result_t res;
+    charge_t chg;
+    chg.eval_period = period;
+    chg.charged = '0;
+    for (int r = 0; r < NumRes; r++) begin
+      chg.charged[r] = m_count[r] > 0;
+      if (fence_q[r] || !present(r)) continue;
+      if (m_count[r] > 0 && !m_good[r]) begin
+        m_susp[r] = m_susp[r] + mgr.weight * m_count[r];
+        if (m_susp[r] > 255) m_susp[r] = 255;
+      end else begin
+        m_susp[r] = (m_susp[r] > mgr.decay) ? m_susp[r] - mgr.decay : 0;
+      end
+    end
+    exp_charges.push_back(chg);
+
+    // top three by selection
+    for (int k = 0; k < 3; k++) begin
+      int best;
+      best = -1;
+      for (int r = 0; r < NumRes; r++) begin
+        bit used;
+        if (fence_q[r] || !present(r)) continue;
+        used = 1'b0;
+        foreach (top[i]) if (top[i] == r) used = 1'b1;
+        if (used) continue;
+        if (best < 0 || ranks_above(r, best)) best = r;
+      end
+      if (best >= 0) top.push_back(best);
+    end
+
+    res = '{default: 0};
+    res.due = period + ResultTicks;
+    if (top.size() > 0 && m_susp[top[0]] >= mgr.threshold) begin
+      if (top.size() == 1 || m_susp[top[0]] - m_susp[top[1]] >= mgr.margin) begin
+        res.named = 1'b1;
+        res.ids[0] = top[0];
+        res.cls = m_cls[top[0]] + 1;
+        names_seen++;
+        last_named = top[0];
+        for (int r = 0; r < NumRes; r++) begin
+          if (r != top[0] && !fence_q[r]) m_susp[r] = 0;
+        end
+      end else begin
+        res.group = 1'b1;
+        res.ids[0] = top[0];
+        res.ids[1] = top[1];
+        res.count = 2;
+        if (top.size() == 3 && m_susp[top[0]] - m_susp[top[2]] < mgr.margin) begin
+          res.count = 3;
+          res.ids[2] = top[2];
+          group3_seen++;
+        end
+        groups_seen++;
+        last_group_count = res.count;
+      end
+    end
+    if (res.named || res.group) exp_results.push_back(res);
+    for (int r = 0; r < NumRes; r++) begin
+      m_count[r] = 0;
+      m_good[r] = 1'b0;
+    end
+    last_eval = period;
+    have_eval = 1'b1;
+  endtask
+
+  // outputs registered from the previous tick's inputs
+  task automatic check_outputs();
+    if (events.valid !== exp_events_valid || (exp_events_valid && events.events !== exp_events)) begin
+      fail($sformatf("report events %0b/%02h, expected %0b/%02h", events.valid, events.events,
+                     exp_events_valid, exp_events));
+    end
+    if (int'(records) != exp_records) begin
+      fail($sformatf("records %0d, expected %0d", records, exp_records));
+    end
+
+    if (exp_results.size() != 0 && exp_results[0].due == period) begin
+      result_t res;
+      res = exp_results.pop_front();
+      if (named.valid !== res.named || group.valid !== res.group) begin
+        fail($sformatf("result named %0b group %0b, expected %0b %0b", named.valid, group.valid,
+                       res.named, res.group));
+      end
+      if (res.named && (int'(named.resource) != res.ids[0] || int'(named.cls) != res.cls)) begin
+        fail($sformatf("named %0d class %0d, expected %0d class %0d", named.resource,
+                       named.cls, res.ids[0], res.cls));
+      end
+      if (res.group) begin
+        if (int'(group.count) != res.count) fail("group size");
+        for (int i = 0; i < 3; i++) begin
+          if (int'(group.ids[i]) != res.ids[i]) begin
+            fail($sformatf("group id %0d is %0d, expected %0d", i, group.ids[i], res.ids[i]));
+          end
+        end
+      end
+    end else if (named.valid !== 1'b0 || group.valid !== 1'b0) begin
+      fail("result off its tick");
+    end
+
+    if (charged_valid === 1'b1) begin
+      if (exp_charges.size() == 0) fail("charged pulse without an evaluation");
+      if (period <= exp_charges[0].eval_period || period > exp_charges[0].eval_period + ResultTicks)
+        fail("charged pulse outside its evaluation");
+      if (charged !== exp_charges[0].charged) fail("charged vector");
+      void'(exp_charges.pop_front());
+    end else if (charged_valid !== 1'b0) begin
+      fail("charged valid unknown");
+    end
+    if (exp_charges.size() != 0 && period > exp_charges[0].eval_period + ResultTicks) begin
+      fail("no charged pulse for an evaluation");
+    end
+
+    if (scan_check) begin
+      if (int'(susp) != scan_expect) begin
+        fail($sformatf("suspicion of %0d is %0d, expected %0d", scan_addr_prev, susp, scan_expect));
+      end
+      scans++;
+    end
+    checks++;
+  endtask
+
+  // one tick: check, drive, and let the model see the same inputs
+  task automatic step(input bit running, input int unsigned tick, input report_t rep_a,
+                      input bit valid_a, input report_t rep_b, input bit valid_b);
+    bit open;
+    bit eval;
+    int unsigned eval_tick;
+    @(negedge clk);
+    period++;
+    check_outputs();
+
+    if (auto_fence && named.valid === 1'b1) begin
+      fence_due = fence_q;
+      fence_due[named.resource] = 1'b1;
+      fence_due_valid = 1'b1;
+    end else if (fence_due_valid) begin
+      fence_q = fence_due;
+      fence_due_valid = 1'b0;
+    end
+
+    time_in = '0;
+    time_in.running = running;
+    time_in.tick = TickW'(tick);
+    time_in.boundary = running && tick == 0;
+    time_in.cycle = CycleW'(cycle_count);
+    time_in.now = TimeW'(period);
+    report_a = valid_a ? message_of(rep_a) : '0;
+    report_b = valid_b ? message_of(rep_b) : '0;
+    fence = fence_q;
+    mgr = mgr_next;
+    bank = bank_next;
+
+    // readout of the previous tick is compared when no evaluation was under way
+    scan_addr_prev = scan_addr;
+    susp_addr = ResIdW'(scan_addr);
+    scan_expect = (scan_addr < NumRes) ? m_susp[scan_addr] : 0;
+    scan_check = !have_eval || period >= last_eval + ResultTicks;
+    scan_addr = ($urandom % 16 == 0) ? NumRes + $urandom % 48 : (scan_addr + 1) % NumRes;
+
+    exp_events_valid = 1'b0;
+    exp_events = '0;
+    exp_records = 0;
+    eval_tick = bank ? mgr.eval_tick1 : mgr.eval_tick0;
+    if (running && tick == 0) begin
+      foreach (m_taken[t]) m_taken[t] = 1'b0;
+    end
+    open = running && tick < eval_tick;
+    eval = running && tick == eval_tick;
+    if (valid_a) model_take(rep_a, 0, open);
+    if (valid_b) model_take(rep_b, 1, open);
+    if (eval) model_eval();
+  endtask
+
+  report_t none;
+
+  task automatic idle(input int unsigned ticks);
+    for (int i = 0; i < ticks; i++) step(1'b0, 0, none, 1'b0, none, 1'b0);
+  endtask
+
+  // place a copy on an attachment, at least ReportGap ticks after its previous one
+  function automatic int unsigned place(input report_t rep, input int unsigned att,
+                                        input int unsigned earliest, input int unsigned gap_extra);
+    delivery_t d;
+    d.tick = (earliest > next_free[att]) ? earliest : next_free[att];
+    d.att = att;
+    d.rep = rep;
+    next_free[att] = d.tick + ReportGap + gap_extra;
+    plan.push_back(d);
+    return d.tick;
+  endfunction
+
+  task automatic place_at(input report_t rep, input int unsigned att, input int unsigned tick);
+    delivery_t d;
+    d.tick = tick;
+    d.att = att;
+    d.rep = rep;
+    plan.push_back(d);
+  endtask
+
+  // run one cycle of the planned deliveries
+  task automatic run_cycle(input int unsigned len);
+    for (int t = 0; t < len; t++) begin
+      report_t ra;
+      report_t rb;
+      bit va;
+      bit vb;
+      va = 1'b0;
+      vb = 1'b0;
+      ra = none;
+      rb = none;
+      for (int i = plan.size() - 1; i >= 0; i--) begin
+        if (plan[i].tick == t) begin
+          if (plan[i].att == 0) begin
+            if (va) fail("two copies planned on one tick of attachment A");
+            ra = plan[i].rep;
+            va = 1'b1;
+          end else begin
+            if (vb) fail("two copies planned on one tick of attachment B");
+            rb = plan[i].rep;
+            vb = 1'b1;
+          end
+          plan.delete(i);
+        end
+      end
+      step(1'b1, t, ra, va, rb, vb);
+    end
+    // copies planned past the end are dropped; the spacing carries into the next cycle
+    plan.delete();
+    for (int a = 0; a < 2; a++) next_free[a] = (next_free[a] > len) ? next_free[a] - len : 0;
+    cycle_count++;
+  endtask
+
+  function automatic report_t blank_report(int unsigned src);
+    report_t rep;
+    rep = none;
+    rep.src = src;
+    rep.events = ($urandom % 4 == 0) ? 8'(1 << ($urandom % 8)) : '0;
+    return rep;
+  endfunction
+
+  function automatic void add_record(ref report_t rep, input bit [29:0] rec);
+    if (rep.count < 12) begin
+      rep.rec[rep.count] = rec;
+      rep.count++;
+    end else if (rep.overflow < 255) begin
+      rep.overflow++;
+    end
+  endfunction
+
+  // every tile reports once through each attachment, good paths avoiding the suspects
+  task automatic plan_reports(input report_t reps[Tiles], input int unsigned first,
+                              input bit only_a);
+    int unsigned order[Tiles];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) begin
+      void'(place(reps[order[i]], 0, first, $urandom % 4));
+      if (!only_a) void'(place(reps[order[(i+5)%Tiles]], 1, first, $urandom % 4));
+    end
+  endtask
+
+  task automatic fault_cycle(input int unsigned len, input resvec_t suspects, input int unsigned
+                             failures, input int unsigned cls, input int src_fixed,
+                             input int end_tile = -1, input int unsigned first = 1,
+                             input resvec_t record_want = NoRes, input int unsigned good = 4);
+    report_t reps[Tiles];
+    for (int t = 0; t < Tiles; t++) begin
+      reps[t] = blank_report(t);
+      reps[t].good = good_paths(good, suspects);
+    end
+    for (int i = 0; i < failures; i++) begin
+      bit [29:0] rec;
+      rec = record_through((record_want != NoRes) ? record_want : suspects, NoRes, cls, src_fixed,
+                           end_tile);
+      add_record(reps[$urandom%Tiles], rec);
+    end
+    plan_reports(reps, first + $urandom % 5, 1'b0);
+    run_cycle(len);
+  endtask
+
+  task automatic set_defaults();
+    mgr_next = '0;
+    mgr_next.weight = 4'd1;
+    mgr_next.decay = 4'd1;
+    mgr_next.threshold = 8'd4;
+    mgr_next.margin = 8'd2;
+    mgr_next.eval_tick0 = TickW'(230);
+    mgr_next.eval_tick1 = TickW'(260);
+  endtask
+
+  task automatic expect_quiet(input int unsigned cycles, input int unsigned len);
+    int unsigned names_before;
+    int unsigned groups_before;
+    names_before = names_seen;
+    groups_before = groups_seen;
+    for (int c = 0; c < cycles; c++) fault_cycle(len, NoRes, 0, 0, -1);
+    if (names_seen != names_before || groups_seen != groups_before) fail("result on clean cycles");
+  endtask
+
+  task automatic check_zero_suspicion();
+    for (int r = 0; r < NumRes; r++) begin
+      if (m_susp[r] != 0 && !fence_q[r]) fail($sformatf("model suspicion of %0d did not decay", r));
+    end
+  endtask
+
+  // directed: a permanent fault on one link, named, fenced, then its records ignored
+  task automatic test_permanent_link();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned ignored_before;
+    resvec_t suspects;
+    phase = "permanent link";
+    expect_quiet_decay();
+    do link = 32 + $urandom % 48; while (fence_q[link]);
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    for (int c = 0; c < 8 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 2, 0, -1, -1, 1, NoRes, 8);
+    end
+    // the name leaves 96 ticks after the evaluation, the fence one tick later
+    fault_cycle(300, suspects, 2, 0, -1, -1, 40, NoRes, 8);
+    if (names_seen != names_before + 1 || last_named != link) fail("link not named");
+    if (!fence_q[link]) fail("stand-in fence not applied");
+    for (int r = 0; r < NumRes; r++) begin
+      if (r != link && !fence_q[r] && m_susp[r] != 0) fail("naming did not clear the others");
+    end
+    ignored_before = records_ignored;
+    names_before = names_seen;
+    groups_before = groups_seen;
+    for (int c = 0; c < 4; c++) fault_cycle(300, suspects, 6, 1, -1);
+    if (records_ignored == ignored_before) fail("no record through the fence was ignored");
+    if (names_seen != names_before || groups_seen != groups_before) begin
+      fail("a neighbour was named after the fence");
+    end
+  endtask
+
+  // directed: a one-message transient stays below the threshold and decays
+  task automatic test_transient();
+    int unsigned names_before;
+    resvec_t suspects;
+    phase = "transient";
+    names_before = names_seen;
+    suspects = '0;
+    suspects[32+$urandom%48] = 1'b1;
+    fault_cycle(300, suspects, 1, 2, -1);
+    expect_quiet(6, 300);
+    if (names_seen != names_before) fail("transient named");
+    check_zero_suspicion();
+  endtask
+
+  // directed: failures through one link into the next router tie the two; a one-hop message
+  // from a tile ties the tile, its router and the link
+  task automatic test_ties();
+    int unsigned tile;
+    int unsigned groups_before;
+    resvec_t suspects;
+    resvec_t want;
+    int unsigned x;
+    int unsigned y;
+    int unsigned dir;
+    int unsigned nx;
+    int unsigned ny;
+    int unsigned link;
+    phase = "tie of two";
+    // a tile, link and router that are not fenced
+    do begin
+      tile = $urandom % Tiles;
+      x = tile % MeshX;
+      y = tile / MeshX;
+      do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+      link = link_id(x, y, dir);
+    end while (fence_q[tile] || fence_q[16+tile] || fence_q[link] || fence_q[router_id(nx, ny)]);
+    suspects = '0;
+    suspects[link] = 1'b1;
+    suspects[router_id(nx, ny)] = 1'b1;
+    want = '0;
+    want[link] = 1'b1;
+    groups_before = groups_seen;
+    for (int c = 0; c < 3; c++) begin
+      fault_cycle(300, suspects, 4, 1, -1, ny * MeshX + nx, 1, want, 8);
+    end
+    if (groups_seen == groups_before || last_group_count != 2) fail("no group of two");
+    expect_quiet_decay();
+
+    phase = "tie of three";
+    suspects = '0;
+    suspects[tile] = 1'b1;
+    suspects[16+tile] = 1'b1;
+    suspects[link] = 1'b1;
+    groups_before = group3_seen;
+    for (int c = 0; c < 3; c++) begin
+      fault_cycle(300, suspects, 4, 3, tile, ny * MeshX + nx, 1, NoRes, 8);
+    end
+    if (group3_seen == groups_before) fail("no group of three");
+    expect_quiet_decay();
+  endtask
+
+  task automatic expect_quiet_decay();
+    for (int c = 0; c < 40; c++) begin
+      bit zero;
+      zero = 1'b1;
+      foreach (m_susp[r]) if (m_susp[r] != 0 && !fence_q[r]) zero = 1'b0;
+      if (zero) return;
+      fault_cycle(300, NoRes, 0, 0, -1);
+    end
+    check_zero_suspicion();
+  endtask
+
+  // directed: duplicates, copies on and after the evaluation tick, both attachments on one tick
+  task automatic test_copies();
+    report_t rep;
+    report_t other;
+    int unsigned dups_before;
+    int unsigned late_before;
+    int unsigned b_before;
+    phase = "copies";
+    dups_before = dup_copies;
+    late_before = late_copies;
+    b_before = takes_b;
+    set_defaults();
+    mgr_next.eval_tick0 = TickW'(120);
+
+    // one tile on both attachments on one tick: A's copy is taken
+    rep = blank_report(3);
+    rep.events = 8'h01;
+    add_record(rep, record_through(NoRes, NoRes, 1, 3));
+    other = rep;
+    other.events = 8'h80;
+    add_record(other, record_through(NoRes, NoRes, 2, 3));
+    place_at(rep, 0, 0);
+    place_at(other, 1, 0);
+
+    // different tiles on one tick: both taken
+    place_at(blank_report(4), 0, 20);
+    place_at(blank_report(9), 1, 20);
+
+    // a second copy later in the cycle, and the other attachment's first copy
+    place_at(blank_report(4), 1, 40);
+    place_at(blank_report(7), 1, 55);
+    place_at(blank_report(7), 0, 60);
+
+    // copies on the evaluation tick and after it
+    place_at(blank_report(11), 0, 120);
+    place_at(blank_report(12), 1, 121);
+    place_at(blank_report(13), 0, 150);
+    run_cycle(200);
+
+    // a tile taken late in one cycle is taken again from tick 0 of the next
+    place_at(blank_report(2), 1, 119);
+    run_cycle(200);
+    place_at(blank_report(2), 0, 0);
+    place_at(blank_report(2), 1, 10);
+    run_cycle(200);
+
+    if (dup_copies < dups_before + 4) fail("duplicates not exercised");
+    if (late_copies < late_before + 3) fail("late copies not exercised");
+    if (takes_b < b_before + 3) fail("attachment B not exercised");
+    set_defaults();
+  endtask
+
+  // directed: a full queue of reports taken just before an evaluation on the last tick of a
+  // cycle; the next cycle's first reports wait for the counts to be handed over
+  task automatic test_handover();
+    report_t reps[8];
+    phase = "hand-over";
+    set_defaults();
+    mgr_next.eval_tick0 = TickW'(99);
+    mgr_next.eval_tick1 = TickW'(99);
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 8; i++) begin
+        reps[i] = blank_report(i);
+        reps[i].good = good_paths(2, NoRes);
+        for (int k = 0; k < 1 + $urandom % 12; k++) begin
+          add_record(reps[i], record_through(NoRes, NoRes, $urandom % 4, -1));
+        end
+      end
+      place_at(reps[0], 0, 97);
+      place_at(reps[1], 1, 97);
+      place_at(reps[2], 0, 98);
+      place_at(reps[3], 1, 98);
+      run_cycle(100);
+      place_at(reps[4], 0, 8);
+      place_at(reps[5], 1, 8);
+      place_at(reps[6], 0, 9);
+      place_at(reps[0], 0, 98);
+      place_at(reps[1], 1, 98);
+      run_cycle(100);
+    end
+    set_defaults();
+  endtask
+
+  // directed: a bank switch moves the evaluation from the last tick of one cycle to tick 3 of
+  // the next, so two evaluations are under way at once
+  task automatic test_close_evals();
+    report_t reps[6];
+    phase = "close evaluations";
+    set_defaults();
+    mgr_next.threshold = 8'd2;
+    mgr_next.margin = 8'd1;
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 6; i++) begin
+        reps[i] = blank_report(i + 6 * (c % 2));
+        reps[i].good = good_paths(1, NoRes);
+        for (int k = 0; k < 2 + $urandom % 10; k++) begin
+          add_record(reps[i], record_through(NoRes, NoRes, $urandom % 4, -1));
+        end
+      end
+      bank_next = 1'b0;
+      mgr_next.eval_tick0 = TickW'(99);
+      mgr_next.eval_tick1 = TickW'(3);
+      place_at(reps[0], 0, 90);
+      place_at(reps[1], 1, 90);
+      place_at(reps[2], 0, 91);
+      place_at(reps[3], 1, 91);
+      run_cycle(100);
+      bank_next = 1'b1;
+      place_at(reps[4], 0, 1);
+      place_at(reps[5], 1, 2);
+      run_cycle(100);
+      run_cycle(100);
+    end
+    bank_next = 1'b0;
+    set_defaults();
+  endtask
+
+  // random streams against the model
+  task automatic test_random(input int unsigned cycles, input bit short_cycles);
+    resvec_t suspects;
+    int unsigned episode_left;
+    int unsigned failures;
+    int unsigned cls;
+    int src_fixed;
+    episode_left = 0;
+    suspects = '0;
+    failures = 0;
+    cls = 0;
+    src_fixed = -1;
+    for (int c = 0; c < cycles; c++) begin
+      int unsigned len;
+      report_t reps[Tiles];
+
+      // settings change between cycles; the evaluation tick of the other bank too
+      if ($urandom % 8 == 0) begin
+        mgr_next.weight = 4'($urandom % 4);
+        mgr_next.decay = 4'($urandom % 3);
+        mgr_next.threshold = 8'(1 + $urandom % 12);
+        mgr_next.margin = 8'($urandom % 4);
+      end
+      if (short_cycles) begin
+        len = 64 + $urandom % 16;
+        if (bank_next) mgr_next.eval_tick0 = TickW'(40 + $urandom % 24);
+        else mgr_next.eval_tick1 = TickW'(40 + $urandom % 24);
+      end else begin
+        len = 200 + $urandom % 120;
+        if (bank_next) mgr_next.eval_tick0 = TickW'(180 + $urandom % 20);
+        else mgr_next.eval_tick1 = TickW'(180 + $urandom % 20);
+      end
+      if ($urandom % 6 == 0) bank_next = !bank_next;
+
+      if (episode_left == 0) begin
+        int unsigned kind;
+        suspects = '0;
+        src_fixed = -1;
+        kind = $urandom % 5;
+        episode_left = 1 + $urandom % 8;
+        failures = 1 + $urandom % 5;
+        cls = $urandom % 4;
+        case (kind)
+          0: suspects = '0;
+          1: suspects[32+$urandom%48] = 1'b1;
+          2: suspects[16+$urandom%16] = 1'b1;
+          3: begin
+            src_fixed = $urandom % Tiles;
+            suspects[src_fixed] = 1'b1;
+          end
+          default: begin
+            suspects[32+$urandom%48] = 1'b1;
+            suspects[32+$urandom%48] = 1'b1;
+          end
+        endcase
+        // a single suspect link alone, or two independent ones
+        if (kind == 4) failures = failures * 2;
+      end
+      episode_left--;
+
+      for (int t = 0; t < Tiles; t++) begin
+        reps[t] = blank_report(t);
+        reps[t].good = good_paths($urandom % 6, suspects);
+      end
+      if (suspects != '0) begin
+        for (int i = 0; i < failures; i++) begin
+          resvec_t one;
+          one = '0;
+          for (int r = 0; r < NumRes; r++) begin
+            if (suspects[r] && (one == '0 || $urandom % 2 == 0)) begin
+              one = '0;
+              one[r] = 1'b1;
+            end
+          end
+          add_record(reps[$urandom%Tiles], record_through(one, NoRes, cls, src_fixed));
+        end
+      end
+      // noise: unknown arrivals and stray records
+      for (int i = 0; i < 3; i++) begin
+        if ($urandom % 4 == 0) add_record(reps[$urandom%Tiles], {24'd0, 4'($urandom), 2'd3});
+        if ($urandom % 6 == 0) add_record(reps[$urandom%Tiles], record_through(NoRes, NoRes, $urandom % 4, -1));
+      end
+
+      if (short_cycles) begin
+        // a few tiles only; a local copy can follow a network copy by one tick
+        for (int i = 0; i < 4; i++) begin
+          int unsigned t;
+          int unsigned att;
+          int unsigned tk;
+          t = $urandom % Tiles;
+          att = $urandom % 2;
+          tk = place(reps[t], att, $urandom % 8, $urandom % 4);
+          if (i == 0 && $urandom % 2 == 0) begin
+            place_at(reps[(t+1)%Tiles], att, tk + 1);
+            next_free[att] = next_free[att] + 1;
+          end
+        end
+      end else begin
+        plan_reports(reps, $urandom % 8, $urandom % 8 == 0);
+        if ($urandom % 3 == 0) begin
+          void'(place(reps[$urandom%Tiles], $urandom % 2, 181 + $urandom % 15, 0));
+        end
+      end
+
+      // manual fences come and go
+      if ($urandom % 10 == 0) fence_q[$urandom%NumRes] = 1'b1;
+      if ($urandom % 6 == 0) fence_q[$urandom%NumRes] = 1'b0;
+      run_cycle(len);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_diag: seed %0d", seed);
+
+    none = '{default: 0};
+    period = 0;
+    checks = 0;
+    cycle_count = 0;
+    phase = "reset";
+    have_eval = 1'b0;
+    last_eval = 0;
+    names_seen = 0;
+    groups_seen = 0;
+    group3_seen = 0;
+    takes_b = 0;
+    late_copies = 0;
+    dup_copies = 0;
+    records_ignored = 0;
+    held_ticks = 0;
+    overlap_evals = 0;
+    queued_evals = 0;
+    queue_peak = 0;
+    auto_fence = 1'b1;
+    fence_q = '0;
+    fence_due = '0;
+    fence_due_valid = 1'b0;
+    scan_addr = 0;
+    scan_check = 1'b0;
+    scans = 0;
+    exp_events_valid = 1'b0;
+    exp_events = '0;
+    exp_records = 0;
+    foreach (m_susp[r]) begin
+      m_susp[r] = 0;
+      m_count[r] = 0;
+      m_good[r] = 1'b0;
+      m_cls[r] = 0;
+    end
+    foreach (m_taken[t]) m_taken[t] = 1'b0;
+    next_free[0] = 0;
+    next_free[1] = 0;
+    set_defaults();
+    bank_next = 1'b0;
+    mgr = mgr_next;
+    bank = bank_next;
+    report_a = '0;
+    report_b = '0;
+    time_in = '0;
+    fence = '0;
+    susp_addr = '0;
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // nothing is taken before the network runs
+    phase = "stopped";
+    begin
+      report_t rep;
+      rep = blank_report(6);
+      add_record(rep, record_through(NoRes, NoRes, 0, 6));
+      step(1'b0, 0, rep, 1'b1, rep, 1'b1);
+      idle(20);
+    end
+
+    test_copies();
+    test_permanent_link();
+    test_transient();
+    test_ties();
+    test_handover();
+    test_close_evals();
+
+    phase = "random";
+    test_random(120, 1'b0);
+    phase = "random short cycles";
+    test_random(60, 1'b1);
+    idle(ResultTicks + 10);
+    if (exp_results.size() != 0 || exp_charges.size() != 0) fail("results still expected");
+    if (names_seen < 3 || groups_seen < 3 || group3_seen < 1) fail("random streams too quiet");
+    if (held_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
+      fail($sformatf("pipeline corners not reached: %0d held, %0d overlapping, %0d queued, queue peak %0d",
+                     held_ticks, overlap_evals, queued_evals, queue_peak));
+    end
+
+    $display("tb_diag: %0d checks, %0d readouts, %0d names, %0d groups (%0d of three)", checks,
+             scans, names_seen, groups_seen, group3_seen);
+    $display("tb_diag: %0d duplicates, %0d late copies, %0d records ignored at a fence", dup_copies,
+             late_copies, records_ignored);
+    $display("tb_diag: %0d ticks with a report held for the next cycle, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
+             held_ticks, overlap_evals, queued_evals, queue_peak);
+    $display("PASS tb_diag");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/recover/tb_recover.sv
