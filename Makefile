@@ -15,15 +15,23 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JO
 # shipped builds: unit tops with their file lists, and the whole block
 LINT_TOPS := ppn_router:rtl/ppn_router.f ppn_ni:rtl/ppn_ni.f ppn_sched:rtl/ppn_sched.f \
 	ppn_guard:rtl/ppn_guard.f ppn_time:rtl/ppn_time.f ppn_regs:rtl/ppn_regs.f \
-	ppn_top:rtl/ppn_top.f
+	ppn_pwr:rtl/ppn_pwr.f ppn_top:rtl/ppn_top.f \
+	ppn_agree_agent:rtl/ppn_agree.f ppn_agree_mgr:rtl/ppn_agree.f \
+	ppn_mon:rtl/ppn_mon.f \
+	ppn_diag:rtl/ppn_diag.f ppn_recover:rtl/ppn_recover.f
 
 # unit test name -> extra RTL list
 UNIT_RTL_router := rtl/ppn_router.f
 UNIT_RTL_ni := rtl/ppn_ni.f
 UNIT_RTL_sched := rtl/ppn_sched.f
+UNIT_RTL_agree := rtl/ppn_agree.f
 UNIT_RTL_guard := rtl/ppn_guard.f
 UNIT_RTL_time := rtl/ppn_time.f
 UNIT_RTL_regs := rtl/ppn_regs.f
+UNIT_RTL_pwr := rtl/ppn_pwr.f
+UNIT_RTL_mon := rtl/ppn_mon.f
+UNIT_RTL_diag := rtl/ppn_diag.f
+UNIT_RTL_recover := rtl/ppn_recover.f
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
@@ -35,6 +43,7 @@ all: lint elab test
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
 -include dv/formal/formal.mk
+-include syn/syn.mk
 
 lint:
 	@bash dv/scripts/lint.sh $(LINT_TOPS)

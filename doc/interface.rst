@@ -109,18 +109,20 @@ port               dir  type                    clock      meaning
 ``axi_req``        in   ``axi_req_t`` [N-1:0]   tile       AXI4 requests, 64-bit data
 ``axi_rsp``        out  ``axi_rsp_t`` [N-1:0]   tile       AXI4 responses
 ``irq_tile``       out  logic [N-1:0]           tile       tile interrupts, level
-``qreqn``          out  logic [N-1:0]           async      Q-channel request, idle high
+``qreqn``          out  logic [N-1:0]           async      Q-channel request, high in Q_RUN
 ``qacceptn``       in   logic [N-1:0]           async      Q-channel accept
 ``qdeny``          in   logic [N-1:0]           async      Q-channel deny
-``qactive``        in   logic [N-1:0]           async      Q-channel active
-``perf_req``       out  logic [N-1:0]           async      performance request, idle low
-``perf_level``     out  logic [N-1:0][3:0]      async      requested level, idle zero
+``qactive``        in   logic [N-1:0]           async      clock requested by the controller
+``perf_req``       out  logic [N-1:0]           async      performance request
+``perf_level``     out  logic [N-1:0][3:0]      async      requested level, zero after reset
 ``perf_ack``       in   logic [N-1:0]           async      performance acknowledge
 =================  ===  ======================  =========  ====================================
 
-The default AXI structs carry a 4-bit ID and a 16-bit address. Until the power
-controller is built, ``qreqn`` is held high and ``perf_req`` and
-``perf_level`` low, and their inputs are ignored.
+The default AXI structs carry a 4-bit ID and a 16-bit address. The
+Q-channel and performance-level pins of tile ``t`` belong to its power
+controller, which is specified in the power controller document (sections
+Q-channel, Performance level and Timeouts). Out of reset ``qreqn`` is high and
+``perf_req`` low, and each input passes a two-flop synchronizer.
 
 Links and flits
 ---------------
@@ -163,7 +165,11 @@ bits       field          meaning
 Message ports 0 to 15 name the tile's message buffers: a TT data message sent
 from TX buffer ``p`` is written into RX buffer ``p`` of its destination. Ports
 16 (sync), 17 (probe), 18 (tile report) and 19 (decision) are internal sources
-and sinks. BE packets carry port 0 and kind 5.
+and sinks, and a head's kind follows from its port. The receiving NI writes
+none of them into an RX buffer and sets no RX_NEW. On its publish tick it
+hands an accepted report (CRC good, destination its own) to the manager at
+the two attachments, and an accepted decision to the tile's agreement agent.
+The monitor classifies every one of them. BE packets carry port 0 and kind 5.
 
 Routes
 ~~~~~~
@@ -301,7 +307,9 @@ bits     field            meaning
 19:10    ``rx_root``      first entry of the RX list (zero: empty list)
 29:20    ``branch_root``  first branch entry of the chain
 30       ``valid``        the mode exists in this bank
-69:31    spare            zero
+31       ``agreed``       the mode's branch is taken by agreement (it has
+                          decision slots)
+69:32    spare            zero
 =======  ===============  ===============================================
 
 Every list entry starts with ``kind`` (bits 1:0), ``instant`` (bits 21:2,
@@ -509,25 +517,68 @@ misroute        4       destination not this tile, wrong mode tag, or no armed
 Only a good or delayed message is published into its RX buffer. The RX
 status holds the code of the message it describes.
 
+An arrival is matched on the tick its head reaches the ejector, to an armed
+expectation with its source and port whose on-time head tick (the instant
+minus ``words + 5``) is at most ``OmitWindow`` ticks away. An arrival outside
+every window is an unexpected misroute, and the expectation it missed ends as
+an omission. For a matched arrival the checks run in this order: corruption,
+then misroute (destination or mode), then delay (tick or sequence), then good.
+A tile decides at most one result per tick: an arrival's result two ticks
+after its publish tick, and omissions on the first free tick after their
+window closes. A sync is classified delay when the time base finds its time
+wrong (Per-cycle sync and lost time). Every good arrival other than a sync
+vouches for local time. An RX walker that reads an entry on or after its
+on-time head tick logs a monitor overrun and checks nothing more in that
+cycle.
+
 Reports and decisions
 ~~~~~~~~~~~~~~~~~~~~~
 
-A tile report has eight payload words: word 0 holds the tile's event levels
-(bits 7:0, sampled once per cycle on the tick before its first report copy is
-injected, which is the event cut-off tick) and the overflow count (bits
-15:8); words 1 and 2 the previous cycle's good-path vector (80 bits, resource
-id order); words 3 to 7 up to ten failure records of 32 bits (class 3 bits,
-source 4 bits, route 25 bits with the eject code implied). A decision has two
-payload words: word 0 holds the cycle number the decision is for (bits 43:0),
-the sender's mode (bits 46:44) and the context (bits 55:48); word 1 is zero.
+Every tile sends its report twice per cycle, one copy to each manager
+attachment, in the reserved slots of the schedule. A copy for an attachment's
+own tile is handed over inside the tile. A report sent in cycle ``c`` carries
+the results of cycle ``c - 1``.
+
+=================  ==========================================================
+payload bits       contents
+=================  ==========================================================
+7:0                event levels, sampled once per cycle on the cut-off tick
+15:8               overflow count: failures beyond twelve, saturating at 255
+19:16              number of failure records, 0 to 12
+143:64             good-path vector: the OR of the paths of the messages
+                   classified good, in resource id order (word 1 and word 2
+                   bits 15:0)
+503:144            twelve 30-bit failure records, record ``i`` at bits
+                   ``144 + 30 i + 29`` to ``144 + 30 i``, unused ones zero
+=================  ==========================================================
+
+A record holds the class minus one (bits 1:0: 0 omission, 1 corruption,
+2 delay, 3 misroute), the source tile (bits 5:2) and route codes 0 to 11 of
+the expected route (bits 29:6, the thirteenth code is an implied eject).
+A record with route zero belongs to an arrival that matched no expectation;
+its path is unknown. Records are kept in the order the results are decided.
+The cut-off tick is the tick on which the cycle's first report TX command
+fires. Both copies carry the one sample taken there. A stopped tile sends no
+report.
+
+A decision has two payload words. Word 0 holds the cycle number the decision
+is for (bits 43:0), the network's mode in that cycle (bits 46:44) and the
+context (bits 55:48); word 1 is zero. A probe has one word, the sender's
+``now`` on its injection tick.
 
 Agreement
 ~~~~~~~~~
 
-The manager ORs every tile's event levels and the recovery fault field into
-an 8-bit context and latches it at the first decision slot. The manager keeps
-the network's mode and bank itself, and the decision's mode field is that
-mode, not an attachment tile's. At its branch instant every tile applies the
+The manager ORs the event levels of every report taken in the cycle and the
+recovery fault field into an 8-bit context and latches it on the cycle's first
+decision slot: the tick on which attachment A's or B's scheduler fires its
+first TX entry with port 19, whether or not that tile's TT is stopped. It hands
+each attachment's agent its own copy on that tick, inside the tile, so an
+attachment always hears the decision. The manager therefore takes the
+network's mode from attachment A's scheduler, or from B's once A's tile or
+router is fenced, and the decision's mode field is that mode. A mode whose
+header has ``agreed`` clear has no decision slots: its tiles evaluate the
+chain with context zero and never stop for a missing decision. At its branch instant every tile applies the
 staged decision. A tile that has heard neither copy, two copies that differ
 in any field, or a decision whose mode is not its own, stops TT transmission
 for the next cycle. A copy whose cycle differs from the tile's own, or that
@@ -543,15 +594,42 @@ room for the extra header read.
 Diagnosis and recovery
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Diagnosis counts per cycle, per resource, the failure records whose path
-contains it and ORs the good vectors. Records whose path contains a fenced
-resource are ignored. At the evaluation tick each resource not on a good path
-rises by its count times DIAG_WEIGHT and every other one decays by
-DIAG_DECAY. A resource is named when it alone reaches DIAG_THRESHOLD and leads
-the next by DIAG_MARGIN; otherwise the top two or three form an ambiguity
-group. Fenced resources are frozen and left out of the comparison, and naming
-a resource clears every other suspicion counter. A fence that would cut off
-the last working manager attachment is logged and not applied.
+Diagnosis keeps, for every resource ``r``, an 8-bit suspicion ``s[r]``, an
+8-bit count ``n[r]`` for the current cycle and a good flag ``g[r]``. Between
+tick 0 and the evaluation tick (EVAL_TICK of the running bank) it takes the
+first copy of each tile's report that arrives with a good CRC, from either
+attachment or from the attachment's own tile. Later copies of that tile in the
+cycle, and copies on or after the evaluation tick, are ignored. When copies
+arrive on one tick, attachment A's is taken first. A taken report's event
+levels go to the manager, its good-path vector is ORed into ``g``, and each of
+its records whose route is not zero and whose path contains no fenced resource
+adds one to ``n[r]`` of every resource ``r`` on its path.
+
+On the evaluation tick, for every resource that is not fenced, ``s[r]`` rises
+by DIAG_WEIGHT times ``n[r]`` (saturating at 255) if ``n[r]`` is not zero and
+``g[r]`` is clear, and otherwise falls by DIAG_DECAY (not below zero). Then
+``n`` and ``g`` are cleared. Among the resources that are not fenced, let
+``s1 >= s2 >= s3`` be the three largest suspicions (ties go to the lower id).
+The first is named when ``s1`` is at least DIAG_THRESHOLD and ``s1 - s2`` is
+at least DIAG_MARGIN. Otherwise, if ``s1`` is at least DIAG_THRESHOLD, the
+first two form an ambiguity group, with the third added when ``s1 - s3`` is
+below DIAG_MARGIN. A name or group is ready ``DiagEvalTicks`` (96) ticks after
+the evaluation tick. A named resource's class is the class of the last record
+that charged it. Naming clears the suspicion of every other resource, and a
+fenced resource's suspicion is frozen. A one-flit transient charges at most a
+few records once and stays below the reset threshold of 4.
+
+Recovery fences a named resource one tick after the name, through a
+registered fence vector: a tile at its guardian, a link at the ports at both
+of its ends, and a router at every neighbour's port that faces it and at its
+own tile's guardian. A fence that would cut off the last working manager
+attachment (its tile or its router fenced while the other attachment's tile
+or router already is) is logged and not applied. The fault field is the OR of
+FAULT_EVENT of every fenced resource, and it enters the context on the next
+decision slot, so a detour mode chosen by the branch chain runs from the
+following boundary. An ambiguity group is logged, one entry per member, when
+it differs from the last group logged, and raises the AMBIGUOUS interrupt.
+Firmware can fence and unfence by register.
 
 Best-effort traffic
 -------------------
@@ -576,7 +654,11 @@ DECERR: 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1188 to 0x11FF and everything
 from 0x1230. Words 10 to 15 of an RX buffer's slot are outside the buffer and
 end with SLVERR. Registers take single-beat accesses only, and a write to a
 read-only register ends with SLVERR. Up to eight writes and eight reads can
-be outstanding. After a NoC reset every access accepted before it ends with
+be outstanding. A tile's NI is idle when every AW and AR accepted on its port
+has had its B or last R handshake and the NoC side has taken every write beat
+and read command from the crossing. The power controller sees this level on
+``clk_noc`` at most three NoC cycles after the last handshake, and requests
+quiescence only while it is high. After a NoC reset every access accepted before it ends with
 SLVERR, even a write that was carried out before its response was lost. A
 write response already shown on the B channel when the reset hits keeps its
 value, as AXI requires. Unused register bits are ignored on write and read as
@@ -616,7 +698,7 @@ RX buffers
 
 Words 0 to 7 of an RX buffer are the payload of the last published message
 and words 8 and 9 its status. Word 8 holds ``valid`` (bit 0), class code
-(bits 3:1), ``words`` (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16),
+(bits 3:1, the monitor's result, 0 good or 3 delay), ``words`` (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16),
 source tile (bits 23:20) and a publish counter (bits 63:32) that counts every
 publication into that buffer since reset. Word 9 is the arrival time. A read
 burst inside one buffer returns words of one published message and its status,
@@ -688,9 +770,9 @@ offset   name                type  contents
 0x03C    GUARD_LIMIT         RW    consecutive violation cycles before cut-off (3:0)
 0x040    FAULT_LOG           RO    read pops: valid (31), class (30:28), resource (27:21),
                                    cycle bits 20:0
-0x044    FAULT_LOG_COUNT     RO    entries waiting
-0x048    IRQ_STATUS          W1C   COMMIT_DONE (0), COMMIT_REFUSED (1), FAULT_LOG (2),
-                                   AMBIGUOUS (3), TT_STOPPED (4), CUT_OFF (5)
+0x044    FAULT_LOG_COUNT     CW    entries waiting (4:0), dropped entries (23:16); a write
+                                   clears the dropped count only
+0x048    IRQ_STATUS          W1C   interrupt bits, below
 0x04C    IRQ_ENABLE          RW    same bits
 0x050    TILE_RUNNING        RO    bit per tile
 0x054    TILE_STOPPED        RO    bit per tile, TT transmission stopped
@@ -699,11 +781,42 @@ offset   name                type  contents
 0x060    BE_STALL_LIMIT      RW    cycles (15:0)
 0x064    EPOCH_LO            RO    epoch of the running network, bits 31:0
 0x068    EPOCH_HI            RO    epoch bits 63:32
-0x080    DIAG_WEIGHT         RW    reserved for diagnosis
-0x084    DIAG_DECAY          RW    reserved for diagnosis
-0x088    DIAG_THRESHOLD      RW    reserved for diagnosis
-0x08C    DIAG_MARGIN         RW    reserved for diagnosis
+0x070    EVAL_TICK0          RW    bank 0 diagnosis evaluation tick (19:0)
+0x074    EVAL_TICK1          RW    bank 1 diagnosis evaluation tick (19:0)
+0x080    DIAG_WEIGHT         RW    suspicion weight (3:0), reset 1
+0x084    DIAG_DECAY          RW    suspicion decay (3:0), reset 1
+0x088    DIAG_THRESHOLD      RW    naming threshold (7:0), reset 4
+0x08C    DIAG_MARGIN         RW    naming margin (7:0), reset 2
+0x090    DIAG_RECORDS        CW    failure records taken by diagnosis (31:0)
+0x094    DIAG_NAMED          RO    last named resource: valid (31), class (10:8),
+                                   resource (6:0)
+0x098    DIAG_GROUP          RO    last ambiguity group: valid (31), count (25:24),
+                                   ids (6:0, 14:8, 22:16)
+0x09C    DIAG_SUSP_SEL       RW    resource shown in DIAG_SUSP (6:0)
+0x0A0    DIAG_SUSP           RO    suspicion of the selected resource (7:0)
+0x0A4    FENCE_SET           WO    resource to fence (6:0)
+0x0A8    FENCE_CLEAR         WO    resource whose fence is cleared (6:0)
+0x0B0    FENCED0             RO    fence vector bits 31:0, bit ``r`` for resource ``r``
+0x0B4    FENCED1             RO    fence vector bits 63:32
+0x0B8    FENCED2             RO    fence vector bits 79:64
+0x0C0    CONTEXT             RO    the manager's latched context (7:0), the network's
+                                   mode (10:8)
+0x0C4    PWR_TIMEOUT         RW    power handshake timeout in cycles (15:0), reset 256
+0x0C8    SCRUB_CTRL          RW    ENABLE (0), INTERVAL in ticks (31:16)
+0x0CC    SCRUB_CORRECTED     CW    words corrected by scrub reads (15:0)
+0x0D0    SCRUB_FATAL         CW    uncorrectable words found by scrub reads (15:0)
+0x0D4    SCRUB_LAST          RO    last uncorrectable word: valid (31), tile (19:16),
+                                   RAM (12, 1 for a window), bank (10), index (9:0)
+0x400    FAULT_COUNT[80]     CW    resource ``r`` at ``0x400 + 4 r``: evaluations at
+                                   which diagnosis charged it (15:0)
+0x600    FAULT_EVENT[80]     RW    resource ``r`` at ``0x600 + 4 r``: its fault event
+                                   code (7:0), reset 0
 =======  ==================  ====  =========================================================
+
+A CW register is a saturating counter. A write of any value clears it, and an
+event on the tick of the clear counts as the first one after it. RW registers
+reset to zero unless the table gives another value, and GUARD_LIMIT and
+BE_STALL_LIMIT reset to ``guard_cut_cycles`` and ``be_stall_limit``.
 
 The cycle, tick and time registers show the lowest-numbered tile whose time
 is valid, as of the tick on which the read completes. EPOCH is the time
@@ -713,9 +826,96 @@ with PSLVERR. The two staged words of SCHED_ENTRY are shared by every tile
 and entry, and a write at +C ends with PSLVERR. A bank becomes loaded on an
 error-free entry or window write; GUARD_ROOT and BE_ROUTE writes do not load
 it. Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
-BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write. A counter
-event on the tick of a clear counts as one. Tile ``t``'s window starts at ``0x0010_0000 + 0x1_0000 t`` and
-addresses bank SCHED_BANK_SEL:
+BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write.
+PWR_TIMEOUT reaches the power controllers, and the diagnosis settings and
+EVAL_TICK reach diagnosis, on the tick after the write completes.
+
+EVAL_TICK0 and EVAL_TICK1 follow the write rules of CYCLE_LEN0 and
+CYCLE_LEN1: a write to the register of the active bank, or of the target of a
+pending commit, ends with PSLVERR and changes nothing. Diagnosis evaluates at
+the evaluation tick of the bank the network runs.
+
+A FENCE_SET or FENCE_CLEAR write names a resource in bits 6:0, and bits above
+are ignored. A resource id above 79 ends with PSLVERR. An accepted write
+reaches recovery as a one-tick request on the tick after it completes, and
+recovery decides whether the fence is applied (Diagnosis and recovery).
+FENCED shows recovery's fence vector. DIAG_NAMED and DIAG_GROUP hold the last
+name and the last ambiguity group that diagnosis reported since the NoC reset,
+and valid is zero before the first. The class of a name is its monitor result
+code (1 to 4). In a group of two the third id reads zero. DIAG_SUSP shows the
+suspicion counter of the resource in DIAG_SUSP_SEL as of the tick before the
+read, and zero for a selection above 79. FAULT_EVENT ``r`` is the code that
+recovery raises into the context while resource ``r`` is fenced.
+
+Fault log
+~~~~~~~~~
+
+The fault log holds up to 16 entries from recovery, at most one new entry per
+tick. A read of FAULT_LOG returns the oldest entry and removes it. A read of
+an empty log returns zero and removes nothing. An entry that arrives while the
+log is full is dropped and counted in FAULT_LOG_COUNT bits 23:16, which stop
+at 255 and clear on a write of FAULT_LOG_COUNT. A read and a new entry on one
+tick both take effect: the read returns the entry that was oldest before that
+tick, so a full log keeps the new entry, and a read of an empty log returns
+zero while the new entry stays. The entry's class is the monitor result of a
+named resource (1 omission, 2 corruption, 3 delay, 4 misroute), 5 for each
+member of a new ambiguity group, 6 for a fence refused to keep a manager
+attachment and 7 for a manual fence. Its cycle field holds bits 20:0 of the
+cycle count when the entry was made.
+
+Block interrupts
+~~~~~~~~~~~~~~~~
+
+===  ===============  ==========================================================
+bit  name             set by
+===  ===============  ==========================================================
+0    COMMIT_DONE      a start or commit completed on every tile
+1    COMMIT_REFUSED   a refused COMMIT_AT_CYCLE write
+2    FAULT_LOG        the fault log is not empty (a level)
+3    AMBIGUOUS        recovery logged a new ambiguity group
+4    TT_STOPPED       a tile's TILE_STATUS bit 7 rose
+5    CUT_OFF          a tile's TILE_STATUS bit 8 rose
+6    FENCED           recovery applied a fence
+7    FENCE_REFUSED    recovery refused a fence
+8    SCRUB_FATAL      a scrub read found an uncorrectable word
+9    POWER            a tile's power controller counted a denial or a timeout
+10   MON_OVERRUN      a tile's monitor overran
+11   DECISION_LOST    a tile had no usable decision for a cycle
+12   FAULT_LOG_LOST   a fault log entry was dropped
+===  ===============  ==========================================================
+
+Every bit except FAULT_LOG is sticky until written with one, and an event on
+the tick of that write leaves the bit set. FAULT_LOG follows the log and
+ignores writes. ``irq_noc`` is high while any bit is set in both IRQ_STATUS
+and IRQ_ENABLE.
+
+Memory scrub
+~~~~~~~~~~~~
+
+While SCRUB_CTRL.ENABLE is set, the scrub reads every schedule entry and every
+guard window of both banks of every tile over the config bus, one word per
+read, in this order: entries 0 to 1023 of bank 0, entries of bank 1, windows
+0 to 1023 of bank 0, windows of bank 1, tile by tile from tile 0, and then
+from the start again. A read starts at least INTERVAL ticks after the previous
+one (at least one tick) and only once the previous one has been answered.
+APB goes first: a scrub read does not start while an APB config access is
+waiting, and an APB config access that finds a scrub read outstanding waits
+for its answer. Clearing ENABLE stops the walk after the outstanding read, and
+setting it again continues with the next word. A NoC reset starts the walk
+again at entry 0 of tile 0.
+
+Every read corrects a single-bit error in the RAM, as described under SECDED.
+A scrub read that finds one counts it in SCRUB_CORRECTED, and the tile's
+ECC_CORRECTED counts it too. A scrub read of an uncorrectable word counts in
+SCRUB_FATAL, records the word in SCRUB_LAST and sets IRQ_STATUS.SCRUB_FATAL.
+A scrub write-back is dropped if APB wrote the same entry or window after the
+scrub read it, so the APB write is never overwritten.
+
+Tile windows
+~~~~~~~~~~~~
+
+Tile ``t``'s window starts at ``0x0010_0000 + 0x1_0000 t`` and addresses bank
+SCHED_BANK_SEL:
 
 ================  =================  ====================================================
 offset            name               contents
@@ -729,17 +929,25 @@ offset            name               contents
 0x5100            TILE_STAT          TILE_STATUS bits as on the AXI side
 0x5104            GUARD_VIOLATIONS   count of blocked TT flits
 0x5108            BE_DROPS           count of BE flits dropped at this tile's router
-                                     and ejector
+                                     and ejector, every flit counted
 0x510C            COLLISIONS         count of TT collisions at this tile's router
 0x5110            ECC_CORRECTED      count of corrected entries and windows
+0x5114            MON_FAILS          count of failure results of the tile's monitor
+0x5118            MON_OVERRUNS       count of monitor overruns
+0x511C            PWR_DENIES         count of denied quiesce requests
+0x5120            PWR_TIMEOUTS       count of power handshake phases that timed out
+0x5124            DECISIONS_LOST     count of cycles without a usable decision
+0x5128            PWR_STATE          bit 0: the tile's Q-channel is stopped, RO
 ================  =================  ====================================================
 
 A read of an entry returns the corrected data. Both entry and window accesses
 wait (PREADY low) while the walkers use the RAM. BE routes are not banked. A
 BE_ROUTE write is refused with PSLVERR if the route leaves the mesh, has more
 than twelve hops, breaks west-first or does not end at tile ``d``; the entry
-for the tile's own id accepts only zero. Counters saturate and clear on a
-write of any value.
+for the tile's own id accepts only zero. The counters from GUARD_VIOLATIONS to
+DECISIONS_LOST are 16 bits wide, saturate and clear on a write of any value,
+and an event on the tick of a clear counts as one. TILE_STAT and PWR_STATE are
+read-only.
 
 Ordering where requests meet
 ----------------------------

@@ -20,9 +20,27 @@ rtl/sched/ppn_sched.sv
 rtl/guard/ppn_guard_walk.sv
 rtl/guard/ppn_guard.sv
 rtl/time/ppn_time.sv
+rtl/regs/ppn_regs_pkg.sv
 rtl/regs/ppn_regs_route_check.sv
 rtl/regs/ppn_regs_commit.sv
 rtl/regs/ppn_regs_counters.sv
+rtl/regs/ppn_regs_fault_log.sv
+rtl/regs/ppn_regs_mgr.sv
+rtl/regs/ppn_regs_scrub.sv
 rtl/regs/ppn_regs.sv
+rtl/mon/ppn_mon_pkg.sv
+rtl/mon/ppn_mon_walk.sv
+rtl/mon/ppn_mon_table.sv
+rtl/mon/ppn_mon_report.sv
+rtl/mon/ppn_mon.sv
+rtl/agree/ppn_agree_agent.sv
+rtl/agree/ppn_agree_mgr.sv
+rtl/diag/ppn_diag_pkg.sv
+rtl/diag/ppn_diag_intake.sv
+rtl/diag/ppn_diag_count.sv
+rtl/diag/ppn_diag_eval.sv
+rtl/diag/ppn_diag.sv
+rtl/recover/ppn_recover.sv
+rtl/pwr/ppn_pwr.sv
 rtl/top/ppn_tile.sv
 rtl/top/ppn_top.sv

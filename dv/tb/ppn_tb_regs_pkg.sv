@@ -27,6 +27,8 @@ package ppn_tb_regs_pkg;
   localparam logic [31:0] RegBeStallLimit = 32'h060;
   localparam logic [31:0] RegEpochLo = 32'h064;
   localparam logic [31:0] RegEpochHi = 32'h068;
+  localparam logic [31:0] RegEvalTick0Load = 32'h070;
+  localparam logic [31:0] RegEvalTick1Load = 32'h074;
   localparam logic [31:0] RegDiagWeight = 32'h080;
   localparam logic [31:0] RegDiagDecay = 32'h084;
   localparam logic [31:0] RegDiagThreshold = 32'h088;

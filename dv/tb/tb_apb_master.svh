@@ -117,6 +117,7 @@ class tb_apb_master;
       for (int dst = 0; dst < NumTiles; dst++) write_ok(be_route_reg(tile, dst), ppn_model_be_route(tile, dst));
     end
     write_ok(bank[0] ? RegCycleLen1 : RegCycleLen0, image.cycle_len);
+    if (ppn_model_eval_tick() >= 0) write_ok(bank[0] ? RegEvalTick1Load : RegEvalTick0Load, ppn_model_eval_tick());
   endtask
 
   task automatic poll(input logic [31:0] addr, input logic [31:0] mask, input logic [31:0] value, input int timeout,

@@ -26,8 +26,24 @@ module ppn_tile
   output ppn_cfg_rsp_t         cfg_rsp_o,
   output ppn_tile_stat_t       stat_o,
   output ppn_time_t            time_o,
-  output logic                 time_valid_o
+  output logic                 time_valid_o,
+  // manager attachment: reports in, decisions out
+  output ppn_msg_rx_t          report_o,
+  output logic                 decision_slot_o,
+  input  logic [DataW-1:0]     decision_word_i,
+  input  ppn_msg_rx_t          decision_local_i,
+  // power
+  input  logic [15:0]          pwr_timeout_i,
+  output logic                 qreqn_o,
+  input  logic                 qacceptn_i,
+  input  logic                 qdeny_i,
+  input  logic                 qactive_i,
+  output logic                 perf_req_o,
+  output logic [3:0]           perf_level_o,
+  input  logic                 perf_ack_i
 );
+
+  localparam bit IsAttachment = TileId == Cfg.mgr_tile_a || TileId == Cfg.mgr_tile_b;
 
   // internal links
   ppn_flit_t ni_flit;
@@ -68,6 +84,35 @@ module ppn_tile
   logic route_error;
   logic [CtxW-1:0] events;
   logic [15:0] tile_status;
+  ppn_arrival_head_t arrival_head;
+  ppn_arrival_end_t arrival_end;
+  logic [2:0] rx_class;
+  logic timed_ok;
+  ppn_payload_t report_payload;
+  ppn_msg_rx_t report_local;
+  ppn_msg_rx_t report_rx;
+  ppn_msg_rx_t decision_rx;
+  logic mon_fail;
+  logic mon_overrun;
+  logic rx_req;
+  logic [BankAddrW-1:0] rx_addr;
+  logic rx_gnt;
+  logic rx_rsp_valid;
+  logic [EntryW-1:0] rx_rsp_data;
+  logic rx_rsp_fatal;
+  logic [CtxW-1:0] decision_context;
+  logic decision_ok;
+  logic decision_heard;
+  logic [ModeW-1:0] decision_mode;
+  logic decision_lost;
+  logic branch_now;
+  logic [TickW-1:0] branch_instant;
+  logic mode_agreed;
+  logic tile_idle;
+  logic quiescent;
+  logic pwr_deny;
+  logic pwr_timeout;
+  logic [3:0] pwr_state;
   ppn_cfg_rsp_t ni_cfg_rsp;
   ppn_cfg_rsp_t sched_cfg_rsp;
   ppn_cfg_rsp_t guard_cfg_rsp;
@@ -103,6 +148,7 @@ module ppn_tile
   ppn_ni #(
     .Cfg(Cfg),
     .TileId(TileId),
+    .CollectReports(IsAttachment),
     .axi_req_t(axi_req_t),
     .axi_rsp_t(axi_rsp_t)
   ) u_ni (
@@ -121,13 +167,21 @@ module ppn_tile
     .in_flit_i(in_flit_i[PortLocal]),
     .in_credit_o(ni_credit),
     .sync_rx_o(sync_rx),
+    .arrival_head_o(arrival_head),
+    .arrival_end_o(arrival_end),
+    .rx_class_i(rx_class),
+    .report_i(report_payload),
+    .decision_word_i,
+    .report_rx_o(report_rx),
+    .decision_rx_o(decision_rx),
     .cfg_req_i,
     .cfg_rsp_o(ni_cfg_rsp),
     .tile_status_i(tile_status),
     .events_o(events),
     .be_drop_o(ni_be_drop),
     .tt_enable_i(running && !tt_stopped && !fail_silent),
-    .be_stall_limit_i(ctl_i.be_stall_limit)
+    .be_stall_limit_i(ctl_i.be_stall_limit),
+    .tile_idle_o(tile_idle)
   );
 
   ppn_guard #(
@@ -165,8 +219,7 @@ module ppn_tile
     .ctl_i,
     .cycle_last_i(cycle_last),
     .sync_rx_i(sync_rx),
-    // the monitor reports timed arrivals; until it is built no other arrival vouches for local time
-    .timed_ok_i(1'b0),
+    .timed_ok_i(timed_ok),
     .sync_cmd_o(sync_cmd),
     .time_o(time_base),
     .time_valid_o(time_valid),
@@ -182,12 +235,23 @@ module ppn_tile
     .rst_ni,
     .ctl_i,
     .time_i(time_base),
-    // agreement is not built yet: context zero, decisions always heard
-    .context_i('0),
-    .decision_ok_i(1'b1),
+    .context_i(decision_context),
+    .decision_ok_i(decision_ok),
+    .decision_heard_i(decision_heard),
+    .decision_mode_i(decision_mode),
+    .branch_now_o(branch_now),
+    .branch_instant_o(branch_instant),
+    .mode_agreed_o(mode_agreed),
     .cfg_req_i,
     .cfg_rsp_o(sched_cfg_rsp),
+    .rx_req_i(rx_req),
+    .rx_addr_i(rx_addr),
+    .rx_gnt_o(rx_gnt),
+    .rx_rsp_valid_o(rx_rsp_valid),
+    .rx_rsp_data_o(rx_rsp_data),
+    .rx_rsp_fatal_o(rx_rsp_fatal),
     .inj_cmd_o(inj_cmd),
+    .decision_slot_o,
     .cycle_last_o(cycle_last),
     .running_o(running),
     .bank_o(bank),
@@ -201,6 +265,102 @@ module ppn_tile
     .power_op_o(power_op),
     .power_level_o(power_level)
   );
+
+  ppn_mon #(
+    .Cfg(Cfg),
+    .TileId(TileId)
+  ) u_mon (
+    .clk_i,
+    .rst_ni,
+    .time_i(time_base),
+    .running_i(running),
+    .bank_i(bank),
+    .mode_i(mode),
+    .tt_stopped_i(tt_stopped),
+    .inj_cmd_i(inj_cmd),
+    .events_i(events),
+    .rx_req_o(rx_req),
+    .rx_addr_o(rx_addr),
+    .rx_gnt_i(rx_gnt),
+    .rx_rsp_valid_i(rx_rsp_valid),
+    .rx_rsp_data_i(rx_rsp_data),
+    .rx_rsp_fatal_i(rx_rsp_fatal),
+    .arrival_head_i(arrival_head),
+    .arrival_end_i(arrival_end),
+    .sync_mismatch_i(sync_mismatch),
+    .rx_class_o(rx_class),
+    .timed_ok_o(timed_ok),
+    .report_o(report_payload),
+    .report_local_o(report_local),
+    .fail_o(mon_fail),
+    .overrun_o(mon_overrun)
+  );
+
+  ppn_agree_agent #(
+    .Cfg(Cfg),
+    .TileId(TileId)
+  ) u_agent (
+    .clk_i,
+    .rst_ni,
+    .time_i(time_base),
+    .running_i(running),
+    .mode_i(mode),
+    .tt_stopped_i(tt_stopped),
+    .branch_now_i(branch_now),
+    .branch_instant_i(branch_instant),
+    .mode_agreed_i(mode_agreed),
+    .decision_rx_i(decision_rx),
+    .decision_local_i,
+    .context_o(decision_context),
+    .decision_ok_o(decision_ok),
+    .decision_heard_o(decision_heard),
+    .decision_mode_o(decision_mode),
+    .decision_lost_o(decision_lost)
+  );
+
+  ppn_pwr #(
+    .Cfg(Cfg),
+    .TileId(TileId)
+  ) u_pwr (
+    .clk_i,
+    .rst_ni,
+    .power_valid_i(power_valid),
+    .power_op_i(power_op),
+    .power_level_i(power_level),
+    .tile_idle_i(tile_idle),
+    .timeout_i(pwr_timeout_i),
+    .qreqn_o,
+    .qacceptn_i,
+    .qdeny_i,
+    .qactive_i,
+    .perf_req_o,
+    .perf_level_o,
+    .perf_ack_i,
+    .quiescent_o(quiescent),
+    .deny_o(pwr_deny),
+    .timeout_o(pwr_timeout),
+    .state_o(pwr_state)
+  );
+
+  // reports for the manager: a network copy goes straight on, the tile's own report waits for a free tick
+  ppn_msg_rx_t local_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_held_q <= '0;
+    end else if (report_local.valid) begin
+      local_held_q <= report_local;
+    end else if (!report_rx.valid) begin
+      local_held_q.valid <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    report_o = '0;
+    if (IsAttachment) begin
+      report_o = report_rx.valid ? report_rx : local_held_q;
+    end
+  end
 
   // tile status
   assign tile_status = {
@@ -232,14 +392,19 @@ module ppn_tile
     stat_o.be_drop = router_be_drops != '0 || ni_be_drop;
     stat_o.be_drops = router_be_drops + DropCountW'(ni_be_drop);
     stat_o.route_error = route_error;
+    stat_o.mon_fail = mon_fail;
+    stat_o.mon_overrun = mon_overrun;
+    stat_o.decision_lost = decision_lost;
+    stat_o.pwr_deny = pwr_deny;
+    stat_o.pwr_timeout = pwr_timeout;
+    stat_o.quiescent = quiescent;
   end
 
   assign cfg_rsp_o = ni_cfg_rsp | sched_cfg_rsp | guard_cfg_rsp;
   assign time_o = time_base;
   assign time_valid_o = time_valid;
 
-  // consumers not built yet: agreement (events), monitor (sync mismatch), power controller
   logic unused_outputs;
-  assign unused_outputs = ^{events, sync_mismatch, power_valid, power_op, power_level};
+  assign unused_outputs = ^{pwr_state, IsAttachment ? 1'b0 : ^report_local};
 
 endmodule
