@@ -7,16 +7,21 @@ link cycles the schedule leaves free. Each tile port has its own AXI4 clock.
 Firmware loads and switches schedules through one APB4 port.
 
 ```
-                 APB4 (clk_noc)                     tile AXI4 ports (aclk[t])
+                 APB4 (clk_noc)                     tile AXI4 ports (aclk[t]), Q-channel, perf level
                       |                                  |
                  +----------+   config bus, control   +--------------------------------+
                  | ppn_regs |------------------------>| ppn_tile x16                   |
                  +----------+                         |  ppn_ni: AXI4 slave, async     |
-                                                      |    FIFOs, TX/RX buffers, BE    |
-                                                      |    queues, injector, ejector   |
-                                                      |  ppn_sched: banks, walker      |
-                                                      |  ppn_time: global time, sync   |
-                                                      |  ppn_guard: windows, cut-off   |
+                   ^      |  settings, event table     |    FIFOs, TX/RX buffers, BE    |
+                   |      v                            |    queues, injector, ejector   |
+   +---------------------------------+   reports      |  ppn_sched: banks, walker,     |
+   | manager (attached at tiles 5/10)|<---------------|    branch chain                |
+   |  ppn_diag: suspicion, naming    |   decisions    |  ppn_mon: expectations, fault  |
+   |  ppn_recover: fences, fault     |--------------->|    classes, tile report        |
+   |    field, fault log             |   fences       |  ppn_agree agent: decision in  |
+   |  ppn_agree manager: context,    |--------------->|  ppn_time: global time, sync   |
+   |    decision word                |                |  ppn_guard: windows, cut-off   |
+   +---------------------------------+                |  ppn_pwr: Q-channel, perf level|
                                                       |  ppn_router: 5 ports, TT 2-cycle|
                                                       |    path, BE 2 VCs x 4 flits    |
                                                       +--------------------------------+
@@ -45,8 +50,26 @@ Firmware loads and switches schedules through one APB4 port.
   and rechecked every cycle.
 - Tile side: AXI4 slave with INCR, FIXED and WRAP bursts behind asynchronous
   FIFOs; TX buffers published whole, RX buffers read atomically.
+- Receive monitor in every tile: each expected message gets one result (good,
+  omission, corruption, delay, misroute), every unexpected arrival one
+  misroute, and good arrivals vouch for local time.
+- Tile reports twice per cycle over disjoint routes to two manager
+  attachments; diagnosis by suspicion counters charged along failed paths and
+  cleared by good ones, naming one resource or an ambiguity group of up to
+  three; recovery fences the named resource and raises its fault event into
+  the context, so a detour mode runs from the next boundary.
+- Agreement: events from every tile reach the manager, which sends the
+  decision twice; a tile that misses it stops TT and rejoins in the
+  decision's mode.
+- Per-tile AMBA LPI Q-channel controller and a four-phase performance-level
+  handshake, driven by POWER schedule entries.
+- APB4 registers with fault log FIFO, per-resource fault counters,
+  interrupts for every source and background scrub of the schedule and window
+  RAMs.
 - C reference model over DPI that compiles schedule text into bank and window
-  images and enforces the schedule rules.
+  images, enforces the schedule rules, simulates TT flits hop by hop under a
+  fault, and predicts monitor results, reports, localization and the mode
+  sequence.
 
 The specification of ports and registers is [doc/interface.rst](doc/interface.rst).
 The register header for software is [sw/ppn_regs.h](sw/ppn_regs.h).
@@ -81,38 +104,37 @@ run yet, so no clock, area or power figure is claimed.
 
 ## Known issues
 
-- Not built yet: agreement (ppn_agree), monitor (ppn_mon), diagnosis
-  (ppn_diag), recovery (ppn_recover) and power (ppn_pwr). Events do not
-  switch modes, faults are neither classified nor localized nor fenced, and
-  the tests mode_switch and fault_sweep do not exist yet. The Q-channel and
-  performance-level outputs sit at their idle values and their inputs are
-  ignored.
-- commit_switch fails: a commit that meets a mode switch needs agreement.
-- Until the monitor exists, no other arrival vouches for local time, so one
-  mismatching sync makes a tile fail-silent.
-- The NI sends zero payloads for probe, report and decision messages, and it
-  drops arrivals on those ports. The class code in RX status is always zero.
-- After a cycle without a branch decision (bad branch root, late branch
-  instant) the next cycle's power entries are not handed on. tb_sched reports
-  this as a known line.
-- A tile that missed a decision rejoins by its own branch chain; the Murphi
-  model shows it must use the decision's mode (doc/agreement_model.rst, F4).
-  This waits for the agreement unit.
+- The top-level tests of the new units are not in the suite yet: fault_sweep
+  (the customer's fault sweep), mode_switch, the directed agreement tests of
+  the Murphi findings F1 to F7, the detour, lost-decision and transient
+  tests, the power tests with a clock-controller model, the scrub test and
+  the firmware sequence with FAULT_LOG. They are being written against the
+  specification and were not run against the integrated design, so no fault
+  sweep or mode-switch figure is claimed. The monitor, agreement, diagnosis,
+  recovery, power and register units pass their own unit tests, and the
+  existing top-level tests pass with them wired in.
+- Model finding: a tile that loses both decision copies stops TT for a cycle,
+  all its messages are then omitted, and under the default diagnosis settings
+  the healthy tile is named and fenced.
+- A misrouted arrival that falls inside another expectation's head window
+  takes that expectation, and its record charges a path the message never
+  used (seen in the model, no wrong name in its sweep).
+- The NI publishes an RX message on its own CRC and destination checks, so a
+  message with a wrong mode tag (classified misroute) is published; the
+  specification publishes only good or delayed messages.
+- The scrub counts a correction from the scrubbed tile's ECC pulse on the
+  tick of its config acknowledge, so a walker correction in that tile on the
+  same tick is counted too.
+- After a NoC reset the power controller drives qreqn high at once, whatever
+  state the Q-channel handshake was in; the tile's clock controller must be
+  reset with the NoC.
 - `make formal` is not in CI yet. Its guardian cut-off proofs pass (bmc of 20
   steps with the real window RAM, and an unbounded pdr proof with the RAM's
   read data left free). The 2x2 router mesh proofs of credit safety and no
   collision are unfinished: bmc found no counterexample in 8 steps, and pdr
   did not converge within 25 minutes. The wrappers' concurrent SVA copies have
   not been run in Verilator.
-- Coverage, synthesis and layout have not been run. The RAM wrappers and the
-  clock gate are behavioural models with no macro or cell mapping yet.
-- Mutants: 19 of the 30 are drawn, for the units built so far. All are killed
-  except two waived as equivalent (dv/mutants/waivers.tsv).
-- A BE worm whose output VC has lost all four credits stays blocked until
-  that output is fenced.
-- BE_DROPS can undercount: a router drop and an ejector drop in one cycle, or
-  drops at several router inputs in one cycle, count once, because the tile
-  status carries one drop bit.
+- Coverage has not been run, and layout (`make pnr`) does not exist yet.
 - The ejector's stall-limit drop mode is exercised only in the NI's unit test;
   the top-level BE load never fills a receive queue for that long.
 - The top-level AXI agent keeps one write and one read outstanding per tile,
