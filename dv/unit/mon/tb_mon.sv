@@ -1340,6 +1340,47 @@ module tb_mon;
       step();
     end
 
+    // a resync raises running in mid-cycle: nothing is checked before the next boundary
+    run = 1'b0;
+    sched_running = 1'b0;
+    tt_stopped = 1'b0;
+    repeat (5) begin
+      step();
+    end
+    cmd_at.delete();
+    head_at.delete();
+    end_at.delete();
+    mismatch_at.delete();
+    begin
+      ppn_arrival_head_t hd;
+      ppn_arrival_end_t  en;
+      hd = '0;
+      hd.valid = 1'b1;
+      hd.head.src = 4'(random_src());
+      hd.head.dst = 4'(TileId);
+      hd.head.port = 5'd3;
+      hd.head.words = 4'd1;
+      head_at[abs_tick+4] = hd;
+      en = '{valid: 1'b1, crc_ok: 1'b1, dst_ok: 1'b1};
+      end_at[abs_tick+10] = en;
+    end
+    tick = 7;
+    cycle = 5;
+    cycle_base = abs_tick + 64;
+    run = 1'b1;
+    sched_running = 1'b1;
+    repeat (30) begin
+      step();
+      if (fail_pulse || timed_ok || overrun) begin
+        fail("the monitor acted on an arrival after a mid-cycle resync, before its first boundary");
+      end
+    end
+    run = 1'b0;
+    sched_running = 1'b0;
+    repeat (3) begin
+      step();
+    end
+
     // every case must have happened
     if (overruns_seen != overruns_expected) begin
       fail($sformatf("%0d monitor overruns, expected %0d", overruns_seen, overruns_expected));
