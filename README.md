@@ -135,6 +135,15 @@ run yet, so no clock, area or power figure is claimed.
   did not converge within 25 minutes. The wrappers' concurrent SVA copies have
   not been run in Verilator.
 - Coverage has not been run, and layout (`make pnr`) does not exist yet.
+- Synthesis (`make synth`, syn/) is being brought up and is not in this
+  tree yet; no cell count, area or slack is claimed.
+- Mutants: 29 rows. M29 of the recovery unit left the table because its line
+  is gone, so one recovery mutant remains to be drawn. Before this landing
+  the rows of the monitor, agreement, recovery and power units were run and
+  killed (M22 by the mid-cycle resync case added to tb_mon); the diagnosis
+  rows and the moved scheduler rows had not finished when it was made.
+- The CI time was not measured on this tree; it runs six more unit tests and
+  ten more mutants than the last measured run (about 14 minutes on 8 cores).
 - The ejector's stall-limit drop mode is exercised only in the NI's unit test;
   the top-level BE load never fills a receive queue for that long.
 - The top-level AXI agent keeps one write and one read outstanding per tile,
