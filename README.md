@@ -113,6 +113,10 @@ run yet, so no clock, area or power figure is claimed.
   sweep or mode-switch figure is claimed. The monitor, agreement, diagnosis,
   recovery, power and register units pass their own unit tests, and the
   existing top-level tests pass with them wired in.
+- commit_switch (a commit meeting a mode switch) failed on the integrated
+  design: the image load wrote no evaluation tick, so diagnosis took no
+  report and the event never reached the context. The load now writes
+  EVAL_TICK; the test has not been rerun since.
 - Model finding: a tile that loses both decision copies stops TT for a cycle,
   all its messages are then omitted, and under the default diagnosis settings
   the healthy tile is named and fenced.
