@@ -87,7 +87,8 @@ module tb_diag;
       .susp_o         (susp)
   );
 
-  // testbench state
+  // testbench state; random indices are drawn into a variable first, because verilator 5.052
+  // draws $urandom again for each use of an index expression
   int unsigned seed;
   longint unsigned period;
   longint unsigned checks;
@@ -256,6 +257,7 @@ module tb_diag;
     int unsigned dirs[$];
     int unsigned nx;
     int unsigned ny;
+    int unsigned pick;
     route = '0;
     x = src % MeshX;
     y = src / MeshX;
@@ -263,20 +265,21 @@ module tb_diag;
     for (int d = 0; d < 4; d++) begin
       if (on_mesh_step(x, y, d, nx, ny)) dirs.push_back(d);
     end
-    heading = dirs[$urandom%dirs.size()];
+    pick = $urandom % dirs.size();
+    heading = dirs[pick];
     route[1:0] = 2'(heading);
     void'(on_mesh_step(x, y, heading, x, y));
     hops = 1;
     while (hops < want) begin
       int unsigned turns[$];
-      int unsigned pick;
       for (int t = 0; t < 3; t++) begin
         int unsigned h;
         h = (t == 0) ? heading : (t == 1) ? (heading + 3) % 4 : (heading + 1) % 4;
         if (on_mesh_step(x, y, h, nx, ny)) turns.push_back(t);
       end
       if (turns.size() == 0) break;
-      pick = turns[$urandom%turns.size()];
+      pick = $urandom % turns.size();
+      pick = turns[pick];
       route[2*hops+:2] = 2'(pick);
       if (pick == 1) heading = (heading + 3) % 4;
       if (pick == 2) heading = (heading + 1) % 4;
@@ -303,11 +306,8 @@ module tb_diag;
       src = (src_fixed >= 0) ? src_fixed : $urandom % Tiles;
       route = random_route(src);
       path = path_end(src, route, last);
-      fits = end_tile < 0 || int'(last) == end_tile;
-      // bit by bit: the 80-bit mask compare came out wrong in this function under verilator 5.052
-      for (int r = 0; r < NumRes; r++) begin
-        if ((want[r] && !path[r]) || (avoid[r] && path[r])) fits = 1'b0;
-      end
+      fits = (end_tile < 0 || int'(last) == end_tile) && (path & want) == want
+          && (path & avoid) == NoRes;
       if (fits) begin
         rec = {route, 4'(src), 2'(cls)};
         found = 1'b1;
@@ -667,9 +667,11 @@ module tb_diag;
     end
     for (int i = 0; i < failures; i++) begin
       bit [29:0] rec;
+      int unsigned t;
       rec = record_through((record_want != NoRes) ? record_want : suspects, NoRes, cls, src_fixed,
                            end_tile);
-      add_record(reps[$urandom%Tiles], rec);
+      t = $urandom % Tiles;
+      add_record(reps[t], rec);
     end
     plan_reports(reps, first + $urandom % 5, 1'b0);
     run_cycle(len);
@@ -736,11 +738,13 @@ module tb_diag;
   // directed: a one-message transient stays below the threshold and decays
   task automatic test_transient();
     int unsigned names_before;
+    int unsigned pick;
     resvec_t suspects;
     phase = "transient";
     names_before = names_seen;
     suspects = '0;
-    suspects[32+$urandom%48] = 1'b1;
+    pick = 32 + $urandom % 48;
+    suspects[pick] = 1'b1;
     fault_cycle(300, suspects, 1, 2, -1);
     expect_quiet(6, 300);
     if (names_seen != names_before) fail("transient named");
@@ -928,6 +932,8 @@ module tb_diag;
     int unsigned episode_left;
     int unsigned failures;
     int unsigned cls;
+    int unsigned pick;
+    int unsigned pick2;
     int src_fixed;
     episode_left = 0;
     suspects = '0;
@@ -964,17 +970,19 @@ module tb_diag;
         episode_left = 1 + $urandom % 8;
         failures = 1 + $urandom % 5;
         cls = $urandom % 4;
+        pick = 32 + $urandom % 48;
+        pick2 = 32 + $urandom % 48;
         case (kind)
           0: suspects = '0;
-          1: suspects[32+$urandom%48] = 1'b1;
-          2: suspects[16+$urandom%16] = 1'b1;
+          1: suspects[pick] = 1'b1;
+          2: suspects[16+pick%16] = 1'b1;
           3: begin
             src_fixed = $urandom % Tiles;
             suspects[src_fixed] = 1'b1;
           end
           default: begin
-            suspects[32+$urandom%48] = 1'b1;
-            suspects[32+$urandom%48] = 1'b1;
+            suspects[pick] = 1'b1;
+            suspects[pick2] = 1'b1;
           end
         endcase
         // a single suspect link alone, or two independent ones
@@ -996,13 +1004,16 @@ module tb_diag;
               one[r] = 1'b1;
             end
           end
-          add_record(reps[$urandom%Tiles], record_through(one, NoRes, cls, src_fixed));
+          pick = $urandom % Tiles;
+          add_record(reps[pick], record_through(one, NoRes, cls, src_fixed));
         end
       end
       // noise: unknown arrivals and stray records
       for (int i = 0; i < 3; i++) begin
-        if ($urandom % 4 == 0) add_record(reps[$urandom%Tiles], {24'd0, 4'($urandom), 2'd3});
-        if ($urandom % 6 == 0) add_record(reps[$urandom%Tiles], record_through(NoRes, NoRes, $urandom % 4, -1));
+        pick = $urandom % Tiles;
+        pick2 = $urandom % Tiles;
+        if ($urandom % 4 == 0) add_record(reps[pick], {24'd0, 4'($urandom), 2'd3});
+        if ($urandom % 6 == 0) add_record(reps[pick2], record_through(NoRes, NoRes, $urandom % 4, -1));
       end
 
       if (short_cycles) begin
@@ -1022,13 +1033,16 @@ module tb_diag;
       end else begin
         plan_reports(reps, $urandom % 8, $urandom % 8 == 0);
         if ($urandom % 3 == 0) begin
-          void'(place(reps[$urandom%Tiles], $urandom % 2, 181 + $urandom % 15, 0));
+          pick = $urandom % Tiles;
+          void'(place(reps[pick], $urandom % 2, 181 + $urandom % 15, 0));
         end
       end
 
       // manual fences come and go
-      if ($urandom % 10 == 0) fence_q[$urandom%NumRes] = 1'b1;
-      if ($urandom % 6 == 0) fence_q[$urandom%NumRes] = 1'b0;
+      pick = $urandom % NumRes;
+      pick2 = $urandom % NumRes;
+      if ($urandom % 10 == 0) fence_q[pick] = 1'b1;
+      if ($urandom % 6 == 0) fence_q[pick2] = 1'b0;
       run_cycle(len);
     end
   endtask
