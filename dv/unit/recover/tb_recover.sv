@@ -330,6 +330,15 @@ module tb_recover;
     step(name_of(61, ResultDelay), no_group, 1'b0, 1'b1, 60);
     idle(8);
     if (m_queue.size() != 0) fail("log queue not drained");
+
+    // a name of one attachment and a manual fence of the other on one tick
+    count_before = refusals;
+    step(name_of(TileA, ResultOmission), no_group, 1'b1, 1'b0, 16 + TileB);
+    idle(4);
+    if (refusals != count_before + 1 || !m_fence[TileA] || m_fence[16+TileB]) begin
+      fail("manual fence on the tick of a name");
+    end
+    manual(1'b0, TileA);
   endtask
 
   // random decisions, groups and manual writes, spaced as diagnosis and the APB port allow
