@@ -121,8 +121,11 @@ port               dir  type                    clock      meaning
 The default AXI structs carry a 4-bit ID and a 16-bit address. The
 Q-channel and performance-level pins of tile ``t`` belong to its power
 controller, which is specified in the power controller document (sections
-Q-channel, Performance level and Timeouts). Out of reset ``qreqn`` is high and
-``perf_req`` low, and each input passes a two-flop synchronizer.
+Q-channel, Performance level, Timeouts and Reset). Out of reset ``qreqn`` is
+high and ``perf_req`` low, and each input passes a two-flop synchronizer. A
+NoC reset applies these values at once, so a tile's clock controller should
+be reset with ``rst_noc_n``, and ``rst_noc_n`` must never be asserted alone
+while a tile's Q-channel is in Q_REQUEST.
 
 Links and flits
 ---------------

@@ -42,8 +42,7 @@ The four asynchronous inputs each pass a ``ppn_sync`` two-flop synchronizer.
 A change that is first sampled on rising edge ``n`` is acted upon on edge
 ``n + 2``. ``tile_idle_i`` is already synchronous. Out of reset ``qreqn_o``
 is high, ``perf_req_o`` is low and ``perf_level_o`` is zero. A NoC reset
-returns them to these values at once, whatever the state of a handshake, so
-the clock controller must be reset with the NoC or accept that.
+returns them to these values at once, whatever the state of a handshake.
 
 Q-channel
 ---------
@@ -56,7 +55,9 @@ request is accepted or denied.
 ==========  ====  =========  ============================================================
 state       code  ``qreqn``  leaves when
 ==========  ====  =========  ============================================================
-Q_RUN       0     1          a quiesce entry finds the tile idle (below): Q_REQUEST
+Q_RUN       0     1          a quiesce entry finds the tile idle (below): Q_REQUEST;
+                                 else ``qacceptn`` low: Q_EXIT; else ``qdeny`` high:
+                                 Q_CONTINUE
 Q_REQUEST   1     0          ``qacceptn`` low: Q_STOPPED; else ``qdeny`` high: Q_CONTINUE
 Q_STOPPED   2     0          a wake entry, or ``qactive`` high: Q_EXIT
 Q_EXIT      3     1          ``qacceptn`` high: Q_RUN
@@ -81,6 +82,38 @@ and starts the exit as soon as the request is accepted, and it is dropped if
 the request is denied. Wake entries in other states are ignored. ``qactive``
 is a level: while it is high in Q_STOPPED the controller leaves. Entries with
 op 3 are ignored.
+
+Reset
+-----
+
+The LPI rules let the controller leave reset with ``qreqn`` high, so the
+clock controller is released from its own reset into Q_RUN, or into Q_EXIT
+if it resets to Q_STOPPED. The clock controller should be reset with
+``rst_noc_n``. If it is not, a NoC reset raises ``qreqn`` in whatever state
+the channel is in. From Q_STOPPED this is a legal exit and the tile clock is
+requested back. From Q_DENIED it is a legal release of the denial. From
+Q_REQUEST it breaks the LPI rule that ``qreqn`` stays low until the request
+is answered, so the system must not assert ``rst_noc_n`` alone while a tile's
+channel is in Q_REQUEST. The controller cannot prevent that case, because its
+reset is asynchronous and nothing of the handshake survives it.
+
+After such a reset the controller starts in Q_RUN and follows the channel.
+Two cycles after the release it sees the synchronized ``qacceptn`` low or
+``qdeny`` high, which Q_RUN never shows otherwise, and moves to Q_EXIT or
+Q_CONTINUE. The phase is timed like any other, and quiesce entries are denied
+until the channel is back in Q_RUN. A performance handshake cut by a NoC reset
+is not resumed. The clock controller sees ``perf_req`` fall and ends the
+handshake by lowering ``perf_ack``. Note that ``perf_level`` returns to zero
+at the reset while ``perf_ack`` may still be high, which the four-phase rule
+forbids, so this is a second reason to reset the clock controller with the
+NoC. A performance entry that finds the
+synchronized ``perf_ack`` still high is held like an entry during a handshake
+and starts on the edge after ``perf_ack`` is seen low. This wait is not timed.
+
+The synchronizers reset to ``qacceptn`` high and the other inputs low, so the
+controller sees the true inputs from the third cycle after the release. No
+schedule runs that early after a NoC reset, because firmware must load and
+start a bank first.
 
 Performance level
 -----------------
@@ -139,5 +172,6 @@ every cycle, and separate checkers watch the LPI and four-phase rules.
 Directed cases cover an accept and wake, a denial, a not-idle tile and
 ``qactive`` on the quiesce instant, a late accept, ``qactive`` in Q_STOPPED, a
 wake during Q_REQUEST, a performance entry during a handshake, a disabled
-timeout and a NoC reset in the middle of both handshakes. A random phase then
-mixes all of them.
+timeout, a NoC reset in the middle of both handshakes, and NoC resets that
+leave the clock-controller model in Q_STOPPED and in the release of a denial.
+A random phase then mixes all of them.

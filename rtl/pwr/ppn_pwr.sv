@@ -138,10 +138,16 @@ module ppn_pwr
     end else begin
       wake_pend_q <= q_state_q == QRequest && (wake_pend_q || wake_cmd);
       unique case (q_state_q)
+        // a NoC reset that left the clock controller in Q_STOPPED or Q_DENIED shows up here as an
+        // exit or a continue, because qreqn is already high; wait for it like any other
         QRun: begin
           if (quiesce_cmd && q_may_request) begin
             q_state_q <= QRequest;
             qreqn_q   <= 1'b0;
+          end else if (!qacceptn_s) begin
+            q_state_q <= QExit;
+          end else if (qdeny_s) begin
+            q_state_q <= QContinue;
           end
         end
         QRequest: begin
@@ -200,8 +206,9 @@ module ppn_pwr
       pend_level_q <= '0;
     end else begin
       unique case (perf_state_q)
+        // an acknowledge still high from a handshake cut by a NoC reset must fall first
         PerfIdle: begin
-          if (perf_cmd || pend_q) begin
+          if ((perf_cmd || pend_q) && !perf_ack_s) begin
             perf_state_q <= PerfSetup;
             level_q      <= perf_cmd ? power_level_i : pend_level_q;
             pend_q       <= 1'b0;
@@ -224,7 +231,7 @@ module ppn_pwr
         end
       endcase
       // an entry during a handshake waits for its end, and the latest level wins
-      if (perf_cmd && perf_state_q != PerfIdle) begin
+      if (perf_cmd && (perf_state_q != PerfIdle || perf_ack_s)) begin
         pend_q       <= 1'b1;
         pend_level_q <= power_level_i;
       end

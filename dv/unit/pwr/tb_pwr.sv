@@ -139,6 +139,13 @@ module tb_pwr;
     prev_perf_req = 1'b0;
   endtask
 
+  // a NoC reset returns the level to zero under a handshake it cut
+  bit cut_by_reset;
+
+  always @(negedge rst_n) begin
+    if (perf_ack) cut_by_reset = 1'b1;
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       // LPI rules seen from the device
@@ -207,7 +214,8 @@ module tb_pwr;
       if (prev_perf_req && !perf_req) begin
         check(perf_ack, "perf_req fell before perf_ack");
       end
-      if (perf_req || perf_ack) begin
+      if (!perf_ack) cut_by_reset = 1'b0;
+      if ((perf_req || perf_ack) && !cut_by_reset) begin
         check(perf_level == held_level, "perf_level changed during a handshake");
       end
       prev_perf_req = perf_req;
@@ -333,7 +341,11 @@ module tb_pwr;
               || (m_q == QRequest && acceptn && denied);
       q_next = m_q;
       unique case (m_q)
-        QRun: if (quiesce && tile_idle && !active && acceptn && !denied) q_next = QRequest;
+        QRun: begin
+          if (quiesce && tile_idle && !active && acceptn && !denied) q_next = QRequest;
+          else if (!acceptn) q_next = QExit;
+          else if (denied) q_next = QContinue;
+        end
         QRequest: begin
           if (!acceptn) q_next = QStopped;
           else if (denied) q_next = QContinue;
@@ -363,7 +375,7 @@ module tb_pwr;
       perf_next = m_perf;
       unique case (m_perf)
         PerfIdle: begin
-          if (perf || m_pend) begin
+          if ((perf || m_pend) && !ack) begin
             m_level = perf ? power_level : m_pend_level;
             model_levels.push_back(m_level);
             m_pend = 0;
@@ -382,7 +394,7 @@ module tb_pwr;
         end
         default: if (!ack) perf_next = PerfIdle;
       endcase
-      if (perf && m_perf != PerfIdle) begin
+      if (perf && (m_perf != PerfIdle || ack)) begin
         m_pend = 1;
         m_pend_level = power_level;
       end
@@ -679,6 +691,83 @@ module tb_pwr;
     wait_run(40);
   endtask
 
+  // a NoC reset that leaves the device alone: stopped, then in the release of a denial
+  task automatic wait_q_state(input string what, input int limit, input int value);
+    int waited = 0;
+    while (state[2:0] != 3'(value)) begin
+      @(negedge clk);
+      waited++;
+      check(waited < limit, $sformatf("%s not seen within %0d cycles", what, limit));
+    end
+  endtask
+
+  task automatic test_reset_device_kept();
+    int unsigned timeouts;
+
+    q_delay_min = 2;
+    q_delay_max = 6;
+    entry(0, 0);
+    wait_for("quiescent before the reset", 40, quiescent, 1'b1);
+    check(dev == DevStopped && !qacceptn, "device not stopped before the reset");
+    q_delay_min = 40;
+    q_delay_max = 40;
+    timeout = 16'd20;
+    timeouts = dut_timeouts;
+    rst_n = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    // qreqn high against a stopped device is an exit, and the controller waits for it
+    wait_q_state("Q_EXIT after a reset in Q_STOPPED", 6, QExit);
+    check(qreqn === 1'b1 && !quiescent, "Q_EXIT after the reset");
+    entry(0, 0);
+    check(deny, "quiesce entry during the exit after the reset not denied");
+    wait_run(80);
+    check(dut_timeouts == timeouts + 1, "late exit after the reset not reported");
+
+    q_delay_min = 10;
+    q_delay_max = 10;
+    deny_percent = 100;
+    entry(0, 0);
+    wait_q_state("Q_CONTINUE", 40, QContinue);
+    cycles(1);
+    check(dev == DevRelease && qdeny, "device not releasing a denial before the reset");
+    deny_percent = 0;
+    dev_wait = 40;
+    rst_n = 1'b0;
+    cycles(2);
+    rst_n = 1'b1;
+    wait_q_state("Q_CONTINUE after a reset in the release of a denial", 6, QContinue);
+    check(qreqn === 1'b1, "qreqn low in Q_CONTINUE after the reset");
+    wait_run(80);
+    check(dut_timeouts == timeouts + 2, "late release after the reset not reported");
+
+    // the device finishes a handshake cut by the reset before the next request
+    timeout = 16'd256;
+    ack_delay_min = 30;
+    ack_delay_max = 30;
+    entry(2, 9);
+    while (!perf_ack) @(negedge clk);
+    rst_n = 1'b0;
+    cycles(2);
+    rst_n = 1'b1;
+    ack_delay_min = 40;
+    ack_delay_max = 40;
+    cycles(2);
+    entry(2, 5);
+    cycles(4);
+    check(!state[3] && !perf_req && perf_level === 4'd0, "handshake started over a high acknowledge");
+    while (perf_ack) @(negedge clk);
+    cycles(4);
+    check(perf_level === 4'd5, "held performance entry not started after the acknowledge fell");
+    wait_perf_idle(200);
+    check(dut_timeouts == timeouts + 2, "timeout after the cut handshake");
+    ack_delay_min = 0;
+    ack_delay_max = 20;
+    q_delay_min = 2;
+    q_delay_max = 6;
+    timeout = 16'd256;
+  endtask
+
   // everything at once, against the model
   task automatic test_random();
     int gap;
@@ -759,7 +848,8 @@ module tb_pwr;
     test_timeout_disabled();
     test_coincident_timeouts();
     test_reset();
-    $display("tb_pwr: disabled timeout and reset done");
+    test_reset_device_kept();
+    $display("tb_pwr: disabled timeout and resets done");
     test_random();
     check(model_levels.size() == acked_levels.size(), $sformatf(
           "%0d handshakes modelled, %0d acknowledged", model_levels.size(), acked_levels.size()));
