@@ -186,9 +186,11 @@ Counters and interrupts
 -----------------------
 
 Every tile status input is registered once. The nine per-tile counters take
-an amount per tick: ``be_drops`` (0 to 7) for BE_DROPS, and one for a pulse of
-``guard_event``, ``collision``, ``ecc_corrected``, ``mon_fail``,
-``mon_overrun``, ``pwr_deny``, ``pwr_timeout`` and ``decision_lost``. Each
+an amount per tick: ``be_drops`` (0 to 7) for BE_DROPS, one for each of
+``ecc_corrected_entry`` and ``ecc_corrected_window`` for ECC_CORRECTED (so two
+when both RAMs correct a word on one tick), and one for a pulse of
+``guard_event``, ``collision``, ``mon_fail``, ``mon_overrun``, ``pwr_deny``,
+``pwr_timeout`` and ``decision_lost``. Each
 counter adds its amount and stops at 0xFFFF. The amount of the tick a counter
 is cleared becomes its new value. ``be_drop`` and ``route_error`` are not
 counted. PWR_STATE reads the registered ``quiescent`` level.
@@ -239,13 +241,16 @@ acknowledge, so the two never overlap and APB wins a tie.
 A scrub read is a normal config read (``addr`` bit 11 clear), so the tile
 corrects and writes back a single-bit error on its own. The config response
 carries no flag for a corrected word, so the scrub counts a correction when
-the scrubbed tile's ``ecc_corrected``, as registered by
-``ppn_regs_counters``, is set on the tick of the acknowledge. Both
-``ppn_sched_ram`` and ``ppn_guard_walk`` raise ``ecc_corrected`` on the tick
-their config response leaves the tile, ``ppn_top`` registers the response
-once and passes ``tile_stat`` without a register, so the two meet on that
-tick. A walker correction in the tile's other RAM on exactly that tick is
-counted as the scrub's as well. ``cfg_rsp.err`` marks an uncorrectable word:
+the scrubbed tile reports one from the RAM that was read, on the tick of the
+acknowledge: ``ecc_corrected_entry`` for a schedule entry and
+``ecc_corrected_window`` for a guard window, as registered by
+``ppn_regs_counters``. ``ppn_sched_ram`` and ``ppn_guard_walk`` raise their
+pulse on the tick their config response leaves the tile, ``ppn_top``
+registers the response once and passes ``tile_stat`` without a register, so
+the two meet on that tick. Each RAM reads one word per cycle, so the pulse of
+the RAM that was read belongs to the scrub's read alone, and a walker
+correction in the tile's other RAM on that tick is not counted by the scrub.
+``cfg_rsp.err`` marks an uncorrectable word:
 the scrub counts it, loads SCRUB_LAST and pulses the SCRUB_FATAL interrupt.
 
 Assertions
@@ -291,11 +296,13 @@ checked against values the testbench drives. The EVAL_TICK write rules are
 checked while running, while a commit is pending and after it.
 
 The scrub test injects single and double errors into the tile model, which
-answers a double error with ``err`` and a single one with an ``ecc_corrected``
-pulse on the tick of its response, as the tile RAMs do. It runs one full walk
-and a few reads more, first with an interval of 37 ticks, then disabled and
-resumed, then at speed while APB reads BE routes and guard roots and other
-tiles' walkers report corrections. Every scrub read is checked against the
+answers a double error with ``err`` and a single one with a pulse of the RAM
+that was read on the tick of its response, as the tile RAMs do. It runs one
+full walk and a few reads more, first with an interval of 37 ticks, then
+disabled and resumed, then at speed while APB reads BE routes and guard roots,
+other tiles' walkers report corrections, and the scrubbed tile's walker
+reports corrections in the RAM the scrub is not reading. The test fails if no
+such correction met a scrub acknowledge. Every scrub read is checked against the
 walk order and the interval, and the counters, SCRUB_LAST and the interrupt
 against the errors met. The write-back race lives in the tile RAMs and is not
 modelled here. DIAG_RECORDS is not driven to saturation, which would take

@@ -188,7 +188,8 @@ module ppn_regs
   logic         [ MaxTiles-1:0] tiles_stopped;
   logic         [ MaxTiles-1:0] tiles_cut_off;
   logic         [ MaxTiles-1:0] tiles_fail_silent;
-  logic         [ MaxTiles-1:0] tiles_corrected;
+  logic         [ MaxTiles-1:0] entries_corrected;
+  logic         [ MaxTiles-1:0] windows_corrected;
   logic                         stopped_rise;
   logic                         cut_off_rise;
   logic                         power_event;
@@ -687,7 +688,8 @@ module ppn_regs
       .power_event_o   (power_event),
       .mon_overrun_o   (mon_overrun),
       .decision_lost_o (decision_lost),
-      .corrected_o     (tiles_corrected)
+      .entry_corrected_o (entries_corrected),
+      .window_corrected_o(windows_corrected)
   );
 
   ppn_regs_fault_log #(
@@ -746,7 +748,8 @@ module ppn_regs
       .busy_o     (scrub_busy),
       .ack_i      (cfg_rsp_i.ack),
       .err_i      (cfg_rsp_i.err),
-      .corrected_i(tiles_corrected),
+      .entry_corrected_i (entries_corrected),
+      .window_corrected_i(windows_corrected),
       .fatal_o    (scrub_fatal)
   );
 

@@ -29,8 +29,9 @@ module ppn_regs_counters
     output logic                          power_event_o,
     output logic                          mon_overrun_o,
     output logic                          decision_lost_o,
-    // ecc corrections, one tick after the tile reported them
-    output logic           [MaxTiles-1:0] corrected_o
+    // ecc corrections by RAM, one tick after the tile reported them
+    output logic           [MaxTiles-1:0] entry_corrected_o,
+    output logic           [MaxTiles-1:0] window_corrected_o
 );
 
   localparam int unsigned NumTiles = num_tiles(Cfg);
@@ -54,7 +55,8 @@ module ppn_regs_counters
         event_q[t][CountViolations]    <= AmountW'(tile_stat_i[t].guard_event);
         event_q[t][CountBeDrops]       <= tile_stat_i[t].be_drops;
         event_q[t][CountCollisions]    <= AmountW'(tile_stat_i[t].collision);
-        event_q[t][CountEccCorrected]  <= AmountW'(tile_stat_i[t].ecc_corrected);
+        event_q[t][CountEccCorrected]  <= AmountW'(tile_stat_i[t].ecc_corrected_entry)
+                                        + AmountW'(tile_stat_i[t].ecc_corrected_window);
         event_q[t][CountMonFails]      <= AmountW'(tile_stat_i[t].mon_fail);
         event_q[t][CountMonOverruns]   <= AmountW'(tile_stat_i[t].mon_overrun);
         event_q[t][CountPwrDenies]     <= AmountW'(tile_stat_i[t].pwr_deny);
@@ -114,10 +116,12 @@ module ppn_regs_counters
 
   always_comb begin
     for (int t = 0; t < MaxTiles; t++) begin
-      running_o[t]     = stat_q[t].running;
-      stopped_o[t]     = stat_q[t].tt_stopped;
-      cut_off_o[t]     = stat_q[t].cut_off;
-      fail_silent_o[t] = stat_q[t].fail_silent;
+      running_o[t]          = stat_q[t].running;
+      stopped_o[t]          = stat_q[t].tt_stopped;
+      cut_off_o[t]          = stat_q[t].cut_off;
+      fail_silent_o[t]      = stat_q[t].fail_silent;
+      entry_corrected_o[t]  = stat_q[t].ecc_corrected_entry;
+      window_corrected_o[t] = stat_q[t].ecc_corrected_window;
     end
   end
 
@@ -143,7 +147,6 @@ module ppn_regs_counters
                    || event_q[t][CountPwrTimeouts] != '0;
       mon_overrun_o = mon_overrun_o || event_q[t][CountMonOverruns] != '0;
       decision_lost_o = decision_lost_o || event_q[t][CountDecisionsLost] != '0;
-      corrected_o[t] = event_q[t][CountEccCorrected] != '0;
     end
   end
 

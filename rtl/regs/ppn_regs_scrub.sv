@@ -18,8 +18,9 @@ module ppn_regs_scrub
     output logic                        busy_o,
     input  logic                        ack_i,
     input  logic                        err_i,
-    // per-tile corrected pulse, aligned with the acknowledge
-    input  logic         [MaxTiles-1:0] corrected_i,
+    // per-tile corrected pulses of each RAM, aligned with the acknowledge
+    input  logic         [MaxTiles-1:0] entry_corrected_i,
+    input  logic         [MaxTiles-1:0] window_corrected_i,
     output logic                        fatal_o
 );
 
@@ -66,7 +67,10 @@ module ppn_regs_scrub
   assign issue_o = enable_q && !busy_q && timer_q == '0 && bus_free_i;
   assign done = busy_q && ack_i;
   assign fatal = done && err_i;
-  assign corrected = done && !err_i && corrected_i[flight_q.tile];
+  // only the RAM that was read can have corrected the scrub's word; a walker correction in the
+  // other RAM of that tile on the same tick is not the scrub's
+  assign corrected = done && !err_i && (flight_q.window ? window_corrected_i[flight_q.tile]
+                                                        : entry_corrected_i[flight_q.tile]);
   assign clear_corrected = write_i && offset_i == RegScrubCorrected;
   assign clear_fatal = write_i && offset_i == RegScrubFatal;
 

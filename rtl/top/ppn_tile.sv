@@ -386,7 +386,8 @@ module ppn_tile
     stat_o.cut_off = cut_off;
     stat_o.overrun = overrun;
     stat_o.ecc_fatal = sched_ecc_fatal || guard_ecc_fatal;
-    stat_o.ecc_corrected = sched_ecc_corrected || guard_ecc_corrected;
+    stat_o.ecc_corrected_entry = sched_ecc_corrected;
+    stat_o.ecc_corrected_window = guard_ecc_corrected;
     stat_o.guard_event = violation;
     stat_o.collision = collision;
     stat_o.be_drop = router_be_drops != '0 || ni_be_drop;

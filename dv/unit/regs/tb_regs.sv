@@ -338,7 +338,9 @@ module tb_regs;
   logic [31:0] exp_scrub_last;
   bit scrub_read_q;
   int unsigned scrub_pos_q;
-  logic [MaxTiles-1:0] cfg_ecc;
+  logic [MaxTiles-1:0] cfg_ecc_entry;
+  logic [MaxTiles-1:0] cfg_ecc_window;
+  int unsigned walker_on_scrub_ack;
 
   function automatic bit is_scrub_read(ppn_cfg_req_t req);
     return !req.write && !req.addr[11]
@@ -382,7 +384,8 @@ module tb_regs;
     if (!rst_n) begin
       cfg_req_q <= '0;
       cfg_rsp_q <= '0;
-      cfg_ecc   <= '0;
+      cfg_ecc_entry  <= '0;
+      cfg_ecc_window <= '0;
       cfg_rsp = '0;
       cfg_busy = 1'b0;
       scrub_pos = 0;
@@ -390,7 +393,8 @@ module tb_regs;
     end else begin
       cfg_req_q <= cfg_req;
       cfg_rsp_q <= cfg_rsp;
-      cfg_ecc   <= '0;
+      cfg_ecc_entry  <= '0;
+      cfg_ecc_window <= '0;
       cfg_rsp = '0;
       if (cfg_req_q.valid) begin
         check(!cfg_busy, "second config request while one is outstanding");
@@ -412,8 +416,10 @@ module tb_regs;
         cfg_rsp = serve(cfg_held);
         cfg_busy = 1'b0;
         // the tile pulses ecc_corrected on the tick its response leaves, as ppn_sched_ram does
-        if (served_corrected) cfg_ecc[cfg_held.tile] <= 1'b1;
+        if (served_corrected && cfg_held.target == 3'(CfgWindow)) cfg_ecc_window[cfg_held.tile] <= 1'b1;
+        if (served_corrected && cfg_held.target != 3'(CfgWindow)) cfg_ecc_entry[cfg_held.tile] <= 1'b1;
         if (scrub_read_q) begin
+          if (ev_ecc_entry[cfg_held.tile] || ev_ecc_window[cfg_held.tile]) walker_on_scrub_ack++;
           exp_scrub_corrected += served_corrected;
           exp_scrub_fatal += served_fatal;
           if (served_fatal) begin
@@ -464,7 +470,8 @@ module tb_regs;
   bit ev_guard[MaxTiles];
   bit ev_drop[MaxTiles];
   bit ev_collision[MaxTiles];
-  bit ev_ecc[MaxTiles];
+  bit ev_ecc_entry[MaxTiles];
+  bit ev_ecc_window[MaxTiles];
   logic [2:0] ev_drops[MaxTiles];
   bit ev_mon_fail[MaxTiles];
   bit ev_mon_overrun[MaxTiles];
@@ -584,7 +591,8 @@ module tb_regs;
         tile_stat[t].be_drop = ev_drop[t];
         tile_stat[t].be_drops = ev_drops[t];
         tile_stat[t].collision = ev_collision[t];
-        tile_stat[t].ecc_corrected = ev_ecc[t] || cfg_ecc[t];
+        tile_stat[t].ecc_corrected_entry = ev_ecc_entry[t] || cfg_ecc_entry[t];
+        tile_stat[t].ecc_corrected_window = ev_ecc_window[t] || cfg_ecc_window[t];
         tile_stat[t].mon_fail = ev_mon_fail[t];
         tile_stat[t].mon_overrun = ev_mon_overrun[t];
         tile_stat[t].pwr_deny = ev_pwr_deny[t];
@@ -1501,7 +1509,11 @@ module tb_regs;
         ev_drop[tile]  = amount != 0;
       end
       2: ev_collision[tile] = amount != 0;
-      3: ev_ecc[tile] = amount != 0;
+      // one correction in either RAM, two in both
+      3: begin
+        ev_ecc_entry[tile]  = amount == 2 || (amount == 1 && rnd(2) == 0);
+        ev_ecc_window[tile] = amount != 0 && !(amount == 1 && ev_ecc_entry[tile]);
+      end
       4: ev_mon_fail[tile] = amount != 0;
       5: ev_mon_overrun[tile] = amount != 0;
       6: ev_pwr_deny[tile] = amount != 0;
@@ -1533,6 +1545,8 @@ module tb_regs;
           amount = rnd(3 + c) == 0;
           // BE drops come as a count of up to seven per tick
           if (c == 1 && amount != 0) amount = 1 + rnd(7);
+          // the two RAMs of a tile can each correct a word on one tick
+          if (c == 3 && amount != 0) amount = 1 + rnd(2);
           set_event(t, c, amount);
           counts[t][c] += amount;
         end
@@ -1555,7 +1569,7 @@ module tb_regs;
 
     // events on the tick of a clear count as the first ones after it
     for (int c = 0; c < NumCounters; c++) begin
-      amount = c == 1 ? 1 + rnd(7) : 1;
+      amount = c == 1 ? 1 + rnd(7) : c == 3 ? 1 + rnd(2) : 1;
       @(negedge clk);
       set_event(sat_tile, c, amount);
       wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * c)), 0, "counter clear under events");
@@ -2106,8 +2120,11 @@ module tb_regs;
     int pass = NumTiles * 4096;
     int max_wait = 0;
     int ecc_tile;
+    int ecc_ram;
+    int scrub_tile;
 
     inject.delete();
+    walker_on_scrub_ack = 0;
     inject_error(0, 0, 0, 0, 1);
     inject_error(1, NumTiles - 1, 1, 1023, 2);
     for (int k = 0; k < 80; k++)
@@ -2137,7 +2154,15 @@ module tb_regs;
       ecc_tile = rnd(NumTiles);
       // a walker correction elsewhere is not the scrub's
       if (ecc_tile != int'(scrub_pos >> 12) && ecc_tile != int'((scrub_pos + 1) % pass >> 12)) begin
-        ev_ecc[ecc_tile] = rnd(4) == 0;
+        ecc_ram = rnd(2);
+        if (ecc_ram == 0) ev_ecc_entry[ecc_tile] = rnd(4) == 0;
+        else ev_ecc_window[ecc_tile] = rnd(4) == 0;
+      end
+      // nor is one in the other RAM of the scrubbed tile, away from the turn between the RAMs
+      scrub_tile = int'(scrub_pos >> 12);
+      if (scrub_pos % 2048 >= 2 && scrub_pos % 2048 < 2000 && rnd(3) == 0) begin
+        if (scrub_pos[11]) ev_ecc_entry[scrub_tile] = 1;
+        else ev_ecc_window[scrub_tile] = 1;
       end
       unique case (pick)
         0: begin
@@ -2153,11 +2178,16 @@ module tb_regs;
         2: rd_expect(AddrId, 32'h5050_4E01, "ID during the scrub");
         default: ;
       endcase
-      ev_ecc[ecc_tile] = 0;
+      foreach (ev_ecc_entry[t]) begin
+        ev_ecc_entry[t]  = 0;
+        ev_ecc_window[t] = 0;
+      end
     end
     scrub_disable();
     scrub_check_on = 0;
-    foreach (ev_ecc[t]) ev_ecc[t] = 0;
+    check(walker_on_scrub_ack > 0, "no walker correction met a scrub acknowledge in its tile");
+    $display("tb_regs: %0d scrub acknowledges met a walker correction in the same tile",
+             walker_on_scrub_ack);
 
     check(exp_scrub_corrected == singles, $sformatf(
           "%0d corrections met, %0d injected", exp_scrub_corrected, singles));
@@ -2203,7 +2233,8 @@ module tb_regs;
       ev_guard[t] = 0;
       ev_drop[t] = 0;
       ev_collision[t] = 0;
-      ev_ecc[t] = 0;
+      ev_ecc_entry[t] = 0;
+      ev_ecc_window[t] = 0;
       ev_drops[t] = 0;
       ev_mon_fail[t] = 0;
       ev_mon_overrun[t] = 0;
