@@ -32,12 +32,14 @@ bits        field     value
 others                zero
 ==========  ========  ===========================================================
 
-``decision_word_o`` shows the new word on the latching tick itself, because an
-attachment's injector can fire on that tick, and holds it until the next
-cycle's latch. Later slots in the cycle change nothing, and a cycle without a
-slot keeps the previous word. On the latching tick the manager also hands each
-attachment's agent its own copy (``local_a_o``, ``local_b_o``), which cannot be
-lost on the network.
+``decision_word_o`` is the latch register. It shows the new word from the
+tick after the latch and holds it until the next cycle's latch. An injector
+reads word 0 on the tick after its slot fires, so a copy sent on the latching
+tick carries the new word, and no path runs from the slots to the injectors.
+Later slots in the cycle change nothing, and a cycle without a slot keeps the
+previous word. On the latching tick the manager also hands each attachment's
+agent its own copy (``local_a_o``, ``local_b_o``), which cannot be lost on the
+network.
 
 The time base and ``net_mode_i`` are those of attachment A, or of B once A's
 tile or router is fenced. The selection is made outside the manager. Because
@@ -128,10 +130,11 @@ Timing
 ==========================  ====================================================
 tick                        event
 ==========================  ====================================================
-``s``                       first decision slot; ``decision_word_o``,
-                            ``local_a_o`` and ``local_b_o`` carry the new word
-``s + 1``                   ``context_o`` of the manager; an attachment's agent
-                            shows its internal copy
+``s``                       first decision slot; ``local_a_o`` and
+                            ``local_b_o`` carry the new word
+``s + 1``                   ``decision_word_o`` and ``context_o`` of the
+                            manager; an attachment's agent shows its internal
+                            copy
 ``a``                       a network copy is published at a tile
 ``a + 1``                   the agent shows it, if it is the first of the cycle
 ``b``                       ``branch_now_i``: copies with ``a < b`` count, where
@@ -152,8 +155,7 @@ of attachment A fed by the manager's internal copy, and the agent of an
 ordinary tile, for 700 cycles of 128 ticks, and checks every tick against a
 model in the testbench. The manager sees random report events, fault field
 changes, first slots from A, from B or from both, later slots and cycles
-without a slot, and the testbench checks the word on the latching tick and
-after it, the internal copies, the context readout, the clearing of the
+without a slot, and the testbench checks the word on every tick, the internal copies, the context readout, the clearing of the
 events on each boundary and the exclusion of reports taken after the latch.
 The ordinary tile hears, cycle by cycle, two equal copies, one, none, three,
 a copy of an earlier cycle, a copy on or after the branch instant, a late

@@ -62,8 +62,9 @@ module ppn_agree_mgr
     end
   end
 
-  // the word is driven on the latching tick itself, for the attachment that fires on it
-  assign decision_word_o = latch ? word_d : word_q;
+  // the injector reads word 0 on the tick after its slot fires, so the word comes straight from the
+  // register and the slot path ends at the latch
+  assign decision_word_o = word_q;
   assign context_o = word_q.ctx;
 
   // internal copies for the attachments' own agents, which cannot be lost
@@ -81,9 +82,7 @@ module ppn_agree_mgr
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch |-> time_i.running);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) latched_q && !time_i.boundary |-> $stable(
-      decision_word_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !latch |=> $stable(decision_word_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch |=> latched_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {latch, decision_word_o, context_o}

@@ -520,8 +520,8 @@ module tb_agree;
       end
       latch = (slot_a || slot_b) && !latched;
       expect_word = latch ? make_word(tm.cycle, net_mode, events_acc | fault_field) : word_model;
-      if (decision_word !== expect_word) begin
-        fail($sformatf("decision word %h, expected %h", decision_word, expect_word));
+      if (decision_word !== word_model) begin
+        fail($sformatf("decision word %h, expected %h", decision_word, word_model));
       end
       if (mgr_context !== ctx_model) begin
         fail($sformatf("manager context %h, expected %h", mgr_context, ctx_model));
