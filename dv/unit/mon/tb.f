@@ -1,1 +1,2 @@
++incdir+dv/unit/common
 dv/unit/mon/tb_mon.sv

@@ -251,34 +251,7 @@ module tb_mon;
     end
   end
 
-  // mesh walk and resource ids as the specification gives them
-  function automatic int unsigned link_id(int x, int y, int unsigned dir);
-    int unsigned vertical_base;
-    vertical_base = 32 + 2 * (MeshX - 1) * MeshY;
-    case (dir)
-      1: return 32 + 2 * ((MeshX - 1) * y + x);
-      3: return 32 + 2 * ((MeshX - 1) * y + (x - 1)) + 1;
-      2: return vertical_base + 2 * (MeshX * y + x);
-      default: return vertical_base + 2 * (MeshX * (y - 1) + x) + 1;
-    endcase
-  endfunction
-
-  function automatic bit leaves_mesh(int x, int y, int unsigned dir);
-    case (dir)
-      0: return y == 0;
-      1: return x == MeshX - 1;
-      2: return y == MeshY - 1;
-      default: return x == 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned turned(int unsigned heading, int unsigned turn);
-    case (turn)
-      1: return (heading + 3) % 4;
-      2: return (heading + 1) % 4;
-      default: return heading;
-    endcase
-  endfunction
+  `include "tb_mesh_walk.svh"
 
   function automatic logic [25:0] random_route(int unsigned src);
     int x;
@@ -300,43 +273,10 @@ module tb_mon;
       end
       route[2*hop+:2] = 2'(options[$urandom_range(options.size()-1)]);
       heading = (hop == 0) ? route[1:0] : turned(heading, route[2*hop+:2]);
-      case (heading)
-        0: y--;
-        1: x++;
-        2: y++;
-        default: x--;
-      endcase
+      move(heading, x, y);
     end
     route[2*hops+:2] = 2'd3;
     return route;
-  endfunction
-
-  function automatic logic [79:0] path_of(int unsigned src, logic [25:0] route);
-    logic [79:0] path;
-    int x;
-    int y;
-    int unsigned heading;
-    path = '0;
-    x = src % MeshX;
-    y = src / MeshX;
-    path[src] = 1'b1;
-    path[16+src] = 1'b1;
-    heading = route[1:0];
-    for (int unsigned code = 1; code <= 12; code++) begin
-      path[link_id(x, y, heading)] = 1'b1;
-      case (heading)
-        0: y--;
-        1: x++;
-        2: y++;
-        default: x--;
-      endcase
-      path[16+y*MeshX+x] = 1'b1;
-      if (route[2*code+:2] == 2'd3) begin
-        break;
-      end
-      heading = turned(heading, route[2*code+:2]);
-    end
-    return path;
   endfunction
 
   // entry layouts as the specification gives them

@@ -64,35 +64,7 @@ module tb_path_dec;
     end
   end
 
-  // resource ids as the specification numbers them
-  function automatic int unsigned link_id(int unsigned x, int unsigned y, int unsigned dir);
-    int unsigned vertical_base;
-    vertical_base = 32 + 2 * (MeshX - 1) * MeshY;
-    case (dir)
-      1: return 32 + 2 * ((MeshX - 1) * y + x);
-      3: return 32 + 2 * ((MeshX - 1) * y + (x - 1)) + 1;
-      2: return vertical_base + 2 * (MeshX * y + x);
-      default: return vertical_base + 2 * (MeshX * (y - 1) + x) + 1;
-    endcase
-  endfunction
-
-  function automatic bit leaves_mesh(int x, int y, int unsigned dir);
-    case (dir)
-      0: return y == 0;
-      1: return x == MeshX - 1;
-      2: return y == MeshY - 1;
-      default: return x == 0;
-    endcase
-  endfunction
-
-  // heading after a relative turn: left from north is west
-  function automatic int unsigned turned(int unsigned heading, int unsigned turn);
-    case (turn)
-      1: return (heading + 3) % 4;
-      2: return (heading + 1) % 4;
-      default: return heading;
-    endcase
-  endfunction
+  `include "tb_mesh_walk.svh"
 
   // a random route of the given length that stays in the mesh, and its path
   function automatic bit make_case(int unsigned src, int unsigned hops, output case_t c);
@@ -104,11 +76,8 @@ module tb_path_dec;
     c.src          = src;
     c.hops         = hops;
     c.route        = '0;
-    c.path         = '0;
     x              = src % MeshX;
     y              = src / MeshX;
-    c.path[src]    = 1'b1;
-    c.path[16+src] = 1'b1;
     for (int unsigned hop = 0; hop < hops; hop++) begin
       options.delete();
       for (int unsigned t = 0; t < ((hop == 0) ? 4 : 3); t++) begin
@@ -124,16 +93,10 @@ module tb_path_dec;
       turn = options[$urandom_range(options.size()-1)];
       heading = (hop == 0) ? turn : turned(heading, turn);
       c.route[2*hop+:2] = 2'(turn);
-      c.path[link_id(x, y, heading)] = 1'b1;
-      case (heading)
-        0: y--;
-        1: x++;
-        2: y++;
-        default: x--;
-      endcase
-      c.path[16+y*MeshX+x] = 1'b1;
+      move(heading, x, y);
     end
     c.route[2*hops+:2] = 2'd3;
+    c.path = path_of(src, c.route);
     return 1'b1;
   endfunction
 
