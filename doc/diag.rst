@@ -17,7 +17,8 @@ module                 contents
 ``ppn_diag``           intake window, evaluation tick of the running bank
 ``ppn_diag_intake``    first-copy filter, event and good-vector intake
 ``ppn_diag_count``     report queue, four path decoders, fence check, per-cycle counts
-``ppn_diag_eval``      suspicion counters, update walk, ranking, result timing, readout
+``ppn_diag_eval``      evaluation requests, suspicion counters, update walk, ranking,
+                       result queue, readout
 ``ppn_recover``        fence vector, refusal rule, fault field, log queue, status
 ``ppn_diag_pkg``       result types and sizes shared by both units and ``ppn_regs``
 =====================  ==============================================================
@@ -44,8 +45,9 @@ port                     dir  meaning
                               bits; two reports taken on one tick give one pulse with
                               both sets ORed
 ``charged_o``            out  resources with a nonzero count in the evaluated cycle
-``charged_valid_o``      out  pulse when ``charged_o`` is valid, once per evaluation,
-                              between 2 and 17 ticks after the evaluation tick
+``charged_valid_o``      out  pulse when ``charged_o`` is valid, once per evaluation, when
+                              its counts are handed over (2 to 17 ticks after the
+                              evaluation tick, later for the second of two close ones)
 ``records_o``            out  records taken on the previous tick (sum of the record count
                               fields of the reports taken, 0 to 24)
 ``susp_addr_i``          in   suspicion readout address
@@ -65,48 +67,63 @@ is checked first, so a copy of the same tile at B on that tick is ignored.
 A taken report's event bits and record count are output on the next tick, and
 its good vector (words 1 and 2) is ORed into the cycle's good vector at once.
 The report's twelve records are written into a four-entry queue together with
-the fence vector of the take tick. A copy that finds the queue full is not
-taken, so a later copy of that tile can still be. At the specified spacing of
-ten ticks per attachment the queue holds at most two entries, and four when
-both attachments deliver two copies within one tick (a network copy and the
-internal copy one tick apart).
+the fence vector of the take tick and a tag naming the evaluation it belongs
+to. At the specified spacing of ten ticks per attachment a report leaves the
+queue before the next one arrives on its attachment. The spare entries take
+an internal copy that arrives next to a network copy, and the next cycle's
+first reports while the last ones before an evaluation are still being
+counted. The queue fills only when internal copies land next to network
+copies on both attachments just after an evaluation tick that follows reports
+on its last ticks. A copy that finds no room is not taken, so a later copy of
+that tile can still be.
 
 Record counting
 ---------------
 
-The queue head is read four records per tick, so a report takes three ticks.
-Each record with a nonzero route goes through its own ``ppn_path_dec`` with
-its source and route ``{2'b11, route}``. The path leaves the decoder two ticks
-later and is dropped when it contains a resource fenced on the report's take
-tick. On the next tick every resource adds the number of remaining paths that
-contain it, saturating at 255, and records the class of the highest-numbered
-of those records. Records therefore charge in take order (A before B on one
-tick) and in index order within a report, and a resource keeps the class of
-the last record that charged it across cycles.
+The queue head is read four records per tick, so a report takes three ticks,
+and its entry is freed when the last four are read. The records are registered
+and each record with a nonzero route goes through its own ``ppn_path_dec``
+with its source and route ``{2'b11, route}``. The entry's fence vector travels
+alongside. A path that contains a resource fenced on the report's take tick
+is dropped when it leaves the decoder. On the next tick every resource adds
+the number of remaining paths that contain it, saturating at 255, and records
+the class of the highest-numbered of those records. Records therefore charge
+in take order (A before B on one tick) and in index order within a report,
+and a resource keeps the class of the last record that charged it across
+cycles.
 
 ==================================================  ==========
 step                                                tick
 ==================================================  ==========
 report taken (arrival)                              ``T``
 events, record count and good vector visible        ``T + 1``
-first four records enter the decoders               ``T + 1``
-last four records enter the decoders                ``T + 3``
-count of the last records visible                   ``T + 7``
+first four records read from the queue              ``T + 1``
+last four records read, queue entry free            ``T + 3``
+paths of the last records out of the decoders       ``T + 6``
+count of the last records visible                   ``T + 8``
 ==================================================  ==========
 
-The figures hold for an empty queue. A queue entry is released two ticks after
-its last records enter the decoders, when its fence vector has been read.
+The figures hold for an empty queue.
 
 Evaluation
 ----------
 
 The evaluation tick is ``eval_tick1`` when ``bank_i`` is set and
 ``eval_tick0`` otherwise. On that tick the weight, decay, threshold, margin,
-fence vector and good vector are sampled and the good vector is cleared.
-Reports taken from then on belong to the next cycle. Their queue entries wait
-until every record taken before the evaluation tick has been counted. Then
-the counts and classes are handed to the evaluation registers, the counts are
-cleared, ``charged_valid_o`` pulses and the waiting entries are counted.
+fence vector and good vector are sampled into an evaluation request, together
+with the tick on which its result is due, and the good vector is cleared.
+Reports taken from then on belong to the next evaluation. Their queue entries
+wait until every record taken before the evaluation tick has been counted and
+the update walk is free. Then the counts and classes are handed over with the
+request, the counts are cleared, ``charged_valid_o`` pulses and the waiting
+entries are counted.
+
+Evaluations normally come a cycle (at least 64 ticks) apart. A bank switch
+can move the evaluation tick from late in one cycle to early in the next, so
+two requests can be pending at once. The second one is handed over when the
+first one's walk has ended, and two results can wait for their output ticks.
+A third evaluation comes at least a cycle after the second, because a bank
+switch needs two cycles of notice.
 
 The update walks the 80 resources four per tick (resources ``4k`` to
 ``4k + 3`` in row ``k``) in a pipeline of read, multiply and write-back. A
@@ -129,8 +146,7 @@ A standing group is reported again at every evaluation.
 ==================================================  ================
 step                                                ticks after ``S``
 ==================================================  ================
-counts handed over (``S``, 1 to 15 after the         0
-evaluation tick)
+counts handed over (``S``)                          0
 ``charged_valid_o``                                 1
 update walk, rows 0 to 19                           1 to 20
 last write-back                                     22
@@ -141,13 +157,13 @@ suspicion cleared around a name                     34
 ==================================================  ================
 
 ``S`` is one tick after the evaluation tick when no report is waiting, and at
-most fifteen ticks after it with a full queue, so the decision is ready by the
-48th tick. The result is held and driven on ``named_o`` or ``group_o`` on
-tick ``E + 96`` for an evaluation on tick ``E``, whatever the number of
-records. The walk is done within 64 ticks, the shortest cycle, so an
-evaluation never starts while the previous one is walking, and a result
-waiting for its output tick is never overwritten. The suspicion readout shows
-the new values from the write-back on, before the result is output.
+most sixteen ticks after it with a full queue, so the decision is ready by the
+49th tick. The second of two close evaluations is handed over at the latest
+on the 51st tick after the first one's evaluation tick and decided by the
+84th. A result is queued and driven on ``named_o`` or ``group_o`` on tick
+``E + 96`` for an evaluation on tick ``E``, whatever the number of records.
+The suspicion readout shows the new values from the write-back on, before the
+result is output.
 
 Ports of ppn_recover
 --------------------
@@ -203,8 +219,9 @@ rank order does not matter). The last logged group is kept until a different
 group is logged. Entries of one tick are queued in the order of the table and
 carry that tick's ``cycle_i``. The queue holds eight entries and sends one per
 tick, the first on the second tick after its event. A tick adds at most four
-entries (a group of three and a manual fence), and results arrive at least 64
-ticks apart, so the queue does not fill.
+entries (a group of three and a manual fence), at most two results come
+within 64 ticks, and manual fences come at most every other tick, so the
+queue does not fill.
 
 Verification
 ------------
@@ -220,17 +237,21 @@ copies on and after the evaluation tick, a tile taken late in one cycle and
 again on tick 0 of the next, a permanent link fault named and fenced with its
 later records ignored and the other suspicion cleared, a one-message
 transient that decays to zero, a tie of two (a link and the router behind
-it) and a tie of three (a tile, its router and its link). The random part
-runs 120 cycles of 200 to 320 ticks and 60 short cycles of 64 to 79 ticks with
-random settings, evaluation ticks in both banks, faults on tiles, routers and
-one or two links, noise records, records without a route, late copies,
-back-to-back copies, and manual fences set and lifted. It requires names,
-groups of two and three, a report held for the next cycle, an evaluation
-while the previous result is pending, and a full report queue.
+it), a tie of three (a tile, its router and its link), a full report queue
+just before an evaluation on the last tick of a cycle, and two evaluations
+four ticks apart across a bank switch. The random part runs 120 cycles of 200
+to 320 ticks and 60 short cycles of 64 to 79 ticks with random settings,
+evaluation ticks in both banks, faults on tiles, routers and one or two
+links, noise records, records without a route, late copies, back-to-back
+copies, and manual fences set and lifted. It requires names,
+groups of two and three, a report held for the next evaluation, an evaluation
+while the previous result is pending, two pending evaluations and a full
+report queue.
 
 ``tb_recover`` (unit test ``recover``) checks the fence vector, fault field,
 interrupts, status and every log entry on its tick against a model: a link
 name, the refusal for the last attachment by name and by manual fence, the
 router of an already lost attachment, manual set and clear, ids outside the
 mesh, repeated and reordered groups, a changed group, a tick with a group of
-three and a manual fence, followed by 20,000 random ticks.
+three and a manual fence, a name of one attachment and a manual fence of the
+other on one tick, followed by 20,000 random ticks.
