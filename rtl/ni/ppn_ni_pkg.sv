@@ -98,11 +98,12 @@ package ppn_ni_pkg;
     logic [3:0]  dst;
   } ppn_ni_be_tx_desc_t;
 
-  // route length: codes before the eject code
+  // route length: codes before the eject code. Code 0 is an absolute direction, where 3 is west and
+  // not eject, so the search starts at code 1.
   function automatic logic [3:0] route_hops(logic [RouteW-1:0] route);
     logic [3:0] hops;
     hops = 4'(MaxHops);
-    for (int i = int'(RouteCodes) - 1; i >= 0; i--) begin
+    for (int i = int'(RouteCodes) - 1; i >= 1; i--) begin
       if (route[2*i+:2] == 2'(TurnEject)) begin
         hops = 4'(i);
       end

@@ -266,8 +266,9 @@ module tb_ni;
   end
 
   // shared helpers
+  // code 0 is an absolute direction and may be 3 (west)
   function automatic logic [3:0] hops_of(input logic [RouteW-1:0] route);
-    for (int i = 0; i < int'(RouteCodes); i++) begin
+    for (int i = 1; i < int'(RouteCodes); i++) begin
       if (route[2*i+:2] == 2'd3) begin
         return 4'(i);
       end
@@ -280,7 +281,8 @@ module tb_ni;
     int unsigned hops;
     route = '0;
     hops  = 1 + rnd(12);
-    for (int i = 0; i < int'(hops); i++) begin
+    route[1:0] = 2'(rnd(4));
+    for (int i = 1; i < int'(hops); i++) begin
       route[2*i+:2] = 2'(rnd(3));
     end
     route[2*hops+:2] = 2'd3;
