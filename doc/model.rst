@@ -170,6 +170,38 @@ that tile's set (8). Diagnosis separates a nested pair by its count of failed
 paths, which differs by at least three probes per cycle (15 against 12 for a
 tile and its edge link), more than the default DIAG_MARGIN of 2.
 
+Mode image
+----------
+
+``ppn_model gen-modes`` writes ``modes.txt``, the image of the top-level
+agreement, mode-switch and detour tests. It has seven modes in a cycle of
+320 ticks, the eval tick at 162 and every branch instant at 276, which is the
+limit of source rule 4 for the seven-entry chain that every mode shares.
+Every mode has the fifteen syncs (fourteen in mode 5), the 30 report and 30
+decision copies over disjoint routes, and data messages. Mode 0 also has a
+probe between every ordered pair of tiles, 240 in all. The chain tests the
+context bits in this order:
+
+========  ============  ========================================================
+bits      event         next mode
+========  ============  ========================================================
+4         fault         4, which keeps every message off link 1>2 (id 34)
+5         fault         5, which keeps every message off router 6, except the
+                        report copies from tile 6 and the decision copies to it
+6         fault         6, for the spare link 13>14 (id 52), which no message of
+                        any mode uses, so that fencing it by hand only raises
+                        its fault event
+1 and 0   power, slack  3 for both, 1 for slack alone, 2 for power alone, 0 for
+                        neither
+========  ============  ========================================================
+
+Data rounds differ from mode to mode, so a message sent under the wrong mode
+reaches a buffer or tick that the right mode does not have. Data, sync and
+probe routes are XY unless a resource that the mode keeps off is on them, and
+then they take the shortest path that avoids it. A permanent drop on link 1>2 or on router 6 from tick 0 of
+cycle 2 is named in cycle 3 and, with fault event codes 0x10 and 0x20, selects
+mode 4 or 5 from cycle 5.
+
 Fault kinds
 -----------
 
@@ -492,6 +524,7 @@ command                                             result
 ``ppn_model gen-dense``                             ``dense.txt``
 ``ppn_model gen-detour``                            ``detour12.txt``
 ``ppn_model gen-sweep``                             ``sweep.txt``
+``ppn_model gen-modes``                             ``modes.txt``
 ``ppn_model gen-agree [VARIANT]``                   ``agree.txt``, or a refused variant of it
                                                     (table below)
 ``ppn_model gen-windows``                           ``bad_windows.txt``
@@ -566,6 +599,14 @@ their own:
   branch instant, one and both copies lost, a stopped tile's events, a rejoin
   after a switch), each also run through the flit-level simulation, which must
   give the same modes, contexts and stops.
+* ``modes.txt``: the chain target of every context in every mode, the branch
+  instant, the message counts, that no route of any mode crosses the spare
+  link and that the detour modes keep off their resource, four event patterns
+  of the mode sequence (an event on the cut-off tick, one tick after it and on
+  the branch instant among them), and the two detours of the flit-level
+  simulation: named as an omission and fenced in cycle 3, every running tile
+  in the detour mode from cycle 5, and from then on no failure result except
+  the two lost report copies of the fenced router's tile.
 * The diagnosis on reports packed in the test: rise and decay, the group of
   three lowest ids, exoneration by good paths, naming with its class and the
   clearing of the others, a second copy ignored, fences, route zero, and

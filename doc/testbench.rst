@@ -62,9 +62,36 @@ AW and W in parallel with random valid delays and takes B with random
 ``BREADY`` backpressure; ``read_burst`` takes R with random ``RREADY``
 backpressure. The agent draws a random ID for every transaction and checks
 ``BID``, ``RID``, ``RLAST`` on the last beat only, and that no response is
-EXOKAY. One write and one read can be outstanding per tile. While a tile's
-reset is asserted every valid is held low and a transaction in flight ends as
-lost.
+EXOKAY. Bursts are INCR, WRAP or FIXED as the caller asks. By default one
+write and one read are open per tile, each holding the port from its call to
+its last response. With ``outstanding`` raised, concurrent callers keep up to
+eight writes and eight reads open, AW and W are issued in call order, and each
+B and R beat goes to the oldest open transaction with its ID. The agent
+records the most transactions it had open at once and the WRAP and FIXED
+bursts it issued. While a tile's reset is asserted every valid is held low and
+a transaction in flight ends as lost.
+
+Each tile clock reaches its port through a model of the tile's clock
+controller (``tb_clkctl``), which runs on the free-running tile clock. It
+answers a quiesce request by accepting or denying after a delay that the test
+sets, stops the tile clock while the Q-channel is stopped and restarts it when
+``qreqn`` rises, drives ``qactive`` when the test asks, and acknowledges
+performance requests after random delays. It checks that ``qreqn`` falls only
+in Q_RUN and rises only after an accept or a denial, that ``perf_req`` rises
+only with ``perf_ack`` low and falls only after it rose, and that
+``perf_level`` holds from the request until the acknowledge falls. Its outputs
+never change on a rising edge of ``clk_noc``, so the block's synchronizers and
+the testbench see each change on the same edge. Outside the power tests it
+accepts every request within a few cycles.
+
+The power tests compare ``qreqn``, ``perf_req`` and ``perf_level`` of every
+tile on every NoC edge with a model of the power controller written from its
+document. The model takes the image's power entries on their instants, the
+four asynchronous inputs through two modelled synchronizer stages, and the
+tile's idle state from its AXI pins: a tile is idle when no transaction has
+been open at its port for 48 NoC cycles. PWR_DENIES, PWR_TIMEOUTS, PWR_STATE
+and the ``pwr_deny`` and ``pwr_timeout`` pulses of each tile's status
+(``tile_stat``) are compared with the model's counts at quiet times.
 
 Scoreboard
 ----------
@@ -127,10 +154,25 @@ test                    checks
                         is the only one for its buffer. Every measured message of at most seven
                         routers and ten flits must arrive within 36 ticks. TT collision and guard
                         violation counters, TILE_STOPPED and TILE_CUTOFF must stay zero. Every
-                        tile also sends BE packets as fast as its port takes them and receives
-                        BE traffic throughout (``+BE_LOAD=0`` switches this off). Every test
-                        with BE traffic fails when the flits of lost packets exceed the sum of
-                        the BE_DROPS counters.
+                        tile also sends BE packets as fast as its port takes them and receives BE
+                        traffic throughout (``+BE_LOAD=0`` switches this off). Every test with BE
+                        traffic fails when the flits of lost packets exceed the sum of the
+                        BE_DROPS counters. A passive monitor times every TT message on each eject
+                        link (``router_out_flit[t][4]``) and every read at each tile port by the
+                        testbench's own edge count. The syncs relate that count to global time:
+                        word 0 is the master's ``now`` on the injection tick, so the head leaves
+                        the eject link ``T_tx + 2R - 1`` ticks later, and every sync must give the
+                        same offset. Every scheduled message of each whole cycle must leave its
+                        eject link exactly once, without a gap, with a good CRC, its head on the
+                        formula's tick and its tail ``T_rx + 1`` ticks before its delivery tick,
+                        and no other TT message may appear. In every whole RX buffer read, the
+                        arrival time must be both a monitored tail plus ``T_rx + 1`` and the
+                        delivery tick of a scheduled message by the formula, the status and
+                        payload must be the ejected ones, and the publish counter must equal the
+                        monitored tails into that buffer up to the arrival. A read whose AR was
+                        accepted on or after a monitored message's publication tick must return
+                        that message or a later one. Every buffer is read once more after the
+                        readers stop.
 ``cold_start``          After reset: ID, HWCFG, and STATUS with nothing running or loaded. A start
                         of unloaded bank 1 is refused with PSLVERR and sends nothing. After
                         ``load_image`` STATUS shows LOADED1 only. The firmware sequence then
@@ -184,7 +226,195 @@ test                    checks
                         flit of the first packet is made invalid for one cycle on that link by
                         overwriting the output register (a force would also hide the router's
                         next write). Twelve later packets on the same VC must all arrive.
+``pwr_accept``          Loads ``power.txt``: tile 3 is quiesced on tick 200 and woken on tick 360
+                        of every cycle, and tile 6 requests levels 5, 9 and 12 on ticks 60, 260
+                        and 264. For four cycles the clock controller accepts after one to eight
+                        tile cycles. Every pin of every tile follows the power model, tile 3's
+                        clock stands still and PWR_STATE reads 1 in mid-window, and after each
+                        wake tile 3 reads its RX buffer (whose message was published while its
+                        clock was stopped) and rewrites its TX buffer, all through the
+                        scoreboard. PWR_DENIES and PWR_TIMEOUTS stay zero and IRQ_STATUS.POWER
+                        stays clear.
+``pwr_deny``            The clock controller denies two requests, then a TILE_STATUS read held
+                        open by RREADY across the quiesce instant makes the tile busy, and a
+                        third cycle is accepted again. Each denial is counted once in
+                        PWR_DENIES and the status pulses, the clock never stops while denied,
+                        and IRQ_STATUS.POWER and ``irq_noc`` rise and clear with a write of one.
+``pwr_late_accept``     PWR_TIMEOUT reads 256 after reset and is set to 24. The accept comes
+                        about 64 NoC cycles after ``qreqn`` falls, and tile 6 acknowledges each
+                        phase after about 48, so each waiting phase times out once and is
+                        counted in PWR_TIMEOUTS with IRQ_STATUS.POWER. The handshakes still
+                        complete and the tile is woken as scheduled.
+``pwr_qactive``         ``qactive`` raised in the middle of the quiescent window ends it before
+                        the wake entry, which then finds Q_RUN. ``qactive`` high on the next
+                        quiesce instant makes it a counted denial.
+``pwr_perf``            Six cycles of tile 6's three levels with fast and slow acknowledges. The
+                        third entry is held behind the second handshake in every cycle,
+                        ``perf_level`` ends every cycle at the last level requested, and the
+                        clock controller's stability check runs on every change.
+``pwr_tile_reset``      Tile 3's reset is asserted while its clock is stopped, once released
+                        while still stopped and once on the tile clock after the wake, followed
+                        by a TX write on the first edge. Neither disturbs the power controller,
+                        and the port and the scoreboard work after each wake.
+``gated_tile_be``       Tile 3 is gated every cycle of ``power.txt`` while every tile sends BE
+                        packets to random tiles, BE_STALL_LIMIT at 64. Tile 3's own agent runs
+                        only between its wake and the next quiesce, and a cycle whose quiesce
+                        finds that port still busy is refused by the model and skipped. At least
+                        three of six cycles must be gated. In every gated window the other tiles
+                        must receive BE packets, tile 3 none. At the end the flits
+                        of lost packets to each tile must equal that tile's BE_DROPS exactly,
+                        tile 3 must have dropped some, and packets to it must arrive again
+                        after its first window (DR5).
+``be_stall_drop``       ``dense.txt`` with BE load between every pair except toward tile 9, which
+                        stops reading its receive queue while tiles 1, 6 and 14 send it
+                        eight-word packets. Within 600 cycles, under the default limit, nothing
+                        is dropped or lost. With BE_STALL_LIMIT 96 the first drop must come 88
+                        to 160 cycles after the ejector last took a flit, and the lost flits to
+                        every tile must equal its BE_DROPS.
+``axi_mixed``           ``dense.txt`` for 40 cycles with every agent keeping up to four reads and
+                        writes open: two RX readers and two TX writers per tile, a register
+                        reader, and BE traffic in INCR and FIXED bursts. RX buffers are read
+                        whole through the scoreboard, in WRAP bursts of payload words (one
+                        version of one source, each word in place), as a WRAP of words 9 and
+                        8, and as FIXED bursts of word 9. TX buffers are written in INCR or WRAP
+                        bursts. TILE_STATUS, TIME, CYCLE, IRQ_ENABLE and BE_RX_COUNT are read in
+                        INCR or FIXED single beats and checked. A WRAP TX write from word 2, a
+                        two-beat register read, a write to TILE_STATUS and a read of 0x0400 must
+                        end with SLVERR, SLVERR, SLVERR and DECERR. Every tile must have had
+                        two writes and two reads open at once and issued WRAP and FIXED bursts,
+                        and lost BE flits must equal BE_DROPS per tile.
+``firmware_sequence``   The customer's sequence with ``modes.txt``: ``apb_write(SCHED_BANK_SEL,
+                        1)``, ``load_image``, EVAL_TICK1 from the image (``load_image`` does
+                        not write it), ``apb_write(COMMIT_AT_CYCLE, n)`` and a poll of
+                        STATUS.ACTIVE_BANK. A permanent fault of a seed-chosen kind is applied
+                        to a link that the model names without an earlier group, from tick 0
+                        two cycles on. After the evaluation that names it, FAULT_LOG_COUNT
+                        must show one entry, ``apb_read(FAULT_LOG)`` must return valid, the
+                        model's class, the link's id and the naming cycle, and a second read
+                        zero.
+``scrub``               Every RAM row of every tile is first set to the zero codeword through
+                        the storage of ``ppn_ram_sp``, then ``dense.txt`` runs in bank 1. In
+                        bank 0 of tile 0 the block's check bits of a written entry and window
+                        must match the specification's SECDED. One bit is flipped in entry 40,
+                        in window 20 and in each of entries 48 to 79, and two bits in entry 41.
+                        The scrub walks with INTERVAL 64, and each of entries 48 to 79 is let
+                        through alone near a cycle boundary and written over APB as soon as the
+                        scrub has read it (the config bus request ``cfg_req`` and the bank RAM's
+                        write port are watched). Entry 40 and window 20 must be stored
+                        corrected and read back right, every race entry must end with the APB
+                        data and no write-back after it, SCRUB_CORRECTED and ECC_CORRECTED must
+                        count 34, SCRUB_FATAL one, SCRUB_LAST must name entry 41, and
+                        IRQ_STATUS.SCRUB_FATAL with ``irq_noc``. At least one write-back must
+                        have been dropped for the APB write.
+``rx_back_to_back``     ``rx_back_to_back.txt`` delivers an eight-word message into RX buffer 3
+                        of tile 6 every 64 ticks while tile 5 rewrites its TX buffer back to
+                        back. Tile 6 reads with RREADY low 95% of the time, so reads span two or
+                        more arrivals. Every read must return one whole published message, and
+                        at least one must span two arrivals (DR9).
 ======================  ==========================================================================
+
+Agreement, mode-switch and detour tests
+---------------------------------------
+
+These tests run ``modes.txt`` (see the reference model document, Mode image)
+and, for the commit cases, ``agree.txt`` in the other bank. Both images are
+loaded with their eval tick. A test checks every cycle from the one before its
+stimulus to its end, late in the following cycle:
+
+* Every TT message leaving an eject output is followed from head to tail.
+  Every message of the cycle's mode must leave the eject output of its
+  destination exactly once, with its tail on its delivery tick less
+  ``T_rx + 1``, a good CRC, its mode tag and the cycle's sequence number, and
+  no other TT message may appear. A message from a tile that is stopped or cut
+  off must not appear. A message over a fenced or faulty resource, or one that
+  the test removes, may be missing.
+* A decision copy carries the cycle, the network's mode and the predicted
+  context. A report copy carries the sending tile's event levels on its
+  cut-off tick, and both copies of one cycle carry the same levels.
+* ``TILE_STAT`` of every tile, sampled on every clock from the top's status
+  nets, shows the predicted mode (or the TT stop) from four ticks after the
+  boundary to mid-cycle, keeps a running tile's mode through the cycle, and
+  changes on one clock edge on every tile that changes mode at a boundary.
+* CONTEXT, read late in every cycle, holds the predicted context and mode.
+
+The prediction comes from the C model: the message-level mode sequence for
+events and lost copies, and the flit-level simulation for the detours. The
+commit cases span two images, which the model does not run in one sequence,
+so there the testbench applies the rules of the Agreement section itself; on
+one image the testbench's own context is compared with the model's every
+cycle. Events are written to EVENTS over AXI. The NoC side takes such a write
+on some tick between the start of the write and its response, so each write
+is aimed at its target tick and kept with that window. Where the window holds
+the tile's cut-off tick, the report that the tile sends from that tick shows
+on which side the write landed; elsewhere every tick of the window gives the
+same prediction. The recovery fault field of a manual fence enters the model
+as event levels of the time master, whose EVENTS these tests never write.
+Lost, held, altered and replayed decision and report copies are made by
+overwriting the destination's eject output (``router_out_flit[t][4]``).
+A tile that misses its decision copies is silent for a cycle, which the
+default diagnosis settings name as a tile fault (the model does the same), so
+the tests that stop a tile on purpose raise DIAG_THRESHOLD to 255.
+
+============================  ======================================================================
+test                          checks
+============================  ======================================================================
+``mode_switch``               44 cycles with one EVENTS write a cycle (slack or power set or
+                              cleared, at most one tile holding each), aimed in turn at the tile's
+                              cut-off tick, at the branch instant and at random ticks, and a
+                              manual fence of the spare link, whose fault event selects mode 6,
+                              set or cleared every ninth cycle. The RX buffers of every tile are
+                              read throughout through the scoreboard. At least 40 cycles must be
+                              checked, with eight switches among four modes, two writes with a
+                              cut-off tick and two with a branch instant in their window. TT
+                              stops, cut-offs, fail-silence and collisions must stay clear.
+``branch_tick_event``         Slack raised, and later cleared, by writes whose window holds the
+                              branch instant (a miss is undone and tried again). Each counts in the
+                              decision of the next cycle and switches the mode one boundary later.
+``detour_link``               A permanent drop on link 1>2 from tick 0 of cycle 2 with fault event
+                              code 0x10. As the model's fault simulation gives, the link is named
+                              as an omission, fenced and logged in cycle 3, and every tile runs
+                              mode 4 from cycle 5. RX buffers of mode 4 are read from cycle 6.
+``detour_router``             The same with router 6 and code 0x20: mode 5 from cycle 5, tile 6
+                              stopped and cut off.
+``decision_lost_both``        Both decision copies to one tile are lost in cycle ``c``, and slack
+                              is raised for the decision of ``c + 1``. The tile is stopped in
+                              ``c + 1`` (TILE_STOPPED) and runs mode 1 with the network in
+                              ``c + 2``.
+``decision_differ``           Copy B to one tile has context bit 0 inverted and a CRC that fits.
+                              The tile stops for one cycle and rejoins.
+``fence_refused_attachment``  With router 5 fenced by hand, fences of tile 10 and router 10 are
+                              refused, logged as refused fences and raise FENCE_REFUSED; with tile
+                              10 fenced, fences of tile 5 and router 5 likewise. FENCED does not
+                              change, and no tile stops. After FENCE_CLEAR and GUARD_CLEAR
+                              every tile runs again.
+``agree_stale_copy``          F1 of the agreement model, as its directed test states. Copy A of
+                              the switching cycle is held and replayed in the next cycle 12 ticks
+                              before the branch instant; slack is in the context of ``c`` only.
+``report_cutoff``             F2: the tile with the widest gap between its report copies raises
+                              slack between them, and its first copy is lost. The context of ``c``
+                              holds no slack and the switch comes at ``c + 2``.
+``stopped_bank_switch``       F3: both copies to a tile lost in ``n - 1``. ACTIVE_BANK changes
+                              in cycle ``n`` while the tile is stopped, every tile shows the new
+                              bank from ``n``, and the tile runs the new image from ``n + 1``.
+``rejoin_after_switch``       F4: both copies lost in the cycle whose decision switches to mode 1.
+                              The tile runs mode 1 two cycles later.
+``commit_late``               F5: COMMIT_AT_CYCLE ``n`` completing on the first tick of ``n - 1``
+                              and after its branch instant is refused (COMMIT_REFUSED, interrupt);
+                              one completing on the last tick of ``n - 2`` of a later ``n`` is
+                              accepted, and with slack in the context of ``n - 1`` every tile
+                              starts ``n`` in mode 1 of the new bank.
+``commit_bank_locked``        F6: with ``modes.txt`` in bank 0 and a commit to bank 1, the entry
+                              write at +8, a window, GUARD_ROOT and CYCLE_LEN1 are refused in
+                              cycle ``n - 2``, after the branch instant of ``n - 1`` and in ``n``
+                              before ACTIVE_BANK changes (one write timed for its first tick), and
+                              read back unchanged. Bank 0 takes a write after the change.
+``rejoin_late_copy``          F7: a tile stopped in ``c + 1`` hears only copy A, replayed so that
+                              it is published on the tick before the branch instant of a
+                              seven-entry chain at the limit of source rule 4, whose last entry
+                              is taken. APB reads of the tile's bank run from 30 ticks before the
+                              branch instant into the next cycle, and BE traffic runs between the
+                              other tiles. The tile runs from ``c + 2`` with no overrun.
+============================  ======================================================================
 
 Design review coverage
 ----------------------
@@ -192,57 +422,91 @@ Design review coverage
 ==================  ============================================================================
 row                 test
 ==================  ============================================================================
-DR3, R6             ``commit``
+DR3, R6             ``commit``, ``commit_switch`` (a commit meeting a mode switch),
+                    ``commit_late``, ``commit_bank_locked``, ``stopped_bank_switch``
 DR4                 ``cold_start``, ``noc_reset``
-DR5                 ``tile_reset`` with ``+BE_LOAD=1`` (tile reset only; clock gating is not
-                    tested)
+DR5                 ``tile_reset`` with ``+BE_LOAD=1``, ``gated_tile_be``, ``be_stall_drop``
 DR6                 ``prestart_block``; every test starts through the start-up sync
-DR7, R1, R5         ``model_rules`` (``bad_rule5*``, ``bad_rule6*``, ``bad_rule4``)
+DR7, R1, R5         ``model_rules`` (``bad_rule5*``, ``bad_rule6*``, ``bad_rule4``); ``mode_switch``
+                    runs ``modes.txt``, which the model accepts, and checks that no tile
+                    stops while the decision copies arrive
 DR8                 ``detour12``
-DR9                 ``rx_atomic``
+DR9                 ``rx_atomic`` (reads across one arrival), ``rx_back_to_back`` (reads across
+                    two or more back-to-back arrivals)
 DR10                ``tt_latency`` (dense image within the limit), ``model_rules``
                     (``bad_windows``)
 R2                  ``be_transient``
 R4                  ``noc_reset``
-DR1, DR2, R3        not covered by these tests (fault injection, diagnosis and recovery)
+DR1                 ``diag_router_fault``, ``fault_sweep``
+DR2                 ``transient_link``, ``transient_tile`` (a known failure of the testbench)
+R3                  ``fence_late_reports``
 ==================  ============================================================================
 
-Planned tests
--------------
+Fault tests
+-----------
 
-These tests wait for units that are not built yet. Each is written from a
-rule that the interface specification already states.
+These tests apply faults by force and release on the nets named below and
+compare diagnosis and recovery with the C model's fault simulation.
+``fault_sweep`` is marked ``long`` in ``dv/tb/tests.txt``, so ``make test``
+runs it only when it is named (``make test TEST=fault_sweep``).
 
 =========================  =====================================================================
-test                       what it will check
+test                       what it checks
 =========================  =====================================================================
-``mode_switch``            Slack, power and fault events raised at random ticks, one on a branch
-                           instant; every tile changes mode on the same boundary, as the model's
-                           mode sequence gives.
-``fault_sweep``            Drop, corrupt, delay and misroute at each of the 80 resources, one at
-                           a time; a table of detected, localized, ambiguous and missed faults
-                           with the cycles to each result. Includes the rows for tiles and
-                           routers 5 and 10 (DR1).
-``diag_router_fault``      A fault on router 5 (an attachment's router): the other tiles keep
-                           sending and take the detour (DR1).
-``transient_tile``,        A one-flit transient on a tile's injection and on a link: nothing is
-``transient_link``         cut off or fenced, and suspicion decays (DR2).
-``fence_late_reports``     Corner router 3 dies; once it is fenced, reports of the cycle before
-                           the fence charge nothing, and no neighbour is named (R3).
-``agree_stale_copy``       A decision copy held past the boundary is dropped; the tile stays
-                           stopped and rejoins two cycles later in the network's mode (Murphi F1).
-``report_cutoff``          Slack raised between the two report copies with the first copy lost:
-                           the switch comes at the cycle the model predicts (F2).
-``stopped_bank_switch``    A tile that missed both decision copies in cycle ``n - 1`` still
-                           switches bank at ``n`` and rejoins from the new bank (F3).
-``rejoin_after_switch``    A tile that missed the decision of a mode switch runs in the
-                           network's mode two cycles later (F4).
-``commit_late``            COMMIT_AT_CYCLE written in cycle ``n - 1`` is refused; one written on
-                           the last tick of ``n - 2`` is accepted (F5).
-``commit_bank_locked``     Every bank write between a commit's acceptance and the ACTIVE_BANK
-                           change ends with PSLVERR (F6).
-``rejoin_late_copy``       A single decision copy on the tick before the branch instant, the
-                           longest chain and a busy RAM port give no overrun (F7).
-``gated_tile_be``          A clock-gated tile under BE load: other tiles' BE traffic keeps
-                           flowing (DR5).
+``fault_sweep``            One run per fault kind and resource, 320 in all. Each run resets the
+                           NoC, starts ``sweep.txt`` and applies one permanent fault from tick 0 of
+                           cycle 2 until a resource is named or for eight cycles. A tile fault acts
+                           on the flit its NI hands to the guardian, a router fault on all five
+                           router outputs and a link fault on the sending router's output. Drop
+                           forces ``valid`` low, corrupt inverts data bit 0 of every non-head
+                           flit, delay shows the previous tick's flit, and misroute inverts bit 0
+                           of a head flit's lowest route code. A router misroutes on its inputs
+                           (the four links toward it and its tile's injection), as in the C
+                           model, because on its outputs that code belongs to the next router.
+                           The fault kinds are numbered as in ``ppn_model_dpi_pkg``. Detection is
+                           the first monitor failure on any tile or the first cycle with
+                           DIAG_RECORDS nonzero. Localization is read from DIAG_NAMED,
+                           DIAG_GROUP, FENCED and FAULT_LOG after every evaluation. Every run
+                           must match the C model's fault simulation, and a named resource must
+                           be fenced or its refusal logged.
+                           The test prints one table of detected, exactly localized, ambiguous and
+                           missed faults per kind and site type, with the mean and maximum cycles
+                           to each result, and every run that was missed or not named exactly. It
+                           fails unless at least 99% are detected within two cycles and at least
+                           90% named exactly within eight, with every other fault left in a group
+                           of at most three that holds the faulty resource (DR1 rows included).
+                           ``+SHARD=i +SHARDS=n`` runs every ``n``-th fault from ``i`` and
+                           ``+SWEEP_OUT=<file>`` writes one row per run, so that shards can run
+                           side by side. ``+SWEEP_ONLY=<run>`` runs one fault.
+``fault_sweep_table``      Reads the shard files ``fault_sweep.shard<i>.txt`` (``i`` below
+                           ``+SHARDS``) in ``+SWEEP_DIR``, which must hold each of the 320 runs
+                           once, then prints the table and checks the targets as ``fault_sweep``
+                           does.
+``fault_master_tile``      The time master's injection drops every flit from cycle 2. The master
+                           must be named as an omission, fenced and logged within eight cycles.
+                           After the fence, and four cycles later, every tile runs with valid
+                           time and is neither stopped nor fail-silent, only the master is cut
+                           off, TICK and CYCLE_LO agree with TIME_LO, and every other tile still
+                           sends and receives TT messages.
+``diag_router_fault``      Router 5 (attachment A) drops every flit from cycle 2. It must be named
+                           as an omission, fenced and logged, no tile may stop, and every other
+                           tile sends and receives for three cycles. Manual fences of router 10
+                           and tile 10, the last working attachment, are refused, logged and
+                           raise FENCE_REFUSED. After a NoC reset the same runs with router 10
+                           and attachment A (DR1). ``sweep.txt`` has no detour mode, so the
+                           detour itself is not checked here.
+``transient_tile``         In cycle 2 the tail of a probe from tile 3 leaves one tick late, past
+                           its guard window, with the flit before it repeated in its place. Tile
+                           3 counts a guard violation and is not cut off. Exactly one monitor
+                           failure and one diagnosis record result, nothing is named, grouped,
+                           fenced or logged, no resource is charged twice, and every suspicion is
+                           zero three cycles later (DR2).
+``transient_link``         One payload flit on link 6->7 is dropped in cycle 2, with the checks of
+                           ``transient_tile`` except the guard count (DR2).
+``fence_late_reports``     Corner router 3 drops every flit from cycle 2. Once it is named and
+                           fenced, the evaluation that takes the reports of the naming cycle
+                           charges nothing around it (its tile, the neighbour routers and tiles
+                           and their links keep their FAULT_COUNT and zero suspicion), and for
+                           four more cycles nothing else is named, grouped, fenced or logged
+                           (R3).
 =========================  =====================================================================

@@ -14,7 +14,7 @@ static int usage(void) {
           "       ppn_model sweep FILE [CYCLES]\n"
           "       ppn_model fault FILE KIND SITE [CYCLE [TICK [once]]]\n"
           "       ppn_model transients FILE STEP\n"
-          "       ppn_model gen-dense | gen-detour | gen-sweep | gen-agree [VARIANT]\n"
+          "       ppn_model gen-dense | gen-detour | gen-sweep | gen-modes | gen-agree [VARIANT]\n"
           "       ppn_model gen-windows | gen-entries COUNT\n"
           "KIND is none, drop, corrupt, delay or misroute, SITE a resource id\n"
           "VARIANT is late-eval, eval-after-decision, missing-decision, shared-route or\n"

@@ -16,7 +16,10 @@ enum {
   GenMgrB = 10,
   GenFirstInstant = 1,
   GenMaxMessages = 4096,
-  GenMaxPaths = 4096
+  GenMaxPaths = 4096,
+  GenResources = 80,
+  GenRouterBase = 16,
+  GenLinkBase = 32
 };
 
 enum { GenData, GenSync, GenProbe, GenReport, GenDecision };
@@ -324,8 +327,38 @@ static int disjoint(const path_t *a, const path_t *b, int shared) {
   return 1;
 }
 
+// resources a mode keeps clear of, by resource id; NULL for none
+typedef struct {
+  unsigned char res[GenResources];
+} avoid_t;
+
+// the link that leaves a tile in a direction
+static int gen_link(int tile, int dir) {
+  int x = tile % GenMeshX;
+  int y = tile / GenMeshX;
+  int vertical = GenLinkBase + 2 * (GenMeshX - 1) * GenMeshY;
+  if (dir == 1) return GenLinkBase + 2 * ((GenMeshX - 1) * y + x);
+  if (dir == 3) return GenLinkBase + 2 * ((GenMeshX - 1) * y + x - 1) + 1;
+  if (dir == 2) return vertical + 2 * (GenMeshX * y + x);
+  return vertical + 2 * (GenMeshX * (y - 1) + x) + 1;
+}
+
+// a path may end or start at an avoided router, which is how copies to and from a fenced router's tile are kept
+static int path_clear(const path_t *path, const avoid_t *avoid) {
+  if (!avoid) return 1;
+  int src = path->routers[0];
+  int dst = path->routers[path->hops];
+  for (int k = 0; k <= path->hops; k++) {
+    int router = path->routers[k];
+    if (avoid->res[GenRouterBase + router] && router != src && router != dst) return 0;
+    if (k < path->hops && avoid->res[gen_link(router, path->dirs[k])]) return 0;
+  }
+  return 1;
+}
+
 // shortest pair of copies that share only the router of tile "shared"
-static int pick_pair(int src_a, int dst_a, int src_b, int dst_b, int shared, path_t *first, path_t *second) {
+static int pick_pair(int src_a, int dst_a, int src_b, int dst_b, int shared, const avoid_t *avoid, path_t *first,
+                     path_t *second) {
   path_t *list_a = (path_t *)malloc(sizeof(path_t) * GenMaxPaths);
   path_t *list_b = (path_t *)malloc(sizeof(path_t) * GenMaxPaths);
   int count_a = find_paths(src_a, dst_a, list_a, GenMaxPaths);
@@ -334,7 +367,8 @@ static int pick_pair(int src_a, int dst_a, int src_b, int dst_b, int shared, pat
   for (int i = 0; i < count_a; i++)
     for (int j = 0; j < count_b; j++) {
       int total = list_a[i].hops + list_b[j].hops;
-      if ((best < 0 || total < best) && disjoint(&list_a[i], &list_b[j], shared)) {
+      if ((best < 0 || total < best) && disjoint(&list_a[i], &list_b[j], shared) && path_clear(&list_a[i], avoid) &&
+          path_clear(&list_b[j], avoid)) {
         best = total;
         *first = list_a[i];
         *second = list_b[j];
@@ -360,7 +394,7 @@ static int place_agreement(plan_t *plan, int branch, int late_eval, int shared_r
     path_t first, second;
     int pair = t != GenMgrA && t != GenMgrB && !(shared_route && t == 0);
     if (pair) {
-      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, &first, &second)) return fail("report pair", &to_a);
+      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, NULL, &first, &second)) return fail("report pair", &to_a);
       use_path(&to_a, &first);
       use_path(&to_b, &second);
     }
@@ -382,7 +416,7 @@ static int place_agreement(plan_t *plan, int branch, int late_eval, int shared_r
     gen_msg_t from_b = make_msg(GenDecision, GenMgrB, t, 19, 2);
     path_t first, second;
     if (t != GenMgrA && t != GenMgrB && !(shared_decision && t == 1)) {
-      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, &first, &second)) return fail("decision pair", &from_a);
+      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, NULL, &first, &second)) return fail("decision pair", &from_a);
       use_path(&from_a, &first);
       use_path(&from_b, &second);
     }
@@ -485,10 +519,10 @@ static int sweep_pairs(sweep_copy_t *reports, int *report_count, sweep_copy_t *d
     gen_msg_t from_a = make_msg(GenDecision, GenMgrA, t, 19, 2);
     gen_msg_t from_b = make_msg(GenDecision, GenMgrB, t, 19, 2);
     if (t != GenMgrA && t != GenMgrB) {
-      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, &first, &second)) return fail("report pair", &to_a);
+      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, NULL, &first, &second)) return fail("report pair", &to_a);
       use_path(&to_a, &first);
       use_path(&to_b, &second);
-      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, &first, &second)) return fail("decision pair", &from_a);
+      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, NULL, &first, &second)) return fail("decision pair", &from_a);
       use_path(&from_a, &first);
       use_path(&from_b, &second);
     }
@@ -606,6 +640,219 @@ static int gen_sweep(FILE *out) {
   return 0;
 }
 
+// agreement and detour image: seven modes with one branch chain on slack, power and fault event bits
+enum {
+  ModesCycle = 320,
+  ModesChain = 7,
+  ModesBranch = ModesCycle - 16 - 4 * ModesChain,
+  ModesCount = 7,
+  ModesEvalSlack = 2,
+  ModesLinkMode = 4,
+  ModesRouterMode = 5
+};
+
+// no message of any mode uses the spare link 13>14, so a fence on it only raises its fault event
+static const int modes_spare_link = 52;
+static const int modes_detour_link = 34;
+static const int modes_detour_router = 6;
+
+typedef struct {
+  const char *name;
+  int probes;
+  int rounds;
+  int round[3];
+} modes_plan_t;
+
+static const modes_plan_t modes_plan[ModesCount] = {
+    {"base", 1, 2, {0, 1, 0}},          {"slack", 0, 3, {2, 3, 4}},
+    {"power", 0, 1, {5, 0, 0}},         {"slack and power", 0, 2, {1, 4, 0}},
+    {"link detour", 0, 2, {0, 1, 0}},   {"router detour", 0, 2, {0, 1, 0}},
+    {"spare fault", 0, 2, {3, 5, 0}},
+};
+
+static const struct {
+  int mask;
+  int match;
+  int target;
+} modes_chain[ModesChain] = {
+    {0x10, 0x10, 4}, {0x20, 0x20, 5}, {0x40, 0x40, 6}, {0x03, 0x03, 3},
+    {0x03, 0x01, 1}, {0x03, 0x02, 2}, {0x00, 0x00, 0},
+};
+
+static void path_of(const gen_msg_t *msg, path_t *path) {
+  memset(path, 0, sizeof *path);
+  path->hops = msg->hops;
+  path->routers[0] = msg->src;
+  for (int k = 0; k < msg->hops; k++) {
+    path->dirs[k] = msg->dirs[k];
+    path->routers[k + 1] = gen_step(path->routers[k], msg->dirs[k]);
+  }
+}
+
+// XY where it is clear, else the shortest clear path
+static int route_clear(gen_msg_t *msg, const avoid_t *avoid) {
+  path_t path;
+  path_of(msg, &path);
+  if (path_clear(&path, avoid)) return 1;
+  path_t *list = (path_t *)malloc(sizeof(path_t) * GenMaxPaths);
+  int count = find_paths(msg->src, msg->dst, list, GenMaxPaths);
+  int found = 0;
+  for (int k = 0; k < count && !found; k++)
+    if (path_clear(&list[k], avoid)) {
+      use_path(msg, &list[k]);
+      found = 1;
+    }
+  free(list);
+  return found;
+}
+
+static void modes_avoid(int mode, avoid_t *avoid) {
+  memset(avoid, 0, sizeof *avoid);
+  avoid->res[modes_spare_link] = 1;
+  if (mode == ModesLinkMode) avoid->res[modes_detour_link] = 1;
+  if (mode == ModesRouterMode) avoid->res[GenRouterBase + modes_detour_router] = 1;
+}
+
+// the tile behind a fenced router sends and receives nothing but its own copies, which are lost
+static int modes_silent(int mode, int tile) { return mode == ModesRouterMode && tile == modes_detour_router; }
+
+// report copies shortest first; the latest delivery, or -1
+static int modes_reports(plan_t *plan, const avoid_t *avoid) {
+  sweep_copy_t reports[32];
+  int count = 0;
+  int last = 0;
+  for (int t = 0; t < GenTiles; t++) {
+    path_t first, second;
+    gen_msg_t to_a = make_msg(GenReport, t, GenMgrA, 18, 8);
+    gen_msg_t to_b = make_msg(GenReport, t, GenMgrB, 18, 8);
+    if (t != GenMgrA && t != GenMgrB) {
+      if (!pick_pair(t, GenMgrA, t, GenMgrB, t, avoid, &first, &second)) {
+        fail("report pair", &to_a);
+        return -1;
+      }
+      use_path(&to_a, &first);
+      use_path(&to_b, &second);
+    } else if (!route_clear(t == GenMgrA ? &to_b : &to_a, avoid)) {
+      fail("report", &to_a);
+      return -1;
+    }
+    if (t != GenMgrA) reports[count++].msg = to_a;
+    if (t != GenMgrB) reports[count++].msg = to_b;
+  }
+  for (int k = 0; k < count; k++) reports[k].latency = -gen_latency(&reports[k].msg);
+  qsort(reports, (size_t)count, sizeof(sweep_copy_t), compare_copy);
+  for (int k = 0; k < count; k++) {
+    int instant = place(plan, &reports[k].msg, 0, ModesBranch - 1, ModesBranch - 1);
+    if (instant < 0) {
+      fail("report", &reports[k].msg);
+      return -1;
+    }
+    if (instant + gen_latency(&reports[k].msg) > last) last = instant + gen_latency(&reports[k].msg);
+  }
+  return last;
+}
+
+static int modes_mode(plan_t *plan, int mode, int eval) {
+  const modes_plan_t *info = &modes_plan[mode];
+  const int last_delivery = ModesCycle - GenOmitWindow - 1;
+  avoid_t avoid;
+  modes_avoid(mode, &avoid);
+  plan_mode(plan, mode);
+  if (modes_reports(plan, &avoid) < 0) return 1;
+
+  // decision copies longest first, after the eval tick
+  sweep_copy_t decisions[32];
+  int count = 0;
+  for (int t = 0; t < GenTiles; t++) {
+    path_t first, second;
+    gen_msg_t from_a = make_msg(GenDecision, GenMgrA, t, 19, 2);
+    gen_msg_t from_b = make_msg(GenDecision, GenMgrB, t, 19, 2);
+    if (t != GenMgrA && t != GenMgrB) {
+      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, &avoid, &first, &second)) return fail("decision pair", &from_a);
+      use_path(&from_a, &first);
+      use_path(&from_b, &second);
+    } else if (!route_clear(t == GenMgrA ? &from_b : &from_a, &avoid)) {
+      return fail("decision", &from_a);
+    }
+    if (t != GenMgrA) decisions[count++].msg = from_a;
+    if (t != GenMgrB) decisions[count++].msg = from_b;
+  }
+  for (int k = 0; k < count; k++) decisions[k].latency = gen_latency(&decisions[k].msg);
+  qsort(decisions, (size_t)count, sizeof(sweep_copy_t), compare_copy);
+  for (int k = 0; k < count; k++)
+    if (place(plan, &decisions[k].msg, eval + 1, ModesBranch - 1, ModesBranch - 1) < 0)
+      return fail("decision", &decisions[k].msg);
+
+  for (int t = 1; t < GenTiles; t++) {
+    gen_msg_t sync = make_msg(GenSync, 0, t, 16, 2);
+    if (modes_silent(mode, t)) continue;
+    if (!route_clear(&sync, &avoid) || place(plan, &sync, 0, ModesBranch - 1, last_delivery) < 0)
+      return fail("sync", &sync);
+  }
+  if (info->probes)
+    for (int shift = 1; shift < GenTiles; shift++)
+      for (int s = 0; s < GenTiles; s++) {
+        gen_msg_t probe = make_msg(GenProbe, s, (s + shift) % GenTiles, 17, 1);
+        if (!route_clear(&probe, &avoid) || place(plan, &probe, 0, ModesBranch - 1, last_delivery) < 0)
+          return fail("probe", &probe);
+      }
+  for (int r = 0; r < info->rounds; r++)
+    for (int s = 0; s < GenTiles; s++) {
+      int round = info->round[r];
+      int dst = (s + round_shift[round]) % GenTiles;
+      gen_msg_t msg = make_msg(GenData, s, dst, round, lcg_words());
+      if (modes_silent(mode, s) || modes_silent(mode, dst)) continue;
+      if (!route_clear(&msg, &avoid) || place(plan, &msg, 0, ModesBranch - 1, last_delivery) < 0)
+        return fail("data", &msg);
+    }
+  return 0;
+}
+
+static int gen_modes(FILE *out) {
+  plan_t plan;
+  plan_open(&plan, ModesCycle);
+
+  // the eval tick follows the latest report of every mode
+  int eval = 0;
+  for (int mode = 0; mode < ModesCount; mode++) {
+    avoid_t avoid;
+    modes_avoid(mode, &avoid);
+    plan_mode(&plan, mode);
+    int last = modes_reports(&plan, &avoid);
+    if (last < 0) {
+      plan_close(&plan);
+      return 1;
+    }
+    if (last + ModesEvalSlack > eval) eval = last + ModesEvalSlack;
+  }
+  plan.count = 0;
+
+  lcg_state = 11;
+  int status = 0;
+  for (int mode = 0; mode < ModesCount && !status; mode++) status = modes_mode(&plan, mode, eval);
+  if (!status) {
+    fprintf(out, "# generated by \"ppn_model gen-modes\" from dv/model/ppn_gen.c, do not edit\n");
+    fprintf(out, "# seven modes, each with reports, decisions and syncs; probes between every pair in mode 0\n");
+    fprintf(out, "# context bits: 0 slack, 1 power, 4 fault on link %d, 5 fault on router %d, 6 spare link %d\n",
+            modes_detour_link, modes_detour_router, modes_spare_link);
+    fprintf(out, "# modes:");
+    for (int mode = 0; mode < ModesCount; mode++) fprintf(out, "%s %d %s", mode ? "," : "", mode, modes_plan[mode].name);
+    fprintf(out, "\n# mode 4 keeps off link %d, mode 5 off router %d; no mode uses link %d\n", modes_detour_link,
+            modes_detour_router, modes_spare_link);
+    fprintf(out, "cycle %d\n", ModesCycle);
+    fprintf(out, "eval %d\n", eval);
+    qsort(plan.messages, (size_t)plan.count, sizeof(gen_msg_t), compare_placed);
+    for (int mode = 0; mode < ModesCount; mode++) {
+      print_mode(out, &plan, mode);
+      for (int k = 0; k < ModesChain; k++)
+        fprintf(out, "branch %d 0x%02x 0x%02x %d\n", ModesBranch, modes_chain[k].mask, modes_chain[k].match,
+                modes_chain[k].target);
+    }
+  }
+  plan_close(&plan);
+  return status;
+}
+
 // one tile with more windows than a bank holds
 static int gen_windows(FILE *out) {
   const int messages = 1025;
@@ -645,6 +892,7 @@ int ppn_gen_text(int argc, const char *const *argv, FILE *out) {
   if (!strcmp(argv[0], "gen-detour") && argc == 1) return gen_detour(out);
   if (!strcmp(argv[0], "gen-agree") && argc <= 2) return gen_agree(out, argc == 2 ? argv[1] : NULL);
   if (!strcmp(argv[0], "gen-sweep") && argc == 1) return gen_sweep(out);
+  if (!strcmp(argv[0], "gen-modes") && argc == 1) return gen_modes(out);
   if (!strcmp(argv[0], "gen-windows") && argc == 1) return gen_windows(out);
   if (!strcmp(argv[0], "gen-entries") && argc == 2) return gen_entries(out, argv[1]);
   fprintf(stderr, "ppn_model: unknown generator '%s'\n", argv[0]);

@@ -39,6 +39,7 @@ static const case_t cases[] = {
     {"detour12.txt", 0, ""},
     {"agree.txt", 0, ""},
     {"sweep.txt", 0, ""},
+    {"modes.txt", 0, ""},
     {"fault_small.txt", 0, ""},
     {"entries_limit.txt", 0, ""},
     {"bad_rule1.txt", 1, "tile 1 fires at 12, 2 ticks after a 3-flit message at 10"},
@@ -111,6 +112,7 @@ static void run_generated(void) {
   const char *detour[] = {"gen-detour"};
   const char *agree[] = {"gen-agree"};
   const char *sweep[] = {"gen-sweep"};
+  const char *modes[] = {"gen-modes"};
   const char *late[] = {"gen-agree", "late-eval"};
   const char *shared[] = {"gen-agree", "shared-route"};
   const char *decision[] = {"gen-agree", "shared-decision"};
@@ -123,6 +125,7 @@ static void run_generated(void) {
   check_generated("detour12.txt", 1, detour);
   check_generated("agree.txt", 1, agree);
   check_generated("sweep.txt", 1, sweep);
+  check_generated("modes.txt", 1, modes);
   check_generated("bad_rule5.txt", 2, late);
   check_generated("bad_rule6.txt", 2, shared);
   check_generated("bad_rule6_decision.txt", 2, decision);
@@ -442,7 +445,7 @@ static int windows_cover(char *detail, size_t size) {
 
 static void run_images(void) {
   const char *files[] = {"good_basic.txt", "dense.txt",        "detour12.txt",   "agree.txt",
-                         "sweep.txt",      "fault_small.txt", "entries_limit.txt"};
+                         "sweep.txt",      "fault_small.txt", "entries_limit.txt", "modes.txt"};
   for (size_t k = 0; k < sizeof files / sizeof files[0]; k++) {
     char name[128];
     char detail[256] = "load refused";
@@ -998,6 +1001,175 @@ static void run_mode_sequence(void) {
   }
 }
 
+// modes.txt: context bit 0 slack, 1 power, 4 link 1>2, 5 router 6, 6 spare link 13>14, in that priority
+enum { ModesLink = 34, ModesRouter = 6, ModesSpare = 52, ModesCycles = 12 };
+
+static int modes_target(int context) {
+  if (context & 0x10) return 4;
+  if (context & 0x20) return 5;
+  if (context & 0x40) return 6;
+  return context & 3;
+}
+
+static void run_modes_image(void) {
+  char detail[256];
+  if (ppn_model_load(case_path("modes.txt"))) {
+    result("modes loads", 0, ppn_model_error());
+    return;
+  }
+  snprintf(detail, sizeof detail, "cycle %d eval %d", ppn_model_cycle_len(), ppn_model_eval_tick());
+  result("modes cycle 320 and eval tick 162", ppn_model_cycle_len() == 320 && ppn_model_eval_tick() == 162, detail);
+
+  int chain_ok = ppn_model_next_mode(7, 0) < 0;
+  int branch_ok = 1;
+  for (int m = 0; m < 7; m++) {
+    if (ppn_model_branch_instant(m) != 320 - 16 - 4 * 7) branch_ok = 0;
+    for (int context = 0; context < 256; context++)
+      if (ppn_model_next_mode(m, context) != modes_target(context)) chain_ok = 0;
+  }
+  result("modes chain: fault bits first, then slack and power, in every mode", chain_ok, "a target differs");
+  result("modes branch instant on the rule 4 limit for seven entries", branch_ok, "not 276");
+
+  // every message's path from its head word, by the walker of this file
+  int spare_used = 0, link_used = 0, router_used = 0, link_detour = 0, router_detour = 0;
+  int kinds[7][5];
+  memset(kinds, 0, sizeof kinds);
+  int walk_ok = 1;
+  for (int m = 0; m < 7; m++)
+    for (int k = 0; k < ppn_model_msg_count(m); k++) {
+      int src = ppn_model_msg(m, k, 0);
+      int dst = ppn_model_msg(m, k, 1);
+      int kind = ppn_model_msg(m, k, 7);
+      unsigned route = (unsigned)(ppn_model_head(m, k, 0) & 0x3FFFFFF);
+      rset_t path;
+      if (route_path(src, route, &path) != dst) walk_ok = 0;
+      kinds[m][kind]++;
+      if (rs_has(&path, ModesSpare)) spare_used++;
+      if (m == 0 && rs_has(&path, ModesLink)) link_used++;
+      if (m == 0 && rs_has(&path, 16 + ModesRouter)) router_used++;
+      if (m == 4 && rs_has(&path, ModesLink)) link_detour++;
+      if (m == 5 && rs_has(&path, 16 + ModesRouter) &&
+          !((kind == 3 && src == ModesRouter) || (kind == 4 && dst == ModesRouter)))
+        router_detour++;
+    }
+  result("modes every route ends at its destination", walk_ok, "a route leaves its message");
+  snprintf(detail, sizeof detail, "%d messages cross link 13>14", spare_used);
+  result("modes no message of any mode crosses the spare link", spare_used == 0, detail);
+  snprintf(detail, sizeof detail, "mode 0: %d over link 1>2, %d through router 6", link_used, router_used);
+  result("modes mode 0 uses link 1>2 and router 6", link_used > 0 && router_used > 0, detail);
+  snprintf(detail, sizeof detail, "mode 4: %d over link 1>2; mode 5: %d through router 6", link_detour, router_detour);
+  result("modes detours keep off their resource, except tile 6's own copies in mode 5",
+         link_detour == 0 && router_detour == 0, detail);
+  int counts_ok = kinds[0][2] == 240;
+  for (int m = 0; m < 7; m++) {
+    if (kinds[m][3] != 30 || kinds[m][4] != 30 || kinds[m][1] != (m == 5 ? 14 : 15) || kinds[m][0] < 16) counts_ok = 0;
+    if (m && kinds[m][2]) counts_ok = 0;
+  }
+  snprintf(detail, sizeof detail, "mode 0: %d probes, %d reports, %d decisions, %d syncs, %d data", kinds[0][2],
+           kinds[0][3], kinds[0][4], kinds[0][1], kinds[0][0]);
+  result("modes every mode has 30 report and 30 decision copies, syncs and data; probes in mode 0", counts_ok,
+         detail);
+}
+
+// message-level mode sequence on modes.txt, worked out from the chain above
+static void run_modes_sequence(void) {
+  if (ppn_model_load(case_path("modes.txt"))) return;
+  int cutoff3 = -1;
+  for (int k = 0; k < ppn_model_msg_count(0); k++)
+    if (ppn_model_msg(0, k, 7) == 3 && ppn_model_msg(0, k, 0) == 3 &&
+        (cutoff3 < 0 || ppn_model_msg(0, k, 4) < cutoff3))
+      cutoff3 = ppn_model_msg(0, k, 4);
+  struct {
+    const char *name;
+    int events[4][4];
+    int modes[ModesCycles];
+  } runs[] = {
+      {"slack, then power, then both clear",
+       {{3, 1, 1, 0}, {12, 2, 3, 0}, {3, 0, 5, 0}, {12, 0, 7, 0}},
+       {0, 0, 1, 1, 3, 3, 2, 2, 0, 0, 0, 0}},
+      {"slack on the cut-off tick and cleared a tick later",
+       {{3, 1, 2, -1}, {3, 0, 2, -2}, {-1}},
+       {0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0}},
+      {"slack a tick after the cut-off counts in the next cycle",
+       {{3, 1, 2, -2}, {3, 0, 3, -2}, {-1}},
+       {0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0}},
+      {"power on the branch instant counts in the next cycle",
+       {{9, 2, 2, 276}, {9, 0, 3, 276}, {-1}},
+       {0, 0, 0, 0, 2, 0, 0, 0, 0, 0, 0, 0}},
+  };
+  for (size_t r = 0; r < sizeof runs / sizeof runs[0]; r++) {
+    ppn_model_stim_clear();
+    for (int e = 0; e < 4 && runs[r].events[e][0] >= 0; e++) {
+      int tick = runs[r].events[e][3];
+      if (tick == -1) tick = cutoff3;
+      if (tick == -2) tick = cutoff3 + 1;
+      ppn_model_stim_event(runs[r].events[e][0], runs[r].events[e][1], runs[r].events[e][2], tick);
+    }
+    int ok = ppn_model_mode_run(ModesCycles) == 0;
+    char got[64] = "";
+    for (int c = 0; c < ModesCycles; c++) {
+      if (ppn_model_mode_of(c) != runs[r].modes[c]) ok = 0;
+      for (int t = 0; t < 16; t++)
+        if (ppn_model_mode_tile(c, t) != runs[r].modes[c]) ok = 0;
+      snprintf(got + strlen(got), sizeof got - strlen(got), "%d", ppn_model_mode_of(c));
+    }
+    char name[160];
+    snprintf(name, sizeof name, "modes sequence: %s", runs[r].name);
+    result(name, ok, got);
+  }
+}
+
+// the detours that the top-level detour tests expect: named in cycle 3, fenced, detour from cycle 5
+static void run_modes_detours(void) {
+  if (ppn_model_load(case_path("modes.txt"))) return;
+  struct {
+    const char *name;
+    int site;
+    int code;
+    int mode;
+    int failures;
+  } runs[] = {
+      {"drop on link 1>2", ModesLink, 0x10, 4, 0},
+      {"drop on router 6", 16 + ModesRouter, 0x20, 5, 2},
+  };
+  for (size_t r = 0; r < sizeof runs / sizeof runs[0]; r++) {
+    ppn_model_stim_clear();
+    ppn_model_sim_clear();
+    ppn_model_sim_fault_code(runs[r].site, runs[r].code);
+    int ok = ppn_model_sim_fault(1, runs[r].site, 2, 0, 1) == 0 && ppn_model_sim_run(10) == 0;
+    char detail[256];
+    ok = ok && ppn_model_sim_eval(3, 0) == 1 && ppn_model_sim_eval(3, 2) == runs[r].site &&
+         ppn_model_sim_eval(3, 5) == 1 && ppn_model_sim_eval(3, 6) == 1 && ppn_model_sim_fenced(3, runs[r].site);
+    snprintf(detail, sizeof detail, "cycle 3: kind %d id %d class %d fence %d", ppn_model_sim_eval(3, 0),
+             ppn_model_sim_eval(3, 2), ppn_model_sim_eval(3, 5), ppn_model_sim_eval(3, 6));
+    char name[160];
+    snprintf(name, sizeof name, "modes %s: named as an omission and fenced in cycle 3", runs[r].name);
+    result(name, ok, detail);
+
+    int modes_ok = ppn_model_sim_context(4) == runs[r].code;
+    int failures = 0, stray = 0;
+    for (int c = 0; c < 10; c++) {
+      int want = c < 5 ? 0 : runs[r].mode;
+      if (ppn_model_sim_mode(c) != want) modes_ok = 0;
+      for (int t = 0; t < 16; t++) {
+        int stopped = ppn_model_sim_tile(c, t, 1);
+        if (c >= 5 && stopped != (runs[r].mode == 5 && t == ModesRouter)) modes_ok = 0;
+        if (c >= 5 && !stopped && ppn_model_sim_tile(c, t, 0) != runs[r].mode) modes_ok = 0;
+        if (c < 5) continue;
+        for (int k = 1; k < 5; k++) {
+          int count = ppn_model_sim_results(c, t, k);
+          failures += count;
+          if (count && !(k == 1 && (t == 5 || t == 10))) stray += count;
+        }
+      }
+    }
+    snprintf(detail, sizeof detail, "context %d, %d failures from cycle 5 (%d not at an attachment)",
+             ppn_model_sim_context(4), failures, stray);
+    snprintf(name, sizeof name, "modes %s: every running tile in mode %d from cycle 5", runs[r].name, runs[r].mode);
+    result(name, modes_ok && failures == 5 * runs[r].failures && stray == 0, detail);
+  }
+}
+
 // the diagnosis algorithm on reports written here
 static void diag_report(const uint32_t *records, int count, uint64_t good_lo, uint64_t good_hi) {
   uint64_t words[8] = {0};
@@ -1101,6 +1273,9 @@ int main(int argc, char **argv) {
   run_sweep_faults();
   run_sweep_targets();
   run_mode_sequence();
+  run_modes_image();
+  run_modes_sequence();
+  run_modes_detours();
   run_diag();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -15,8 +15,11 @@ top_tests=$(grep -v '^#' dv/tb/tests.txt 2>/dev/null | awk '{print $1}')
 # a test listed with shards=N runs as N processes side by side and a final <name>_table run that merges them
 shards_of() { grep -v '^#' dv/tb/tests.txt | awk -v t="$1" '$1 == t {for (i = 2; i <= NF; i++) if ($i ~ /^shards=/) {sub("shards=", "", $i); print $i}}'; }
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
+# a test listed with the word long runs only when named: make test TEST=<name>
+long_tests=$(grep -v '^#' dv/tb/tests.txt 2>/dev/null | awk '{for (i = 2; i <= NF; i++) if ($i == "long") print $1}')
 
-selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
+is_long() { echo "$long_tests" | grep -qx "$1"; }
+selected() { if [ -z "$only" ]; then ! is_long "$1"; else [ "$only" = "$1" ]; fi; }
 
 run_unit() {
   local t=$1 status=0
@@ -115,6 +118,10 @@ for t in $unit_tests model $top_tests; do
   else
     echo "FAIL $t (log: $logs/$t.log)"; failed=$((failed + 1))
   fi
+done
+
+for t in $long_tests; do
+  [ -z "$only" ] && echo "NOT RUN $t (long; make test TEST=$t runs it)"
 done
 
 total=$((passed + failed + known_failed))

@@ -7,6 +7,8 @@ class tb_axi_txn;
   logic   [ 3:0] id;
   bit            lost;
   bit            accepted;
+  bit            issued;
+  bit            done;
   int            w_beats;
   longint        start_cycle;
   longint        accept_cycle;
@@ -19,23 +21,46 @@ class tb_axi_txn;
   endfunction
 endclass
 
+// The agent issues AW, W and AR in call order and takes B and R for every transaction still open. With
+// outstanding at 1 a transaction holds the port from its call to its last response.
 class tb_axi_master;
+  localparam int MaxOutstanding = 8;
+
   virtual tb_axi_if vif;
   int               tile;
   semaphore         write_lock;
   semaphore         read_lock;
+  semaphore         write_issue;
+  semaphore         read_issue;
+  int               outstanding;
   int               ready_low_pct;
   int               valid_delay_max;
   int               timeout_cycles;
 
+  tb_axi_txn        writes_open    [$];
+  tb_axi_txn        reads_open     [$];
+  realtime          serviced_at;
+  int               writes_peak;
+  int               reads_peak;
+  int               wrap_bursts;
+  int               fixed_bursts;
+
   function new(virtual tb_axi_if vif, int tile);
     this.vif = vif;
     this.tile = tile;
-    write_lock = new(1);
-    read_lock = new(1);
+    write_lock = new(MaxOutstanding);
+    read_lock = new(MaxOutstanding);
+    write_issue = new(1);
+    read_issue = new(1);
+    outstanding = 1;
     ready_low_pct = 30;
     valid_delay_max = 3;
     timeout_cycles = 20000;
+    serviced_at = -1;
+    writes_peak = 0;
+    reads_peak = 0;
+    wrap_bursts = 0;
+    fixed_bursts = 0;
   endfunction
 
   function automatic string name();
@@ -54,14 +79,143 @@ class tb_axi_master;
     return vif.aresetn !== 1'b1;
   endfunction
 
+  function automatic int lock_keys();
+    return (outstanding <= 1) ? MaxOutstanding : 1;
+  endfunction
+
   // at least one falling edge first, because a caller can resume on another clock in the same time step
   task automatic random_delay(bit no_delay);
     if (!no_delay) tick(1 + rnd(valid_delay_max + 1));
   endtask
 
+  function automatic bit writes_waiting();
+    foreach (writes_open[i]) if (writes_open[i].issued) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit reads_waiting();
+    foreach (reads_open[i]) if (reads_open[i].accepted) return 1;
+    return 0;
+  endfunction
+
+  function automatic void drive_ready();
+    vif.req.b_ready = writes_waiting() && rnd(100) >= ready_low_pct;
+    vif.req.r_ready = reads_waiting() && rnd(100) >= ready_low_pct;
+  endfunction
+
+  function automatic void drop_open(ref tb_axi_txn open[$], input tb_axi_txn txn);
+    foreach (open[i])
+      if (open[i] == txn) begin
+        open.delete(i);
+        return;
+      end
+  endfunction
+
+  function automatic void count_peaks();
+    int writes = 0;
+    int reads = 0;
+    foreach (writes_open[i]) if (writes_open[i].accepted) writes++;
+    foreach (reads_open[i]) if (reads_open[i].accepted) reads++;
+    if (writes > writes_peak) writes_peak = writes;
+    if (reads > reads_peak) reads_peak = reads;
+  endfunction
+
+  function automatic void count_burst(logic [1:0] burst);
+    if (burst == AxiBurstWrap) wrap_bursts++;
+    if (burst == AxiBurstFixed) fixed_bursts++;
+  endfunction
+
+  // B and R of the last rising edge, taken once per falling edge by whichever waiter wakes first
+  function automatic void service();
+    if (serviced_at == $realtime) return;
+    serviced_at = $realtime;
+
+    if (in_reset()) begin
+      foreach (writes_open[i]) begin
+        writes_open[i].lost = 1;
+        writes_open[i].done = 1;
+      end
+      foreach (reads_open[i]) begin
+        reads_open[i].lost = 1;
+        reads_open[i].done = 1;
+      end
+      writes_open.delete();
+      reads_open.delete();
+      vif.req.b_ready = 1'b0;
+      vif.req.r_ready = 1'b0;
+      return;
+    end
+
+    if (vif.b_fire) begin
+      int index = -1;
+      foreach (writes_open[i]) if (index < 0 && writes_open[i].issued && writes_open[i].id == vif.rsp_seen.b_id) index = i;
+      if (index < 0) fail($sformatf("%s: B with BID %0d, but no such write is open", name(), vif.rsp_seen.b_id));
+      else begin
+        tb_axi_txn txn = writes_open[index];
+        txn.resp.push_back(vif.rsp_seen.b_resp);
+        if (vif.rsp_seen.b_resp == 2'b01)
+          fail($sformatf("%s write 0x%04h: EXOKAY without an exclusive access", name(), txn.addr));
+        txn.end_cycle = noc_cycle;
+        txn.done = 1;
+        writes_open.delete(index);
+      end
+    end
+
+    if (vif.r_fire) begin
+      int index = -1;
+      foreach (reads_open[i]) if (index < 0 && reads_open[i].accepted && reads_open[i].id == vif.rsp_seen.r_id) index = i;
+      if (index < 0) fail($sformatf("%s: R beat with RID %0d, but no such read is open", name(), vif.rsp_seen.r_id));
+      else begin
+        tb_axi_txn txn = reads_open[index];
+        txn.data.push_back(vif.rsp_seen.r_data);
+        txn.resp.push_back(vif.rsp_seen.r_resp);
+        if (vif.rsp_seen.r_last != (txn.data.size() == txn.beats))
+          fail($sformatf(
+               "%s read 0x%04h: RLAST %0b on beat %0d of %0d", name(), txn.addr, vif.rsp_seen.r_last,
+               txn.data.size() - 1, txn.beats));
+        if (vif.rsp_seen.r_resp == 2'b01)
+          fail($sformatf("%s read 0x%04h: EXOKAY without an exclusive access", name(), txn.addr));
+        if (vif.rsp_seen.r_last || txn.data.size() == txn.beats) begin
+          txn.end_cycle = noc_cycle;
+          txn.done = 1;
+          reads_open.delete(index);
+        end
+      end
+    end
+
+    drive_ready();
+  endfunction
+
+  // waits for the last response of a transaction; a stall longer than timeout_cycles fails it
+  task automatic await(tb_axi_txn txn, string what);
+    int waited = 0;
+    int beats = txn.data.size();
+    drive_ready();
+    while (!txn.done) begin
+      tick();
+      service();
+      if (txn.done) break;
+      if (txn.data.size() != beats) begin
+        beats  = txn.data.size();
+        waited = 0;
+      end else if (++waited >= timeout_cycles) begin
+        if (what == "write") fail($sformatf("%s write 0x%04h: no B in %0d cycles", name(), txn.addr, timeout_cycles));
+        else
+          fail($sformatf(
+               "%s read 0x%04h: beat %0d missing after %0d cycles", name(), txn.addr, txn.data.size(), timeout_cycles));
+        txn.lost = 1;
+        txn.done = 1;
+        if (what == "write") drop_open(writes_open, txn);
+        else drop_open(reads_open, txn);
+      end
+    end
+    if (txn.end_cycle == 0) txn.end_cycle = noc_cycle;
+  endtask
+
   // write address and data in parallel, then take the response
   task automatic write_burst(input logic [15:0] addr, input logic [63:0] words[$], input logic [1:0] burst,
                              output tb_axi_txn txn, input bit no_delay = 0);
+    int keys = lock_keys();
     int waited;
     bit aw_done;
     bit w_done;
@@ -71,14 +225,22 @@ class tb_axi_master;
     txn.beats = words.size();
     txn.burst = burst;
     txn.id = 4'(rnd(16));
-    write_lock.get();
+    write_lock.get(keys);
     txn.start_cycle = noc_cycle;
     if (in_reset()) begin
       txn.lost = 1;
-      write_lock.put();
+      write_lock.put(keys);
       return;
     end
 
+    write_issue.get();
+    if (in_reset()) begin
+      txn.lost = 1;
+      write_issue.put();
+      write_lock.put(keys);
+      return;
+    end
+    writes_open.push_back(txn);
     fork
       begin : address_phase
         random_delay(no_delay);
@@ -96,6 +258,11 @@ class tb_axi_master;
         vif.req.aw_valid = 1'b0;
         aw_done = vif.aw_fire;
         txn.accept_cycle = noc_cycle;
+        if (aw_done) begin
+          txn.accepted = 1;
+          count_peaks();
+          count_burst(burst);
+        end
       end
       begin : data_phase
         int beat_waited;
@@ -129,41 +296,21 @@ class tb_axi_master;
       if (!in_reset())
         fail($sformatf("%s write 0x%04h: AW or W not accepted in %0d cycles", name(), addr, timeout_cycles));
       txn.lost = 1;
-      write_lock.put();
+      drop_open(writes_open, txn);
+      write_issue.put();
+      write_lock.put(keys);
       return;
     end
+    txn.issued = 1;
+    write_issue.put();
 
-    // response with random backpressure
-    waited = 0;
-    forever begin
-      vif.req.b_ready = (rnd(100) >= ready_low_pct);
-      tick();
-      waited++;
-      if (vif.b_fire) break;
-      if (in_reset()) begin
-        txn.lost = 1;
-        break;
-      end
-      if (waited >= timeout_cycles) begin
-        fail($sformatf("%s write 0x%04h: no B in %0d cycles", name(), addr, timeout_cycles));
-        txn.lost = 1;
-        break;
-      end
-    end
-    vif.req.b_ready = 1'b0;
-    txn.end_cycle   = noc_cycle;
-    if (!txn.lost) begin
-      txn.resp.push_back(vif.rsp_seen.b_resp);
-      if (vif.rsp_seen.b_id != txn.id)
-        fail($sformatf("%s write 0x%04h: BID %0d for AWID %0d", name(), addr, vif.rsp_seen.b_id, txn.id));
-      if (vif.rsp_seen.b_resp == 2'b01)
-        fail($sformatf("%s write 0x%04h: EXOKAY without an exclusive access", name(), addr));
-    end
-    write_lock.put();
+    await(txn, "write");
+    write_lock.put(keys);
   endtask
 
   task automatic read_burst(input logic [15:0] addr, input int beats, output tb_axi_txn txn,
                             input logic [1:0] burst = AxiBurstIncr, input bit no_delay = 0);
+    int keys = lock_keys();
     int waited;
 
     txn = new();
@@ -171,14 +318,22 @@ class tb_axi_master;
     txn.beats = beats;
     txn.burst = burst;
     txn.id = 4'(rnd(16));
-    read_lock.get();
+    read_lock.get(keys);
     txn.start_cycle = noc_cycle;
     if (in_reset()) begin
       txn.lost = 1;
-      read_lock.put();
+      read_lock.put(keys);
       return;
     end
 
+    read_issue.get();
+    if (in_reset()) begin
+      txn.lost = 1;
+      read_issue.put();
+      read_lock.put(keys);
+      return;
+    end
+    reads_open.push_back(txn);
     random_delay(no_delay);
     vif.req.ar.id = txn.id;
     vif.req.ar.addr = addr;
@@ -196,49 +351,24 @@ class tb_axi_master;
     if (!vif.ar_fire) begin
       if (!in_reset()) fail($sformatf("%s read 0x%04h: AR not accepted in %0d cycles", name(), addr, timeout_cycles));
       txn.lost = 1;
-      read_lock.put();
+      drop_open(reads_open, txn);
+      read_issue.put();
+      read_lock.put(keys);
       return;
     end
     txn.accepted = 1;
+    count_peaks();
+    count_burst(burst);
+    read_issue.put();
 
-    // beats with random backpressure
-    waited = 0;
-    while (txn.data.size() < beats) begin
-      vif.req.r_ready = (rnd(100) >= ready_low_pct);
-      tick();
-      waited++;
-      if (in_reset()) begin
-        txn.lost = 1;
-        break;
-      end
-      if (vif.r_fire) begin
-        txn.data.push_back(vif.rsp_seen.r_data);
-        txn.resp.push_back(vif.rsp_seen.r_resp);
-        if (vif.rsp_seen.r_id != txn.id)
-          fail($sformatf("%s read 0x%04h: RID %0d for ARID %0d", name(), addr, vif.rsp_seen.r_id, txn.id));
-        if (vif.rsp_seen.r_last != (txn.data.size() == beats))
-          fail($sformatf(
-               "%s read 0x%04h: RLAST %0b on beat %0d of %0d",
-               name(),
-               addr,
-               vif.rsp_seen.r_last,
-               txn.data.size() - 1,
-               beats
-               ));
-        if (vif.rsp_seen.r_resp == 2'b01)
-          fail($sformatf("%s read 0x%04h: EXOKAY without an exclusive access", name(), addr));
-        waited = 0;
-      end else if (waited >= timeout_cycles) begin
-        fail($sformatf(
-             "%s read 0x%04h: beat %0d missing after %0d cycles", name(), addr, txn.data.size(), timeout_cycles));
-        txn.lost = 1;
-        break;
-      end
-    end
-    vif.req.r_ready = 1'b0;
-    txn.end_cycle   = noc_cycle;
-    read_lock.put();
+    await(txn, "read");
+    read_lock.put(keys);
   endtask
+
+  // no transaction of this port is open or waiting
+  function automatic bit idle();
+    return writes_open.size() == 0 && reads_open.size() == 0;
+  endfunction
 
   // single-beat helpers for tile registers
   task automatic write_word(input logic [15:0] addr, input logic [63:0] value, output logic [1:0] resp);

@@ -13,16 +13,23 @@ class tb_be_traffic;
   bit            receiving;
   bit            lossy      [NumTiles];
   bit            hold       [NumTiles];
+  bit            mute       [NumTiles];
+  bit            lossy_dst  [NumTiles];
+  bit            avoid      [NumTiles];
   int            dst_fixed  [NumTiles];
   int            vc_fixed   [NumTiles];
   int            gap_max;
   bit            full_load;
+  bit            burst_mix;
 
   int            sent;
   int            received;
   int            poisoned;
   int            lost;
   longint        lost_flits;
+  longint        lost_flits_to[NumTiles];
+  int            sent_to    [NumTiles];
+  int            received_at[NumTiles];
   int            excused;
   int            excuse     [NumTiles];
   bit            all_optional;
@@ -34,6 +41,12 @@ class tb_be_traffic;
     foreach (lossy[t]) begin
       lossy[t] = 0;
       hold[t] = 0;
+      mute[t] = 0;
+      lossy_dst[t] = 0;
+      avoid[t] = 0;
+      lost_flits_to[t] = 0;
+      sent_to[t] = 0;
+      received_at[t] = 0;
       dst_fixed[t] = -1;
       vc_fixed[t] = -1;
       serial_next[t] = 0;
@@ -41,6 +54,7 @@ class tb_be_traffic;
     end
     gap_max = 4;
     full_load = 0;
+    burst_mix = 0;
     lost_flits = 0;
     excused = 0;
     all_optional = 0;
@@ -64,12 +78,15 @@ class tb_be_traffic;
     beats.push_back(64'(dst) | (64'(vc) << 4) | (64'(words) << 8));
     for (int k = 0; k < words; k++) beats.push_back(be_word(src, dst, vc, words, k, packet.serial));
     expected[src][dst][vc].push_back(packet);
-    axi[src].write_burst(AxiBeTx, beats, AxiBurstIncr, txn, full_load);
+    axi[src].write_burst(AxiBeTx, beats, (burst_mix && rnd(2)) ? AxiBurstFixed : AxiBurstIncr, txn, full_load);
     foreach (expected[src][dst][vc][i]) begin
       if (expected[src][dst][vc][i].serial != packet.serial) continue;
       if (txn.lost || all_optional) expected[src][dst][vc][i].optional = 1;
       if (txn.lost) break;
-      if (txn.resp[0] == AxiRespOkay) sent++;
+      if (txn.resp[0] == AxiRespOkay) begin
+        sent++;
+        sent_to[dst]++;
+      end
       else if (!cut_by_reset(txn) || txn.resp[0] != AxiRespSlverr) begin
         refused++;
         expected[src][dst][vc].delete(i);
@@ -86,6 +103,10 @@ class tb_be_traffic;
       if (dst < 0) begin
         dst = rnd(NumTiles - 1);
         if (dst >= src) dst++;
+        while (avoid[dst]) begin
+          dst = rnd(NumTiles - 1);
+          if (dst >= src) dst++;
+        end
       end
       if (vc < 0) vc = rnd(NumVc);
       if (axi[src].in_reset() || hold[src]) axi[src].tick();
@@ -103,6 +124,7 @@ class tb_be_traffic;
     end
     lost++;
     lost_flits += packet.words + 2;
+    lost_flits_to[dst] += packet.words + 2;
     return 1;
   endfunction
 
@@ -178,7 +200,7 @@ class tb_be_traffic;
     end
     for (int i = 0; i < index; i++) begin
       if (!expected[src][dst][vc][0].optional && count_lost(dst, expected[src][dst][vc][0])) begin
-        if (!lossy[dst] && !lossy[src])
+        if (!lossy[dst] && !lossy[src] && !lossy_dst[dst])
           fail($sformatf(
                "be %0d->%0d vc %0d: packet %0d missing, packet %0d arrived",
                src,
@@ -192,16 +214,19 @@ class tb_be_traffic;
     end
     void'(expected[src][dst][vc].pop_front());
     received++;
+    received_at[dst]++;
   endfunction
 
   task automatic receiver(int dst);
     tb_axi_txn txn;
     while (receiving) begin
-      if (axi[dst].in_reset() || hold[dst]) begin
+      if (axi[dst].in_reset() || hold[dst] || mute[dst]) begin
         axi[dst].tick();
         continue;
       end
-      axi[dst].read_burst(AxiBeRx, 1 + MaxWords, txn);
+      // FIXED reads may run past the packet, and those beats read as zero
+      if (burst_mix && rnd(2)) axi[dst].read_burst(AxiBeRx, 1 + MaxWords + rnd(8), txn, AxiBurstFixed);
+      else axi[dst].read_burst(AxiBeRx, 1 + MaxWords, txn);
       if (txn.lost) begin
         read_lost(dst, txn);
         continue;
@@ -238,7 +263,7 @@ class tb_be_traffic;
     foreach (expected[s, d, v]) begin
       foreach (expected[s][d][v][i]) begin
         if (expected[s][d][v][i].optional || !count_lost(d, expected[s][d][v][i])) continue;
-        if (!lossy[d] && !lossy[s])
+        if (!lossy[d] && !lossy[s] && !lossy_dst[d])
           fail($sformatf("be %0d->%0d vc %0d: packet %0d never arrived", s, d, v, expected[s][d][v][i].serial));
       end
       expected[s][d][v].delete();

@@ -6,8 +6,15 @@ task automatic test_tt_latency();
   int cycles = 200;
   bit be_on = be_wanted(1);
   int limit_checked = 0;
+  longint traffic_from;
+  longint traffic_to;
+  int eject_cycles;
+  int eject_messages;
+  longint covered;
+  longint uncovered;
 
   arm_watchdog(400000);
+  eject_checks_on = 1;
   power_on_reset();
   bring_up(case_path("IMAGE", "dense.txt"), 1, image);
   if (image == null) return;
@@ -23,12 +30,31 @@ task automatic test_tt_latency();
     be.start();
   end
   start_traffic(images);
+  traffic_from = eject_now(noc_cycle);
   wait_cycles_of_schedule(cycles);
   stop_traffic();
+  traffic_to = eject_now(noc_cycle);
+  final_rx_reads();
   if (be_on) begin
     be.drain(100000);
     check_be_drops();
   end
+
+  // eject-link timing against the formula and the reads
+  eject_finish(traffic_from, traffic_to, eject_cycles, eject_messages);
+  eject_coverage(covered, uncovered);
+  note($sformatf(
+       "eject monitor: %0d syncs give edge count less now %0d (TIME_LO calibration %0d), %0d messages of %0d cycles",
+       eject_syncs, eject_offset, scoreboard.now_offset, eject_messages, eject_cycles));
+  note($sformatf(
+       "eject monitor: %0d RX reads matched to a tail %0d ticks before their arrival, %0d unpublished, %0d other reads",
+       eject_reads_checked, EjectPublishLead, eject_reads_empty, eject_reads_other));
+  note($sformatf("eject monitor: %0d publications covered by reads, %0d after the last read of their buffer", covered,
+                 uncovered));
+  note($sformatf("eject monitor: a read takes its copy %0d to %0d ticks after its AR is accepted", eject_lead_max,
+                 eject_lag_min - 1));
+  if (eject_reads_checked == 0) fail("eject monitor: no RX read was checked against the eject link");
+  if (eject_cycles < cycles - 4) fail($sformatf("eject monitor: only %0d cycles checked", eject_cycles));
 
   scoreboard.report(image, missing);
   if (missing != 0) fail($sformatf("%0d scheduled messages never sampled in their RX buffer", missing));
@@ -58,6 +84,26 @@ task automatic test_tt_latency();
   check_health();
   note($sformatf("%0d RX samples (%0d before a first publication)", scoreboard.samples, scoreboard.empty_samples));
   note(be_on ? be.summary() : "BE load: not run (+BE_LOAD=0 turned it off)");
+endtask
+
+// one more read of every RX buffer in use, once the readers have stopped
+int final_readers;
+
+task automatic final_rx_reads();
+  final_readers = N;
+  for (int t = 0; t < N; t++) begin
+    automatic int tile = t;
+    fork
+      begin
+        foreach (reader_ports[tile][i]) begin
+          tb_axi_txn txn;
+          read_rx(tile, reader_ports[tile][i], txn);
+        end
+        final_readers--;
+      end
+    join_none
+  end
+  while (final_readers != 0) @(negedge clk_noc);
 endtask
 
 // Every flit of a lost BE packet must show in a BE_DROPS counter. The lost flits are taken before the
@@ -882,19 +928,76 @@ task automatic test_be_transient();
   stop_traffic();
 endtask
 
+// Each test runs in a process of its own. Tasks are inlined where they are called, and one dispatcher
+// calling every test became a single C++ function that took the compiler most of an hour.
+bit test_go = 1'b0;
+bit test_done = 1'b0;
+int test_matched = 0;
+
+`define TB_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      test_matched++; \
+      test_``name(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+`TB_TEST(tt_latency)
+`TB_TEST(cold_start)
+`TB_TEST(prestart_block)
+`TB_TEST(noc_reset)
+`TB_TEST(tile_reset)
+`TB_TEST(commit)
+`TB_TEST(commit_switch)
+`TB_TEST(detour12)
+`TB_TEST(rx_atomic)
+`TB_TEST(model_rules)
+`TB_TEST(be_transient)
+`TB_TEST(fault_sweep)
+`TB_TEST(fault_sweep_table)
+`TB_TEST(fault_master_tile)
+`TB_TEST(diag_router_fault)
+`TB_TEST(transient_tile)
+`TB_TEST(transient_link)
+`TB_TEST(fence_late_reports)
+`TB_TEST(mode_switch)
+`TB_TEST(branch_tick_event)
+`TB_TEST(detour_link)
+`TB_TEST(detour_router)
+`TB_TEST(decision_lost_both)
+`TB_TEST(decision_differ)
+`TB_TEST(fence_refused_attachment)
+`TB_TEST(agree_stale_copy)
+`TB_TEST(report_cutoff)
+`TB_TEST(stopped_bank_switch)
+`TB_TEST(rejoin_after_switch)
+`TB_TEST(commit_late)
+`TB_TEST(commit_bank_locked)
+`TB_TEST(rejoin_late_copy)
+`TB_TEST(pwr_accept)
+`TB_TEST(pwr_deny)
+`TB_TEST(pwr_late_accept)
+`TB_TEST(pwr_qactive)
+`TB_TEST(pwr_perf)
+`TB_TEST(pwr_tile_reset)
+`TB_TEST(gated_tile_be)
+`TB_TEST(be_stall_drop)
+`TB_TEST(axi_mixed)
+`TB_TEST(firmware_sequence)
+`TB_TEST(scrub)
+`TB_TEST(rx_back_to_back)
+
+`undef TB_TEST
+
 task automatic run_test(string name);
-  case (name)
-    "tt_latency": test_tt_latency();
-    "cold_start": test_cold_start();
-    "prestart_block": test_prestart_block();
-    "noc_reset": test_noc_reset();
-    "tile_reset": test_tile_reset();
-    "commit": test_commit();
-    "commit_switch": test_commit_switch();
-    "detour12": test_detour12();
-    "rx_atomic": test_rx_atomic();
-    "model_rules": test_model_rules();
-    "be_transient": test_be_transient();
-    default: fail($sformatf("no test named %s", name));
-  endcase
+  test_name = name;
+  test_go = 1'b1;
+  #1;
+  if (test_matched != 1) begin
+    fail($sformatf("no test named %s", name));
+    return;
+  end
+  wait (test_done);
 endtask

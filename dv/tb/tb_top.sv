@@ -30,6 +30,22 @@ module tb_top;
   logic         [N-1:0][3:0] perf_level;
   logic         [N-1:0]      perf_ack;
 
+  // clock controller policies and what each controller saw
+  bit                        cc_deny[N];
+  int                        cc_answer_min[N];
+  int                        cc_answer_max[N];
+  int                        cc_release_max[N];
+  int                        cc_ack_min[N];
+  int                        cc_ack_max[N];
+  bit                        cc_qactive[N];
+  bit                        cc_gate[N];
+  bit                        cc_stopped[N];
+  int                        cc_requests[N];
+  int                        cc_accepts[N];
+  int                        cc_denies[N];
+  int                        cc_handshakes[N];
+  logic         [3:0]        cc_level[N];
+
   int unsigned               seed;
   bit                        monitors_on;
   longint                    watchdog_limit;
@@ -61,15 +77,28 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     seed_rng(seed);
     for (int t = 0; t < N; t++) tile_half_period[t] = 1250 + rnd(4751);
+    for (int t = 0; t < N; t++) begin
+      cc_deny[t] = 1'b0;
+      cc_answer_min[t] = 1;
+      cc_answer_max[t] = 4;
+      cc_release_max[t] = 4;
+      cc_ack_min[t] = 0;
+      cc_ack_max[t] = 4;
+      cc_qactive[t] = 1'b0;
+      cc_gate[t] = 1'b1;
+    end
     clk_noc = 1'b0;
     forever #(NocHalfPeriod) clk_noc = ~clk_noc;
   end
 
+  // each tile clock runs free and reaches the port through its clock controller's gate
+  logic [N-1:0] tile_clock;
+
   for (genvar t = 0; t < N; t++) begin : gen_tile_clock
     initial begin
-      aclk[t] = 1'b0;
+      tile_clock[t] = 1'b0;
       #(1 + t * 37);
-      forever #(tile_half_period[t]) aclk[t] = ~aclk[t];
+      forever #(tile_half_period[t]) tile_clock[t] = ~tile_clock[t];
     end
   end
 
@@ -115,13 +144,36 @@ module tb_top;
           fail($sformatf("tile %0d: a READY is high during NoC reset", t));
       end
 
-    // clock controller and performance handshake answer at once
-    always @(posedge aclk[t]) begin
-      qacceptn[t] <= qreqn[t];
-      perf_ack[t] <= perf_req[t];
-    end
-    assign qdeny[t]   = 1'b0;
-    assign qactive[t] = 1'b0;
+    tb_clkctl #(
+        .NocPeriod   (2 * NocHalfPeriod),
+        .NocRisePhase(NocHalfPeriod)
+    ) u_clkctl (
+        .clk_i        (tile_clock[t]),
+        .rst_ni       (rst_noc_n),
+        .tile_i       (t),
+        .deny_i       (cc_deny[t]),
+        .answer_min_i (cc_answer_min[t]),
+        .answer_max_i (cc_answer_max[t]),
+        .release_max_i(cc_release_max[t]),
+        .ack_min_i    (cc_ack_min[t]),
+        .ack_max_i    (cc_ack_max[t]),
+        .qactive_i    (cc_qactive[t]),
+        .gate_i       (cc_gate[t]),
+        .qreqn_i      (qreqn[t]),
+        .qacceptn_o   (qacceptn[t]),
+        .qdeny_o      (qdeny[t]),
+        .qactive_o    (qactive[t]),
+        .perf_req_i   (perf_req[t]),
+        .perf_level_i (perf_level[t]),
+        .perf_ack_o   (perf_ack[t]),
+        .clock_o      (aclk[t]),
+        .stopped_o    (cc_stopped[t]),
+        .requests_o   (cc_requests[t]),
+        .accepts_o    (cc_accepts[t]),
+        .denies_o     (cc_denies[t]),
+        .handshakes_o (cc_handshakes[t]),
+        .level_o      (cc_level[t])
+    );
   end
 
   initial begin
@@ -171,6 +223,11 @@ module tb_top;
   endfunction
 
   `include "tb_env.svh"
+  `include "tb_eject_mon.svh"
+  `include "tb_fault_inject.svh"
+  `include "tb_faults.svh"
+  `include "tb_modes.svh"
+  `include "tb_power.svh"
   `include "tb_tests.svh"
 
   // test selection
