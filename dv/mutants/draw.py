@@ -82,7 +82,8 @@ def main():
     picked = control[: (count + 1) // 2] + data[: count // 2]
     with open(TABLE) as handle:
         rows = [line for line in handle if line.strip() and not line.startswith("#")]
-    next_id = len(rows) + 1
+    # ids are never reused, also after a row has left the table
+    next_id = max(int(line.split("\t")[0][1:]) for line in rows) + 1 if rows else 1
     with open(TABLE, "a") as handle:
         for path, number, old, new, is_control in picked:
             kind = "control" if is_control else "data"
