@@ -5,9 +5,8 @@ The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review, rows R1 to R6 from a second one.
-A test marked *not yet run* does not exist yet, because its unit is not
-built. It is listed under planned tests in doc/testbench.rst, and the README's
-known issues list the missing unit.
+A test that fails today is listed in ``dv/known_failures.txt`` and in the
+README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +25,8 @@ known issues list the missing unit.
      - The manager is attached at tiles 5 and 10, which share no router. One
        report copy and one decision copy go through each, and the last
        working attachment is never fenced.
-     - fault_sweep rows for tiles and routers 5 and 10 and a directed test
-       of a fault on the diagnosis tile's router (not yet run)
+     - top-level ``diag_router_fault`` (router 5, then router 10), the
+       ``fault_sweep`` rows for tiles and routers 5 and 10
    * - DR2
      - A one-cycle delay transient pushes a CRC tail past its window, the
        guardian cuts the tile off for good and diagnosis fences it.
@@ -36,7 +35,8 @@ known issues list the missing unit.
        packet. It cuts off only after violations in GUARD_LIMIT consecutive
        cycles (two by default) or on a fence.
      - tb_guard (one violation cycle, no cut-off; two, cut-off); ``make
-       formal`` guard proofs; top-level transient tests (not yet run)
+       formal`` guard proofs; top-level ``transient_link``, and
+       ``transient_tile`` (a known failure of the testbench's force)
    * - DR3
      - COMMIT_AT_CYCLE = current + 1 written near a boundary is accepted
        after the walkers fetched the old roots, so tiles overrun or run
@@ -44,7 +44,9 @@ known issues list the missing unit.
      - high
      - A commit is accepted only while the cycle count is at most n - 2.
        ACTIVE_BANK changes when every tile has switched.
-     - tb_regs, tb_sched, top-level ``commit``
+     - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
+       ``commit_bank_locked``, ``stopped_bank_switch``, and ``commit_late`` (a
+       known failure)
    * - DR4
      - At cold start, or after a NoC reset, a random or half-loaded bank
        runs and can collide.
@@ -61,8 +63,8 @@ known issues list the missing unit.
        or once a packet has found the receive queue full past
        BE_STALL_LIMIT.
      - tb_ni (drop after the stall limit and while the tile side is in
-       reset); top-level ``tile_reset`` with ``+BE_LOAD=1`` fails on the BE
-       loss listed in the README
+       reset); top-level ``tile_reset`` with ``+BE_LOAD=1``, ``be_stall_drop``,
+       and ``gated_tile_be`` (a known failure)
    * - DR6
      - The start-up sync leaves the time master before any window exists,
        so its guardian blocks it and start-up hangs.
@@ -79,7 +81,8 @@ known issues list the missing unit.
        precedes the first decision slot, and both decision copies reach every
        tile before its branch instant. The model enforces it.
      - model tests ``bad_rule5``, ``bad_rule5_eval``, ``bad_rule5_missing``;
-       top-level ``model_rules``
+       top-level ``model_rules``; ``mode_switch`` on a legal image, in which
+       no tile stops
    * - DR8
      - A twelve-hop route needs thirteen codes, but the head and route table
        held twelve.
@@ -94,7 +97,7 @@ known issues list the missing unit.
      - high
      - RX buffers are in a 1R1W RAM, and a read run starts only with room for
        the whole burst and never pauses.
-     - tb_ni; top-level ``rx_atomic``
+     - tb_ni; top-level ``rx_atomic``, ``rx_back_to_back``
    * - DR10
      - 256 windows per bank cannot hold a dense schedule.
      - medium
@@ -122,7 +125,7 @@ known issues list the missing unit.
        so does a worm idle for 256 cycles, and an idle output VC whose
        downstream VC reports empty restores its full credit count.
      - tb_router (lost tail, worm timeout, credit resync); top-level
-       ``be_transient`` fails on the BE loss listed in the README
+       ``be_transient``
    * - R3
      - After a router is fenced, reports that still describe the cycle
        before the fence keep charging its neighbours, so a healthy tile is
@@ -131,7 +134,7 @@ known issues list the missing unit.
      - Diagnosis ignores failure records whose path contains a fenced
        resource, clears every other suspicion counter when it names one, and
        leaves fenced resources out of the comparison.
-     - diagnosis unit test (not yet run)
+     - tb_diag; top-level ``fence_late_reports``
    * - R4
      - A NoC reset that asserts during a RAM write can leave a valid word in
        a wrong row, even in the other bank, and a restart without reload
@@ -157,4 +160,6 @@ known issues list the missing unit.
      - Tiles arm a commit when it arrives, if their cycle is at most n - 1.
        It arrives within three ticks, well before cycle n - 1's branch
        instant.
-     - tb_regs, tb_sched, top-level ``commit``
+     - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
+       ``commit_bank_locked``, ``stopped_bank_switch``, and ``commit_late`` (a
+       known failure)
