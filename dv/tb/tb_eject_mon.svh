@@ -75,7 +75,8 @@ function automatic void eject_clear(int t);
   if (t == 0) eject_offset_known = 0;
 endfunction
 
-// a sync's word 0 is the master's now on its injection tick, so its head gives the edge count of a known tick
+// a sync's word 0 is the master's now on its injection tick, so its head gives the edge count of a known tick;
+// syncs are judged only where the checks are on, since fault tests delay and damage them on purpose
 function automatic void eject_calibrate(int t, eject_msg_t msg);
   longint head_now = longint'(msg.payload[0]) + TxDelay + TicksPerRouter * (int'(msg.head.hops) + 1) - 1;
   longint offset = msg.head_edge - head_now;
@@ -83,7 +84,7 @@ function automatic void eject_calibrate(int t, eject_msg_t msg);
   if (!eject_offset_known) begin
     eject_offset = offset;
     eject_offset_known = 1;
-  end else if (offset != eject_offset)
+  end else if (offset != eject_offset && eject_checks_on)
     fail($sformatf(
          "eject %0d: sync (hops %0d, startup %0d) puts the edge count %0d ticks from global time, earlier syncs %0d",
          t,
