@@ -18,6 +18,7 @@ for macro in fakeram7_2048x39 fakeram_256x64; do
 done
 
 common=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" -CFLAGS -O1
+        -I"$root/syn/macro_check"
         --x-initial 0 --x-assign unique --top-module tb_ram_macro
         "$root/rtl/common/ppn_ram_sp.sv" "$root/rtl/common/ppn_ram_1r1w.sv"
         "$root/syn/macro_check/ram_sp_check.sv" "$root/syn/macro_check/ram_1r1w_check.sv"
