@@ -32,10 +32,25 @@ module ppn_sync #(
   default clocking @(posedge clk_i);
   endclocking
 
+  // A reset can come and go while the clock is stopped, so the sampled history of the
+  // next edges would reach back across it. The stage check waits for Stages edges of its own.
+  localparam int unsigned HistoryW = $clog2(Stages + 1);
+
+  logic [HistoryW-1:0] history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else if (history_q != HistoryW'(Stages)) begin
+      history_q <= history_q + 1'b1;
+    end
+  end
+
   // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   assert property (!rst_ni |=> q_o == ResetValue);
-  assert property (disable iff (!rst_ni) $changed(q_o) |-> q_o == $past(d_i, Stages));
+  assert property (disable iff (!rst_ni)
+                   history_q == HistoryW'(Stages) && $changed(q_o) |-> q_o == $past(d_i, Stages));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
