@@ -362,11 +362,17 @@ function automatic void pwr_model_step(int t, int op, logic [3:0] level, int idl
   if (deny_now || q_late || perf_late || m.owed || op >= 0 || q_answer || perf_answer) m.last_change = edge_count;
   if (deny_now || q_late || perf_late || m.owed) m.count_edge = edge_count;
 
-  // synchronizers: the sample of this edge is used two edges later
-  m.sync_acceptn = '{qacceptn[t], m.sync_acceptn[0]};
-  m.sync_deny = '{qdeny[t], m.sync_deny[0]};
-  m.sync_active = '{qactive[t], m.sync_active[0]};
-  m.sync_ack = '{perf_ack[t], m.sync_ack[0], m.sync_ack[1], m.sync_ack[2]};
+  // Synchronizers: the sample of this edge is used two edges later. Each stage is copied on its own, last stage
+  // first, because Verilator 5.052 assigns an assignment pattern that reads its own target element by element
+  // in place, which turns the chain into a single stage.
+  m.sync_acceptn[1] = m.sync_acceptn[0];
+  m.sync_acceptn[0] = qacceptn[t];
+  m.sync_deny[1] = m.sync_deny[0];
+  m.sync_deny[0] = qdeny[t];
+  m.sync_active[1] = m.sync_active[0];
+  m.sync_active[0] = qactive[t];
+  for (int k = 3; k > 0; k--) m.sync_ack[k] = m.sync_ack[k-1];
+  m.sync_ack[0] = perf_ack[t];
   pwr_model[t] = m;
 endfunction
 
@@ -402,6 +408,37 @@ function automatic void pwr_compare(int t, longint now);
   pwr_model[t] = m;
 endfunction
 
+// +PWR_TRACE=<tile> prints every change of that tile's power pins, at the top and at the tile's ports, with the
+// NoC edge it follows, and the model's synchronizer view on every edge where something is in flight
+int pwr_trace_tile = -1;
+longint pwr_trace_edge_time;
+int     pwr_trace_left;
+
+initial void'($value$plusargs("PWR_TRACE=%d", pwr_trace_tile));
+
+always @(posedge clk_noc) pwr_trace_edge_time = $time;
+
+function automatic void pwr_trace(string what);
+  $display("TRACE %0t edge %0d +%0d ps: %s", $time, noc_cycle, $time - pwr_trace_edge_time, what);
+endfunction
+
+for (genvar t = 0; t < N; t++) begin : gen_pwr_trace
+  always @(qacceptn[t]) if (pwr_trace_tile == t) pwr_trace($sformatf("pin qacceptn %b", qacceptn[t]));
+  always @(qdeny[t]) if (pwr_trace_tile == t) pwr_trace($sformatf("pin qdeny %b", qdeny[t]));
+  always @(qactive[t]) if (pwr_trace_tile == t) pwr_trace($sformatf("pin qactive %b", qactive[t]));
+  always @(perf_ack[t]) if (pwr_trace_tile == t) pwr_trace($sformatf("pin perf_ack %b", perf_ack[t]));
+  always @(qreqn[t]) if (pwr_trace_tile == t) pwr_trace($sformatf("pin qreqn %b", qreqn[t]));
+  always @(perf_req[t]) if (pwr_trace_tile == t) pwr_trace($sformatf("pin perf_req %b", perf_req[t]));
+  always @(dut.gen_tile[t].u_tile.qdeny_i)
+    if (pwr_trace_tile == t) pwr_trace($sformatf("tile qdeny_i %b", dut.gen_tile[t].u_tile.qdeny_i));
+  always @(dut.gen_tile[t].u_tile.perf_ack_i)
+    if (pwr_trace_tile == t) pwr_trace($sformatf("tile perf_ack_i %b", dut.gen_tile[t].u_tile.perf_ack_i));
+  always @(dut.gen_tile[t].u_tile.qreqn_o)
+    if (pwr_trace_tile == t) pwr_trace($sformatf("tile qreqn_o %b", dut.gen_tile[t].u_tile.qreqn_o));
+  always @(dut.gen_tile[t].u_tile.perf_req_o)
+    if (pwr_trace_tile == t) pwr_trace($sformatf("tile perf_req_o %b", dut.gen_tile[t].u_tile.perf_req_o));
+end
+
 always @(posedge clk_noc) begin
   if (rst_noc_n !== 1'b1) pwr_model_on <= 1'b0;
   else if (pwr_model_on && scoreboard.timeline != null) begin
@@ -436,6 +473,15 @@ always @(posedge clk_noc) begin
           end
         end
         pwr_model_step(t, op[t], level[t], idle, edge_count);
+        if (t == pwr_trace_tile && (qdeny[t] != pwr_model[t].sync_deny[1] || perf_ack[t] != pwr_model[t].sync_ack[1]))
+          pwr_trace_left = 3;
+        if (t == pwr_trace_tile && pwr_trace_left > 0) begin
+          pwr_trace_left--;
+          pwr_trace($sformatf("model after edge %0d: sampled deny %b ack %b, sync deny %b%b ack %b%b, Q %0d perf %0d req %b",
+                              edge_count, qdeny[t], perf_ack[t], pwr_model[t].sync_deny[0], pwr_model[t].sync_deny[1],
+                              pwr_model[t].sync_ack[0], pwr_model[t].sync_ack[1], pwr_model[t].q, pwr_model[t].perf,
+                              pwr_model[t].req));
+        end
       end
     end
   end
@@ -1072,8 +1118,9 @@ task automatic test_gated_tile_be();
     wait_until_now(scoreboard.timeline.cycle_start(cycle) + quiesce + 2 * PwrIdleMargin);
     if (cycle == first) received_gated_before = be.received_at[g];
     foreach (received[d]) received[d] = be.received_at[d];
-    wait_until_now(scoreboard.timeline.cycle_start(cycle) + wake);
-    // a BE write still open on the instant makes the quiesce a denial, which the model follows
+    // The state is taken before the wake instant, because the model leaves Q_STOPPED on the edge that ends it.
+    // A BE write still open on the quiesce instant makes the quiesce a denial, which the model follows.
+    wait_until_now(scoreboard.timeline.cycle_start(cycle) + wake - 2);
     if (pwr_model[g].q != PwrQStopped) begin
       note($sformatf("cycle %0d: tile %0d was not quiescent (its quiesce was refused)", cycle, g));
       continue;
@@ -1659,7 +1706,7 @@ task automatic pwr_backdoor_clear();
   bd_clear = 0;
 endtask
 
-// bank RAM writes seen at its port, and scrub reads seen on the config bus, for the scrub's tile
+// bank RAM writes of the scrub's tile, seen at the RAM's port
 localparam int ScrubTile = 0;
 localparam int ScrubSlowInterval = 64;
 
@@ -1669,7 +1716,6 @@ typedef struct {
 } pwr_ram_write_t;
 
 pwr_ram_write_t scrub_writes[int][$];
-longint         scrub_read_edge[int];
 bit             scrub_watch;
 
 always @(posedge clk_noc)
@@ -1683,40 +1729,44 @@ always @(posedge clk_noc)
                     dut.gen_tile[ScrubTile].u_tile.u_sched.u_ram.u_macro_lo.wdata_i};
       scrub_writes[addr].push_back(write);
     end
-    if (dut.cfg_req.valid === 1'b1 && !dut.cfg_req.write && int'(dut.cfg_req.tile) == ScrubTile) begin
-      automatic int key = -1;
-      if (dut.cfg_req.target == CfgSched && !dut.cfg_req.addr[11]) key = int'(dut.cfg_req.addr[10:0]);
-      if (dut.cfg_req.target == CfgWindow) key = PwrRamRows + int'(dut.cfg_req.addr[10:0]);
-      if (key >= 0 && !scrub_read_edge.exists(key)) scrub_read_edge[key] = noc_cycle + 1;
-    end
   end
 
-// The race of the ordering table: each race entry, as soon as the scrub has read it, is written over APB with
-// the staged words. The scrub's next read waits for that write, because APB goes first.
-int  scrub_race[$];
-bit  scrub_race_on;
-int  scrub_race_done;
-bit  scrub_race_hit[int];
+// The scrub is enabled for one read of the next entry in its walk, and the APB write of that entry follows
+// back to back. The APB sequence cannot issue before the scrub's acknowledge, so the write reaches the tile
+// with the write-back still pending only while the walkers hold the RAM port, which the scrub tile's walkers
+// in power.txt do from the cycle boundary on. The enable is placed lead ticks before a boundary.
+task automatic scrub_race_one(int entry, int lead, output longint enable_edge);
+  bit err;
+  longint next = current_cycle() + 1;
+  if (scoreboard.timeline.cycle_start(next) - lead < scoreboard.now_of(noc_cycle) + 8) next++;
+  wait_until_now(scoreboard.timeline.cycle_start(next) - lead);
+  apb.write_ok(RegScrubCtrl, (32'(ScrubSlowInterval) << 16) | 32'd1);
+  enable_edge = noc_cycle;
+  apb.immediate = 1;
+  apb.apb_write(entry_reg(ScrubTile, entry, 2), 32'(entry & 'h3F), err);
+  if (err) fail($sformatf("entry %0d of bank 0: write behind the scrub read refused", entry));
+  apb.immediate = 1;
+  apb.write_ok(RegScrubCtrl, 32'(ScrubSlowInterval) << 16);
+endtask
 
-task automatic scrub_race_writer();
-  while (scrub_race_on) begin
-    @(negedge clk_noc);
-    foreach (scrub_race[i]) begin
-      int entry = scrub_race[i];
-      bit err;
-      if (scrub_race_hit.exists(entry) || !scrub_read_edge.exists(entry)) continue;
-      scrub_race_hit[entry] = 1;
-      apb.immediate = 1;
-      apb.apb_write(entry_reg(ScrubTile, entry, 2), 32'(entry & 'h3F), err);
-      if (err) fail($sformatf("entry %0d of bank 0: write after the scrub read refused", entry));
-      scrub_race_done++;
-      break;
+// the scrub's count of corrections, polled until it reaches a value
+task automatic scrub_wait_corrected(int count, longint cycles, output bit reached);
+  logic [31:0] value;
+  longint deadline = noc_cycle + cycles;
+  reached = 0;
+  while (noc_cycle < deadline) begin
+    apb.read_ok(RegScrubCorrected, value);
+    if (value >= count) begin
+      reached = value == count;
+      if (value != count) fail($sformatf("SCRUB_CORRECTED jumped to %0d, %0d expected", value, count));
+      return;
     end
+    noc_cycles(4);
   end
 endtask
 
 // scrub: single-bit errors corrected and written back, a double-bit error counted as fatal, and APB writes that
-// follow a scrub read of the same entry
+// meet a pending scrub write-back of the same entry
 task automatic test_scrub();
   tb_image image;
   logic [31:0] value;
@@ -1728,20 +1778,27 @@ task automatic test_scrub();
   logic [31:0] staged_low = 32'h5A5A_1234;
   logic [31:0] staged_high = 32'hC0DE_0F0F;
   int entry_single = 40;
-  int entry_double = 41;
+  int entry_double = 47;
   int window_single = 20;
   int race_first = 48;
   int race_count = 32;
+  int race_leads = 24;
+  longint race_edge[int];
+  int race_lead[int];
+  int dropped_at_lead[int];
   int bit_a;
   int bit_b;
   int dropped = 0;
   int preceded = 0;
+  int corrected = 0;
+  bit reached;
   longint deadline;
+  string leads = "";
 
   arm_watchdog(600000);
   power_on_reset();
   pwr_backdoor_clear();
-  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  bring_up(case_path("IMAGE", "power.txt"), 1, image);
   if (image == null) return;
 
   // known words in bank 0 of the scrub tile, their check bits made by the block
@@ -1785,10 +1842,9 @@ task automatic test_scrub();
     flipped = '0;
     flipped[rnd(EntryCodeW)] = 1'b1;
     pwr_backdoor(ScrubTile, PwrRamEntries, race_first + k, 1, flipped);
-    scrub_race.push_back(race_first + k);
   end
 
-  // counters from zero, the staged words for the race, then the scrub
+  // counters from zero and the staged words for the race
   apb.write_ok(RegScrubCorrected, 0);
   apb.write_ok(RegScrubFatal, 0);
   apb.write_ok(tile_reg(ScrubTile, TileEccCorrected), 0);
@@ -1796,54 +1852,54 @@ task automatic test_scrub();
   apb.write_ok(entry_reg(ScrubTile, race_first, 0), staged_low);
   apb.write_ok(entry_reg(ScrubTile, race_first, 1), staged_high);
   scrub_writes.delete();
-  scrub_read_edge.delete();
-  scrub_race_hit.delete();
-  scrub_race_done = 0;
   scrub_watch = 1;
-  scrub_race_on = 1;
-  fork
-    scrub_race_writer();
-  join_none
 
-  // walk up to the entry before the race entries, slowly enough to stop it there
+  // walk slowly up to the double error in the entry before the race entries, and stop there
   apb.write_ok(RegScrubCtrl, (32'(ScrubSlowInterval) << 16) | 32'd1);
   deadline = noc_cycle + 200000;
-  while (!scrub_read_edge.exists(race_first - 1) && noc_cycle < deadline) @(negedge clk_noc);
+  do begin
+    apb.read_ok(RegScrubFatal, value);
+    if (value == 0) noc_cycles(2);
+  end while (value == 0 && noc_cycle < deadline);
   apb.write_ok(RegScrubCtrl, 32'(ScrubSlowInterval) << 16);
-  if (!scrub_read_edge.exists(race_first - 1)) begin
-    fail($sformatf("the scrub never read entry %0d of bank 0 of tile %0d", race_first - 1, ScrubTile));
-    scrub_race_on = 0;
+  if (value != 1) begin
+    fail($sformatf("SCRUB_FATAL %0d after walking to entry %0d of tile %0d, one expected", value, entry_double,
+                   ScrubTile));
     return;
   end
+  apb.read_ok(RegScrubCorrected, value);
+  corrected = 1;
+  if (value != corrected)
+    fail($sformatf("SCRUB_CORRECTED %0d after entry %0d, only entry %0d corrected expected", value, entry_double,
+                   entry_single));
 
-  // One race entry per attempt: the scrub is let go for one read at a tick near a cycle boundary, where the
-  // walkers' burst of reads can hold the write-back back. The tick moves from attempt to attempt.
-  for (int attempt = 0; attempt < 4 * race_count && scrub_race_done < race_count; attempt++) begin
-    int done_before = scrub_race_done;
-    longint next = current_cycle() + 1;
-    int lead = (attempt * 5) % 28;
-    wait_until_now(scoreboard.timeline.cycle_start(next) - lead);
-    apb.write_ok(RegScrubCtrl, (32'(ScrubSlowInterval) << 16) | 32'd1);
-    deadline = noc_cycle + 2 * ScrubSlowInterval + 200;
-    while (scrub_race_done == done_before && noc_cycle < deadline) @(negedge clk_noc);
-    apb.write_ok(RegScrubCtrl, 32'(ScrubSlowInterval) << 16);
+  // one race entry per cycle, the enable moved by a tick from one to the next
+  for (int k = 0; k < race_count; k++) begin
+    int entry = race_first + k;
+    longint enable_edge;
+    race_lead[entry] = race_leads - 1 - k;
+    scrub_race_one(entry, race_lead[entry], enable_edge);
+    race_edge[entry] = enable_edge;
+    apb.read_ok(RegScrubCorrected, value);
+    corrected++;
+    if (value != corrected) begin
+      fail($sformatf("entry %0d: SCRUB_CORRECTED %0d after the race, %0d expected, so the scrub did not read it ahead of the APB write",
+                     entry, value, corrected));
+      corrected = value;
+    end
   end
-  if (scrub_race_done < race_count)
-    fail($sformatf("only %0d of %0d race entries were read by the scrub and written", scrub_race_done, race_count));
-  noc_cycles(100);
-  scrub_race_on = 0;
 
-  // on to window 20 of bank 0, read after the tile's 2,048 entries
+  // on at speed to window 20 of bank 0, read after the tile's 2,048 entries
   apb.write_ok(RegScrubCtrl, 32'd1);
-  deadline = noc_cycle + 400000;
-  while (!scrub_read_edge.exists(PwrRamRows + window_single) && noc_cycle < deadline) noc_cycles(16);
+  scrub_wait_corrected(corrected + 1, 400000, reached);
   apb.write_ok(RegScrubCtrl, 0);
   noc_cycles(100);
   scrub_watch = 0;
-  if (!scrub_read_edge.exists(PwrRamRows + window_single)) begin
-    fail($sformatf("the scrub never reached window %0d of bank 0 of tile %0d", window_single, ScrubTile));
+  if (!reached) begin
+    fail($sformatf("the scrub never corrected window %0d of bank 0 of tile %0d", window_single, ScrubTile));
     return;
   end
+  corrected++;
 
   // corrected and written back
   pwr_backdoor(ScrubTile, PwrRamEntries, entry_single, 0, word);
@@ -1863,20 +1919,17 @@ task automatic test_scrub();
   if (value != window_data) fail($sformatf("window %0d reads 0x%08h, 0x%08h written", window_single, value,
                                            window_data));
 
-  // the race entries: the APB write must be what stays, whether or not a write-back came first
+  // The race entries: the APB data must stay. The corrected word is the zero codeword, so a RAM write of zero
+  // after the enable is the write-back, and an entry with none had its write-back dropped.
   race_data = {6'h0, staged_high, staged_low};
-  foreach (scrub_race[i]) begin
-    int entry = scrub_race[i];
+  for (int k = 0; k < race_count; k++) begin
+    int entry = race_first + k;
     bit write_seen = 0;
     bit write_back_after = 0;
     bit write_back_before = 0;
     race_data[69:64] = 6'(entry & 'h3F);
-    if (!scrub_read_edge.exists(entry)) begin
-      fail($sformatf("the scrub never read entry %0d of bank 0", entry));
-      continue;
-    end
     foreach (scrub_writes[entry][w]) begin
-      if (scrub_writes[entry][w].edge_count < scrub_read_edge[entry]) continue;
+      if (scrub_writes[entry][w].edge_count < race_edge[entry]) continue;
       if (scrub_writes[entry][w].data == pwr_entry_code(race_data)) write_seen = 1;
       else if (scrub_writes[entry][w].data == '0) begin
         if (write_seen) write_back_after = 1;
@@ -1884,16 +1937,26 @@ task automatic test_scrub();
       end else fail($sformatf("entry %0d written with 0x%020h", entry, scrub_writes[entry][w].data));
     end
     pwr_backdoor(ScrubTile, PwrRamEntries, entry, 0, word);
-    if (!write_seen) fail($sformatf("entry %0d: the APB write after the scrub read never reached the RAM", entry));
+    if (!write_seen) fail($sformatf("entry %0d: the APB write behind the scrub read never reached the RAM", entry));
     if (write_back_after) fail($sformatf("entry %0d: the scrub write-back came after the APB write", entry));
     if (word != pwr_entry_code(race_data))
       fail($sformatf("entry %0d stored as 0x%020h, the APB write 0x%020h expected", entry, word,
                      pwr_entry_code(race_data)));
+    for (int w = 0; w < 3; w++) begin
+      apb.read_ok(entry_reg(ScrubTile, entry, w), value);
+      if (value != ((w == 2) ? 32'(race_data[69:64]) : race_data[32*w+:32]))
+        fail($sformatf("entry %0d word %0d reads 0x%08h, the APB write expected", entry, w, value));
+    end
     if (write_back_before) preceded++;
-    else if (write_seen) dropped++;
+    else if (write_seen && !write_back_after) begin
+      dropped++;
+      if (!dropped_at_lead.exists(race_lead[entry])) dropped_at_lead[race_lead[entry]] = 0;
+      dropped_at_lead[race_lead[entry]]++;
+    end
   end
-  note($sformatf("race: %0d APB writes after a scrub read; the write-back was dropped %0d times and came first %0d times",
-                 scrub_race_done, dropped, preceded));
+  foreach (dropped_at_lead[lead]) leads = {leads, $sformatf(" %0d", lead)};
+  note($sformatf("race: %0d APB writes behind a scrub read; the write-back was dropped %0d times (enable leads%s) and came first %0d times",
+                 race_count, dropped, leads, preceded));
   if (dropped == 0)
     fail("no write-back was still pending when the APB write reached the tile, so the dropped write-back was never exercised");
 
