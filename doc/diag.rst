@@ -66,6 +66,8 @@ is checked first, so a copy of the same tile at B on that tick is ignored.
 
 A taken report's event bits and record count are output on the next tick, and
 its good vector (words 1 and 2) is ORed into the cycle's good vector at once.
+When its stopped bit (word 0 bit 20) is set, the source tile's bit is set in a
+16-bit stopped vector, which is sampled and cleared with the good vector.
 The report's twelve records are written into a four-entry queue together with
 the fence vector of the take tick and a tag naming the evaluation it belongs
 to. At the specified spacing of ten ticks per attachment a report leaves the
@@ -90,7 +92,9 @@ the number of remaining paths that contain it, saturating at 255, and records
 the class of the highest-numbered of those records. Records therefore charge
 in take order (A before B on one tick) and in index order within a report,
 and a resource keeps the class of the last record that charged it across
-cycles.
+cycles. Next to the counts, a vector per source tile collects every resource
+that a record of that source charged. These 16 vectors of 80 bits are cleared
+with the counts.
 
 ==================================================  ==========
 step                                                tick
@@ -116,7 +120,11 @@ Reports taken from then on belong to the next evaluation. Their queue entries
 wait until every record taken before the evaluation tick has been counted and
 the update walk is free. Then the counts and classes are handed over with the
 request, the counts are cleared, ``charged_valid_o`` pulses and the waiting
-entries are counted.
+entries are counted. At the hand-over the resources charged by each source in
+the request's stopped vector are ORed into its good vector, so a tile that
+reports a stopped cycle vouches for the paths of its omitted messages however
+its report and the records are ordered. ``charged_o`` still shows every
+resource with a nonzero count.
 
 Evaluations normally come a cycle (at least 64 ticks) apart. A bank switch
 can move the evaluation tick from late in one cycle to early in the next, so
@@ -201,18 +209,16 @@ fence follows the same refusal rule. A manual id that is not a resource of the
 configured mesh is ignored. A manual clear lifts any fence, including one set
 by a name. The fault field follows event table writes one tick later.
 
-====================================  ========================  ===================
-event                                 log class                 interrupt
-====================================  ========================  ===================
-name applied                          the name's result code    ``fenced_o``
-name refused                          ``LogFenceRefused`` (6)   ``refused_o``
-new group                             ``LogAmbiguous`` (5), one ``ambiguous_o``
-                                      entry per member in rank
-                                      order
-manual fence applied                  ``LogManualFence`` (7)    none
-manual fence refused                  ``LogFenceRefused`` (6)   ``refused_o``
-manual clear                          none                      none
-====================================  ========================  ===================
+======================  ========================================================  ===============
+event                   log class                                                 interrupt
+======================  ========================================================  ===============
+name applied            the name's result code                                    ``fenced_o``
+name refused            ``LogFenceRefused`` (6)                                   ``refused_o``
+new group               ``LogAmbiguous`` (5), one entry per member in rank order  ``ambiguous_o``
+manual fence applied    ``LogManualFence`` (7)                                    none
+manual fence refused    ``LogFenceRefused`` (6)                                   ``refused_o``
+manual clear            none                                                      none
+======================  ========================================================  ===============
 
 A group is new when its member set differs from the last logged group (the
 rank order does not matter). The last logged group is kept until a different
@@ -238,12 +244,18 @@ again on tick 0 of the next, a permanent link fault named and fenced with its
 later records ignored and the other suspicion cleared, a one-message
 transient that decays to zero, a tie of two (a link and the router behind
 it), a tie of three (a tile, its router and its link), a full report queue
-just before an evaluation on the last tick of a cycle, and two evaluations
-four ticks apart across a bank switch. The random part runs 120 cycles of 200
+just before an evaluation on the last tick of a cycle, two evaluations
+four ticks apart across a bank switch, and a tile stopped for a cycle whose
+ten omitted messages are charged (no report has a good path). With the
+stopped bit in its report, placed after the records and in the next cycle
+before them, nothing is named and every suspicion stays zero. Without the bit
+the same records name or group a resource. The random part runs 120 cycles of 200
 to 320 ticks and 60 short cycles of 64 to 79 ticks with random settings,
 evaluation ticks in both banks, faults on tiles, routers and one or two
 links, noise records, records without a route, late copies, back-to-back
-copies, and manual fences set and lifted. It requires names,
+copies, manual fences set and lifted, and in one cycle of four a report with
+the stopped bit and omissions of its source. It requires at least 20 charged
+resources made good by a stopped source. It requires names,
 groups of two and three, a report held for the next evaluation, an evaluation
 while the previous result is pending, two pending evaluations and a full
 report queue.

@@ -501,8 +501,9 @@ Monitor and fault classes
 
 The monitor arms an expectation for each RX entry of the current mode and
 matches every TT arrival against it. An expectation is matched by an arrival
-with its source and port. Each expected message gets exactly one result and
-each unexpected arrival one misroute.
+whose head names this tile as destination and carries the expectation's
+source and port. Each expected message gets exactly one result and each
+unexpected arrival one misroute.
 
 ==============  ======  ===========================================================
 class           code    decided when
@@ -517,15 +518,19 @@ misroute        4       destination not this tile, wrong mode tag, or no armed
                         expectation
 ==============  ======  ===========================================================
 
-Only a good or delayed message is published into its RX buffer. The RX
-status holds the code of the message it describes.
-
 An arrival is matched on the tick its head reaches the ejector, to an armed
 expectation with its source and port whose on-time head tick (the instant
 minus ``words + 5``) is at most ``OmitWindow`` ticks away. An arrival outside
 every window is an unexpected misroute, and the expectation it missed ends as
-an omission. For a matched arrival the checks run in this order: corruption,
-then misroute (destination or mode), then delay (tick or sequence), then good.
+an omission. An arrival whose head names another destination tile matches no
+expectation, even one of its source and port whose window holds it. It is an
+unexpected misroute, and the expectation stays armed for the message that was
+meant for it. The destination is read from the head before the CRC is known,
+so a head whose destination field was corrupted on the way also gives a
+misroute, and its expectation ends as an omission. For a matched arrival the
+checks run in this order: corruption, then misroute (mode tag), then delay
+(tick or sequence), then good.
+
 A tile decides at most one result per tick: an arrival's result two ticks
 after its publish tick, and omissions on the first free tick after their
 window closes. A sync is classified delay when the time base finds its time
@@ -533,6 +538,17 @@ wrong (Per-cycle sync and lost time). Every good arrival other than a sync
 vouches for local time. An RX walker that reads an entry on or after its
 on-time head tick logs a monitor overrun and checks nothing more in that
 cycle.
+
+The NI publishes a data message (ports 0 to 15) into its RX buffer only when
+its CRC is good, its destination is the tile's own and the monitor classifies
+it good or delay on its publish tick. A message of any other class is counted
+in MON_FAILS and recorded in the tile report like every failure, but it is
+not published: the RX buffer keeps the previous message, its status and
+publish counter do not change, and RX_NEW is not set. The RX status
+therefore always holds class 0 or 3. While the monitor checks nothing
+(before cycle 0, while the tile's TT transmission is stopped, and for the rest
+of a cycle after a monitor overrun) the class is good, so every data message
+with a good CRC and the tile's own destination is published then.
 
 Reports and decisions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -548,6 +564,8 @@ payload bits       contents
 7:0                event levels, sampled once per cycle on the cut-off tick
 15:8               overflow count: failures beyond twelve, saturating at 255
 19:16              number of failure records, 0 to 12
+20                 stopped: the tile's TT transmission was stopped on at
+                   least one tick of the reported cycle
 143:64             good-path vector: the OR of the paths of the messages
                    classified good, in resource id order (word 1 and word 2
                    bits 15:0)
@@ -562,7 +580,9 @@ A record with route zero belongs to an arrival that matched no expectation;
 its path is unknown. Records are kept in the order the results are decided.
 The cut-off tick is the tick on which the cycle's first report TX command
 fires. Both copies carry the one sample taken there. A stopped tile sends no
-report.
+report. A tile that rejoins sends, in its first running cycle, the report of
+its stopped cycle: no record, an empty good-path vector and the stopped bit
+set.
 
 A decision has two payload words. Word 0 holds the cycle number the decision
 is for (bits 43:0), the network's mode in that cycle (bits 46:44) and the
@@ -608,6 +628,16 @@ levels go to the manager, its good-path vector is ORed into ``g``, and each of
 its records whose route is not zero and whose path contains no fenced resource
 adds one to ``n[r]`` of every resource ``r`` on its path.
 
+A tile whose TT transmission is stopped sends nothing in that cycle, so its
+receivers report every one of its messages as omitted. To keep a healthy tile
+that missed both decision copies from being charged for them, the stopped bit
+of a taken report vouches for its source tile ``t``: every resource to which
+a record with source ``t`` added a count for the same evaluation tick is
+treated as good at that evaluation, as if its bit were set in ``g``. This
+holds whatever order the reports arrive in. The counts ``n`` themselves are
+unchanged. A tile that stays stopped for two cycles in a row sends no report
+in the second one, so the omissions of its first stopped cycle are charged.
+
 On the evaluation tick, for every resource that is not fenced, ``s[r]`` rises
 by DIAG_WEIGHT times ``n[r]`` (saturating at 255) if ``n[r]`` is not zero and
 ``g[r]`` is clear, and otherwise falls by DIAG_DECAY (not below zero). Then
@@ -632,7 +662,15 @@ FAULT_EVENT of every fenced resource, and it enters the context on the next
 decision slot, so a detour mode chosen by the branch chain runs from the
 following boundary. An ambiguity group is logged, one entry per member, when
 it differs from the last group logged, and raises the AMBIGUOUS interrupt.
-Firmware can fence and unfence by register.
+Firmware can fence and unfence by register. A manual fence follows the same
+attachment rule as a name: it is refused and logged as class 6 when it would
+leave neither attachment working, and a second fence on the attachment that
+is already lost is applied. A FENCE_CLEAR leaves the resource's suspicion at
+its frozen value. The reports that carry the results of the cycle in which a
+fence is cleared are taken in the next cycle, after the clear, so the
+omissions of the messages that the fence stopped in that cycle are charged.
+Diagnosis can therefore name the resource and fence it again at the next
+evaluation.
 
 Best-effort traffic
 -------------------
@@ -700,7 +738,8 @@ RX buffers
 ~~~~~~~~~~
 
 Words 0 to 7 of an RX buffer are the payload of the last published message
-and words 8 and 9 its status. Word 8 holds ``valid`` (bit 0), class code
+and words 8 and 9 its status. Only messages that the monitor classifies good
+or delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit 0), class code
 (bits 3:1, the monitor's result, 0 good or 3 delay), ``words`` (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16),
 source tile (bits 23:20) and a publish counter (bits 63:32) that counts every
 publication into that buffer since reset. Word 9 is the arrival time. A read
@@ -878,8 +917,9 @@ bit  name             set by
 3    AMBIGUOUS        recovery logged a new ambiguity group
 4    TT_STOPPED       a tile's TILE_STATUS bit 7 rose
 5    CUT_OFF          a tile's TILE_STATUS bit 8 rose
-6    FENCED           recovery applied a fence
-7    FENCE_REFUSED    recovery refused a fence
+6    FENCED           recovery fenced a resource that diagnosis named (a manual
+                      fence does not set it, because firmware made it)
+7    FENCE_REFUSED    recovery refused a named or a manual fence
 8    SCRUB_FATAL      a scrub read found an uncorrectable word
 9    POWER            a tile's power controller counted a denial or a timeout
 10   MON_OVERRUN      a tile's monitor overran

@@ -71,7 +71,10 @@ has not been suspended by an overrun. While it does not check, the walker
 reads nothing, the expectation table is cleared, arrivals in flight are
 marked to be ignored, and no result is recorded. A result that was decided
 before ``tt_stopped_i`` rose but reaches the report on or after that tick is
-dropped as well. A stopped cycle therefore leaves an empty report behind.
+dropped as well. A cycle in which ``tt_stopped_i`` was set on any tick
+therefore leaves a report with no record, an empty good-path vector and the
+stopped bit set, which diagnosis uses to leave the tile's omitted messages
+uncharged.
 
 RX walker
 ---------
@@ -137,8 +140,11 @@ plus ``T_rx``), so the on-time head tick of an entry is
 Matching arrivals
 -----------------
 
-A head claims the oldest slot that is valid, not claimed, not old, has the
-head's ``src`` and ``port`` and whose head window holds the current tick.
+A head whose ``dst`` is the own tile claims the oldest slot that is valid,
+not claimed, not old, has the head's ``src`` and ``port`` and whose head
+window holds the current tick. A head for another tile claims no slot, so a
+misrouted message never takes the expectation of the message meant for this
+tile.
 The arrival goes into an eight-entry queue with the claimed slot, or with no
 slot, and with the comparison of its sequence number and mode tag against the
 slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
@@ -152,13 +158,14 @@ applies.
 class          condition
 =============  ==========================================================
 corruption     ``crc_ok`` clear (bad CRC, poisoned or truncated)
-misroute       ``dst_ok`` clear, or mode tag not the slot's mode
+misroute       mode tag not the slot's mode
 delay          end tick not the slot's ``instant``, or stale sequence number
 good           otherwise
 =============  ==========================================================
 
-An arrival that claimed no slot is a misroute with route zero and its own
-source. A slot that is still unclaimed after its head window has closed gets
+The NI derives ``dst_ok`` from the same head, so it is set for every claimed
+arrival (an assertion checks it). An arrival that claimed no slot is a
+misroute with route zero and its own source, whatever its CRC. A slot that is still unclaimed after its head window has closed gets
 an omission with its route, because no arrival can match it any more.
 
 A sync (kind 1) that is good on its end tick is decided two ticks later,
@@ -166,7 +173,8 @@ when ``ppn_time`` has compared it with local time: a ``sync_mismatch_i``
 pulse on that tick makes it a delay. ``rx_class_o`` shows the class on the
 end tick without this check, which does not matter because a sync is never
 published into an RX buffer. ``timed_ok_o`` pulses on the end tick of every
-arrival classified good that is not a sync. While the monitor does not check,
+arrival classified good that is not a sync. The NI publishes a data message
+into its RX buffer only when ``rx_class_o`` is 0 or 3 on its end tick. While the monitor does not check,
 ``rx_class_o`` is 0 and ``timed_ok_o`` stays low.
 
 Results
@@ -203,6 +211,8 @@ payload bits             contents
 7:0                      event levels sampled on the cut-off tick
 15:8                     failure results beyond twelve, saturating at 255
 19:16                    number of records, 0 to 12
+20                       stopped: ``tt_stopped_i`` was set on a tick of the
+                         reported cycle
 143:64                   good-path vector, resource id order
 30 bits from 144 + 30 i  record ``i`` of 12 (``ppn_record_t``), zero when
                          unused
@@ -250,8 +260,9 @@ them as follows, and the testbench's model follows the same rules.
 * An arrival matches by source and port only inside the head window. An
   arrival outside every window is unexpected, and the expectation it missed
   gets an omission.
-* A matched arrival with a bad CRC is a corruption even when its destination
-  or mode tag is also wrong.
+* A matched arrival with a bad CRC is a corruption even when its mode tag is
+  also wrong.
+* An unmatched arrival is a misroute even when its CRC is bad.
 * A second arrival for an expectation already claimed is unexpected.
 * An unexpected arrival is recorded with its own source.
 * A sync whose time check failed is a delay, decided two ticks after its
@@ -282,8 +293,8 @@ Assertions
   address.
 * A slot is armed only when free. A claim takes a valid unclaimed slot, a
   claimed slot is valid, and one slot never gets two results on one tick.
-* An arrival end always has an arrival in flight, and the arrival queue never
-  overflows.
+* An arrival end always has an arrival in flight, the arrival queue never
+  overflows, and a claimed arrival ends with ``dst_ok`` set.
 * The record count never exceeds twelve, the record after the last is zero,
   and the overflow count is nonzero only with twelve records.
 * No read and no ``timed_ok_o`` before cycle 0, nothing checked while
@@ -306,15 +317,17 @@ tick.
 
 The run covers 49 cycles in two banks with seven modes: on-time messages,
 early and late within the window, beyond it on both sides, stale sequence
-numbers, wrong mode tags, wrong destinations, bad CRC with and without a wrong
-destination, truncated messages, drops, duplicates, unexpected arrivals,
+numbers, wrong mode tags, wrong destinations inside the head window, a
+message for another tile with the expected source and port ahead of the
+on-time message in its window, bad CRC with and without a wrong destination,
+truncated messages, drops, duplicates, unexpected arrivals,
 syncs with and without a failed time check, five heads on consecutive ticks
 each cutting off the one before, an entry with its head on tick 7,
 a back-to-back run, two expectations of one source and port with overlapping
 windows, two omissions waiting on one tick, a late sync published on the last
 tick of a cycle, more than twelve failures and a saturated overflow count
 (300 unexpected arrivals), an empty list and an invalid header, two stopped
-cycles, a tile stopped in mid-cycle with a result in flight, a port starved
+cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle with a result in flight, a port starved
 past the first entry's head tick, an uncorrectable entry, a TX entry in the
 RX list, a list still unread at the boundary, arrivals before cycle 0 and a
 restart. The test fails if any of these never ran.

@@ -182,12 +182,17 @@ A TT message is checked as it arrives. It is complete when the tail's bits
 contiguous and the payload count equals ``words`` (1 to 8). A complete
 message whose ``dst`` is the own tile and whose port fits its kind is
 accepted. Its publication is made exactly four ticks after the tail was on
-``in_flit_i``, which is tick ``L`` of the specification.
+``in_flit_i``, which is tick ``L`` of the specification. An accepted data
+message is written into its RX buffer only if ``rx_class_i`` is 0 (good) or
+3 (delay) on that tick. Otherwise the buffer's published bit, status and
+publish counter stay as they were, RX_NEW is not set, and the payload already
+written into the unpublished copy is overwritten by the next message for that
+buffer. Syncs, reports and decisions are handed over whatever the class.
 
 =========  ======  ================================================================
 port       kind    publication
 =========  ======  ================================================================
-0 to 15    0       RX buffer ``port``, with RX_NEW
+0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 only
 16         1       ``sync_rx_o``
 17         2       none: the monitor classifies the probe from the arrival report
 18         3       ``report_rx_o`` with ``src`` and every payload word, where
@@ -308,8 +313,13 @@ The monitor and manager side is checked as follows.
   messages, and ``report_rx_o`` and ``decision_rx_o`` on the publish tick of
   each accepted report and decision, including back-to-back reports and
   internal ports whose kind does not fit.
-* ``rx_class_i`` takes a new random value on every tick, and every RX read
-  compares the class code with the value driven on the message's publish tick.
+* ``rx_class_i`` takes a new random value from 0 to 7 on every tick while
+  RX traffic and back-to-back arrivals run, and is 0 or 3 in the directed
+  cases. A complete message is expected in its RX buffer only when the value
+  driven on its publish tick is 0 or 3, and is otherwise counted as withheld
+  (at least 20 are required). Every RX read compares payload, status and
+  publish counter with the model and the class code with the value driven
+  on the message's publish tick.
 * ``report_i`` and ``decision_word_i`` change on every tick except while the
   injector may read them, and probe, report and decision payloads must equal
   ``now`` on the command's tick and the values held from the next tick on.
@@ -328,10 +338,11 @@ arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
 ===============================================  =======================================================
 command                                          result
 ===============================================  =======================================================
-``Vtb_ni``, ``n`` = 1 to 20                      PASS, 1,700 to 3,900 TT messages, about 620 RX
-                                                 publications, 960 arrival reports, 48 to 75 reports and
-                                                 29 to 62 decisions taken and 1,100 to 1,300 rises of
-                                                 ``tile_idle_o`` checked per seed
+``Vtb_ni``, ``n`` = 1 to 20                      PASS, 1,700 to 3,900 TT messages, 199 to 232 RX
+                                                 publications, 339 to 373 complete messages withheld
+                                                 for their class, 960 arrival reports, 48 to 75
+                                                 reports and 29 to 62 decisions taken and 1,100 to
+                                                 1,300 rises of ``tile_idle_o`` checked per seed
 ``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
                                                  project waivers)
 ``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS

@@ -42,6 +42,8 @@ module ppn_diag
   ppn_diag_entry_t entry_b;
   logic [QueueFreeW-1:0] free;
   logic [MaxRes-1:0] good;
+  logic [MaxTiles-1:0] stopped;
+  logic [MaxTiles-1:0][MaxRes-1:0] source;
   logic snap;
   logic ready;
   logic [MaxRes-1:0][SuspW-1:0] count;
@@ -62,6 +64,7 @@ module ppn_diag
       .entry_a_o (entry_a),
       .entry_b_o (entry_b),
       .good_o    (good),
+      .stopped_o (stopped),
       .events_o  (report_events_o),
       .records_o (records_o)
   );
@@ -80,7 +83,8 @@ module ppn_diag
       .ready_i  (ready),
       .snap_o   (snap),
       .count_o  (count),
-      .cls_o    (cls)
+      .cls_o    (cls),
+      .source_o (source)
   );
 
   ppn_diag_eval #(
@@ -91,11 +95,13 @@ module ppn_diag
       .cfg_i          (cfg_i),
       .eval_i         (eval),
       .good_i         (good),
+      .stopped_i      (stopped),
       .fence_i        (fence_i),
       .snap_i         (snap),
       .ready_o        (ready),
       .count_i        (count),
       .cls_i          (cls),
+      .source_i       (source),
       .susp_addr_i    (susp_addr_i),
       .susp_o         (susp_o),
       .named_o        (named_o),

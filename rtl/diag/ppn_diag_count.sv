@@ -15,7 +15,8 @@ module ppn_diag_count
     input  logic                               ready_i,
     output logic                               snap_o,
     output logic            [MaxRes-1:0][SuspW-1:0] count_o,
-    output logic            [MaxRes-1:0][     1:0] cls_o
+    output logic            [MaxRes-1:0][     1:0] cls_o,
+    output logic            [MaxTiles-1:0][MaxRes-1:0] source_o
 );
 
   localparam int unsigned IndexW = $clog2(QueueDepth);
@@ -29,6 +30,7 @@ module ppn_diag_count
     logic                  valid;
     logic [MaxRes-1:0]     fence;
     logic [Lanes-1:0][1:0] cls;
+    logic [Lanes-1:0][TileIdW-1:0] src;
   } side_t;
 
   // report queue; the fence vector travels on with the records
@@ -132,6 +134,7 @@ module ppn_diag_count
     side_in.fence = head.fence;
     for (int l = 0; l < Lanes; l++) begin
       side_in.cls[l] = lane_record[l].cls;
+      side_in.src[l] = lane_record[l].src;
     end
   end
 
@@ -147,6 +150,7 @@ module ppn_diag_count
   side_t side_out;
   logic [Lanes-1:0][MaxRes-1:0] charge_q;
   logic [Lanes-1:0][1:0] charge_cls_q;
+  logic [Lanes-1:0][TileIdW-1:0] charge_src_q;
   logic charge_valid_q;
 
   assign side_out = side_q[SideStages-1];
@@ -155,10 +159,12 @@ module ppn_diag_count
     if (!rst_ni) begin
       charge_q       <= '0;
       charge_cls_q   <= '0;
+      charge_src_q   <= '0;
       charge_valid_q <= 1'b0;
     end else begin
       charge_valid_q <= side_out.valid;
       charge_cls_q   <= side_out.cls;
+      charge_src_q   <= side_out.src;
       for (int l = 0; l < Lanes; l++) begin
         charge_q[l] <= (path_valid[l] && (path[l] & side_out.fence) == '0) ? path[l] : '0;
       end
@@ -214,8 +220,30 @@ module ppn_diag_count
     end
   end
 
-  assign count_o = count_q;
-  assign cls_o   = cls_q;
+  // resources charged by each source tile, for the sources that report a stopped cycle
+  logic [MaxTiles-1:0][MaxRes-1:0] source_q;
+  logic [MaxTiles-1:0][MaxRes-1:0] source_next;
+
+  always_comb begin
+    source_next = source_q;
+    for (int l = 0; l < Lanes; l++) begin
+      source_next[charge_src_q[l]] = source_next[charge_src_q[l]] | charge_q[l];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_q <= '0;
+    end else if (snap_o) begin
+      source_q <= '0;
+    end else begin
+      source_q <= source_next;
+    end
+  end
+
+  assign count_o  = count_q;
+  assign cls_o    = cls_q;
+  assign source_o = source_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
@@ -229,6 +257,23 @@ module ppn_diag_count
       eval_i |-> pending_q < PendingW'(EvalDepth));
   a_snap_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snap_o |-> charge_q == '0);
+
+  // the per-source vectors together hold exactly the resources with a count
+  logic [MaxRes-1:0] source_any;
+  logic [MaxRes-1:0] counted;
+
+  always_comb begin
+    source_any = '0;
+    for (int t = 0; t < MaxTiles; t++) begin
+      source_any = source_any | source_q[t];
+    end
+    for (int r = 0; r < MaxRes; r++) begin
+      counted[r] = count_q[r] != '0;
+    end
+  end
+
+  a_source_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) source_any == counted);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

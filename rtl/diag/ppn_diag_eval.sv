@@ -12,11 +12,13 @@ module ppn_diag_eval
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 eval_i,
     input  logic            [MaxRes-1:0]         good_i,
+    input  logic            [MaxTiles-1:0]       stopped_i,
     input  logic            [MaxRes-1:0]         fence_i,
     input  logic                                 snap_i,
     output logic                                 ready_o,
     input  logic            [MaxRes-1:0][SuspW-1:0] count_i,
     input  logic            [MaxRes-1:0][     1:0] cls_i,
+    input  logic            [MaxTiles-1:0][MaxRes-1:0] source_i,
     input  logic            [ResIdW-1:0]         susp_addr_i,
     output logic            [ SuspW-1:0]         susp_o,
     output ppn_diag_name_t                       named_o,
@@ -72,6 +74,7 @@ module ppn_diag_eval
     logic [SuspW-1:0]   threshold;
     logic [SuspW-1:0]   margin;
     logic [MaxRes-1:0]  good;
+    logic [MaxTiles-1:0] stopped;
     logic [MaxRes-1:0]  fence;
     logic [AgeW-1:0]    due;
   } request_t;
@@ -206,9 +209,22 @@ module ppn_diag_eval
           threshold: cfg_i.threshold,
           margin: cfg_i.margin,
           good: good_i,
+          stopped: stopped_i,
           fence: fence_i,
           due: now_q + OutWait
       };
+    end
+  end
+
+  // a source that reports a stopped cycle vouches for every resource its records charged
+  logic [MaxRes-1:0] vouched;
+
+  always_comb begin
+    vouched = '0;
+    for (int t = 0; t < MaxTiles; t++) begin
+      if (request.stopped[t]) begin
+        vouched = vouched | source_i[t];
+      end
     end
   end
 
@@ -263,7 +279,7 @@ module ppn_diag_eval
         decay_q     <= request.decay;
         threshold_q <= request.threshold;
         margin_q    <= request.margin;
-        good_q      <= request.good;
+        good_q      <= request.good | vouched;
         fence_q     <= request.fence;
         due_q       <= request.due;
         count_q     <= count_i;

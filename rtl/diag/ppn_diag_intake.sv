@@ -16,6 +16,7 @@ module ppn_diag_intake
     output ppn_diag_entry_t                     entry_a_o,
     output ppn_diag_entry_t                     entry_b_o,
     output logic             [    MaxRes-1:0]   good_o,
+    output logic             [  MaxTiles-1:0]   stopped_o,
     output ppn_diag_events_t                    events_o,
     output logic             [RecordCountW-1:0] records_o
 );
@@ -24,7 +25,8 @@ module ppn_diag_intake
   localparam logic [FieldW-1:0] MaxRecords = FieldW'(ReportRecords);
 
   typedef struct packed {
-    logic [DataW-21:0]   spare;
+    logic [DataW-22:0]   spare;
+    logic                stopped;
     logic [FieldW-1:0]   records;
     logic [7:0]          overflow;
     logic [CtxW-1:0]     events;
@@ -33,6 +35,7 @@ module ppn_diag_intake
   logic [MaxTiles-1:0] taken_q;
   logic [MaxTiles-1:0] taken_now;
   logic [MaxRes-1:0] good_q;
+  logic [MaxTiles-1:0] stopped_q;
   logic [GenW-1:0] gen_q;
   ppn_diag_events_t events_q;
   logic [RecordCountW-1:0] records_q;
@@ -70,6 +73,7 @@ module ppn_diag_intake
     if (!rst_ni) begin
       taken_q   <= '0;
       good_q    <= '0;
+      stopped_q <= '0;
       gen_q     <= '0;
       events_q  <= '0;
       records_q <= '0;
@@ -82,12 +86,20 @@ module ppn_diag_intake
         taken_q[report_b_i.src] <= 1'b1;
       end
 
-      // the evaluation samples the good vector on its tick, when nothing is taken
+      // the evaluation samples the good vector and the stopped sources on its tick, when nothing
+      // is taken
       if (eval_i) begin
-        good_q <= '0;
-        gen_q  <= gen_q + 1'b1;
+        good_q    <= '0;
+        stopped_q <= '0;
+        gen_q     <= gen_q + 1'b1;
       end else begin
         good_q <= good_q | (take_a ? good_a : '0) | (take_b ? good_b : '0);
+        if (take_a && word0_a.stopped) begin
+          stopped_q[report_a_i.src] <= 1'b1;
+        end
+        if (take_b && word0_b.stopped) begin
+          stopped_q[report_b_i.src] <= 1'b1;
+        end
       end
 
       events_q.valid  <= take_a || take_b;
@@ -114,6 +126,7 @@ module ppn_diag_intake
   assign push_a_o  = take_a;
   assign push_b_o  = take_b;
   assign good_o    = good_q;
+  assign stopped_o = stopped_q;
   assign events_o  = events_q;
   assign records_o = records_q;
 

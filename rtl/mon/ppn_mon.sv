@@ -108,7 +108,9 @@ module ppn_mon
   // expectations, arrivals and classes
   ppn_mon_result_t result;
 
-  ppn_mon_table u_table (
+  ppn_mon_table #(
+      .TileId(TileId)
+  ) u_table (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tick_i         (time_i.tick),
@@ -137,6 +139,7 @@ module ppn_mon
       .rst_ni        (rst_ni),
       .active_i      (active),
       .record_i      (record),
+      .stopped_i     (tt_stopped_i),
       .begin_i       (cycle_begin),
       .tag_i         (time_i.cycle[0]),
       .result_i      (result),

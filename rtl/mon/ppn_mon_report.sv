@@ -9,6 +9,7 @@ module ppn_mon_report
     input  logic                       rst_ni,
     input  logic                       active_i,
     input  logic                       record_i,
+    input  logic                       stopped_i,
     input  logic                       begin_i,
     input  logic                       tag_i,
     input  ppn_mon_result_t            result_i,
@@ -25,6 +26,7 @@ module ppn_mon_report
   localparam int unsigned CountW = $clog2(ReportRecords + 1);
   localparam int unsigned OverflowW = 8;
   localparam int unsigned CountLsb = CtxW + OverflowW;
+  localparam int unsigned StoppedBit = CountLsb + CountW;
   localparam int unsigned GoodLsb = DataW;
 
   if (RecordFieldLsb + ReportRecords * RecordW > MaxWords * DataW) begin : g_layout_check
@@ -37,6 +39,7 @@ module ppn_mon_report
     logic [ReportRecords-1:0][RecordW-1:0] records;
     logic [CountW-1:0]                     count;
     logic [OverflowW-1:0]                  overflow;
+    logic                                  stopped;
   } ppn_mon_cycle_t;
 
   function automatic ppn_mon_cycle_t add_failure(input ppn_mon_cycle_t base, input logic add,
@@ -122,6 +125,9 @@ module ppn_mon_report
     if (path_valid && !path_old) begin
       acc_next.good = acc_next.good | path;
     end
+    if (stopped_i) begin
+      acc_next.stopped = 1'b1;
+    end
   end
 
   // the first report command of the cycle is the cut-off and samples the events
@@ -165,6 +171,7 @@ module ppn_mon_report
     flat[CtxW-1:0]         = cut_now ? events_i : events_q;
     flat[CtxW+:OverflowW]  = rep_q.overflow;
     flat[CountLsb+:CountW] = rep_q.count;
+    flat[StoppedBit]       = rep_q.stopped;
     flat[GoodLsb+:MaxRes]  = rep_q.good;
     for (int i = 0; i < ReportRecords; i++) begin
       flat[RecordFieldLsb+i*RecordW+:RecordW] = rep_q.records[i];

@@ -1,7 +1,9 @@
 module ppn_mon_table
   import ppn_pkg::*;
   import ppn_mon_pkg::*;
-(
+#(
+    parameter int unsigned TileId = 0
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic              [TickW-1:0] tick_i,
@@ -107,11 +109,13 @@ module ppn_mon_table
     arm_slot.tag     = seq_i[0];
   end
 
-  // a head claims the oldest open expectation of its source and port
+  // a head for this tile claims the oldest open expectation of its source and port; a head for
+  // another tile claims nothing, so a misrouted message never takes the expectation of another one
   /* verilator lint_off UNUSEDSIGNAL */
   // the route is consumed on the way and the rest is only compared in part
   ppn_head_t head;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic own_dst;
   logic [Slots-1:0] candidate;
   logic [SlotW-1:0] pick;
   logic claim;
@@ -119,10 +123,11 @@ module ppn_mon_table
   logic pop;
   arrival_t pushed;
 
-  assign head = arrival_head_i.head;
+  assign head    = arrival_head_i.head;
+  assign own_dst = head.dst == TileIdW'(TileId);
 
   for (genvar k = 0; k < Slots; k++) begin : g_candidate
-    assign candidate[k] = valid_q[k] && !claimed_q[k] && !stale[k] && in_window[k]
+    assign candidate[k] = valid_q[k] && !claimed_q[k] && !stale[k] && in_window[k] && own_dst
                        && slot_q[k].src == head.src && slot_q[k].port == head.port;
   end
 
@@ -169,7 +174,7 @@ module ppn_mon_table
     end else if (ending.claimed) begin
       if (!arrival_end_i.crc_ok) begin
         end_class = 3'(ResultCorruption);
-      end else if (!arrival_end_i.dst_ok || !ending.mode_ok) begin
+      end else if (!ending.mode_ok) begin
         end_class = 3'(ResultMisroute);
       end else if (!on_time || !ending.seq_ok) begin
         end_class = 3'(ResultDelay);
@@ -337,6 +342,8 @@ module ppn_mon_table
                    end_claimed && omit |-> ending.slot != omit_pick);
   a_omit_not_claimed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) omit |-> !claim || pick != omit_pick);
+  a_claimed_own_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_claimed |-> arrival_end_i.dst_ok);
   a_claimed_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed_q & ~valid_q) == '0 || !check_i);
   a_known :

@@ -289,6 +289,8 @@ module ppn_ni #(
   logic            [    BufIdxW-1:0] rx_write_buf;
   logic            [            2:0] rx_write_word;
   logic            [      DataW-1:0] rx_write_data;
+  logic                              rx_complete;
+  logic                              rx_class_ok;
   logic                              rx_publish;
   logic            [    BufIdxW-1:0] rx_publish_buf;
   ppn_ni_rx_info_t                   rx_publish_info;
@@ -299,6 +301,10 @@ module ppn_ni #(
   logic                              rx_status_copy;
   logic            [      DataW-1:0] rx_status_word8;
   logic            [      DataW-1:0] rx_status_word9;
+
+  // the monitor classifies an arrival combinationally on its publish tick
+  assign rx_class_ok = rx_class_i == 3'(ResultGood) || rx_class_i == 3'(ResultDelay);
+  assign rx_publish  = rx_complete && rx_class_ok;
 
   ppn_ni_rxbuf u_rxbuf (
       .clk_i          (clk_i),
@@ -480,7 +486,7 @@ module ppn_ni #(
       .rx_write_buf_o   (rx_write_buf),
       .rx_write_word_o  (rx_write_word),
       .rx_write_data_o  (rx_write_data),
-      .rx_publish_o     (rx_publish),
+      .rx_publish_o     (rx_complete),
       .rx_publish_buf_o (rx_publish_buf),
       .rx_publish_info_o(rx_publish_info),
       .sync_rx_o        (sync_rx_o),

@@ -22,6 +22,7 @@ module tb_diag;
     bit [7:0] overflow;
     resvec_t good;
     int unsigned count;
+    bit stopped;
     bit [11:0][29:0] rec;
   } report_t;
 
@@ -101,6 +102,8 @@ module tb_diag;
   bit m_good[NumRes];
   int unsigned m_cls[NumRes];
   bit m_taken[Tiles];
+  bit m_stopped[Tiles];
+  resvec_t m_source[Tiles];
   result_t exp_results[$];
   charge_t exp_charges[$];
   bit exp_events_valid;
@@ -119,6 +122,7 @@ module tb_diag;
   int unsigned late_copies;
   int unsigned dup_copies;
   int unsigned records_ignored;
+  int unsigned vouches;
 
   // stand-in for recovery: fence a name on the tick after it appears
   bit auto_fence;
@@ -335,6 +339,7 @@ module tb_diag;
     payload[7:0] = rep.events;
     payload[15:8] = rep.overflow;
     payload[19:16] = 4'(rep.count);
+    payload[20] = rep.stopped;
     payload[64+:64] = rep.good[63:0];
     payload[128+:16] = rep.good[79:64];
     for (int i = 0; i < 12; i++) begin
@@ -367,6 +372,7 @@ module tb_diag;
     exp_events_valid = 1'b1;
     exp_events |= rep.events;
     exp_records += rep.count;
+    if (rep.stopped) m_stopped[rep.src] = 1'b1;
     for (int r = 0; r < NumRes; r++) begin
       if (rep.good[r]) m_good[r] = 1'b1;
     end
@@ -380,6 +386,7 @@ module tb_diag;
         records_ignored++;
         continue;
       end
+      m_source[rep.rec[i][5:2]] |= path;
       for (int r = 0; r < NumRes; r++) begin
         if (path[r]) begin
           if (m_count[r] < 255) m_count[r]++;
@@ -399,6 +406,16 @@ module tb_diag;
     charge_t chg;
     chg.eval_period = period;
     chg.charged = '0;
+
+    // a source that reported a stopped cycle vouches for what its records charged
+    for (int t = 0; t < Tiles; t++) begin
+      if (!m_stopped[t]) continue;
+      for (int r = 0; r < NumRes; r++) begin
+        if (m_source[t][r] && m_count[r] > 0 && !m_good[r]) vouches++;
+        if (m_source[t][r]) m_good[r] = 1'b1;
+      end
+    end
+
     for (int r = 0; r < NumRes; r++) begin
       chg.charged[r] = m_count[r] > 0;
       if (fence_q[r] || !present(r)) continue;
@@ -456,6 +473,10 @@ module tb_diag;
     for (int r = 0; r < NumRes; r++) begin
       m_count[r] = 0;
       m_good[r] = 1'b0;
+    end
+    for (int t = 0; t < Tiles; t++) begin
+      m_stopped[t] = 1'b0;
+      m_source[t] = '0;
     end
     last_eval = period;
     have_eval = 1'b1;
@@ -926,6 +947,59 @@ module tb_diag;
     set_defaults();
   endtask
 
+  // directed: a healthy tile stopped for one cycle has all its messages omitted; its own report
+  // of that cycle carries the stopped bit and keeps it unnamed, whether it comes after the
+  // records or before them; without the bit the same records name or group it. No report has a
+  // good path, because random ones would cover most of the mesh and hide the charges.
+  task automatic stopped_cycle(input int unsigned quiet, input bit flag, input bit flag_first);
+    report_t reps[Tiles];
+    int unsigned order[$];
+    for (int t = 0; t < Tiles; t++) begin
+      reps[t] = blank_report(t);
+      if (t != quiet) order.push_back(t);
+    end
+    reps[quiet].stopped = flag;
+    for (int i = 0; i < 10; i++) begin
+      int unsigned receiver;
+      do receiver = $urandom % Tiles; while (receiver == quiet);
+      add_record(reps[receiver], record_through(NoRes, NoRes, 0, quiet));
+    end
+    order.shuffle();
+    if (flag_first) void'(place(reps[quiet], 0, 5, 0));
+    foreach (order[i]) void'(place(reps[order[i]], i % 2, 5, $urandom % 3));
+    if (!flag_first) void'(place(reps[quiet], 0, 5, 0));
+    run_cycle(300);
+  endtask
+
+  task automatic test_stopped_tile();
+    int unsigned quiet;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned vouches_before;
+    phase = "stopped tile";
+    set_defaults();
+    expect_quiet_decay();
+    do quiet = $urandom % Tiles; while (fence_q[quiet] || fence_q[16+quiet]);
+    names_before = names_seen;
+    groups_before = groups_seen;
+    vouches_before = vouches;
+    stopped_cycle(quiet, 1'b1, 1'b0);
+    stopped_cycle(quiet, 1'b1, 1'b1);
+    expect_quiet(2, 300);
+    if (names_seen != names_before || groups_seen != groups_before) begin
+      fail("a tile that reported its stopped cycle was named");
+    end
+    if (vouches == vouches_before) fail("nothing was vouched for");
+    check_zero_suspicion();
+    stopped_cycle(quiet, 1'b0, 1'b0);
+    stopped_cycle(quiet, 1'b0, 1'b0);
+    for (int c = 0; c < 2; c++) fault_cycle(300, NoRes, 0, 0, -1);
+    if (names_seen == names_before && groups_seen == groups_before) begin
+      fail("the omissions of an unflagged tile named nothing");
+    end
+    expect_quiet_decay();
+  endtask
+
   // random streams against the model
   task automatic test_random(input int unsigned cycles, input bit short_cycles);
     resvec_t suspects;
@@ -1008,6 +1082,18 @@ module tb_diag;
           add_record(reps[pick], record_through(one, NoRes, cls, src_fixed));
         end
       end
+      // a tile that was stopped: its own report says so, and some of its messages were omitted
+      if ($urandom % 4 == 0) begin
+        int unsigned quiet;
+        quiet = $urandom % Tiles;
+        reps[quiet].stopped = 1'b1;
+        reps[quiet].good = '0;
+        for (int i = 0; i < int'($urandom % 5); i++) begin
+          pick = $urandom % Tiles;
+          add_record(reps[pick], record_through(NoRes, NoRes, 0, quiet));
+        end
+      end
+
       // noise: unknown arrivals and stray records
       for (int i = 0; i < 3; i++) begin
         pick = $urandom % Tiles;
@@ -1086,7 +1172,12 @@ module tb_diag;
       m_good[r] = 1'b0;
       m_cls[r] = 0;
     end
-    foreach (m_taken[t]) m_taken[t] = 1'b0;
+    foreach (m_taken[t]) begin
+      m_taken[t] = 1'b0;
+      m_stopped[t] = 1'b0;
+      m_source[t] = '0;
+    end
+    vouches = 0;
     next_free[0] = 0;
     next_free[1] = 0;
     set_defaults();
@@ -1119,6 +1210,7 @@ module tb_diag;
     test_ties();
     test_handover();
     test_close_evals();
+    test_stopped_tile();
 
     phase = "random";
     test_random(120, 1'b0);
@@ -1127,6 +1219,7 @@ module tb_diag;
     idle(ResultTicks + 10);
     if (exp_results.size() != 0 || exp_charges.size() != 0) fail("results still expected");
     if (names_seen < 3 || groups_seen < 3 || group3_seen < 1) fail("random streams too quiet");
+    if (vouches < 20) fail("too few charged resources vouched for by a stopped source");
     if (held_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
       fail($sformatf("pipeline corners not reached: %0d held, %0d overlapping, %0d queued, queue peak %0d",
                      held_ticks, overlap_evals, queued_evals, queue_peak));
@@ -1136,6 +1229,7 @@ module tb_diag;
              scans, names_seen, groups_seen, group3_seen);
     $display("tb_diag: %0d duplicates, %0d late copies, %0d records ignored at a fence", dup_copies,
              late_copies, records_ignored);
+    $display("tb_diag: %0d charged resources vouched for by a stopped source", vouches);
     $display("tb_diag: %0d ticks with a report held for the next cycle, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
              held_ticks, overlap_evals, queued_evals, queue_peak);
     $display("PASS tb_diag");

@@ -38,6 +38,7 @@ module tb_mon;
     VarDuplicate,
     VarMismatch,
     VarCorruptDst,
+    VarWrongDstFirst,
     NumVariants
   } variant_e;
 
@@ -108,6 +109,7 @@ module tb_mon;
     logic [29:0] records[Records];
     int unsigned count;
     int unsigned overflow;
+    bit stopped;
   } report_t;
 
   logic clk;
@@ -230,6 +232,7 @@ module tb_mon;
   int unsigned spill_records;
   int unsigned overflow_max;
   int unsigned reads;
+  int unsigned stopped_reports;
 
   task automatic fail(input string msg);
     $display("FAIL tb_mon: %s (cycle %0d tick %0d abs %0d)", msg, cycle, tick, abs_tick);
@@ -516,13 +519,15 @@ module tb_mon;
     end
     arr.sort() with (item.h);
 
-    // match each head against the expectations whose head window holds it, lowest instant first
+    // match each head for this tile against the expectations whose head window holds it, lowest
+    // instant first
     foreach (arr[n]) begin
       arr[n].match = -1;
       foreach (ex[i]) begin
         int eh;
         eh = int'(ex[i].instant) - int'(ex[i].words) - int'(HeadToPublish);
-        if (!claimed[i] && ex[i].src == arr[n].src && ex[i].port == arr[n].port
+        if (!claimed[i] && arr[n].dst == TileId && ex[i].src == arr[n].src
+            && ex[i].port == arr[n].port
             && arr[n].h >= eh - int'(Window) && arr[n].h <= eh + int'(Window)) begin
           claimed[i]   = 1'b1;
           arr[n].match = i;
@@ -533,7 +538,7 @@ module tb_mon;
         arr[n].cls = Misroute;
       end else if (!arr[n].crc_ok) begin
         arr[n].cls = Corruption;
-      end else if (!arr[n].dst_ok || arr[n].mode != cfg.mode) begin
+      end else if (arr[n].mode != cfg.mode) begin
         arr[n].cls = Misroute;
       end else if (arr[n].e != int'(ex[arr[n].match].instant) || arr[n].seq != seq) begin
         arr[n].cls = Delay;
@@ -615,6 +620,7 @@ module tb_mon;
     rep.good = '0;
     rep.count = 0;
     rep.overflow = 0;
+    rep.stopped = cfg.stopped || cfg.kind == CycleStopMid;
     foreach (rep.records[i]) begin
       rep.records[i] = '0;
     end
@@ -796,6 +802,8 @@ module tb_mon;
               v = VarMismatch;
             end else if ($urandom_range(12) == 0) begin
               v = VarCorruptDst;
+            end else if ($urandom_range(8) == 0 && ex[i].words <= 2) begin
+              v = VarWrongDstFirst;
             end
           end
           if (cfg.kind == CycleSpill && i == ex.size() - 1) begin
@@ -842,6 +850,27 @@ module tb_mon;
         seen_variant[v]++;
         continue;
       end
+
+      // a message for another tile with this source and port comes first, inside the window, and
+      // must leave the expectation to the on-time message behind it
+      if (v == VarWrongDstFirst) begin
+        arrival_t d;
+        d = a;
+        d.h = a.h - int'(a.words) - 2;
+        d.last = d.h + d.words + 1;
+        d.e = d.last + 4;
+        d.dst_ok = 1'b0;
+        d.dst = (TileId + 1 + $urandom_range(14)) % 16;
+        if (d.h > 8 && link_free(base, d.h, d.last) && link_free(base, a.h, a.last)
+            && a.e < int'(len)) begin
+          for (int t = d.h; t <= int'(d.last); t++) begin
+            link_busy[base+t] = 1'b1;
+          end
+          arr.push_back(d);
+        end else begin
+          v = VarGood;
+        end
+      end
       if (!link_free(base, a.h, a.last) || a.e >= int'(len)) begin
         a = arrival_for(ex[i], eh, seq, cfg.mode);
         v = VarGood;
@@ -872,12 +901,17 @@ module tb_mon;
       end
     end
 
+    // results that reach the report after the boundary are dropped when the next cycle is stopped
+    if (plan_index < plan.size() && plan[plan_index].stopped) begin
+      stop_at = len;
+    end
     model_cycle(cfg, base, c, ex, arr, checking, stop_at);
     if (!checking) begin
       report_t empty;
       empty.good = '0;
       empty.count = 0;
       empty.overflow = 0;
+      empty.stopped = cfg.stopped;
       foreach (empty.records[i]) begin
         empty.records[i] = '0;
       end
@@ -892,6 +926,7 @@ module tb_mon;
     flat[7:0] = ev;
     flat[15:8] = 8'(r.overflow);
     flat[19:16] = 4'(r.count);
+    flat[20] = r.stopped;
     flat[64+:80] = r.good;
     for (int i = 0; i < Records; i++) begin
       flat[144+30*i+:30] = r.records[i];
@@ -1079,6 +1114,9 @@ module tb_mon;
     if (cut_done) begin
       ppn_payload_t want;
       want = payload_of(expected[longint'(cycle)-1], cut_events);
+      if (report_local.valid && expected[longint'(cycle)-1].stopped) begin
+        stopped_reports++;
+      end
       if (report !== want) begin
         for (int w = 0; w < 8; w++) begin
           if (report[w] !== want[w]) begin
@@ -1206,7 +1244,8 @@ module tb_mon;
     cut_tick = -1;
     plan_index = 0;
     checks = 0;
-    expected[-1] = '{good: '0, records: '{default: '0}, count: 0, overflow: 0};
+    stopped_reports = 0;
+    expected[-1] = '{good: '0, records: '{default: '0}, count: 0, overflow: 0, stopped: 1'b0};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1280,17 +1319,25 @@ module tb_mon;
       step();
     end
 
-    // a resync raises running in mid-cycle: nothing is checked before the next boundary
+    // a resync raises running in mid-cycle: nothing is checked before the next boundary; the
+    // steps above began a cycle past the plan, whose arrivals are dropped with their results once
+    // the last result of the cycle before has come out
     run = 1'b0;
     sched_running = 1'b0;
     tt_stopped = 1'b0;
-    repeat (5) begin
+    repeat (2) begin
       step();
     end
     cmd_at.delete();
     head_at.delete();
     end_at.delete();
     mismatch_at.delete();
+    class_at.delete();
+    timed_at.delete();
+    fail_at.delete();
+    repeat (3) begin
+      step();
+    end
     begin
       ppn_arrival_head_t hd;
       ppn_arrival_end_t  en;
@@ -1351,6 +1398,9 @@ module tb_mon;
     end
     if (first_tick_heads == 0) begin
       fail("coverage: no head on tick 7 of a cycle");
+    end
+    if (stopped_reports == 0) begin
+      fail("coverage: no report of a stopped cycle was checked");
     end
     $display("tb_mon: %0d report checks, %0d reads, %0d timed_ok", checks, reads, timed_count);
     $display("tb_mon: results good %0d, omission %0d, corruption %0d, delay %0d, misroute %0d",

@@ -793,6 +793,8 @@ module tb_ni;
   rx_msg_t     rx_published     [16] [$];
   be_packet_t  be_rx_sent       [ $];
   int unsigned rx_publish_count;
+  int unsigned rx_withheld;
+  bit          class_any;
   int unsigned sync_rx_count;
   int unsigned be_drop_count;
   int unsigned in_credits       [ 2];
@@ -999,7 +1001,7 @@ module tb_ni;
                  ));
           end
           sync_rx_count++;
-        end else begin
+        end else if (rx_class == 3'(ResultGood) || rx_class == 3'(ResultDelay)) begin
           expect_buffer = 1'b1;
           if (!dut.rx_publish || dut.rx_publish_buf != 4'(p.buffer)) begin
             fail($sformatf("RX buffer %0d not published on tick L", p.buffer));
@@ -1008,6 +1010,9 @@ module tb_ni;
           p.msg.cls = rx_class;
           rx_published[p.buffer].push_back(p.msg);
           rx_publish_count++;
+        end else begin
+          // the monitor's class forbids the publication: the buffer and its status stay
+          rx_withheld++;
         end
       end
       if (dut.rx_publish && !expect_buffer)
@@ -1016,8 +1021,9 @@ module tb_ni;
     end
   end
 
-  // class code from the monitor, a new random value on every tick
-  always @(posedge clk) rx_class <= 3'(rnd(8));
+  // class code from the monitor, a new random value on every tick; directed phases that need a
+  // publication keep it at good or delay
+  always @(posedge clk) rx_class <= class_any ? 3'(rnd(8)) : (rnd(2) != 0 ? 3'(ResultDelay) : '0);
 
   // arrival records and internal sinks, from the flits on the ejection link: a TT head opens a
   // message, and the first flit that is not one of its payload words closes it; the end is
@@ -1817,6 +1823,7 @@ module tb_ni;
   endtask
 
   task automatic phase_rx(input int unsigned count);
+    class_any = 1'b1;
     fork
       begin
         for (int i = 0; i < int'(count); i++) begin
@@ -1834,12 +1841,14 @@ module tb_ni;
       end
     join
     wait_noc(100);
+    class_any = 1'b0;
   endtask
 
   // back-to-back arrivals for one buffer while it is read
   task automatic phase_atomic(input int unsigned count);
     int unsigned buffer;
     buffer = rnd(16);
+    class_any = 1'b1;
     fork
       begin
         for (int i = 0; i < int'(count); i++) begin
@@ -1854,6 +1863,7 @@ module tb_ni;
       end
     join
     wait_noc(100);
+    class_any = 1'b0;
   endtask
 
   // BE send
@@ -2744,6 +2754,8 @@ module tb_ni;
     decision_load = 1'b0;
     report_hold_until = 0;
     rx_class = '0;
+    class_any = 1'b0;
+    rx_withheld = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
     #(20 * NocHalf + 700);
     rst_n = 1'b1;
@@ -2777,6 +2789,7 @@ module tb_ni;
     phase_sinks(150);
     $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
              sync_rx_count);
+    $display("tb_ni: %0d complete messages withheld for their monitor class", rx_withheld);
     phase_tt_gap(40);
     $display("tb_ni: %0d messages with a missing flit, none published", gap_messages);
     phase_be(120);
@@ -2810,7 +2823,7 @@ module tb_ni;
     $display("tb_ni: %0d cycles compared with the NI without report collection", plain_checked);
     if (tt_payload_checked < 50 || rx_publish_count < 100 || be_tx_seen < 10 || be_rx_read < 10 ||
         reset_errors == 0 || events_checked < 20 || irq_checked < 80 || window_reads < 60 ||
-        gap_messages < 40 || strict_checked < 3) begin
+        gap_messages < 40 || strict_checked < 3 || rx_withheld < 20) begin
       fail("too little traffic was checked");
     end
     if (ends_good < 200 || ends_bad_crc < 10 || ends_poisoned < 10 || ends_wrong_dst < 10 ||
