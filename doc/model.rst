@@ -292,14 +292,15 @@ compared with it:
 1. An expectation's head tick is its instant less ``words + 5``, the tick on
    which its head leaves the destination router. A head arriving at the
    ejector takes the first expectation in RX list order that is not yet taken
-   and has its source and port, if the head is within 4 ticks of that
-   expectation's head tick. Destination and mode tag play no part in this.
+   and has its source and port, if the head names this tile as destination
+   and is within 4 ticks of that expectation's head tick. The mode tag plays
+   no part in this.
 2. When the message ends, an arrival that took no expectation is a misroute
    with route zero and the source of its head. One that took an expectation is
-   a corruption if ``crc_ok`` is low, else a misroute if the destination or the
-   mode tag is wrong, else a delay if it ends on a tick other than the instant
-   or carries another sequence number, else good. These results carry the
-   expectation's route.
+   a corruption if ``crc_ok`` is low, else a misroute if the mode tag is
+   wrong, else a delay if it ends on a tick other than the instant or carries
+   another sequence number, else good. These results carry the expectation's
+   route.
 3. A tile decides one result per tick. An arrival's result is decided two
    ticks after its end. Every other tick decides an omission: the first
    expectation in list order that no head took, not yet decided, whose
@@ -403,11 +404,15 @@ The directed tests that drop both copies on purpose (for example
 ``agree_stale_copy`` and ``rejoin_after_switch``) will see this unless they
 raise DIAG_THRESHOLD.
 
-A misrouted message whose head reaches a tile within the head window of that
-tile's own expectation with the same source and port takes that expectation
-(rule 1 of the monitor readings). Its misroute record then charges the
-expected path, which the message never used. No fault of the sweep leads to a
-wrong name this way.
+A misrouted message keeps its head's destination, so at the tile it reaches
+it takes no expectation, even one with its source and port whose head window
+holds it. It is recorded as a misroute with route zero, which charges no
+path, and the expectation for it at its destination ends as an omission.
+
+The model does not follow RX buffers, so the rule that only a data message
+classified good or delay is published is not modelled. Syncs, reports and
+decisions reach their sinks on a good CRC and the tile's own destination,
+whatever their class.
 
 The Reports and decisions section of the interface specification still gives
 ten 32-bit records in words 3 to 7. The model follows ``ppn_pkg``

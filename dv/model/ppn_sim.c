@@ -908,7 +908,7 @@ static void eject_close(int t, int64_t g, int crc_ok) {
   tile->ej_open = 0;
 }
 
-// a head takes the first unclaimed expectation with its source and port whose head window holds it
+// a head for this tile takes the first unclaimed expectation with its source and port whose head window holds it
 static void claim(int t, uint64_t head, int64_t g) {
   tile_t *tile = &tiles[t];
   int cycle = (int)(g / cycle_len);
@@ -920,6 +920,7 @@ static void claim(int t, uint64_t head, int64_t g) {
   int tick = (int)(g % cycle_len);
   int src = (int)(head >> 26 & 15);
   int port = (int)(head >> 34 & 31);
+  if ((int)(head >> 30 & 15) != t) return;
   const table_t *table = &tables[mon->mode];
   for (int k = 0; k < table->rx_count[t]; k++) {
     const msg_t *msg = &table->msgs[table->rx[t][k]];
@@ -1006,7 +1007,7 @@ static void classify(int t, const end_t *end, int64_t g) {
   p->path = msg->path;
   if (!end->crc_ok)
     p->result = ResultCorruption;
-  else if (!end->dst_ok || mode != mon->mode)
+  else if (mode != mon->mode)
     p->result = ResultMisroute;
   else if (tick != msg->delivery || seq != (mon->cycle & 0xFF))
     p->result = ResultDelay;

@@ -47,6 +47,11 @@ int        fault_changed  [FaultNets];
 int        fault_lost     [FaultNets];
 longint    fault_hit_edge [FaultNets];
 
+// ticks of each NI net read back as driven, and how many of them broke the schedule
+longint ni_ticks_checked [N];
+longint ni_heads_seen    [N];
+int     ni_heads_bad     [N];
+
 // monitor failure results of every tile, seen on the status each tile hands to the register block
 bit     fail_watch;
 longint fail_first_edge;
@@ -64,6 +69,8 @@ typedef struct {
   int named_class;
   int group_count;
   int group[3];
+  int failures;
+  int records_taken;
 } model_fault_t;
 
 // Arrival stamps against the eject links. The testbench counts clk_noc cycles since the NoC reset ended, follows
@@ -72,6 +79,10 @@ typedef struct {
 // the tail by T_rx + 1 ticks.
 localparam int TailToPublish = RxDelay + 1;
 localparam int StampKeep = 16;
+
+// The forces and the rising-edge monitors see a net's value for tick k with the edge count that TIME_LO calibrates
+// to tick k - 1, so a net tick is now_of() of its edge count plus this lead. The eject monitor's sync timing agrees.
+localparam int NetTickLead = 1;
 
 typedef struct {
   int     src;
@@ -230,6 +241,57 @@ class tb_fault_site;
     fault_prev[net] = driven;
   endfunction
 
+  // A message fired on instant i is presented from tick i + 1, so while its tile sends, the value read back as the
+  // NI's own carries a TT head on exactly those ticks. A forced value read back in its place fails here.
+  function automatic void ni_driver_check(int tile, ppn_flit_t driven, bit sending);
+    tb_timeline timeline = scoreboard.timeline;
+    tb_image image;
+    longint now;
+    longint cycle;
+    int mode;
+    int tick;
+    bit expected = 0;
+    bit seen;
+
+    if (!sending || timeline == null) return;
+    now = scoreboard.now_of(noc_cycle) + NetTickLead;
+    cycle = timeline.cycle_at(now);
+    if (cycle < 0) return;
+    image = timeline.image_of(cycle);
+    mode = timeline.mode_of(cycle);
+    tick = int'(now - timeline.cycle_start(cycle));
+    foreach (image.msgs[mode][i]) if (image.msgs[mode][i].src == tile && image.msgs[mode][i].instant + 1 == tick) expected = 1;
+    seen = driven.valid === 1'b1 && driven.cls == ClassTt && driven.head === 1'b1;
+    ni_ticks_checked[tile]++;
+    if (seen) ni_heads_seen[tile]++;
+    if (seen != expected) begin
+      ni_heads_bad[tile]++;
+      if (ni_heads_bad[tile] <= 3)
+        fail($sformatf("tile %0d: the NI's driven flit in cycle %0d tick %0d %s a head, the schedule %s one", tile,
+                       cycle, tick, seen ? "is" : "is not", expected ? "fires" : "fires no"));
+    end
+  endfunction
+
+  // the driver check must have run on every NI net the fault touched
+  function automatic void ni_driver_summary(int res, int kind);
+    int nets[$];
+    if (eject_offset_known && eject_offset != scoreboard.now_offset - NetTickLead)
+      fail($sformatf("the syncs put edge count less now at %0d, TIME_LO at %0d, a lead of %0d ticks expected",
+                     eject_offset, scoreboard.now_offset, NetTickLead));
+    res_nets(res, kind, nets);
+    foreach (nets[i]) begin
+      int tile = nets[i] - NiNetBase;
+      if (tile < 0) continue;
+      if (ni_heads_seen[tile] == 0)
+        fail($sformatf("tile %0d: no head read back from the NI in %0d ticks under the fault", tile,
+                       ni_ticks_checked[tile]));
+      else
+        note($sformatf(
+             "tile %0d: %0d ticks and %0d heads read back from the NI under the fault, %0d off the schedule", tile,
+             ni_ticks_checked[tile], ni_heads_seen[tile], ni_heads_bad[tile]));
+    end
+  endfunction
+
   // Arms a fault at a resource from a NoC edge on. The block's assertions watch these nets, so they stay off until
   // two cycles after fault_release.
   task automatic fault_inject(int kind, int res, longint from_edge, bit one_flit = 0, int pick = PickAny);
@@ -253,6 +315,11 @@ class tb_fault_site;
       fault_hit_edge[net] = -1;
       fault_prev[net] = FlitIdle;
       fault_armed[net] = 1;
+      if (net >= NiNetBase) begin
+        ni_ticks_checked[net-NiNetBase] = 0;
+        ni_heads_seen[net-NiNetBase] = 0;
+        ni_heads_bad[net-NiNetBase] = 0;
+      end
     end
   endtask
 
@@ -287,8 +354,9 @@ class tb_fault_site;
     fail_watch = 1;
   endtask
 
+  // A one-flit fault starts on a tick of its cycle. Failures and records are counted over the whole run.
   function automatic int model_fault(int kind, int res, int fault_cycle, int cycles, tb_image image,
-                                     output model_fault_t result);
+                                     output model_fault_t result, input int tick = 0, input bit permanent = 1);
     int status;
     result.detect = -1;
     result.records = -1;
@@ -298,6 +366,8 @@ class tb_fault_site;
     result.named_class = -1;
     result.group_count = 0;
     for (int i = 0; i < 3; i++) result.group[i] = -1;
+    result.failures = 0;
+    result.records_taken = 0;
 
     ppn_model_sim_clear();
     ppn_model_sim_epoch(last_epoch);
@@ -308,14 +378,20 @@ class tb_fault_site;
             void'(ppn_model_sim_tx_word(image.msgs[mode][i].src, image.msgs[mode][i].port, k,
                                         tt_word(image.msgs[mode][i].src, image.msgs[mode][i].port, 0, k)));
     status = ppn_model_sim_diag_config(1, 1, 4, 2);
-    if (status == 0) status = ppn_model_sim_fault(kind, res, fault_cycle, 0, 1);
+    if (status == 0) status = ppn_model_sim_fault(kind, res, fault_cycle, tick, permanent);
     if (status == 0) status = ppn_model_sim_run(fault_cycle + cycles);
     if (status != 0) return status;
 
     result.detect = ppn_model_sim_detect_cycle();
-    for (int cycle = 1; cycle < fault_cycle + cycles && result.records < 0; cycle++)
+    for (int cycle = 1; cycle < fault_cycle + cycles; cycle++)
       for (int t = 0; t < N; t++)
-        if (ppn_model_sim_report_taken(cycle, t) > 0 && ppn_model_sim_record_count(cycle - 1, t) > 0) result.records = cycle;
+        if (ppn_model_sim_report_taken(cycle, t) > 0 && ppn_model_sim_record_count(cycle - 1, t) > 0) begin
+          if (result.records < 0) result.records = cycle;
+          result.records_taken += ppn_model_sim_record_count(cycle - 1, t);
+        end
+    for (int cycle = 0; cycle < fault_cycle + cycles; cycle++)
+      for (int t = 0; t < N; t++)
+        for (int code = 1; code <= 4; code++) result.failures += ppn_model_sim_results(cycle, t, code);
     for (int cycle = fault_cycle; cycle < fault_cycle + cycles; cycle++) begin
       int kind_now = ppn_model_sim_eval(cycle, EvalKind);
       if (kind_now == EvalNamed) begin
@@ -471,12 +547,13 @@ function automatic string fault_kind_name(int kind);
 endfunction
 
 function automatic int model_fault(int kind, int res, int fault_cycle, int cycles, tb_image image,
-                                   output model_fault_t result);
-  return fault_site.model_fault(kind, res, fault_cycle, cycles, image, result);
+                                   output model_fault_t result, input int tick = 0, input bit permanent = 1);
+  return fault_site.model_fault(kind, res, fault_cycle, cycles, image, result, tick, permanent);
 endfunction
 
+// the edge count under which the nets carry a tick
 function automatic longint edge_of_now(longint now);
-  return now + scoreboard.now_offset;
+  return now + scoreboard.now_offset - NetTickLead;
 endfunction
 
 task automatic fault_inject(int kind, int res, longint from_edge, bit one_flit = 0, int pick = PickAny);
@@ -517,15 +594,24 @@ for (genvar t = 0; t < N; t++) begin : gen_fault_net
     end
   end
 
-  always @(negedge clk_noc) begin
-    if (fault_armed[NiNetBase+t] || fault_forced[NiNetBase+t]) begin
+  // ni_flit is the NI's output register. A released variable keeps the forced value until its driver next assigns
+  // it, so the force is lifted at the falling edge and the driven value is read just after the rising edge, once
+  // the register has taken its own next value. The guardian still samples the forced value at the following edge.
+  always @(negedge clk_noc)
+    if (fault_forced[NiNetBase+t]) begin
+      release dut.gen_tile[t].u_tile.ni_flit;
+      fault_forced[NiNetBase+t] = 1'b0;
+    end
+
+  always @(posedge clk_noc)
+    if (fault_armed[NiNetBase+t]) begin
       ppn_flit_t driven;
       ppn_flit_t value;
       bit apply;
-      if (fault_forced[NiNetBase+t]) release dut.gen_tile[t].u_tile.ni_flit;
-      fault_forced[NiNetBase+t] = 1'b0;
-      driven = dut.gen_tile[t].u_tile.ni_flit;
-      if (fault_armed[NiNetBase+t]) begin
+      #1;
+      if (fault_armed[NiNetBase+t] && !fault_forced[NiNetBase+t]) begin
+        driven = dut.gen_tile[t].u_tile.ni_flit;
+        fault_site.ni_driver_check(t, driven, dut.tile_stat[t].running === 1'b1 && dut.tile_stat[t].tt_stopped === 1'b0);
         fault_site.fault_step(NiNetBase + t, driven, apply, value);
         if (apply) begin
           fault_value[NiNetBase+t] = value;
@@ -534,7 +620,6 @@ for (genvar t = 0; t < N; t++) begin : gen_fault_net
         end
       end
     end
-  end
 end
 
 for (genvar t = 0; t < N; t++) begin : gen_fail_watch

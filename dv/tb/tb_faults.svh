@@ -141,7 +141,12 @@ class tb_fault_tests extends tb_fault_site;
   endtask
 
   function automatic longint cycle_of_edge(longint edge_count);
-    return scoreboard.timeline.cycle_at(scoreboard.now_of(edge_count));
+    return scoreboard.timeline.cycle_at(scoreboard.now_of(edge_count) + NetTickLead);
+  endfunction
+
+  function automatic int tick_of_edge(longint edge_count);
+    longint now = scoreboard.now_of(edge_count) + NetTickLead;
+    return int'(now - scoreboard.timeline.cycle_start(scoreboard.timeline.cycle_at(now)));
   endfunction
 
   // the tick on which the registers show the evaluation of a cycle
@@ -517,6 +522,7 @@ class tb_fault_tests extends tb_fault_site;
     end
     fail_watch = 0;
     row.changed = fault_flits_changed(row.res, row.kind);
+    ni_driver_summary(row.res, row.kind);
     fault_release();
 
     // a failure before the fault is a false alarm
@@ -764,6 +770,7 @@ class tb_fault_tests extends tb_fault_site;
     check_running("four cycles after the fence", 16'(1 << master));
     check_traffic("master fenced", 2, 16'(1 << master));
     if (fault_flits_changed(master, FaultDrop) == 0) fail("the master's injection carried no flit while the fault was on");
+    ni_driver_summary(master, FaultDrop);
     fault_release();
   endtask
 
@@ -819,9 +826,11 @@ class tb_fault_tests extends tb_fault_site;
     router_fault_phase(Cfg.mgr_tile_b, Cfg.mgr_tile_a, 0);
   endtask
 
-  // A one-flit transient must leave nothing behind: it is detected once, charges each resource at most once, names
-  // and fences nothing, and every suspicion returns to zero.
-  task automatic transient_phase(int kind, int res, int pick, longint from_time);
+  // A one-flit transient must leave nothing behind: it charges each resource at most once, names and fences nothing,
+  // and every suspicion returns to zero. The failures and records it causes are the model's for the same flit, which
+  // can be more than one message when the damaged packet runs into the next one.
+  task automatic transient_phase(tb_image image, int kind, int res, int pick, longint from_time);
+    model_fault_t model;
     diag_view_t view;
     logic [31:0] value;
     int counts[$];
@@ -829,6 +838,7 @@ class tb_fault_tests extends tb_fault_site;
     int charged = 0;
     int failures = 0;
     int hit_cycle = -1;
+    int hit_tick = -1;
     int nets[$];
     longint guard_before;
 
@@ -846,19 +856,32 @@ class tb_fault_tests extends tb_fault_site;
       fault_release();
       return;
     end
+    ni_driver_summary(res, kind);
     fault_release();
     res_nets(res, kind, nets);
-    foreach (nets[i]) if (fault_hit_edge[nets[i]] >= 0) hit_cycle = int'(cycle_of_edge(fault_hit_edge[nets[i]]));
-    note($sformatf("%s transient at %s in cycle %0d, %0d flits changed", fault_kind_name(kind), res_name(res),
-                   hit_cycle, fault_flits_changed(res, kind)));
+    foreach (nets[i])
+      if (fault_hit_edge[nets[i]] >= 0) begin
+        hit_cycle = int'(cycle_of_edge(fault_hit_edge[nets[i]]));
+        hit_tick  = tick_of_edge(fault_hit_edge[nets[i]]);
+      end
+    note($sformatf("%s transient at %s in cycle %0d tick %0d, %0d flits changed", fault_kind_name(kind), res_name(res),
+                   hit_cycle, hit_tick, fault_flits_changed(res, kind)));
+    if (model_fault(kind, res, hit_cycle, 4, image, model, hit_tick, 0) != 0) begin
+      fail("the model's fault simulation refused the transient");
+      return;
+    end
+    if (model.failures < 1) fail($sformatf("the model predicts no failure for the transient at tick %0d", hit_tick));
 
     // long enough for the charge and its decay
     wait_until_now(poll_time(hit_cycle + 3));
     diag_read(view);
     fail_watch = 0;
     for (int t = 0; t < N; t++) failures += int'(fail_pulses[t]);
-    if (failures != 1) fail($sformatf("%0d monitor failure results for one damaged message", failures));
-    if (view.records != 1) fail($sformatf("DIAG_RECORDS %0d, one record expected", view.records));
+    if (failures != model.failures)
+      fail($sformatf("%0d monitor failure results, the model predicts %0d", failures, model.failures));
+    if (view.records != model.records_taken)
+      fail($sformatf("DIAG_RECORDS %0d, the model predicts %0d", view.records, model.records_taken));
+    if (model.local_kind != EvalNone) fail("the model names or groups after the transient");
     if (view.named[31]) fail($sformatf("DIAG_NAMED 0x%08h after a transient", view.named));
     if (view.group[31]) fail($sformatf("DIAG_GROUP 0x%08h after a transient (%s)", view.group, group_text(view.group)));
     if (view.fenced != 0) fail($sformatf("FENCED 0x%020h after a transient", view.fenced));
@@ -911,7 +934,7 @@ class tb_fault_tests extends tb_fault_site;
 
     // the NI presents the flits of an instant-i message on ticks i + 1 to i + F, so the first tail from i + 1 is its own
     start = scoreboard.timeline.cycle_start(2) + image.msgs[0][chosen].instant + 1;
-    transient_phase(FaultDelay, tile, PickTail, start);
+    transient_phase(image, FaultDelay, tile, PickTail, start);
   endtask
 
   // transient_link: one payload flit vanishes on a link
@@ -932,7 +955,7 @@ class tb_fault_tests extends tb_fault_site;
     fault_bring_up(case_path("IMAGE", "sweep.txt"), 1, image);
     if (image == null) return;
     arm_watchdog(longint'(12) * image.cycle_len + 400000);
-    transient_phase(FaultDrop, res, PickBody, scoreboard.timeline.cycle_start(2));
+    transient_phase(image, FaultDrop, res, PickBody, scoreboard.timeline.cycle_start(2));
   endtask
 
   // fence_late_reports: corner router 3 dies; after its fence the reports of the cycle before charge nothing
