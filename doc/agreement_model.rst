@@ -292,15 +292,16 @@ F7. The branch margin must cover the rejoin path. A stopped tile learns the
 decision's mode only when a copy arrives, and must then read that mode's
 header before it can walk the chain. With a copy on the tick before the
 branch instant and a margin sized for a running tile, the stopped tile
-overran the boundary. With the read times of the Scheduler document and a
-free port, this path needs about ``3 n + 12`` ticks from the branch instant
-for a chain of ``n`` entries (header read, first entry, ``3 (n - 1) + 8`` as
-for a running tile), and source rule 4 leaves ``max(32, 16 + 4 n)``, so the
-rule covers it with at least 8 ticks to spare. This
-figure is arithmetic from that document and was not checked by the model. If
-the monitor's RX walker takes every other grant of the RAM port, each of the
-``n + 3`` reads can wait one more tick, and for four or more entries the
-slack falls to one tick, before any staging delay in the agent.
+overran the boundary. The Scheduler document (Stop and rejoin) counts this
+path on the pipeline as built, from the agent's staging register to the next
+mode's first TX entry in the head slot. A chain of ``n`` entries needs
+``3 n + 10`` ticks from the branch instant with a free port, and ``4 n + 13``
+when the RX walker takes a grant ahead of each of the ``n + 3`` reads. Source
+rule 4 leaves ``max(32, 16 + 4 n)``, so at least 3 ticks remain in the worst
+case. These figures are arithmetic and were not checked by the model. The
+unit test ``tb_sched`` runs the latest rejoin through an eight-entry chain
+with the RX port loaded, and the top-level test ``rejoin_late_copy`` repeats
+it with best-effort and APB load.
 
 Specification decisions
 -----------------------

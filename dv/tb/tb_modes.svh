@@ -31,6 +31,9 @@ localparam int TailLead = RxDelay + 1;
 // TailLead, the tick the NI document gives for the tail on the ejector's input.
 localparam int SampleOffset = 1;
 
+// flits of a decision copy
+localparam int DecisionFlits = 4;
+
 // a manual fence is written this far from the first decision slot, so the cycle whose context takes it is known
 localparam int FenceClearance = 40;
 
@@ -956,8 +959,11 @@ function automatic void check_copy(longint c, tb_msg_t msg, ejected_t seen);
   end
   if (msg.kind == KindReport) begin
     int level = level_at(msg.src, c, cutoff_of(scoreboard.timeline.image_of(c), plan_mode[c], msg.src));
-    if (int'(seen.word0[7:0]) != level || seen.word0[63:20] != 0)
-      fail($sformatf("%s: report word 0 0x%016h, event levels 0x%02h expected", what, seen.word0, level));
+    // bit 20: the reported cycle, the one before, had the source stopped
+    bit stopped = c > 0 && plan_tile[c-1][msg.src] < 0;
+    if (int'(seen.word0[7:0]) != level || seen.word0[20] != stopped || seen.word0[63:21] != 0)
+      fail($sformatf("%s: report word 0 0x%016h, event levels 0x%02h and stopped bit %0b expected", what, seen.word0,
+                     level, stopped));
   end
 endfunction
 
@@ -1505,7 +1511,8 @@ task automatic test_decision_differ();
 endtask
 
 // fence_refused_attachment: with one attachment fenced, a fence of the other attachment's tile or router is
-// refused and logged, and the manager keeps every tile running
+// refused and logged, and the manager keeps every tile running. A second fence on the attachment that is already
+// out cuts off nothing more and is applied.
 task automatic fence_write(int res, bit set, output bit err, output longint done_now);
   apb.apb_write(set ? RegFenceSet : RegFenceClear, res, err);
   done_now = scoreboard.now_of(noc_cycle);
@@ -1562,31 +1569,39 @@ task automatic test_fence_refused_attachment();
   int router_a = RouterResBase + AttachA;
   int router_b = RouterResBase + AttachB;
 
-  agree_start(image, 0, 16);
+  // Reports of the fenced cycles still arrive after a FENCE_CLEAR, and at the default threshold diagnosis names
+  // the cleared resource from them and fences it again, so naming is kept out of this test.
+  agree_start(image, 1, 16);
   if (image == null) return;
   c = current_cycle() + 2;
   fork
     agree_track(c - 1, c + 9);
   join_none
 
-  // attachment A's router fenced: B's tile and router may not be
+  // attachment A's router fenced: its tile may be too, B's tile and router may not be
   mark_lost(router_a, c, c + 3);
+  mark_lost(AttachA, c + 1, c + 3);
   lose_side(0, c, c + 3);
   applied_fence(router_a, 1, c, 240);
-  wait_until_now(tick_now(c + 1, 240));
-  refused_fence(AttachB, 80'b1 << router_a);
-  refused_fence(router_b, 80'b1 << router_a);
+  applied_fence(AttachA, 1, c + 1, 240);
+  refused_fence(AttachB, (80'b1 << router_a) | (80'b1 << AttachA));
+  refused_fence(router_b, (80'b1 << router_a) | (80'b1 << AttachA));
   applied_fence(router_a, 0, c + 3, 240);
+  applied_fence(AttachA, 0, c + 3, 240);
   apb.write_ok(RegGuardClear, 1 << AttachA);
 
-  // attachment B's tile fenced: A's tile and router may not be
+  // attachment B's tile fenced: A's tile and router may not be, B's router may
   mark_lost(AttachB, c + 5, c + 7);
+  mark_lost(router_b, c + 6, c + 7);
   lose_side(1, c + 5, c + 7);
   applied_fence(AttachB, 1, c + 5, 240);
   wait_until_now(tick_now(c + 6, 240));
   refused_fence(AttachA, 80'b1 << AttachB);
   refused_fence(router_a, 80'b1 << AttachB);
+  applied_fence(router_b, 1, c + 6, 240);
+  refused_fence(router_a, (80'b1 << AttachB) | (80'b1 << router_b));
   applied_fence(AttachB, 0, c + 7, 240);
+  applied_fence(router_b, 0, c + 7, 240);
   apb.write_ok(RegGuardClear, 1 << AttachB);
   wait_until_now(tick_now(c + 10, 10));
   agree_health(16'h0000);
@@ -1725,6 +1740,7 @@ task automatic test_rejoin_late_copy();
   longint c;
   int branch;
   int tail;
+  int held_tail = -1;
   logic [31:0] value;
 
   agree_start(image, 1, 10);
@@ -1752,7 +1768,18 @@ task automatic test_rejoin_late_copy();
     fail($sformatf("tile %0d's eject output is busy around tick %0d", tile, tail));
     return;
   end
-  wait_until_now(tick_now(c + 1, 0));
+  foreach (image.msgs[plan_mode[c+1]][i]) begin
+    tb_msg_t msg = image.msgs[plan_mode[c+1]][i];
+    if (msg.kind == KindDecision && msg.src == AttachA && msg.dst == tile) held_tail = msg.delivery - TailLead;
+  end
+  if (held_tail < 0 || held_tail + 2 >= tail - DecisionFlits) begin
+    fail($sformatf("copy A to tile %0d leaves the eject link on tick %0d, too late to replay on tick %0d", tile,
+                   held_tail, tail));
+    return;
+  end
+
+  // the copy of c + 1 is held on its own tick and replayed once its tail has passed
+  wait_until_now(tick_now(c + 1, held_tail + 2));
   replay_copy(tile, tick_now(c + 1, tail), c + 1, int'((c + 1) % 256), plan_mode[c+1]);
   // APB reads of the tile's bank compete with its walkers from before the branch instant to after the boundary
   wait_until_now(tick_now(c + 1, branch - 30));
@@ -1863,9 +1890,14 @@ task automatic test_commit_late();
   if (!value[IrqCommitRefused]) fail($sformatf("IRQ_STATUS 0x%08h after refused commits", value));
 
   // n = c + 4, with slack in the context of n - 1
+  // The EVENTS write lands after the tile's cut-off tick in n - 2 and must be over before the commit write starts,
+  // because an AXI write on a slow tile clock can take a hundred ticks.
   n = c + 4;
-  wait_planned(n - 1);
-  raise_event(event_tile, CtxSlack, tick_now(n - 1, 0) - 60);
+  wait_planned(n - 2);
+  raise_event(event_tile, CtxSlack, tick_now(n - 2, cutoff_of(image, plan_mode[n-2], event_tile) + 40));
+  if (scoreboard.now_of(noc_cycle) >= tick_now(n - 2, image.cycle_len - 8))
+    fail($sformatf("the EVENTS write of cycle %0d ended on tick %0d, too late for the commit write", n - 2,
+                   scoreboard.now_of(noc_cycle) - tick_now(n - 2, 0)));
   commit_on_edge(tick_now(n - 2, image.cycle_len - 1) + scoreboard.now_offset, n, err, done_edge);
   if (scoreboard.timeline.cycle_at(scoreboard.now_of(done_edge)) != n - 2)
     fail("the commit write did not complete in cycle n - 2");
@@ -1875,7 +1907,9 @@ task automatic test_commit_late();
   end
   plan_commit(n, other, 0);
   agree_finish(n + 4);
-  if (plan_mode[n] != 1) fail($sformatf("the old bank's chain gives mode %0d for cycle %0d, 1 expected", plan_mode[n], n));
+  if (plan_mode[n-1] != 0 || plan_mode[n] != 1)
+    fail($sformatf("the old bank's chain gives modes %0d and %0d for cycles %0d and %0d, 0 and 1 expected",
+                   plan_mode[n-1], plan_mode[n], n - 1, n));
   apb.read_ok(RegStatus, value);
   if (value[StatusActiveBank] || value[StatusCommitPending] || value[StatusCommitRefused])
     fail($sformatf("STATUS 0x%08h after the accepted commit", value));
