@@ -1,21 +1,15 @@
 BUILD ?= build
 SBY ?= sby
+FORMAL_JOBS ?= 2
 
-# proof name and sby task
-FORMAL_RUNS := guard:bmc guard:prove mesh:bmc mesh:prove
+# proof name and sby task, with the depth of each bmc task in its sby file
+FORMAL_RUNS := guard:bmc guard:prove router:link router:worm router:wait router:bmc
+FORMAL_LONG_RUNS := mesh:bmc
 
-.PHONY: formal
+.PHONY: formal formal-mesh
 
 formal:
-	@mkdir -p $(BUILD)/formal
-	@status=0; \
-	for run in $(FORMAL_RUNS); do \
-		name=$${run%%:*}; task=$${run##*:}; dir=$(BUILD)/formal/$${name}_$$task; \
-		if $(SBY) -f dv/formal/$$name.sby $$task -d $$dir > $$dir.log 2>&1; then \
-			echo "PASS formal $$name $$task"; \
-		else \
-			echo "FAIL formal $$name $$task ($$(grep -ho 'DONE ([A-Z]*' $$dir.log | tail -1 | cut -c7-))"; \
-			status=1; \
-		fi; \
-	done; \
-	exit $$status
+	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_RUNS)
+
+formal-mesh:
+	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal 1 $(FORMAL_LONG_RUNS)

@@ -3,6 +3,7 @@ bmc
 prove
 
 [options]
+timeout 600
 bmc: mode bmc
 bmc: depth 20
 prove: mode prove

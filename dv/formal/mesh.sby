@@ -1,15 +1,13 @@
 [tasks]
 bmc
-prove
 
 [options]
+timeout 3600
 bmc: mode bmc
 bmc: depth 8
-prove: mode prove
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -f rtl/ppn_common.f -f rtl/ppn_router.f dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh

@@ -147,15 +147,35 @@ module ppn_formal_guard
 `endif
 
 `ifndef SYNTHESIS
+  // the same properties for simulation
+  /* verilator lint_off SYNCASYNCNET */
   a_fence_cuts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> cut_off);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> cut_off)
+  else $fatal(1, "FAIL a_fence_cuts");
 
   a_cut_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q && !clear_q |-> cut_off);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q && !clear_q |-> cut_off)
+  else $fatal(1, "FAIL a_cut_holds");
 
   a_silent_closing_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cut_q || silent_q) && router_flit.valid |-> closing_tail);
+      (cut_q || silent_q) && router_flit.valid |-> closing_tail)
+  else $fatal(1, "FAIL a_silent_closing_only");
+
+  a_one_tt_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      silenced_q |-> tt_tails_q == '0 ||
+      (tt_tails_q == 2'd1 && !(router_flit.valid && router_flit.cls == ClassTt)))
+  else $fatal(1, "FAIL a_one_tt_tail");
+
+  for (genvar v = 0; v < NumVc; v++) begin : g_vc
+    a_one_be_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        silenced_q |-> be_tails_q[v] == '0 || (be_tails_q[v] == 2'd1 &&
+        !(router_flit.valid && router_flit.cls == ClassBe && router_flit.vc == 1'(v))))
+    else $fatal(1, "FAIL a_one_be_tail");
+  end
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

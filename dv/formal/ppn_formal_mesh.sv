@@ -269,13 +269,25 @@ module ppn_formal_mesh
     end
   end
 
-  // outputs claimed by tt packets in flight
+  // outputs claimed by tt packets in flight and by the heads of lower tiles in this cycle
   logic [SlotW-1:0] reserved_all;
+  logic [NumTiles-1:0][SlotW-1:0] claimed;
+  logic [NumTiles-1:0] tt_head_ok;
 
   always_comb begin
     reserved_all = '0;
     for (int tile = 0; tile < NumTiles; tile++) begin
       reserved_all = reserved_all | reserved_q[tile];
+    end
+    claimed[0] = reserved_all;
+    for (int tile = 1; tile < NumTiles; tile++) begin
+      claimed[tile] = claimed[tile-1];
+      if (tt_send[tile-1] && local_flit_i[tile-1].head) begin
+        claimed[tile] = claimed[tile] | head_slots[tile-1];
+      end
+    end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      tt_head_ok[tile] = head_simple[tile] && (head_slots[tile] & claimed[tile]) == '0;
     end
   end
 
@@ -296,10 +308,7 @@ module ppn_formal_mesh
   end
 
   // local injection rules
-  logic [SlotW-1:0] claimed;
-
   always_comb begin
-    claimed = reserved_all;
     if (rst_ni) begin
       for (int tile = 0; tile < NumTiles; tile++) begin
         // payload bits are never read by the router, so only the head route stays free
@@ -316,9 +325,7 @@ module ppn_formal_mesh
 
         // tt packets are contiguous, and a head claims outputs that no packet in flight uses
         if (tt_send[tile] && local_flit_i[tile].head) begin
-          assume (head_simple[tile]);
-          assume ((head_slots[tile] & claimed) == '0);
-          claimed = claimed | head_slots[tile];
+          assume (tt_head_ok[tile]);
         end
         if (tt_send[tile] && !local_flit_i[tile].head) begin
           assume (tt_last_q[tile]);
@@ -370,29 +377,83 @@ module ppn_formal_mesh
 `endif
 
 `ifndef SYNTHESIS
-  // the same properties for simulation
+  // the same assumptions and properties for simulation
+  /* verilator lint_off SYNCASYNCNET */
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_sva
+    m_head_data :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        local_flit_i[tile].head |-> local_flit_i[tile].data[DataW-1:RouteW] == '0)
+    else $fatal(1, "FAIL stimulus breaks m_head_data");
+
+    m_payload_data :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        !local_flit_i[tile].head |-> local_flit_i[tile].data == '0)
+    else $fatal(1, "FAIL stimulus breaks m_payload_data");
+
+    m_be_credit :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        be_send[tile] |-> send_credit_q[tile][local_flit_i[tile].vc] != '0)
+    else $fatal(1, "FAIL stimulus breaks m_be_credit");
+
+    m_be_framing :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        be_send[tile] |-> local_flit_i[tile].head != worm_open_q[tile][local_flit_i[tile].vc])
+    else $fatal(1, "FAIL stimulus breaks m_be_framing");
+
+    m_tt_head_free :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        tt_send[tile] && local_flit_i[tile].head |-> tt_head_ok[tile])
+    else $fatal(1, "FAIL stimulus breaks m_tt_head_free");
+
+    m_tt_contiguous :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+        tt_send[tile] && !local_flit_i[tile].head |-> tt_last_q[tile])
+    else $fatal(1, "FAIL stimulus breaks m_tt_contiguous");
+
     a_no_collision :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !collision[tile]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !collision[tile])
+    else $fatal(1, "FAIL a_no_collision");
 
     a_no_be_drop :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) be_drop[tile] == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) be_drop[tile] == '0)
+    else $fatal(1, "FAIL a_no_be_drop");
 
     for (genvar v = 0; v < NumVc; v++) begin : g_vc
+      m_sink_release :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+          sink_release_i[tile][v] |-> sink_held_q[tile][v] != '0)
+      else $fatal(1, "FAIL stimulus breaks m_sink_release");
+
       a_sender_credit_range :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) send_credit_q[tile][v] <= FullCount);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) send_credit_q[tile][v] <= FullCount)
+      else $fatal(1, "FAIL a_sender_credit_range");
 
       a_sink_not_full :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          sink_arrive[tile][v] |-> sink_held_q[tile][v] != FullCount);
+          sink_arrive[tile][v] |-> sink_held_q[tile][v] != FullCount)
+      else $fatal(1, "FAIL a_sink_not_full");
+
+      a_sink_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) sink_held_q[tile][v] <= FullCount)
+      else $fatal(1, "FAIL a_sink_range");
 
       for (genvar port = 0; port < NumPorts; port++) begin : g_port
         a_shadow_range :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            shadow_q[tile][port][v] >= 0 && shadow_q[tile][port][v] <= ShadowW'(Depth));
+            shadow_q[tile][port][v] >= 0 && shadow_q[tile][port][v] <= ShadowW'(Depth))
+        else $fatal(1, "FAIL a_shadow_range");
+
+        a_output_count :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            g_tile[tile].u_router.g_output[port].u_output.count_q[v] <= FullCount &&
+            !g_tile[tile].u_router.g_output[port].u_output.overflow[v] &&
+            !(g_tile[tile].u_router.g_output[port].u_output.send[v] &&
+            g_tile[tile].u_router.g_output[port].u_output.count_q[v] == '0))
+        else $fatal(1, "FAIL a_output_count");
       end
     end
   end
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

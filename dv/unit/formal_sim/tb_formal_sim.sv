@@ -1,0 +1,384 @@
+module tb_formal_sim;
+  import ppn_pkg::*;
+
+  localparam int unsigned Cycles = 40_000;
+  localparam int unsigned WatchdogCycles = Cycles + 2_000;
+  localparam int unsigned MeshTiles = PpnFormalCfg.mesh_x * PpnFormalCfg.mesh_y;
+  localparam int unsigned GuardDepth = PpnFormalCfg.vc_depth;
+  localparam int unsigned RouterGapUrgent = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned failures = 0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WatchdogCycles) begin
+      $display("FAIL watchdog expired after %0d cycles", cycle);
+      $fatal(1, "tb_formal_sim failed");
+    end
+  end
+
+  task automatic fail(input string text);
+    $display("FAIL %s", text);
+    failures++;
+  endtask
+
+  // single router harness
+  logic [NumPorts-1:0]            rt_send;
+  logic [NumPorts-1:0]            rt_tt;
+  logic [NumPorts-1:0]            rt_head;
+  logic [NumPorts-1:0]            rt_tail;
+  logic [NumPorts-1:0]            rt_vc;
+  logic [NumPorts-1:0][3:0]       rt_route;
+  logic [NumPorts-1:0][NumVc-1:0] rt_release;
+
+  ppn_formal_router u_router_harness (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .send_i   (rt_send),
+      .tt_i     (rt_tt),
+      .head_i   (rt_head),
+      .tail_i   (rt_tail),
+      .vc_i     (rt_vc),
+      .route_i  (rt_route),
+      .release_i(rt_release)
+  );
+
+  // a route the harness accepts: local heads leave through a mesh port, others may eject
+  function automatic logic [3:0] router_route(int unsigned port);
+    logic [1:0] first;
+    logic [1:0] second;
+    first  = 2'($urandom_range(3));
+    second = 2'($urandom_range(3, 1));
+    if (port != int'(PortLocal) && first == TurnEject) begin
+      second = '0;
+    end
+    return {second, first};
+  endfunction
+
+  int unsigned rt_load;
+
+  always @(negedge clk) begin
+    if (cycle % 5000 == 0) begin
+      rt_load = $urandom_range(95, 20);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      int pick;
+      rt_send[p]  = 1'b0;
+      rt_tt[p]    = 1'b0;
+      rt_head[p]  = 1'b0;
+      rt_tail[p]  = 1'b0;
+      rt_vc[p]    = 1'b0;
+      rt_route[p] = '0;
+      pick = -1;
+
+      // an open worm that nears its gap limit is fed first
+      for (int v = 0; v < NumVc; v++) begin
+        if (u_router_harness.open_q[p][v] &&
+            u_router_harness.gap_q[p][v] >= RouterGapUrgent &&
+            (pick < 0 || u_router_harness.gap_q[p][v] > u_router_harness.gap_q[p][pick])) begin
+          pick = v;
+        end
+      end
+
+      if (u_router_harness.tt_open_q[p]) begin
+        rt_send[p] = 1'b1;
+        rt_tt[p]   = 1'b1;
+        rt_tail[p] = $urandom_range(2) == 0;
+      end else if (pick < 0 && u_router_harness.open_q[p] == '0 && $urandom_range(40) == 0) begin
+        rt_send[p]  = 1'b1;
+        rt_tt[p]    = 1'b1;
+        rt_head[p]  = 1'b1;
+        rt_tail[p]  = $urandom_range(5) == 0;
+        rt_route[p] = router_route(p);
+      end else begin
+        if (pick < 0 && $urandom_range(99) < rt_load) begin
+          pick = $urandom_range(NumVc - 1);
+        end
+        if (pick >= 0 && u_router_harness.credit_q[p][pick] != '0) begin
+          rt_send[p] = 1'b1;
+          rt_vc[p]   = 1'(pick);
+          rt_head[p] = !u_router_harness.open_q[p][pick];
+          rt_tail[p] = $urandom_range(3) == 0;
+          if (rt_head[p]) begin
+            rt_route[p] = router_route(p);
+          end
+        end
+      end
+      for (int v = 0; v < NumVc; v++) begin
+        rt_release[p][v] = $urandom_range(99) < rt_load;
+      end
+    end
+  end
+
+  // guardian harness: an NI that keeps its credits, a router that returns them, rare faults
+  ppn_flit_t    gd_flit;
+  ppn_credit_t  gd_router_credit;
+  ppn_time_t    gd_time;
+  logic         gd_running;
+  logic [ModeW-1:0] gd_mode;
+  logic         gd_bank;
+  logic         gd_silent;
+  logic         gd_fence;
+  logic         gd_clear;
+  ppn_cfg_req_t gd_cfg;
+  int unsigned  gd_credit[NumVc];
+  int unsigned  gd_held[NumVc];
+  bit           gd_open[NumVc];
+  bit           gd_tt_open;
+
+  ppn_formal_guard u_guard_harness (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ni_flit_i      (gd_flit),
+      .router_credit_i(gd_router_credit),
+      .time_i         (gd_time),
+      .running_i      (gd_running),
+      .mode_i         (gd_mode),
+      .bank_i         (gd_bank),
+      .fail_silent_i  (gd_silent),
+      .fence_i        (gd_fence),
+      .clear_i        (gd_clear),
+      .cut_cycles_i   (4'd2),
+      .cfg_req_i      (gd_cfg)
+  );
+
+  assign gd_cfg = '0;
+
+  // cycles of 256 ticks; the window RAM keeps its random power-up contents
+  always_comb begin
+    gd_time = '0;
+    gd_time.running = gd_running;
+    gd_time.boundary = cycle % 256 == 0;
+    gd_time.tick = TickW'(cycle % 256);
+    gd_time.cycle = CycleW'(cycle / 256);
+    gd_time.now = TimeW'(cycle);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NumVc; v++) begin
+        gd_credit[v] = GuardDepth;
+        gd_held[v]   = 0;
+        gd_open[v]   = 1'b0;
+      end
+      gd_tt_open = 1'b0;
+    end else begin
+      for (int v = 0; v < NumVc; v++) begin
+        if (u_guard_harness.ni_credit.credit[v]) begin
+          gd_credit[v]++;
+        end
+        if (gd_router_credit.credit[v]) begin
+          gd_held[v]--;
+        end
+        if (u_guard_harness.router_flit.valid && u_guard_harness.router_flit.cls == ClassBe &&
+            u_guard_harness.router_flit.vc == 1'(v)) begin
+          gd_held[v]++;
+        end
+        if (gd_flit.valid && gd_flit.cls == ClassBe && gd_flit.vc == 1'(v)) begin
+          gd_credit[v]--;
+          gd_open[v] = !gd_flit.tail;
+        end
+        if (gd_credit[v] > GuardDepth || gd_held[v] > GuardDepth) begin
+          fail($sformatf("guardian harness credit model out of range on vc %0d", v));
+        end
+      end
+      gd_tt_open = gd_flit.valid && gd_flit.cls == ClassTt && !gd_flit.tail;
+    end
+  end
+
+  always @(negedge clk) begin
+    int v;
+    gd_flit = FlitIdle;
+    if (gd_tt_open || $urandom_range(9) == 0) begin
+      gd_flit.valid = 1'b1;
+      gd_flit.cls   = ClassTt;
+      gd_flit.head  = !gd_tt_open;
+      gd_flit.tail  = $urandom_range(3) == 0;
+      gd_flit.data  = {$urandom, $urandom};
+    end else if ($urandom_range(1) == 0) begin
+      v = $urandom_range(NumVc - 1);
+      if (gd_credit[v] != 0) begin
+        gd_flit.valid = 1'b1;
+        gd_flit.cls   = ClassBe;
+        gd_flit.vc    = 1'(v);
+        gd_flit.head  = !gd_open[v];
+        gd_flit.tail  = $urandom_range(3) == 0;
+        gd_flit.data  = {$urandom, $urandom};
+      end
+    end
+    for (int c = 0; c < NumVc; c++) begin
+      gd_router_credit.credit[c] = gd_held[c] != 0 && $urandom_range(1) == 0;
+      gd_router_credit.empty[c]  = gd_held[c] == 0;
+    end
+    if (cycle % 300 == 0) begin
+      gd_running = $urandom_range(3) != 0;
+      gd_mode    = ModeW'($urandom_range(3));
+      gd_bank    = 1'($urandom_range(1));
+    end
+    gd_silent = (cycle % 2000) >= 1900;
+    gd_fence  = $urandom_range(999) == 0;
+    gd_clear  = $urandom_range(199) == 0;
+  end
+
+  // 2x2 mesh harness: local senders with credits, worm framing and tt reservations
+  ppn_flit_t [MeshTiles-1:0]            ms_flit;
+  logic      [MeshTiles-1:0][NumVc-1:0] ms_release;
+
+  ppn_formal_mesh u_mesh_harness (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .local_flit_i  (ms_flit),
+      .sink_release_i(ms_release)
+  );
+
+  // a short route that ends with an eject code; some leave the mesh and are refused
+  function automatic logic [RouteW-1:0] mesh_route();
+    logic [RouteW-1:0] route;
+    int unsigned hops;
+    hops  = $urandom_range(2, 1);
+    route = RouteW'($urandom_range(3));
+    for (int hop = 1; hop < hops; hop++) begin
+      route[2*hop+:2] = 2'($urandom_range(2));
+    end
+    route[2*hops+:2] = TurnEject;
+    return route;
+  endfunction
+
+  bit ms_tt_open[MeshTiles];
+
+  always @(negedge clk) begin
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      int v;
+      ms_flit[tile] = FlitIdle;
+      if (ms_tt_open[tile]) begin
+        ms_flit[tile].valid = 1'b1;
+        ms_flit[tile].cls   = ClassTt;
+        ms_flit[tile].tail  = $urandom_range(2) == 0;
+      end else if ($urandom_range(29) == 0) begin
+        ms_flit[tile].valid = 1'b1;
+        ms_flit[tile].cls   = ClassTt;
+        ms_flit[tile].head  = 1'b1;
+        ms_flit[tile].tail  = $urandom_range(4) == 0;
+        ms_flit[tile].data[RouteW-1:0] = mesh_route();
+      end else if ($urandom_range(2) != 0) begin
+        v = $urandom_range(NumVc - 1);
+        if (u_mesh_harness.send_credit_q[tile][v] != '0) begin
+          ms_flit[tile].valid = 1'b1;
+          ms_flit[tile].cls   = ClassBe;
+          ms_flit[tile].vc    = 1'(v);
+          ms_flit[tile].head  = !u_mesh_harness.worm_open_q[tile][v];
+          ms_flit[tile].tail  = $urandom_range(3) == 0;
+          if (ms_flit[tile].head) begin
+            ms_flit[tile].data[RouteW-1:0] = mesh_route();
+          end
+        end
+      end
+      for (int c = 0; c < NumVc; c++) begin
+        ms_release[tile][c] = u_mesh_harness.sink_held_q[tile][c] != '0 && $urandom_range(2) != 0;
+      end
+    end
+
+    // a tt head that meets a claimed output waits, in tile order as the harness checks it
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      #1;
+      if (ms_flit[tile].valid && ms_flit[tile].cls == ClassTt && ms_flit[tile].head &&
+          !u_mesh_harness.tt_head_ok[tile]) begin
+        ms_flit[tile] = FlitIdle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      ms_tt_open[tile] = rst_n && ms_flit[tile].valid && ms_flit[tile].cls == ClassTt &&
+          !ms_flit[tile].tail;
+    end
+  end
+
+  // traffic seen, so that no property holds only for want of stimulus
+  int unsigned rt_worms;
+  int unsigned rt_tt_flits;
+  int unsigned rt_max_wait;
+  int unsigned gd_cut_offs;
+  int unsigned gd_closing_tails;
+  int unsigned ms_be_flits;
+  int unsigned ms_tt_heads;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = 0; v < NumVc; v++) begin
+          if (u_router_harness.mon_flit[o][v] && u_router_harness.out_flit[o].tail) begin
+            rt_worms++;
+          end
+          if (u_router_harness.wait_q[o][v] > rt_max_wait) begin
+            rt_max_wait = u_router_harness.wait_q[o][v];
+          end
+        end
+        if (u_router_harness.out_flit[o].valid && u_router_harness.out_flit[o].cls == ClassTt) begin
+          rt_tt_flits++;
+        end
+      end
+      if (u_guard_harness.cut_off && !u_guard_harness.cut_q) begin
+        gd_cut_offs++;
+      end
+      if (u_guard_harness.silenced_q && u_guard_harness.closing_tail) begin
+        gd_closing_tails++;
+      end
+      for (int tile = 0; tile < MeshTiles; tile++) begin
+        for (int v = 0; v < NumVc; v++) begin
+          if (u_mesh_harness.sink_arrive[tile][v]) begin
+            ms_be_flits++;
+          end
+        end
+        if (ms_flit[tile].valid && ms_flit[tile].cls == ClassTt && ms_flit[tile].head) begin
+          ms_tt_heads++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    rt_worms = 0;
+    rt_tt_flits = 0;
+    rt_max_wait = 0;
+    gd_cut_offs = 0;
+    gd_closing_tails = 0;
+    ms_be_flits = 0;
+    ms_tt_heads = 0;
+    rt_load = 60;
+    gd_running = 1'b1;
+    gd_mode = '0;
+    gd_bank = 1'b0;
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      ms_tt_open[tile] = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (Cycles) @(posedge clk);
+
+    $display("router harness: %0d worms, %0d tt flits, longest switch wait %0d cycles", rt_worms,
+             rt_tt_flits, rt_max_wait);
+    $display("guardian harness: %0d cut-offs, %0d closing tails while silenced", gd_cut_offs,
+             gd_closing_tails);
+    $display("mesh harness: %0d be flits ejected, %0d tt heads", ms_be_flits, ms_tt_heads);
+    if (rt_worms < 1000) fail("router harness completed too few worms");
+    if (rt_tt_flits < 100) fail("router harness forwarded too few tt flits");
+    if (gd_cut_offs < 5) fail("guardian harness saw too few cut-offs");
+    if (gd_closing_tails < 5) fail("guardian harness saw too few closing tails");
+    if (ms_be_flits < 1000) fail("mesh harness ejected too few be flits");
+    if (ms_tt_heads < 100) fail("mesh harness sent too few tt heads");
+    if (failures != 0) begin
+      $fatal(1, "tb_formal_sim failed");
+    end
+    $display("PASS tb_formal_sim");
+    $finish;
+  end
+
+endmodule
