@@ -51,10 +51,10 @@ lint:
 elab:
 	@bash dv/scripts/elab.sh $(LINT_TOPS)
 
-# one unit test binary: make unit-build-<name>
+# one unit test binary: make unit-build-<name>; COVERAGE (tb.mk) instruments it
 unit-build-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_$* -f $(COMMON_F) \
+	$(VERILATOR) $(VFLAGS_SIM) $(TB_COV) --top-module tb_$* -f $(COMMON_F) \
 		$(if $(UNIT_RTL_$*),-f $(UNIT_RTL_$*)) -f dv/unit/$*/tb.f \
 		$(wildcard dv/unit/$*/*.c) -Mdir $(BUILD)/unit/$* -o Vtb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
@@ -64,6 +64,11 @@ test:
 
 mutants:
 	@bash dv/mutants/run.sh
+
+# merges the data files of make test, applies dv/coverage/exclusions.tsv and checks the figures
+.PHONY: coverage
+coverage:
+	@python3 dv/coverage/check.py --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

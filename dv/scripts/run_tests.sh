@@ -7,8 +7,13 @@ seed=${SEED:-1}
 only=${1:-}
 logs=$build/logs
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$logs"
+# builds are instrumented unless COVERAGE=0, and every run writes its own data file for make coverage
+coverage=${COVERAGE:-1}
+covdir=$build/coverage
+mkdir -p "$logs" "$covdir"
 rm -f "$logs"/*.status
+if [ -z "$only" ]; then rm -f "$covdir"/*.dat; else rm -f "$covdir/unit_$only.dat" "$covdir/top_$only".dat "$covdir/top_$only".*.dat; fi
+cov_arg() { if [ "$coverage" = 1 ]; then echo "+verilator+coverage+file+$covdir/$1.dat"; fi; }
 
 unit_tests=$(ls dv/unit/*/tb.f 2>/dev/null | xargs -n1 dirname | xargs -n1 basename | sort)
 top_tests=$(grep -v '^#' dv/tb/tests.txt 2>/dev/null | awk '{print $1}')
@@ -23,9 +28,10 @@ selected() { if [ -z "$only" ]; then ! is_long "$1"; else [ "$only" = "$1" ]; fi
 
 run_unit() {
   local t=$1 status=0
-  make -s "unit-build-$t" JOBS=2 > "$logs/$t.log" 2>&1 || status=1
+  make -s "unit-build-$t" JOBS=2 COVERAGE="$coverage" > "$logs/$t.log" 2>&1 || status=1
   if [ $status = 0 ]; then
-    "$build/unit/$t/Vtb_$t" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 >> "$logs/$t.log" 2>&1 || status=1
+    "$build/unit/$t/Vtb_$t" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 $(cov_arg "unit_$t") \
+      >> "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS tb_$t" "$logs/$t.log" || status=1
   fi
   echo $status > "$logs/$t.status"
@@ -40,7 +46,7 @@ run_model() {
 
 run_shard() {
   local t=$1 i=$2 n=$3 status=0
-  make -s tb-run TEST="$t" SEED="$seed" TB_ARGS="+SHARD=$i +SHARDS=$n +SWEEP_OUT=$logs/$t.shard$i.txt" \
+  make -s tb-run TEST="$t" SEED="$seed" TB_ARGS="+SHARD=$i +SHARDS=$n +SWEEP_OUT=$logs/$t.shard$i.txt $(cov_arg "top_$t.shard$i")" \
     > "$logs/$t.shard$i.log" 2>&1 || status=1
   grep -q "^PASS $t" "$logs/$t.shard$i.log" || status=1
   echo $status > "$logs/$t.shard$i.status"
@@ -62,10 +68,11 @@ run_top() {
       [ "$(cat "$logs/$t.shard$i.status")" = 0 ] || status=1
       cat "$logs/$t.shard$i.log" >> "$logs/$t.log"
     done
-    make -s tb-run TEST="${t}_table" SEED="$seed" TB_ARGS="+SWEEP_DIR=$logs +SHARDS=$n" >> "$logs/$t.log" 2>&1 || status=1
+    make -s tb-run TEST="${t}_table" SEED="$seed" TB_ARGS="+SWEEP_DIR=$logs +SHARDS=$n $(cov_arg "top_$t.table")" \
+      >> "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS ${t}_table" "$logs/$t.log" || status=1
   elif [ "$(cat "$logs/tb-build.status" 2>/dev/null)" = 0 ]; then
-    make -s tb-run TEST="$t" SEED="$seed" > "$logs/$t.log" 2>&1 || status=1
+    make -s tb-run TEST="$t" SEED="$seed" TB_ARGS="$(cov_arg "top_$t")" > "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS $t" "$logs/$t.log" || status=1
   else
     status=1
@@ -76,7 +83,7 @@ run_top() {
 
 build_top() {
   local status=0
-  make -s tb-build JOBS="$jobs" > "$logs/tb-build.log" 2>&1 || status=1
+  make -s tb-build JOBS="$jobs" COVERAGE="$coverage" > "$logs/tb-build.log" 2>&1 || status=1
   echo $status > "$logs/tb-build.status"
 }
 

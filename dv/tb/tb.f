@@ -6,3 +6,4 @@ dv/tb/tb_apb_if.sv
 dv/tb/ppn_tb_pkg.sv
 dv/tb/tb_clkctl.sv
 dv/tb/tb_top.sv
+dv/tb/tb_cover.sv

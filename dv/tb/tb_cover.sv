@@ -1,0 +1,329 @@
+module tb_cover
+  import ppn_pkg::*;
+  import ppn_tb_regs_pkg::*;
+#(
+  parameter ppn_cfg_t Cfg = PpnDefaultCfg,
+  parameter type axi_req_t = ppn_axi_req_t,
+  parameter type axi_rsp_t = ppn_axi_rsp_t,
+  parameter type apb_req_t = ppn_apb_req_t,
+  parameter type apb_rsp_t = ppn_apb_rsp_t,
+  localparam int unsigned NumTiles = Cfg.mesh_x * Cfg.mesh_y
+) (
+  input logic                          clk_noc,
+  input logic                          rst_noc_n,
+  input apb_req_t                      apb_req,
+  input apb_rsp_t                      apb_rsp,
+  input logic                          irq_noc,
+  input logic     [NumTiles-1:0]       aclk,
+  input logic     [NumTiles-1:0]       aresetn,
+  input axi_req_t [NumTiles-1:0]       axi_req,
+  input axi_rsp_t [NumTiles-1:0]       axi_rsp,
+  input logic     [NumTiles-1:0]       qreqn,
+  input logic     [NumTiles-1:0]       qacceptn,
+  input logic     [NumTiles-1:0]       qdeny,
+  input logic     [NumTiles-1:0]       qactive,
+  input logic     [NumTiles-1:0]       perf_req,
+  input logic     [NumTiles-1:0][3:0]  perf_level,
+  input logic     [NumTiles-1:0]       perf_ack,
+  input ppn_flit_t                     router_out_flit [NumTiles][NumPorts],
+  input ppn_tile_stat_t                tile_stat       [MaxTiles],
+  input ppn_time_t                     tile_time       [MaxTiles],
+  input logic     [MaxRes-1:0]         fence,
+  input logic     [CtxW-1:0]           fault_field,
+  input ppn_log_t                      fault_log,
+  input logic                          refused,
+  input ppn_diag_pkg::ppn_diag_name_t  named
+);
+
+  localparam int unsigned Master = Cfg.time_master;
+  localparam logic [31:0] RegScrubCorrected = 32'h0CC;
+  localparam logic [31:0] RegScrubLast = 32'h0D4;
+
+  // apb transfers as they complete
+  logic        apb_done;
+  logic        apb_write;
+  logic        apb_read;
+  logic        apb_error;
+  logic [31:0] apb_addr;
+  logic        apb_tile_window;
+  logic [15:0] apb_tile_offset;
+
+  assign apb_done = apb_req.psel && apb_req.penable && apb_rsp.pready;
+  assign apb_write = apb_done && apb_req.pwrite;
+  assign apb_read = apb_done && !apb_req.pwrite;
+  assign apb_error = apb_rsp.pslverr;
+  assign apb_addr = apb_req.paddr;
+  assign apb_tile_window = apb_addr >= TileWindowBase &&
+                           apb_addr < TileWindowBase + TileWindowStride * NumTiles;
+  assign apb_tile_offset = apb_addr[15:0];
+
+  // tile status gathered into vectors
+  logic [NumTiles-1:0] running;
+  logic [NumTiles-1:0] bank;
+  logic [NumTiles-1:0] stopped;
+  logic [NumTiles-1:0] cut_off;
+  logic [NumTiles-1:0] decision_lost;
+  logic [NumTiles-1:0] mon_fail;
+  logic [NumTiles-1:0] guard_event;
+  logic [NumTiles-1:0] be_drop;
+  logic [NumTiles-1:0] pwr_timeout;
+  logic [NumTiles-1:0] ecc_corrected_entry;
+  logic [NumTiles-1:0] ecc_corrected_window;
+  logic [NumTiles-1:0] ecc_fatal;
+  logic [NumTiles-1:0] twelve_hop_head;
+  logic [ModeW-1:0]    master_mode;
+  logic [31:0]         master_cycle;
+
+  assign master_mode = tile_stat[Master].mode;
+  assign master_cycle = tile_time[Master].cycle[31:0];
+
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_stat
+    ppn_head_t eject_head;
+
+    assign running[t] = tile_stat[t].running;
+    assign bank[t] = tile_stat[t].bank;
+    assign stopped[t] = tile_stat[t].tt_stopped;
+    assign cut_off[t] = tile_stat[t].cut_off;
+    assign decision_lost[t] = tile_stat[t].decision_lost;
+    assign mon_fail[t] = tile_stat[t].mon_fail;
+    assign guard_event[t] = tile_stat[t].guard_event;
+    assign be_drop[t] = tile_stat[t].be_drop;
+    assign pwr_timeout[t] = tile_stat[t].pwr_timeout;
+    assign ecc_corrected_entry[t] = tile_stat[t].ecc_corrected_entry;
+    assign ecc_corrected_window[t] = tile_stat[t].ecc_corrected_window;
+    assign ecc_fatal[t] = tile_stat[t].ecc_fatal;
+
+    assign eject_head = ppn_head_t'(router_out_flit[t][PortLocal].data);
+    assign twelve_hop_head[t] = router_out_flit[t][PortLocal].valid &&
+                                router_out_flit[t][PortLocal].head &&
+                                router_out_flit[t][PortLocal].cls == ClassTt &&
+                                eject_head.hops == 4'(MaxHops);
+  end
+
+  // last accepted commit target, low word as written
+  logic        commit_seen;
+  logic [31:0] commit_target;
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      commit_seen <= 1'b0;
+      commit_target <= '0;
+    end else if (apb_write && apb_addr == RegCommitAtCycle && !apb_error && running[Master]) begin
+      commit_seen <= 1'b1;
+      commit_target <= apb_req.pwdata;
+    end
+  end
+
+  // level of the last completed performance handshake per tile
+  logic [NumTiles-1:0][3:0] perf_level_done;
+  logic [NumTiles-1:0]      perf_ack_q;
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      perf_level_done <= '0;
+      perf_ack_q <= '0;
+    end else begin
+      perf_ack_q <= perf_ack;
+      for (int t = 0; t < NumTiles; t++)
+        if (perf_req[t] && perf_ack[t] && !perf_ack_q[t]) perf_level_done[t] <= perf_level[t];
+    end
+  end
+
+  logic [NumTiles-1:0] perf_moved;
+
+  always_comb
+    for (int t = 0; t < NumTiles; t++)
+      perf_moved[t] = perf_req[t] && perf_ack[t] && !perf_ack_q[t] && perf_level[t] != perf_level_done[t];
+
+  // start and commit
+  start_accepted: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    $rose(running[Master]));
+
+  start_refused: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_write && apb_addr == RegCommitAtCycle && apb_error && running == '0);
+
+  commit_refused: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_write && apb_addr == RegCommitAtCycle && apb_error && running[Master]);
+
+  commit_on_cycle: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    running[Master] && $past(running[Master]) && $changed(bank[Master]) && commit_seen &&
+    master_cycle == commit_target);
+
+  commit_with_mode_switch: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    running[Master] && $past(running[Master]) && $changed(bank[Master]) &&
+    master_mode != $past(master_mode, 8));
+
+  bank_switch_while_stopped: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(running & $past(running) & (bank ^ $past(bank)) & stopped));
+
+  // modes and agreement
+  mode_switch: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    running[Master] && $past(running[Master]) && $changed(master_mode));
+
+  detour_running: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    running[Master] && fence != '0 && fault_field != '0 && master_mode != '0);
+
+  twelve_hop_message: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    twelve_hop_head != '0);
+
+  decision_copy_lost: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    decision_lost != '0);
+
+  tile_rejoined: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |($past(stopped) & ~stopped & running & $past(running)));
+
+  // guardian, diagnosis and recovery
+  guard_blocked_before_start: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(guard_event & ~running));
+
+  monitor_failure: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    mon_fail != '0);
+
+  resource_named: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    named.valid);
+
+  fence_applied: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(fence & ~$past(fence)));
+
+  fence_refused: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    refused);
+
+  fence_cleared: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |($past(fence) & ~fence));
+
+  manual_fence_logged: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    fault_log.valid && fault_log.cls == LogManualFence);
+
+  tile_cut_off: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(cut_off & ~$past(cut_off)));
+
+  fault_log_read: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_read && apb_addr == RegFaultLog && apb_rsp.prdata[31]);
+
+  fault_log_empty_read: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_read && apb_addr == RegFaultLog && apb_rsp.prdata == '0);
+
+  // power
+  quiesce_accepted: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(~qreqn & ~qacceptn & $past(qacceptn)));
+
+  quiesce_denied: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(~qreqn & qdeny & ~$past(qdeny)));
+
+  qactive_while_stopped: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(~qreqn & ~qacceptn & qactive & ~$past(qactive)));
+
+  power_handshake_timeout: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    pwr_timeout != '0);
+
+  perf_level_change: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    perf_moved != '0);
+
+  tile_reset_while_gated: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(~aresetn & $past(aresetn) & ~qreqn & ~qacceptn));
+
+  irq_noc_raised: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    $rose(irq_noc));
+
+  // best effort
+  be_drop_stall: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(be_drop & aresetn & $past(aresetn, 4)));
+
+  be_route_refused: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_write && apb_error && apb_tile_window &&
+    apb_tile_offset >= TileBeRoute[15:0] && apb_tile_offset < TileGuardRoot[15:0]);
+
+  // schedule RAMs and scrub
+  bank_write_refused: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_write && apb_error && apb_tile_window && running[Master] &&
+    ((apb_tile_offset < TileWindow[15:0] && apb_tile_offset[3:0] == 4'h8) ||
+     (apb_tile_offset >= TileWindow[15:0] && apb_tile_offset < TileBeRoute[15:0])));
+
+  ecc_entry_corrected: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    ecc_corrected_entry != '0);
+
+  ecc_window_corrected: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    ecc_corrected_window != '0);
+
+  ecc_double_bit: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    ecc_fatal != '0);
+
+  scrub_correction_read: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_read && apb_addr == RegScrubCorrected && apb_rsp.prdata[15:0] != '0);
+
+  scrub_fatal_read: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    apb_read && apb_addr == RegScrubLast && apb_rsp.prdata[31]);
+
+  // resets
+  noc_reset_running: cover property (@(posedge clk_noc)
+    !rst_noc_n && $past(rst_noc_n) && $past(running[Master]));
+
+  tile_reset_running: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(~aresetn & $past(aresetn) & running));
+
+  apb_after_noc_reset: cover property (@(posedge clk_noc)
+    rst_noc_n && apb_req.psel && !apb_req.penable && (!$past(rst_noc_n) || !$past(rst_noc_n, 2)));
+
+  // tile ports, each on its own clock
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_port
+    logic aw_done;
+    logic ar_done;
+    logic b_done;
+    logic r_last_done;
+    int   writes_open;
+    int   reads_open;
+
+    assign aw_done = axi_req[t].aw_valid && axi_rsp[t].aw_ready;
+    assign ar_done = axi_req[t].ar_valid && axi_rsp[t].ar_ready;
+    assign b_done = axi_rsp[t].b_valid && axi_req[t].b_ready;
+    assign r_last_done = axi_rsp[t].r_valid && axi_req[t].r_ready && axi_rsp[t].r_last;
+
+    always_ff @(posedge aclk[t] or negedge aresetn[t]) begin
+      if (!aresetn[t]) begin
+        writes_open <= 0;
+        reads_open <= 0;
+      end else begin
+        writes_open <= writes_open + int'(aw_done) - int'(b_done);
+        reads_open <= reads_open + int'(ar_done) - int'(r_last_done);
+      end
+    end
+
+    axi_wrap_write: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      aw_done && axi_req[t].aw.burst == AxiBurstWrap);
+
+    axi_wrap_read: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      ar_done && axi_req[t].ar.burst == AxiBurstWrap);
+
+    axi_fixed_write: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      aw_done && axi_req[t].aw.burst == AxiBurstFixed);
+
+    axi_fixed_read: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      ar_done && axi_req[t].ar.burst == AxiBurstFixed);
+
+    axi_slverr: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      (b_done && axi_rsp[t].b_resp == AxiRespSlverr) ||
+      (axi_rsp[t].r_valid && axi_req[t].r_ready && axi_rsp[t].r_resp == AxiRespSlverr));
+
+    axi_decerr: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      axi_rsp[t].r_valid && axi_req[t].r_ready && axi_rsp[t].r_resp == AxiRespDecerr);
+
+    axi_two_writes_open: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      writes_open >= 2);
+
+    axi_two_reads_open: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
+      reads_open >= 2);
+
+    axi_after_tile_reset: cover property (@(posedge aclk[t])
+      aresetn[t] && (axi_req[t].aw_valid || axi_req[t].ar_valid) &&
+      (!$past(aresetn[t]) || !$past(aresetn[t], 2)));
+  end
+
+endmodule
+
+bind ppn_top tb_cover #(
+  .Cfg      (Cfg),
+  .axi_req_t(axi_req_t),
+  .axi_rsp_t(axi_rsp_t),
+  .apb_req_t(apb_req_t),
+  .apb_rsp_t(apb_rsp_t)
+) u_cover (.*);
