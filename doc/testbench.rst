@@ -20,16 +20,21 @@ runs one test with random register initialization seeded from ``SEED``.
 line starting with ``FAIL`` and the test ends with ``$fatal``, at once after
 20 failures or else at its end.
 
-==================  ==========================================================
-plusarg             meaning
-==================  ==========================================================
-``+TEST=<name>``    test to run (default ``cold_start``)
-``+SEED=<n>``       seed of tile clock periods, delays, backpressure and data
-``+BE_LOAD=1``      best-effort load from every tile in the tests that take it
-                    (on by default in ``tt_latency``)
-``+IMAGE=<path>``   schedule text of the first image instead of the test's own
-``+IMAGE_B=<path>`` schedule text of the second image (commit tests)
-==================  ==========================================================
+====================  ==========================================================
+plusarg               meaning
+====================  ==========================================================
+``+TEST=<name>``      test to run (default ``cold_start``)
+``+SEED=<n>``         seed of tile clock periods, delays, backpressure and data
+``+BE_LOAD=1``        best-effort load from every tile in the tests that take it
+                      (on by default in ``tt_latency``)
+``+IMAGE=<path>``     schedule text of the first image instead of the test's own
+``+IMAGE_B=<path>``   schedule text of the second image (commit tests)
+``+PWR_TRACE=<t>``    prints every change of tile ``t``'s Q-channel and performance
+                      pins, at the top and at the tile's ports, and the power
+                      model's synchronizer view on the edges around each change
+``+PWR_ACK_STAGES``   synchronizer stages the power model puts on ``perf_ack``
+                      (1 to 4); any value but 2 fails the run, for diagnosis only
+====================  ==========================================================
 
 Clocks and resets
 -----------------
@@ -292,20 +297,27 @@ test                    checks
                         must show one entry, ``apb_read(FAULT_LOG)`` must return valid, the
                         model's class, the link's id and the naming cycle, and a second read
                         zero.
-``scrub``               Every RAM row of every tile is first set to the zero codeword through
-                        the storage of ``ppn_ram_sp``, then ``dense.txt`` runs in bank 1. In
-                        bank 0 of tile 0 the block's check bits of a written entry and window
-                        must match the specification's SECDED. One bit is flipped in entry 40,
-                        in window 20 and in each of entries 48 to 79, and two bits in entry 41.
-                        The scrub walks with INTERVAL 64, and each of entries 48 to 79 is let
-                        through alone near a cycle boundary and written over APB as soon as the
-                        scrub has read it (the config bus request ``cfg_req`` and the bank RAM's
-                        write port are watched). Entry 40 and window 20 must be stored
-                        corrected and read back right, every race entry must end with the APB
-                        data and no write-back after it, SCRUB_CORRECTED and ECC_CORRECTED must
-                        count 34, SCRUB_FATAL one, SCRUB_LAST must name entry 41, and
-                        IRQ_STATUS.SCRUB_FATAL with ``irq_noc``. At least one write-back must
-                        have been dropped for the APB write.
+``scrub``               Every RAM row of every tile is first set to the zero codeword through the
+                        storage of ``ppn_ram_sp``, then ``power.txt`` runs in bank 1. In bank 0 of
+                        tile 0 the block's check bits of a written entry and window must match the
+                        specification's SECDED. One bit is flipped in entry 40, in window 20 and
+                        in each of entries 48 to 79, and two bits in entry 47. The scrub walks
+                        with INTERVAL 64 until SCRUB_FATAL counts entry 47 and is stopped there.
+                        Each of entries 48 to 79 is then raced once: the scrub is enabled for one
+                        read, one entry per cycle with the enable moved a tick at a time from 23
+                        ticks before a cycle boundary to 8 after it, and the APB write of that
+                        entry follows back to back, so it waits for the scrub's acknowledge. From
+                        the boundary on, tile 0's monitor arms its eight RX entries while a wake
+                        entry between each pair of syncs keeps its TX walker reading, so the
+                        walkers hold the bank RAM and a write-back can still be pending when the
+                        APB write arrives. SCRUB_CORRECTED must rise by one for every race entry,
+                        which shows that the scrub read it first. Entry 40 and window 20 must be
+                        stored corrected and read back right, every race entry must end with the
+                        APB data, and the bank RAM's write port must show no write-back after the
+                        APB write. SCRUB_CORRECTED and ECC_CORRECTED must count 34, SCRUB_FATAL
+                        one, SCRUB_LAST must name entry 47, and IRQ_STATUS.SCRUB_FATAL must rise
+                        with ``irq_noc``. At least one write-back must have been dropped for the
+                        APB write.
 ``rx_back_to_back``     ``rx_back_to_back.txt`` delivers an eight-word message into RX buffer 3
                         of tile 6 every 64 ticks while tile 5 rewrites its TX buffer back to
                         back. Tile 6 reads with RREADY low 95% of the time, so reads span two or
@@ -382,11 +394,14 @@ test                          checks
                               ``c + 2``.
 ``decision_differ``           Copy B to one tile has context bit 0 inverted and a CRC that fits.
                               The tile stops for one cycle and rejoins.
-``fence_refused_attachment``  With router 5 fenced by hand, fences of tile 10 and router 10 are
-                              refused, logged as refused fences and raise FENCE_REFUSED; with tile
-                              10 fenced, fences of tile 5 and router 5 likewise. FENCED does not
-                              change, and no tile stops. After FENCE_CLEAR and GUARD_CLEAR
-                              every tile runs again.
+``fence_refused_attachment``  DIAG_THRESHOLD is 255, because diagnosis would otherwise name a
+                              cleared attachment from the reports of its fenced cycles. With router
+                              5 fenced by hand, a fence of tile 5 is applied, and fences of tile 10
+                              and router 10 are refused, logged as refused fences and raise
+                              FENCE_REFUSED. With tile 10 fenced, fences of tile 5 and router 5 are
+                              refused likewise, and a fence of router 10 is applied. A refused
+                              fence leaves FENCED unchanged, and no tile stops. After FENCE_CLEAR
+                              and GUARD_CLEAR every tile runs again.
 ``agree_stale_copy``          F1 of the agreement model, as its directed test states. Copy A of
                               the switching cycle is held and replayed in the next cycle 12 ticks
                               before the branch instant; slack is in the context of ``c`` only.
@@ -399,21 +414,24 @@ test                          checks
 ``rejoin_after_switch``       F4: both copies lost in the cycle whose decision switches to mode 1.
                               The tile runs mode 1 two cycles later.
 ``commit_late``               F5: COMMIT_AT_CYCLE ``n`` completing on the first tick of ``n - 1``
-                              and after its branch instant is refused (COMMIT_REFUSED, interrupt);
-                              one completing on the last tick of ``n - 2`` of a later ``n`` is
-                              accepted, and with slack in the context of ``n - 1`` every tile
-                              starts ``n`` in mode 1 of the new bank.
+                              and after its branch instant is refused (COMMIT_REFUSED, interrupt).
+                              One completing on the last tick of ``n - 2`` of a later ``n`` is
+                              accepted. Slack raised in ``n - 2`` after the tile's cut-off tick,
+                              and before the commit write starts, enters the context of ``n - 1``
+                              only, and every tile runs mode 0 in ``n - 1`` and starts ``n`` in
+                              mode 1 of the new bank.
 ``commit_bank_locked``        F6: with ``modes.txt`` in bank 0 and a commit to bank 1, the entry
                               write at +8, a window, GUARD_ROOT and CYCLE_LEN1 are refused in
                               cycle ``n - 2``, after the branch instant of ``n - 1`` and in ``n``
                               before ACTIVE_BANK changes (one write timed for its first tick), and
                               read back unchanged. Bank 0 takes a write after the change.
-``rejoin_late_copy``          F7: a tile stopped in ``c + 1`` hears only copy A, replayed so that
-                              it is published on the tick before the branch instant of a
-                              seven-entry chain at the limit of source rule 4, whose last entry
-                              is taken. APB reads of the tile's bank run from 30 ticks before the
-                              branch instant into the next cycle, and BE traffic runs between the
-                              other tiles. The tile runs from ``c + 2`` with no overrun.
+``rejoin_late_copy``          F7: a tile stopped in ``c + 1`` hears only copy A of ``c + 1``, held
+                              on its own tick and replayed so that it is published on the tick
+                              before the branch instant of a seven-entry chain at the limit of
+                              source rule 4, whose last entry is taken. APB reads of the tile's
+                              bank run from 30 ticks before the branch instant into the next
+                              cycle, and BE traffic runs between the other tiles. The tile runs
+                              from ``c + 2`` with no overrun.
 ============================  ======================================================================
 
 Design review coverage
@@ -438,7 +456,7 @@ DR10                ``tt_latency`` (dense image within the limit), ``model_rules
 R2                  ``be_transient``
 R4                  ``noc_reset``
 DR1                 ``diag_router_fault``, ``fault_sweep``
-DR2                 ``transient_link``, ``transient_tile`` (a known failure of the testbench)
+DR2                 ``transient_link``, ``transient_tile``
 R3                  ``fence_late_reports``
 ==================  ============================================================================
 
@@ -449,6 +467,23 @@ These tests apply faults by force and release on the nets named below and
 compare diagnosis and recovery with the C model's fault simulation.
 ``fault_sweep`` is marked ``long`` in ``dv/tb/tests.txt``, so ``make test``
 runs it only when it is named (``make test TEST=fault_sweep``).
+
+A fault acts on a net tick by tick. The router outputs are continuous
+assignments, so they are released on the falling edge, read as driven and
+forced again at once. ``ni_flit`` is the NI's output register, and a released
+variable keeps its forced value until its driver assigns it again. The NI
+flit is therefore released on the falling edge and read and forced again
+1 ps after the rising edge, once the register holds its next value, and the
+guardian samples the forced value on the following edge. While a tile sends,
+the value read back from its NI must carry a TT head on exactly the ticks
+``i + 1`` of its TX instants ``i``, which fails the test if a forced value is
+ever taken for the driven one.
+
+The forces and the rising-edge monitors see the value of tick ``k`` under the
+edge count that the TIME_LO calibration gives tick ``k - 1``
+(``NetTickLead``), so a fault started on a tick acts on the same ticks of the
+nets as in the model. The test checks this lead against the eject monitor's
+timing of the syncs.
 
 =========================  =====================================================================
 test                       what it checks
@@ -497,10 +532,13 @@ test                       what it checks
                            detour itself is not checked here.
 ``transient_tile``         In cycle 2 the tail of a probe from tile 3 leaves one tick late, past
                            its guard window, with the flit before it repeated in its place. Tile
-                           3 counts a guard violation and is not cut off. Exactly one monitor
-                           failure and one diagnosis record result, nothing is named, grouped,
-                           fenced or logged, no resource is charged twice, and every suspicion is
-                           zero three cycles later (DR2).
+                           3 counts a guard violation and is not cut off. The monitor failures
+                           and the diagnosis records must be those of the model's one-flit fault
+                           on the same tick. Nothing is named, grouped, fenced or logged, no
+                           resource is charged twice, and every suspicion is zero three cycles
+                           later (DR2). The guardian closes the packet with a poisoned tail on
+                           the late tick, so it runs into tile 2's next message to tile 4, and
+                           the model predicts that message's omission besides the corruption.
 ``transient_link``         One payload flit on link 6->7 is dropped in cycle 2, with the checks of
                            ``transient_tile`` except the guard count (DR2).
 ``fence_late_reports``     Corner router 3 drops every flit from cycle 2. Once it is named and
@@ -510,3 +548,243 @@ test                       what it checks
                            four more cycles nothing else is named, grouped, fenced or logged
                            (R3).
 =========================  =====================================================================
+
+Formal
+------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, two at a time,
+and prints one line per proof with its name, task and depth, or
+``unbounded`` for a full proof. A proof that fails, stays undecided or passes
+its time limit (600 s in each sby file) prints ``FAIL``, as does a missing
+``sby``, and the target then fails.
+
+Each harness drives one block through free inputs, constrains them by
+assumptions and checks the block with immediate assertions, the form that
+Yosys reads. The same assumptions and checks are also written as concurrent
+SVA. The unit test ``tb_formal_sim`` runs the three harnesses side by side in
+Verilator for 40,000 cycles with random legal stimulus. There an assumption is
+checked like an assertion, so stimulus that leaves the proof's environment
+fails the test. The test also fails if the router harness completes fewer
+than 1,000 worms or forwards fewer than 100 TT flits, if the guardian harness
+sees fewer than five cut-offs or closing tails, or if the mesh harness ejects
+fewer than 1,000 BE flits or sends fewer than 100 TT heads.
+
+=================  ================  =========  ===========================================
+proof              engine            depth      size
+=================  ================  =========  ===========================================
+``guard bmc``      smtbmc, yices     20         guardian of tile 0, ``PpnFormalCfg``, real
+                                                window RAM
+``guard prove``    abc pdr           unbounded  as above, RAM read data free every cycle
+``router link``    smtbmc, yices     unbounded  one router, 4-flit VCs, 1-induction
+``router worm``    smtbmc, yices     unbounded  one router, 2-flit VCs, 1-induction
+``router wait``    abc bmc3          16         one router, 2-flit VCs
+``router bmc``     abc bmc3          8          one router, 4-flit VCs
+``mesh bmc``       abc bmc3          8          2x2 mesh of routers, 4-flit VCs
+=================  ================  =========  ===========================================
+
+``mesh bmc`` takes several minutes and runs only under ``make formal-mesh``,
+which CI does not run.
+
+Guardian
+~~~~~~~~
+
+A fence cuts the tile off on the next tick, even against a clear, and a
+cut-off holds until it is cleared. While the tile is cut off or fail-silent,
+the only flit that leaves is a poisoned closing tail, and at most one leaves
+per class and VC. The inputs are free apart from reset.
+
+Router
+~~~~~~
+
+The router is router 4 at the centre of a 3x3 mesh, so every port leads to a
+neighbour. Each input has a sender model and each output a downstream buffer
+with the input stage and registered credit return of a router input, which
+releases its flits at random. Fences are tied off. The senders follow these
+rules, which are the proof's assumptions:
+
+- A BE flit is sent only with a credit, and a worm starts with a head exactly
+  when its VC has no open worm.
+- TT packets are contiguous, and every head carries a legal route (it leaves
+  through a mesh port or ejects, and names a nonzero next code unless it
+  ejects).
+- An open worm whose input buffer has drained, with all its credits back,
+  gets its next flit within four cycles, so the worm timeout never fires.
+
+Every BE flit carries marks in its data word, which the router forwards
+unchanged above the route field: its sequence number within the worm (bits
+63:61), its input port (bits 32:30) and, in a head, the output that the
+harness's own turn table predicts from the route (bits 28:26).
+
+``router link`` states that no BE flit is dropped at an input and none
+reaches a full downstream VC, that every credit counter stays within 0 and
+``vc_depth`` and no credit arrives at a full count, and that on every input
+and output link and VC the sender's credits, the flits in transit and in the
+buffer, and the credits on their way back add up to ``vc_depth`` exactly,
+across credit resynchronization. It also states exclusive ownership: at most
+one input holds a route to each output VC, and the VC is busy exactly when one
+does. Two helper invariants make the proof inductive and are proved with it:
+the buffer pointers agree with the count and the held entries are BE flits,
+and the downstream empty level and the output's idle count agree with the
+flits and credits in flight.
+
+``router worm`` states that every BE flit at an output belongs to one worm on
+its VC. A head appears only when no worm is open there and leaves through the
+port its route names, and a body or tail flit appears only inside a worm, in
+sequence order and from the input of its head. No flit is poisoned and no
+route error is raised, so no flit of a worm is lost, duplicated or reordered.
+The proof carries the link checks and a chain invariant: each worm in flight
+forms one chain from its sender through the input stage, the buffer and the
+output register to the output monitor.
+
+``router wait`` states progress: a VC that holds its route, has a flit and has
+downstream credit is switched before it has waited 10 consecutive cycles
+(``NumPorts * NumVc``) in which no TT flit uses the crossbar. ``router bmc`` checks the link, worm and progress
+properties together at the shipped VC depth.
+
+The proofs leave out fences, the worm timeout, a head that closes an open worm
+and the poisoned tails these make, TT collisions and TT timing (TT traffic is
+present, but only its effect on BE flits is checked), and data bits other than
+the marks. Progress is bounded only, because an unbounded pdr run did not
+converge within seven minutes, and a head that waits for a VC owned by another
+worm has no bound, since that worm waits on its own sender and sink. The
+unbounded worm proof covers 2-flit VCs only, because the same induction at 4
+flits did not finish within five minutes. The proofs need a power-of-two VC
+depth. They make no assumption about the power-up contents of the buffers,
+which have no reset.
+
+Mesh
+~~~~
+
+The 2x2 mesh harness has a local sender at every tile, which keeps its credits
+and worm framing and sends a TT head only on outputs that no TT packet in
+flight has claimed. It states that no TT collision and no BE drop occurs and
+that every credit counter stays in range. No unbounded mesh proof exists.
+
+Coverage
+--------
+
+``make test`` builds every unit testbench and the top-level testbench with
+Verilator's line, branch and user coverage (``--coverage-line``,
+``--coverage-user``). ``dv/coverage/coverage.vlt`` switches line and branch
+coverage off in ``dv/``, so the figures count the RTL only while the cover
+points of ``dv/tb/tb_cover.sv`` stay in. The top-level testbench counts lines
+and branches of ``rtl/top/`` only (``dv/coverage/coverage_top.vlt``). Every
+other unit is counted by its own unit test, because instrumenting sixteen
+copies of every unit made the generated C++ too large to compile in CI (one
+file compiled for over an hour). ``make test COVERAGE=0`` builds
+without instrumentation, and so do ``make tb-build``, ``make unit-build-<name>``
+and the mutant copies, which keep their own build command.
+
+Every run writes its own data file into ``$(BUILD)/coverage/``:
+``unit_<name>.dat`` for a unit test, ``top_<name>.dat`` for a top-level test
+and ``top_<name>.shard<i>.dat`` for a shard. Verilator writes the file when
+the simulation ends with ``$finish``. A test that fails ends with ``$fatal``
+and writes nothing, so the known failures add no coverage. A full ``make
+test`` removes the old data files first, and a named test removes only its
+own.
+
+``make coverage`` runs ``dv/coverage/check.py``. It merges the data files with
+``verilator_coverage --write`` and counts the line and branch points of every
+file under ``rtl/``. Line points are Verilator's: one per procedural block,
+``if`` arm and ``case`` item. Branch points are the two arms of every ``if``
+and conditional operator. Points are merged over instances, so a point is
+covered when any instance in any run reached it. Points on a line listed in
+``dv/coverage/exclusions.tsv`` are left out. The check fails when no data file
+exists, when lines or branches are below the specification's 90%, when an
+exclusion matches no source line, excludes no point or excludes a point that
+was reached, and when a cover point of ``tb_cover.sv`` is missing from the
+data or was never hit. It prints one row per unit and writes
+``uncovered.txt`` and ``cover_points.txt`` into ``$(BUILD)/coverage/report/``.
+
+Cover points
+~~~~~~~~~~~~
+
+``tb_cover`` is bound into ``ppn_top`` and samples its ports and top-level
+nets only. Points on the tile ports are written once per tile and count as
+hit when any tile reaches them. The last column names the tests of the test
+plan that are meant to reach each point.
+
+==============================  ============================================  ========================================
+cover point                     shows                                         meant to be hit by
+==============================  ============================================  ========================================
+``start_accepted``              the time master's tile starts running         ``cold_start``
+``start_refused``               a start (COMMIT_AT_CYCLE while stopped) ends  ``cold_start``
+                                with PSLVERR
+``commit_refused``              a COMMIT_AT_CYCLE write ends with PSLVERR     ``commit``, ``commit_late``
+                                while running
+``commit_on_cycle``             the master's bank changes in the cycle that   ``commit``, ``commit_switch``
+                                the last accepted commit named
+``commit_with_mode_switch``     the master's bank and mode change at one      ``commit_switch``
+                                boundary
+``bank_switch_while_stopped``   a tile whose TT transmission is stopped       ``stopped_bank_switch``
+                                switches banks
+``mode_switch``                 the master's mode changes while it runs       ``mode_switch``, ``branch_tick_event``
+``detour_running``              a mode other than 0 runs while a fence        ``detour_link``, ``detour_router``,
+                                raises the fault field                        ``mode_switch``
+``twelve_hop_message``          a TT head with twelve hops leaves an eject    ``detour12``
+                                link
+``decision_copy_lost``          a tile reports a cycle without a usable       ``decision_lost_both``,
+                                decision                                      ``decision_differ``
+``tile_rejoined``               a stopped tile resumes TT transmission        ``decision_differ``,
+                                                                              ``rejoin_after_switch``
+``guard_blocked_before_start``  a guardian blocks a TT flit of a tile that    ``prestart_block``
+                                is not running
+``monitor_failure``             a tile's monitor reports a failure            ``transient_link``, ``detour_link``
+``resource_named``              diagnosis names a resource                    ``detour_link``, ``diag_router_fault``
+``fence_applied``               a bit of the fence vector rises               ``detour_link``, ``mode_switch``
+``fence_refused``               recovery refuses a fence                      ``diag_router_fault``,
+                                                                              ``fence_refused_attachment``
+``fence_cleared``               a bit of the fence vector falls               ``mode_switch``,
+                                                                              ``fence_refused_attachment``
+``manual_fence_logged``         a manual fence enters the fault log           ``mode_switch``, ``diag_router_fault``
+``tile_cut_off``                a tile is cut off                             ``detour_router``
+``fault_log_read``              a FAULT_LOG read returns a valid entry        ``firmware_sequence``
+``fault_log_empty_read``        a FAULT_LOG read returns zero                 ``firmware_sequence``
+``quiesce_accepted``            ``qacceptn`` falls while ``qreqn`` is low     ``pwr_accept``
+``quiesce_denied``              ``qdeny`` rises while ``qreqn`` is low        ``pwr_deny``
+``qactive_while_stopped``       ``qactive`` rises while the Q-channel is      ``pwr_qactive``
+                                stopped
+``power_handshake_timeout``     a power handshake phase times out             ``pwr_late_accept``
+``perf_level_change``           a performance handshake completes at a new    ``pwr_perf``, ``pwr_accept``
+                                level
+``tile_reset_while_gated``      a tile reset is asserted while its Q-channel  ``pwr_tile_reset``
+                                is stopped
+``irq_noc_raised``              ``irq_noc`` rises                             ``pwr_deny``, ``scrub``
+``be_drop_stall``               a tile drops BE flits while its port is out   ``be_stall_drop``, ``gated_tile_be``
+                                of reset
+``be_route_refused``            a BE_ROUTE write ends with PSLVERR            ``detour12``
+``bank_write_refused``          an entry (+8) or window write ends with       ``commit_bank_locked``
+                                PSLVERR while running
+``ecc_entry_corrected``         a single-bit error in a schedule entry is     ``scrub``
+                                corrected
+``ecc_window_corrected``        a single-bit error in a guard window is       ``scrub``
+                                corrected
+``ecc_double_bit``              a tile reports an uncorrectable word          ``scrub``
+``scrub_correction_read``       a SCRUB_CORRECTED read returns a nonzero      ``scrub``
+                                count
+``scrub_fatal_read``            a SCRUB_LAST read returns a valid entry       ``scrub``
+``noc_reset_running``           the NoC reset is asserted while the network   ``noc_reset``
+                                runs
+``tile_reset_running``          a tile reset is asserted while its tile runs  ``tile_reset``
+``apb_after_noc_reset``         an APB transfer starts within two cycles of   ``noc_reset``
+                                the NoC reset release
+``axi_wrap_write``              an AW with a WRAP burst is accepted           ``axi_mixed``
+``axi_wrap_read``               an AR with a WRAP burst is accepted           ``axi_mixed``
+``axi_fixed_write``             an AW with a FIXED burst is accepted          ``axi_mixed``
+``axi_fixed_read``              an AR with a FIXED burst is accepted          ``axi_mixed``
+``axi_slverr``                  a B or R beat carries SLVERR                  ``axi_mixed``, ``noc_reset``
+``axi_decerr``                  an R beat carries DECERR                      ``axi_mixed``
+``axi_two_writes_open``         two writes are open at one port               ``axi_mixed``
+``axi_two_reads_open``          two reads are open at one port                ``axi_mixed``
+``axi_after_tile_reset``        AWVALID or ARVALID within two tile clocks of  ``tile_reset``
+                                the tile reset release
+==============================  ============================================  ========================================
+
+``cover_points.txt`` lists the runs that hit each point in the measured data.
+A point whose tests all fail stays unhit, because a failing run writes no data
+file.
+
+Two items of the test plan have no cover point. A scrub write-back dropped for
+an APB write is not visible at the ports or top-level nets. Ambiguity groups
+are reached only by ``fault_sweep``, which ``make test`` runs only when it is
+named.
