@@ -28,6 +28,8 @@ localparam int PwrPerfRelease = 3;
 
 // an AXI transaction that opened or closed this close to a quiesce instant leaves the tile's idle flag unknown
 localparam int PwrIdleMargin = 48;
+// clock watch of the tile reset test, in NoC cycles: four periods of the slowest tile clock
+localparam int PwrResetStill = 16;
 
 typedef struct {
   int         tile;
@@ -643,20 +645,26 @@ task automatic pwr_awake_work(int t, tb_image image, longint cycle);
 endtask
 
 // in the middle of the quiescent window: the model, PWR_STATE and the tile clock agree
-task automatic pwr_check_window(int t, longint cycle, int tick, bit stopped_expected, string phase);
+// the clock is watched first, so the window ends still_cycles after the tick, before the register read
+task automatic pwr_check_window(int t, longint cycle, int tick, bit stopped_expected, string phase,
+                                int still_cycles = 40);
   logic [31:0] value;
   bit still;
-  wait_until_now(scoreboard.timeline.cycle_start(cycle) + tick);
+  longint at = scoreboard.timeline.cycle_start(cycle) + tick;
+  if (scoreboard.now_of(noc_cycle) > at)
+    fail($sformatf("%s: the check of tick %0d of cycle %0d came %0d ticks late", phase, tick, cycle,
+                   scoreboard.now_of(noc_cycle) - at));
+  wait_until_now(at);
   if ((pwr_model[t].q == PwrQStopped) != stopped_expected)
     fail($sformatf("%s: tile %0d Q state %0d on tick %0d of cycle %0d, %s expected", phase, t, pwr_model[t].q, tick,
                    cycle, stopped_expected ? "Q_STOPPED" : "not stopped"));
+  pwr_clock_still(t, still_cycles, still);
+  if (still != stopped_expected)
+    fail($sformatf("%s: tile %0d clock %s in cycle %0d", phase, t, still ? "stopped" : "running", cycle));
   apb.read_ok(tile_reg(t, TilePwrState), value);
   if (value[0] != stopped_expected)
     fail($sformatf("%s: tile %0d PWR_STATE 0x%08h in cycle %0d, quiescent %0b expected", phase, t, value, cycle,
                    stopped_expected));
-  pwr_clock_still(t, 40, still);
-  if (still != stopped_expected)
-    fail($sformatf("%s: tile %0d clock %s in cycle %0d", phase, t, still ? "stopped" : "running", cycle));
 endtask
 
 task automatic pwr_final_checks(string phase);
@@ -946,21 +954,21 @@ task automatic test_pwr_tile_reset();
   pwr_model_start();
   pwr_counters_base();
 
-  // asserted and released while the clock is stopped
+  // asserted and released while the clock is stopped; the window from quiesce to wake holds both checks
   cycle = current_cycle() + 1;
-  pwr_check_window(t, cycle, quiesce + 60, 1, "stopped before the reset");
+  pwr_check_window(t, cycle, quiesce + 30, 1, "stopped before the reset", PwrResetStill);
   aresetn[t] = 1'b0;
   noc_cycles(20);
   aresetn[t] = 1'b1;
-  pwr_check_window(t, cycle, wake - 60, 1, "reset while stopped");
+  pwr_check_window(t, cycle, wake - 50, 1, "reset while stopped", PwrResetStill);
   pwr_awake_work(t, image, cycle);
   pwr_check_counters("reset while stopped");
 
   // asserted while stopped, released after the wake on the tile clock, and used on the first edge after it
   cycle = current_cycle() + 1;
-  pwr_check_window(t, cycle, quiesce + 60, 1, "stopped before the second reset");
+  pwr_check_window(t, cycle, quiesce + 30, 1, "stopped before the second reset", PwrResetStill);
   aresetn[t] = 1'b0;
-  pwr_check_window(t, cycle, wake - 60, 1, "held in reset while stopped");
+  pwr_check_window(t, cycle, wake - 50, 1, "held in reset while stopped", PwrResetStill);
   wait_until_now(scoreboard.timeline.cycle_start(cycle) + wake + PwrIdleMargin);
   if (!cc_stopped[t]) begin
     axi[t].tick(2);
