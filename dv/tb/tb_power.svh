@@ -28,8 +28,11 @@ localparam int PwrPerfRelease = 3;
 
 // an AXI transaction that opened or closed this close to a quiesce instant leaves the tile's idle flag unknown
 localparam int PwrIdleMargin = 48;
-// clock watch of the tile reset test, in NoC cycles: four periods of the slowest tile clock
+// tile reset test, in NoC cycles: an accept can take 40 cycles with the slowest tile clock, the clock watch
+// covers four of its periods, and both checks and a 10-cycle reset fit the 160 ticks from quiesce to wake
 localparam int PwrResetStill = 16;
+localparam int PwrResetFirst = 48;
+localparam int PwrResetLast = 44;
 
 typedef struct {
   int         tile;
@@ -956,19 +959,19 @@ task automatic test_pwr_tile_reset();
 
   // asserted and released while the clock is stopped; the window from quiesce to wake holds both checks
   cycle = current_cycle() + 1;
-  pwr_check_window(t, cycle, quiesce + 30, 1, "stopped before the reset", PwrResetStill);
+  pwr_check_window(t, cycle, quiesce + PwrResetFirst, 1, "stopped before the reset", PwrResetStill);
   aresetn[t] = 1'b0;
-  noc_cycles(20);
+  noc_cycles(10);
   aresetn[t] = 1'b1;
-  pwr_check_window(t, cycle, wake - 50, 1, "reset while stopped", PwrResetStill);
+  pwr_check_window(t, cycle, wake - PwrResetLast, 1, "reset while stopped", PwrResetStill);
   pwr_awake_work(t, image, cycle);
   pwr_check_counters("reset while stopped");
 
   // asserted while stopped, released after the wake on the tile clock, and used on the first edge after it
   cycle = current_cycle() + 1;
-  pwr_check_window(t, cycle, quiesce + 30, 1, "stopped before the second reset", PwrResetStill);
+  pwr_check_window(t, cycle, quiesce + PwrResetFirst, 1, "stopped before the second reset", PwrResetStill);
   aresetn[t] = 1'b0;
-  pwr_check_window(t, cycle, wake - 50, 1, "held in reset while stopped", PwrResetStill);
+  pwr_check_window(t, cycle, wake - PwrResetLast, 1, "held in reset while stopped", PwrResetStill);
   wait_until_now(scoreboard.timeline.cycle_start(cycle) + wake + PwrIdleMargin);
   if (!cc_stopped[t]) begin
     axi[t].tick(2);
