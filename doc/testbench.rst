@@ -663,7 +663,7 @@ that every credit counter stays in range. No unbounded mesh proof exists.
 Coverage
 --------
 
-``make test`` builds every unit testbench and the top-level testbench with
+``make test COVERAGE=1`` builds every unit testbench and the top-level testbench with
 Verilator's line, branch and user coverage (``--coverage-line``,
 ``--coverage-user``). ``dv/coverage/coverage.vlt`` switches line and branch
 coverage off in ``dv/``, so the figures count the RTL only while the cover
@@ -671,9 +671,9 @@ points of ``dv/tb/tb_cover.sv`` stay in. The top-level testbench counts lines
 and branches of ``rtl/top/`` only (``dv/coverage/coverage_top.vlt``). Every
 other unit is counted by its own unit test, because instrumenting sixteen
 copies of every unit made the generated C++ too large to compile in CI (one
-file compiled for over an hour). ``make test COVERAGE=0`` builds
-without instrumentation, and so do ``make tb-build``, ``make unit-build-<name>``
-and the mutant copies, which keep their own build command.
+file compiled for over an hour). A plain ``make test`` builds without
+instrumentation, and so do ``make tb-build``, ``make unit-build-<name>`` and
+the mutant copies, which keep their own build command.
 
 Every run writes its own data file into ``$(BUILD)/coverage/``:
 ``unit_<name>.dat`` for a unit test, ``top_<name>.dat`` for a top-level test

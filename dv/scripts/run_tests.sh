@@ -7,8 +7,8 @@ seed=${SEED:-1}
 only=${1:-}
 logs=$build/logs
 jobs=${JOBS:-$(nproc)}
-# builds are instrumented unless COVERAGE=0, and every run writes its own data file for make coverage
-coverage=${COVERAGE:-1}
+# with COVERAGE=1 the builds are instrumented and every run writes its own data file for make coverage
+coverage=${COVERAGE:-0}
 covdir=$build/coverage
 mkdir -p "$logs" "$covdir"
 rm -f "$logs"/*.status
