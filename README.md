@@ -76,17 +76,20 @@ The register header for software is [sw/ppn_regs.h](sw/ppn_regs.h).
 
 ## Use
 
-Tools: Verilator 5, slang, Yosys with read_slang, gcc and zlib. `.ci/run`
-installs the Debian packages it needs.
+Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys with Yices and
+ABC, Python 3, gcc and zlib. `.ci/run` installs the Debian packages it needs.
 
 ```
 make test                         # every unit, model and top-level test but the long ones (CI runs this)
 make test TEST=tt_latency SEED=1  # one test
+make test COVERAGE=1              # the same, instrumented for coverage
+make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (not in CI yet)
 make lint                         # Verilator -Wall and slang on each shipped build
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
+make formal                       # SymbiYosys proofs of the guardian and one router (CI runs this, about 2 min)
+make formal-mesh                  # bounded proof of a 2x2 router mesh (not in CI, about 5 min)
 make mutants                      # deliberate one-line faults against each unit's test
 make model                        # Murphi models of agreement and bank commit (not in CI)
-make formal                       # SymbiYosys proofs on the guardian and a 2x2 router mesh (not in CI)
 make synth                        # ASAP7 synthesis and OpenSTA at the slow corner (not in CI, about 1.5 h)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
 ```
@@ -104,10 +107,10 @@ by side.
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 detected in the fault's first cycle, 320 named exactly after two cycles; the test still fails on 32 tile runs (known issues) | `make test TEST=fault_sweep` (seed 1, eight shards) |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, every run agreeing with the model; 1,214 s in eight shards side by side | `make test TEST=fault_sweep` (seed 1, eight shards, the shards and the table run by hand on a build of this tree) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
 | worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +224 ps, every aclk +767 ps, no failing endpoint | `make synth` (RTL of commit 17cc438) |
-| CI time on 8 cores | about 30 minutes | 1,612 s (27 minutes): lint, elab, make test (45 passed, 13 known failures, fault_sweep not run) and 30 mutants | `.ci/run` |
+| CI time on 8 cores | about 30 minutes | 2,552 s (43 minutes) while the machine also built two testbenches and ran the fault sweep: lint, elab, `make test` instrumented for coverage (58 passed, 1 known failure, fault_sweep not run), six formal proofs and 30 mutants, then a failing `make coverage`, which has since left `.ci/run` (known issues) | `.ci/run` on a clone of commit 36f10e4 |
 
 The latency formula and its fixed delays are in doc/interface.rst, section
 "Scheduled transmission and latency". The synthesis figures come from a run
@@ -117,47 +120,44 @@ gives the worst paths. No layout has been run, so no power figure is claimed.
 
 ## Known issues
 
-- These top-level tests fail and are listed in dv/known_failures.txt, each
-  with its reason: fault_master_tile and transient_tile (the testbench's
-  force on a tile's injection net keeps its value after release in
-  Verilator, so tile faults act as drops of every flit); the six pwr_ tests
-  and gated_tile_be (at the top level perf_req falls, and qreqn rises after
-  a denial, one NoC edge later than the testbench's power model expects; the
-  power controller's unit test agrees with the design, and which side is
-  wrong is not yet found); fence_refused_attachment (the test expects
-  manual fences of tile 5 and router 5 to be refused once router 5 is
-  fenced, and the design accepts them); rejoin_late_copy and commit_late
-  (not yet triaged); scrub (the stimulus never makes an APB write meet a
-  pending scrub write-back).
-- fault_sweep fails. The same force on a tile's injection net turns the 16
-  tile corrupt and 16 tile delay runs into drops, so the design names the
-  right tile with the omission class where the model predicts corruption or
-  delay; those 32 runs did not measure the fault they name. The other 288
-  runs agree with the model. The sweep is marked long and left out of CI's
-  `make test`, because its 320 runs took 973 s on eight cores side by side.
-- Model finding: a tile that loses both decision copies stops TT for a cycle,
-  all its messages are then omitted, and under the default diagnosis settings
-  the healthy tile is named and fenced. The directed agreement tests raise
-  DIAG_THRESHOLD to 255 to avoid it.
-- A misrouted arrival that falls inside another expectation's head window
-  takes that expectation, and its record charges a path the message never
-  used (seen in the model, no wrong name in its sweep).
-- The NI publishes an RX message on its own CRC and destination checks, so a
-  message with a wrong mode tag (classified misroute) is published; the
-  specification publishes only good or delayed messages.
+- fault_sweep is marked long and left out of CI's `make test`, because its
+  320 runs take about 20 minutes on eight cores.
+- The C model does not yet know the report's stopped bit, by which diagnosis
+  treats the resources charged by a tile that missed both decision copies as
+  good. For such a tile the model still predicts that it is named and fenced,
+  and the directed agreement tests keep DIAG_THRESHOLD at 255.
+- A tile that stays stopped for two cycles in a row sends no report in the
+  second, so the omissions of its first stopped cycle are charged. A stop on
+  the path of a real fault hides that fault's charge for one evaluation.
+- After FENCE_CLEAR, diagnosis at its default settings names the cleared
+  resource again from the reports of its fenced cycles, and recovery fences it
+  again. The specification says so, but firmware that clears a fence must
+  expect it.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
-- `make formal` is not in CI yet. Its guardian cut-off proofs pass (bmc of 20
-  steps with the real window RAM, and an unbounded pdr proof with the RAM's
-  read data left free). The 2x2 router mesh proofs of credit safety and no
-  collision are unfinished: bmc found no counterexample in 8 steps, and pdr
-  did not converge within 25 minutes. The wrappers' concurrent SVA copies have
-  not been run in Verilator.
-- Coverage has not been run, and layout (`make pnr`) does not exist yet.
+- `make formal` proves the router's credit, drop and VC ownership properties
+  without bound at 4-flit VCs, its worm properties (whole, in order, on route)
+  without bound only at 2-flit VCs, and switch progress only by bmc to 16
+  cycles. Fences, the worm timeout and closing tails are outside the router
+  proofs. The 2x2 mesh has only a bmc of 8 steps (`make formal-mesh`, not in
+  CI). The testbench document, section Formal, lists what each proof states.
+- `make coverage` is not in CI yet, because seven cover points of the test
+  plan were never hit in the last `.ci/run`: bank_switch_while_stopped,
+  decision_copy_lost, guard_blocked_before_start, resource_named,
+  fault_log_empty_read and ecc_double_bit stayed at zero although the tests
+  meant to reach them passed, and tile_reset_while_gated belongs to
+  pwr_tile_reset, which failed in that run and passes now. Why the six stay at
+  zero is not yet found. The same run (`make test` instrumented, then
+  `make coverage`) measured 95.0% of lines (802 of 844 points) and 97.2% of
+  branches (1,058 of 1,088) against the specification's 90%, with no
+  exclusions, and 41 of 48 cover points. rtl/common (78.0% of lines) and rtl/ni
+  (89.8%) are below 90% on their own. The top-level testbench counts lines and
+  branches of rtl/top only; every other unit is counted by its own unit test.
+- Layout (`make pnr`) does not exist yet.
 - `make synth` has not been rerun since the RAM macro branches gained hold
-  registers and the handshake ports were timed; the figures above are from
-  the earlier RTL.
+  registers, the handshake ports were timed and the NI's publish enable took
+  the monitor's class; the figures above are from the earlier RTL.
 - Mutants: 30 rows, 20 of them on control lines, more than the half the
   specification asks. In the last `.ci/run` every row was killed except M06 and
   M19, which are waived as equivalent (dv/mutants/waivers.tsv).
