@@ -35,8 +35,8 @@ README's known issues.
        packet. It cuts off only after violations in GUARD_LIMIT consecutive
        cycles (two by default) or on a fence.
      - tb_guard (one violation cycle, no cut-off; two, cut-off); ``make
-       formal`` guard proofs; top-level ``transient_link``, and
-       ``transient_tile`` (a known failure of the testbench's force)
+       formal`` guard proofs; top-level ``transient_link`` and
+       ``transient_tile``
    * - DR3
      - COMMIT_AT_CYCLE = current + 1 written near a boundary is accepted
        after the walkers fetched the old roots, so tiles overrun or run
@@ -45,8 +45,7 @@ README's known issues.
      - A commit is accepted only while the cycle count is at most n - 2.
        ACTIVE_BANK changes when every tile has switched.
      - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
-       ``commit_bank_locked``, ``stopped_bank_switch``, and ``commit_late`` (a
-       known failure)
+       ``commit_bank_locked``, ``stopped_bank_switch`` and ``commit_late``
    * - DR4
      - At cold start, or after a NoC reset, a random or half-loaded bank
        runs and can collide.
@@ -63,8 +62,8 @@ README's known issues.
        or once a packet has found the receive queue full past
        BE_STALL_LIMIT.
      - tb_ni (drop after the stall limit and while the tile side is in
-       reset); top-level ``tile_reset`` with ``+BE_LOAD=1``, ``be_stall_drop``,
-       and ``gated_tile_be`` (a known failure)
+       reset); top-level ``tile_reset`` with ``+BE_LOAD=1``, ``be_stall_drop``
+       and ``gated_tile_be``
    * - DR6
      - The start-up sync leaves the time master before any window exists,
        so its guardian blocks it and start-up hangs.
@@ -161,5 +160,4 @@ README's known issues.
        It arrives within three ticks, well before cycle n - 1's branch
        instant.
      - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
-       ``commit_bank_locked``, ``stopped_bank_switch``, and ``commit_late`` (a
-       known failure)
+       ``commit_bank_locked``, ``stopped_bank_switch`` and ``commit_late``
