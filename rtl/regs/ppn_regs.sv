@@ -212,21 +212,22 @@ module ppn_regs
   ppn_cfg_req_t                 cfg_req_q;
   logic         [         31:0] rdata_q;
   logic                         error_q;
+  logic                         strobe_bad_q;
+  logic                         fence_id_bad_q;
 
+  logic                         setup;
   logic                         access;
-  logic                         strobe_bad;
   logic                         global_read_only;
   logic                         global_mapped;
   logic                         tile_protected;
   logic                         tile_cfg_access;
-  logic                         fence_id_bad;
   logic                         access_error;
   logic                         access_done;
   logic         [         31:0] global_rdata;
   logic         [         31:0] wdata;
 
+  assign setup      = state_q == ApbIdle && apb_req_i.psel;
   assign access     = state_q == ApbAccess && apb_req_i.psel && apb_req_i.penable;
-  assign strobe_bad = decode_q.write && apb_req_i.pstrb != 4'hF;
   assign wdata      = apb_req_i.pwdata;
 
   // global map
@@ -315,11 +316,9 @@ module ppn_regs
 
   assign tile_cfg_access = decode_q.region inside {RegionWindow, RegionRoute, RegionRoot}
                         || (decode_q.region == RegionEntry && (!decode_q.write || decode_q.word == 2'd2));
-  assign fence_id_bad = decode_q.offset inside {RegFenceSet, RegFenceClear}
-                     && 32'(wdata[ResIdW-1:0]) >= MaxRes;
 
   always_comb begin
-    access_error = strobe_bad;
+    access_error = strobe_bad_q;
     unique case (decode_q.region)
       RegionGlobal: begin
         access_error = access_error || !global_mapped
@@ -329,7 +328,7 @@ module ppn_regs
                     || (decode_q.write && decode_q.offset inside {RegCycleLen1, RegEvalTick1}
                         && bank_busy[1])
                     || (decode_q.write && decode_q.offset == RegCommitAtCycle && !commit_accept)
-                    || (decode_q.write && fence_id_bad);
+                    || (decode_q.write && fence_id_bad_q);
       end
       RegionEntry: begin
         access_error = access_error || tile_protected || (decode_q.write && decode_q.word == 2'd3);
@@ -345,9 +344,9 @@ module ppn_regs
   assign global_read   = access && !access_error && decode_q.region == RegionGlobal && !decode_q.write;
   assign unit_write    = access && !access_error && decode_q.write
                       && decode_q.region inside {RegionGlobal, RegionFaultCount, RegionFaultEvent};
-  assign commit_write  = access && !strobe_bad && decode_q.region == RegionGlobal && decode_q.write
+  assign commit_write  = access && !strobe_bad_q && decode_q.region == RegionGlobal && decode_q.write
                       && decode_q.offset == RegCommitAtCycle;
-  assign counter_clear = access && !strobe_bad && decode_q.region == RegionCounter && decode_q.write;
+  assign counter_clear = access && !strobe_bad_q && decode_q.region == RegionCounter && decode_q.write;
   assign route_valid = access && !access_error && decode_q.region == RegionRoute && decode_q.write;
 
   // config bus: an APB request goes out now unless a scrub read is outstanding, and it blocks the scrub
@@ -419,6 +418,8 @@ module ppn_regs
       cfg_req_q <= '0;
       rdata_q   <= '0;
       error_q   <= 1'b0;
+      strobe_bad_q   <= 1'b0;
+      fence_id_bad_q <= 1'b0;
     end else begin
       cfg_req_q.valid <= 1'b0;
       if (cfg_issue) begin
@@ -428,10 +429,14 @@ module ppn_regs
       end
       unique case (state_q)
         ApbIdle: begin
-          // an access phase held across a reset is taken as its own setup phase
-          if (apb_req_i.psel) begin
-            decode_q <= decode;
-            state_q  <= ApbAccess;
+          // an access phase held across a reset is taken as its own setup phase; PWDATA and
+          // PSTRB are stable from here, so their checks are registered with the decode
+          if (setup) begin
+            decode_q       <= decode;
+            state_q        <= ApbAccess;
+            strobe_bad_q   <= decode.write && apb_req_i.pstrb != 4'hF;
+            fence_id_bad_q <= decode.offset inside {RegFenceSet, RegFenceClear}
+                           && 32'(apb_req_i.pwdata[ResIdW-1:0]) >= MaxRes;
           end
         end
         ApbAccess: begin
@@ -478,7 +483,7 @@ module ppn_regs
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = access_done;
-    apb_rsp_o.pslverr = state_q == ApbDone ? error_q : access_error;
+    apb_rsp_o.pslverr = state_q == ApbDone ? error_q : access && access_error;
     if (state_q == ApbDone) begin
       apb_rsp_o.prdata = rdata_q;
     end else if (access && !decode_q.write) begin
@@ -624,6 +629,8 @@ module ppn_regs
   ) u_commit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .check_i           (setup),
+      .check_cycle_i     (apb_req_i.pwdata),
       .commit_write_i    (commit_write),
       .commit_cycle_i    (wdata),
       .bank_sel_i        (bank_sel_q),

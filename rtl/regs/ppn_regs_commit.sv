@@ -5,7 +5,9 @@ module ppn_regs_commit
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // commit write on the tick it completes
+    // commit check in the setup phase, then the write on the tick it completes
+    input  logic                          check_i,
+    input  logic           [        31:0] check_cycle_i,
     input  logic                          commit_write_i,
     input  logic           [        31:0] commit_cycle_i,
     input  logic                          bank_sel_i,
@@ -58,6 +60,10 @@ module ppn_regs_commit
   logic [ TickW-1:0] view_last_q;
   logic [CycleW-1:0] view_cycle_q;
   logic [ TimeW-1:0] view_now_q;
+  logic              view_running_d;
+  logic [ TickW-1:0] view_tick_d;
+  logic [ TickW-1:0] view_last_d;
+  logic [CycleW-1:0] view_cycle_d;
   logic [  SelW-1:0] select;
   logic              select_valid;
 
@@ -72,6 +78,11 @@ module ppn_regs_commit
     end
   end
 
+  assign view_running_d = tile_time_i[select].running;
+  assign view_tick_d    = tile_time_i[select].tick;
+  assign view_last_d    = tile_stat_i[select].bank ? ctl_o.cycle_last1 : ctl_o.cycle_last0;
+  assign view_cycle_d   = tile_time_i[select].cycle;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       view_valid_q   <= 1'b0;
@@ -82,10 +93,10 @@ module ppn_regs_commit
       view_now_q     <= '0;
     end else begin
       view_valid_q   <= select_valid;
-      view_running_q <= tile_time_i[select].running;
-      view_tick_q    <= tile_time_i[select].tick;
-      view_last_q    <= tile_stat_i[select].bank ? ctl_o.cycle_last1 : ctl_o.cycle_last0;
-      view_cycle_q   <= tile_time_i[select].cycle;
+      view_running_q <= view_running_d;
+      view_tick_q    <= view_tick_d;
+      view_last_q    <= view_last_d;
+      view_cycle_q   <= view_cycle_d;
       view_now_q     <= tile_time_i[select].now;
     end
   end
@@ -120,24 +131,43 @@ module ppn_regs_commit
   assign all_on_active  = &tile_on_active;
   assign all_on_pending = &tile_on_pending;
 
-  // commit decision on the completion tick
-  // only the sign of the margin is used
+  // commit margin against the cycle of the next tick, which is the access tick of a write
+  // whose setup phase is now; PWDATA is stable from the setup phase, so only flags reach the
+  // access tick
+  logic              check_wrap;
+  logic [      31:0] check_base;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] margin;
+  // only the sign of the margin is used
+  logic [      31:0] check_margin;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        margin_ok;
+  logic              margin_ok_q;
+  logic              behind_q;
+
+  assign check_wrap = view_running_d && view_tick_d >= view_last_d;
+  assign check_base = view_cycle_d[31:0] + 32'(check_wrap);
+
+  // n - 2 - cycle, signed, so a target behind the count reads negative
+  assign check_margin = check_cycle_i - 32'd2 - check_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      margin_ok_q <= 1'b0;
+      behind_q    <= 1'b0;
+    end else if (check_i) begin
+      margin_ok_q <= select_valid && !check_margin[31];
+      behind_q    <= check_cycle_i < check_base;
+    end
+  end
+
+  // commit decision on the completion tick
   logic        start_accept;
   logic        switch_accept;
   logic        start_done;
   logic        switch_done;
 
-  // n - 2 - cycle, signed, so a target behind the count reads negative
-  assign margin = commit_cycle_i - 32'd2 - cycle_o[31:0];
-  assign margin_ok = view_valid_q && !margin[31];
-
   assign start_accept = commit_write_i && state_q == NetStopped && bank_ready_i[bank_sel_i];
   assign switch_accept = commit_write_i && state_q == NetRunning && !pending_q
-                      && bank_sel_i != active_bank_q && bank_ready_i[bank_sel_i] && margin_ok;
+                      && bank_sel_i != active_bank_q && bank_ready_i[bank_sel_i] && margin_ok_q;
   assign commit_accept_o = start_accept || switch_accept;
 
   assign start_done = state_q == NetStarting && all_on_active;
@@ -238,7 +268,7 @@ module ppn_regs_commit
     end else begin
       ctl_q[0] <= ctl_first;
       if (commit_accept_o) begin
-        carry_q <= switch_accept && commit_cycle_i < cycle_o[31:0];
+        carry_q <= switch_accept && behind_q;
       end
       ctl_q[1] <= ctl_q[0];
       ctl_q[1].commit_cycle[CycleW-1:32] <= ctl_q[0].commit_cycle[CycleW-1:32] + (CycleW - 32)'(carry_q);
@@ -293,6 +323,15 @@ module ppn_regs_commit
   ) |-> $past(
       all_on_active
   ));
+  // the flags taken in the setup phase match the check on the access tick itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] access_margin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign access_margin = commit_cycle_i - 32'd2 - cycle_o[31:0];
+  a_margin_from_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_write_i |-> margin_ok_q == (view_valid_q && !access_margin[31])
+                   && behind_q == (commit_cycle_i < cycle_o[31:0]));
   a_pending_only_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> state_q == NetRunning);
   /* verilator lint_on SYNCASYNCNET */
