@@ -8,6 +8,7 @@ module ppn_sched
     input  logic                         rst_ni,
     input  ppn_ctl_t                     ctl_i,
     input  ppn_time_t                    time_i,
+    input  ppn_time_t                    time_next_i,
     input  logic         [     CtxW-1:0] context_i,
     input  logic                         decision_ok_i,
     input  logic                         decision_heard_i,
@@ -83,8 +84,14 @@ module ppn_sched
   logic                                        tx_fatal;
   logic                                        br_overrun;
   logic                                        br_fatal;
+  logic                                        cycle_start_ahead;
+  logic                                        running_ahead;
+  logic         [    ModeW-1:0]                mode_ahead;
+  logic                                        tt_stopped_ahead;
   ppn_inj_cmd_t                                tx_inj_cmd;
   logic                                        tx_power_valid;
+  logic         [          1:0]                tx_power_op;
+  logic         [          3:0]                tx_power_level;
   logic                                        fire_open;
   logic                                        rx_fatal_q;
 
@@ -93,6 +100,7 @@ module ppn_sched
       .rst_ni       (rst_ni),
       .ctl_i        (ctl_i),
       .time_i       (time_i),
+      .time_next_i  (time_next_i),
       .decide_i     (decide),
       .decide_mode_i(decide_mode),
       .decide_skip_i(decide_skip),
@@ -108,7 +116,11 @@ module ppn_sched
       .mode_o       (mode_o),
       .tt_stopped_o (tt_stopped_o),
       .overrun_o    (overrun_o),
-      .ecc_fatal_o  (ecc_fatal_o)
+      .ecc_fatal_o  (ecc_fatal_o),
+      .cycle_start_ahead_o(cycle_start_ahead),
+      .running_ahead_o    (running_ahead),
+      .mode_ahead_o       (mode_ahead),
+      .tt_stopped_ahead_o (tt_stopped_ahead)
   );
 
   ppn_sched_branch u_branch (
@@ -156,8 +168,11 @@ module ppn_sched
       .list_bank_i  (list_bank),
       .hold_i       (tt_stopped_o),
       .cycle_start_i(cycle_start),
+      .cycle_start_ahead_i(cycle_start_ahead),
       .time_i       (time_i),
+      .time_next_i  (time_next_i),
       .mode_i       (mode_o),
+      .mode_ahead_i (mode_ahead),
       .req_o        (tx_req),
       .req_fast_o   (tx_fast),
       .addr_o       (tx_addr),
@@ -165,10 +180,10 @@ module ppn_sched
       .rsp_valid_i  (tx_rsp_valid),
       .rsp_data_i   (walk_rsp_data),
       .rsp_fatal_i  (walk_rsp_fatal),
-      .inj_cmd_o    (tx_inj_cmd),
-      .power_valid_o(tx_power_valid),
-      .power_op_o   (power_op_o),
-      .power_level_o(power_level_o),
+      .inj_cmd_ahead_o    (tx_inj_cmd),
+      .power_valid_ahead_o(tx_power_valid),
+      .power_op_ahead_o   (tx_power_op),
+      .power_level_ahead_o(tx_power_level),
       .overrun_o    (tx_overrun),
       .fatal_o      (tx_fatal)
   );
@@ -227,17 +242,41 @@ module ppn_sched
       .ecc_corrected_o (ecc_corrected_o)
   );
 
-  // a stopped tile starts no TT message, and a restart cancels a fire already registered
-  assign fire_open = running_o || cycle_start;
+  // fires are registered a tick ahead of their instant, so the injector starts from a register;
+  // a stopped tile starts no TT message, and a restart cancels a fire
+  ppn_inj_cmd_t inj_cmd_q;
+  logic         decision_slot_q;
+  logic         power_valid_q;
+  logic [1:0]   power_op_q;
+  logic [3:0]   power_level_q;
 
-  always_comb begin
-    inj_cmd_o       = tx_inj_cmd;
-    inj_cmd_o.valid = tx_inj_cmd.valid && !tt_stopped_o && fire_open;
-    power_valid_o   = tx_power_valid && fire_open;
+  assign fire_open = running_ahead || cycle_start_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_cmd_q       <= '0;
+      decision_slot_q <= 1'b0;
+      power_valid_q   <= 1'b0;
+      power_op_q      <= '0;
+      power_level_q   <= '0;
+    end else begin
+      inj_cmd_q       <= tx_inj_cmd;
+      inj_cmd_q.valid <= tx_inj_cmd.valid && !tt_stopped_ahead && fire_open;
+      // decision slots count on a stopped tile too
+      decision_slot_q <= tx_inj_cmd.valid && tx_inj_cmd.port == PortNumDecision && fire_open;
+      power_valid_q   <= tx_power_valid && fire_open;
+      if (tx_power_valid) begin
+        power_op_q    <= tx_power_op;
+        power_level_q <= tx_power_level;
+      end
+    end
   end
 
-  // decision slots count on a stopped tile too
-  assign decision_slot_o = tx_inj_cmd.valid && tx_inj_cmd.port == PortNumDecision && fire_open;
+  assign inj_cmd_o       = inj_cmd_q;
+  assign decision_slot_o = decision_slot_q;
+  assign power_valid_o   = power_valid_q;
+  assign power_op_o      = power_op_q;
+  assign power_level_o   = power_level_q;
 
 `ifndef SYNTHESIS
   logic rx_pending_q;
@@ -256,7 +295,6 @@ module ppn_sched
   // the RX walker keeps one read in flight and may ask again on its response tick
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_i |-> !rx_pending_q || rx_rsp_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_rsp_valid_o |-> rx_pending_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inj_cmd_o.valid |-> tx_inj_cmd.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) inj_cmd_o.valid |-> time_i.running);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({br_gnt, tx_gnt}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) decision_slot_o |-> time_i.running);

@@ -7,6 +7,7 @@ module ppn_sched_ctl
     // fields for the time base, guardian and NI arrive on the same broadcast
     input  ppn_ctl_t              ctl_i,
     input  ppn_time_t             time_i,
+    input  ppn_time_t             time_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  decide_i,
     input  logic      [ModeW-1:0] decide_mode_i,
@@ -23,7 +24,12 @@ module ppn_sched_ctl
     output logic      [ModeW-1:0] mode_o,
     output logic                  tt_stopped_o,
     output logic                  overrun_o,
-    output logic                  ecc_fatal_o
+    output logic                  ecc_fatal_o,
+    // the next tick's values, for the registered fire
+    output logic                  cycle_start_ahead_o,
+    output logic                  running_ahead_o,
+    output logic      [ModeW-1:0] mode_ahead_o,
+    output logic                  tt_stopped_ahead_o
 );
 
   logic              bank_valid_q;
@@ -146,8 +152,76 @@ module ppn_sched_ctl
   assign ecc_fatal_o   = fatal_q;
   assign tt_stopped_o  = overrun_q || fatal_q || (cycle_start ? skip_next_q : skip_q);
 
+  // the registers above one tick ahead, with the time base's next tick
+  logic              decide_take;
+  logic              running_ahead;
+  logic              cycle_start_ahead;
+  logic [ModeW-1:0]  mode_ahead;
+  logic [ModeW-1:0]  mode_next_ahead;
+  logic              skip_ahead;
+  logic              skip_next_ahead;
+  logic              overrun_ahead;
+  logic              fatal_ahead;
+
+  assign decide_take = decide_i && !restart_q;
+
+  always_comb begin
+    running_ahead   = running_q || cycle_start;
+    mode_ahead      = cycle_start ? mode_next_q : mode_q;
+    mode_next_ahead = decide_take ? decide_mode_i : mode_next_q;
+    skip_ahead      = cycle_start ? skip_next_q : skip_q;
+    skip_next_ahead = decide_take ? decide_skip_i : skip_next_q && !cycle_start;
+    overrun_ahead   = overrun_q || (overrun_i && !restart_q);
+    fatal_ahead     = fatal_q || (fatal_i && !restart_q);
+    if (ctl_i.start) begin
+      running_ahead   = 1'b0;
+      mode_ahead      = '0;
+      mode_next_ahead = '0;
+      skip_ahead      = 1'b0;
+      skip_next_ahead = 1'b0;
+      overrun_ahead   = 1'b0;
+      fatal_ahead     = 1'b0;
+    end
+  end
+
+  assign cycle_start_ahead = !ctl_i.start && time_next_i.boundary
+                          && (running_ahead || (bank_valid_q && time_next_i.running
+                                                && time_next_i.cycle == '0));
+
+  assign cycle_start_ahead_o = cycle_start_ahead;
+  assign running_ahead_o     = running_ahead;
+  assign mode_ahead_o        = cycle_start_ahead ? mode_next_ahead : mode_ahead;
+  assign tt_stopped_ahead_o  = overrun_ahead || fatal_ahead
+                            || (cycle_start_ahead ? skip_next_ahead : skip_ahead);
+
 `ifndef SYNTHESIS
+  // copies of the values ahead, checked on the tick they were meant for
+  logic             ahead_valid_q;
+  logic             cycle_start_ahead_q;
+  logic             running_ahead_q;
+  logic [ModeW-1:0] mode_ahead_q;
+  logic             tt_stopped_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_valid_q       <= 1'b0;
+      cycle_start_ahead_q <= 1'b0;
+      running_ahead_q     <= 1'b0;
+      mode_ahead_q        <= '0;
+      tt_stopped_ahead_q  <= 1'b0;
+    end else begin
+      ahead_valid_q       <= 1'b1;
+      cycle_start_ahead_q <= cycle_start_ahead_o;
+      running_ahead_q     <= running_ahead_o;
+      mode_ahead_q        <= mode_ahead_o;
+      tt_stopped_ahead_q  <= tt_stopped_ahead_o;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_valid_q |->
+                   cycle_start == cycle_start_ahead_q && running_o == running_ahead_q
+                   && mode_o == mode_ahead_q && tt_stopped_o == tt_stopped_ahead_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_valid_o && !$past(
       ctl_i.start
   ) && $changed(

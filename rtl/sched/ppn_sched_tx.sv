@@ -9,11 +9,14 @@ module ppn_sched_tx
     input  logic                         list_bank_i,
     input  logic                         hold_i,
     input  logic                         cycle_start_i,
+    input  logic                         cycle_start_ahead_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tick and the low cycle bits are read
     input  ppn_time_t                    time_i,
+    input  ppn_time_t                    time_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [    ModeW-1:0] mode_i,
+    input  logic         [    ModeW-1:0] mode_ahead_i,
     output logic                         req_o,
     output logic                         req_fast_o,
     output logic         [BankAddrW-1:0] addr_o,
@@ -21,10 +24,11 @@ module ppn_sched_tx
     input  logic                         rsp_valid_i,
     input  logic         [   EntryW-1:0] rsp_data_i,
     input  logic                         rsp_fatal_i,
-    output ppn_inj_cmd_t                 inj_cmd_o,
-    output logic                         power_valid_o,
-    output logic         [          1:0] power_op_o,
-    output logic         [          3:0] power_level_o,
+    // fires of the next tick
+    output ppn_inj_cmd_t                 inj_cmd_ahead_o,
+    output logic                         power_valid_ahead_o,
+    output logic         [          1:0] power_op_ahead_o,
+    output logic         [          3:0] power_level_ahead_o,
     output logic                         overrun_o,
     output logic                         fatal_o
 );
@@ -56,15 +60,10 @@ module ppn_sched_tx
   logic                          start_bank;
 
   ppn_msg_entry_t                head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // power views of an entry, only op and level are read
-  ppn_power_entry_t              head_power;
-  ppn_power_entry_t              fire_power;
-  /* verilator lint_on UNUSEDSIGNAL */
   ppn_msg_entry_t                rsp_entry;
   logic                          head_valid;
   logic                          current;
-  logic                          zero_fire;
+  logic                          zero_fire_q;
   logic                          zero_next;
   logic                          due;
   logic                          past;
@@ -77,28 +76,29 @@ module ppn_sched_tx
   logic                          leftover;
   logic                          fast_req;
 
-  // registered fire for instants after tick 0
-  logic                          fire_q;
-  ppn_msg_entry_t                fire_entry_q;
-  logic             [ ModeW-1:0] fire_mode_q;
-  logic             [  SeqW-1:0] fire_seq_q;
-  logic             [ TickW-1:0] out_instant;
+  // fire of the next tick
+  logic                          fire_ahead;
+  logic                          zero_fire_ahead;
+  ppn_msg_entry_t                ahead_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // power view of an entry, only op and level are read
+  ppn_power_entry_t              ahead_power;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign head = slot_q[0];
-  assign head_power = ppn_power_entry_t'(slot_q[0]);
   assign head_valid = count_q != '0;
   assign rsp_entry = ppn_msg_entry_t'(rsp_data_i);
 
-  // fire decision, one tick ahead except at tick 0 of the next cycle
+  // fire decision, one tick before the instant; an entry at tick 0 of the next cycle has its
+  // zero fire registered on the tick before the boundary, from the time base's next tick
   assign current = !list_next_q || cycle_start_i;
-  assign zero_fire = head_valid && list_next_q && cycle_start_i && head.instant == '0;
-  assign due       = head_valid && current && !zero_fire
+  assign due       = head_valid && current && !zero_fire_q
                   && {1'b0, time_i.tick} + 1'b1 == {1'b0, head.instant};
-  assign past = head_valid && current && !zero_fire && head.instant <= time_i.tick;
-  assign pop = zero_fire || due || past;
+  assign past = head_valid && current && !zero_fire_q && head.instant <= time_i.tick;
+  assign pop = zero_fire_q || due || past;
 
   // an entry at instant 1 behind one at instant 0 is due while the head fires
-  assign zero_next = zero_fire && count_q >= CountW'(2) && slot_q[1].instant == TickW'(1);
+  assign zero_next = zero_fire_q && count_q >= CountW'(2) && slot_q[1].instant == TickW'(1);
 
   // list read, one entry in flight; the next one is asked for on the response tick itself, from
   // the decoded pointer, so that the walker keeps pace with entries two ticks apart
@@ -205,64 +205,67 @@ module ppn_sched_tx
     end
   end
 
+  // the head of the next tick at instant 0 of a list that starts with that tick
+  assign zero_fire_ahead = !flush_i && !start && count_d != '0 && list_next_q && !cycle_start_i
+                        && cycle_start_ahead_i && slot_d[0].instant == '0;
+  assign fire_ahead = (due || zero_next) && !flush_i && !start;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fire_q       <= 1'b0;
-      fire_entry_q <= '0;
-      fire_mode_q  <= '0;
-      fire_seq_q   <= '0;
+      zero_fire_q <= 1'b0;
     end else begin
-      fire_q <= (due || zero_next) && !flush_i && !start;
-      if (zero_next) begin
-        fire_entry_q <= slot_q[1];
-        fire_mode_q  <= mode_i;
-        fire_seq_q   <= time_i.cycle[SeqW-1:0];
-      end else if (due) begin
-        fire_entry_q <= head;
-        fire_mode_q  <= mode_i;
-        fire_seq_q   <= time_i.cycle[SeqW-1:0];
-      end
+      zero_fire_q <= zero_fire_ahead;
     end
   end
 
   // outputs
-  assign fire_power = ppn_power_entry_t'(fire_entry_q);
-
   always_comb begin
-    inj_cmd_o     = '0;
-    power_valid_o = 1'b0;
-    power_op_o    = fire_power.op;
-    power_level_o = fire_power.level;
-    out_instant   = fire_entry_q.instant;
-    if (zero_fire) begin
-      inj_cmd_o.valid    = head.kind == EntryTx;
-      inj_cmd_o.dst      = head.tile;
-      inj_cmd_o.port     = head.port;
-      inj_cmd_o.route    = head.route;
-      inj_cmd_o.words_m1 = head.words_m1;
-      inj_cmd_o.mode     = mode_i;
-      inj_cmd_o.seq      = time_i.cycle[SeqW-1:0];
-      power_valid_o      = head.kind == EntryPower;
-      power_op_o         = head_power.op;
-      power_level_o      = head_power.level;
-      out_instant        = '0;
-    end else if (fire_q) begin
-      inj_cmd_o.valid    = fire_entry_q.kind == EntryTx;
-      inj_cmd_o.dst      = fire_entry_q.tile;
-      inj_cmd_o.port     = fire_entry_q.port;
-      inj_cmd_o.route    = fire_entry_q.route;
-      inj_cmd_o.words_m1 = fire_entry_q.words_m1;
-      inj_cmd_o.mode     = fire_mode_q;
-      inj_cmd_o.seq      = fire_seq_q;
-      power_valid_o      = fire_entry_q.kind == EntryPower;
+    if (zero_fire_ahead) begin
+      ahead_entry = slot_d[0];
+    end else if (zero_next) begin
+      ahead_entry = slot_q[1];
+    end else begin
+      ahead_entry = head;
     end
   end
 
+  assign ahead_power = ppn_power_entry_t'(ahead_entry);
+
+  always_comb begin
+    inj_cmd_ahead_o          = '0;
+    inj_cmd_ahead_o.valid    = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryTx;
+    inj_cmd_ahead_o.dst      = ahead_entry.tile;
+    inj_cmd_ahead_o.port     = ahead_entry.port;
+    inj_cmd_ahead_o.route    = ahead_entry.route;
+    inj_cmd_ahead_o.words_m1 = ahead_entry.words_m1;
+    inj_cmd_ahead_o.mode     = zero_fire_ahead ? mode_ahead_i : mode_i;
+    inj_cmd_ahead_o.seq      = zero_fire_ahead ? time_next_i.cycle[SeqW-1:0] : time_i.cycle[SeqW-1:0];
+  end
+
+  assign power_valid_ahead_o = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryPower;
+  assign power_op_ahead_o    = ahead_power.op;
+  assign power_level_ahead_o = ahead_power.level;
+
 `ifndef SYNTHESIS
+  // a fire handed on one tick ahead lands on its instant
+  logic             ahead_fired_q;
+  logic [TickW-1:0] ahead_instant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_fired_q   <= 1'b0;
+      ahead_instant_q <= '0;
+    end else begin
+      ahead_fired_q   <= inj_cmd_ahead_o.valid || power_valid_ahead_o;
+      ahead_instant_q <= ahead_entry.instant;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   inj_cmd_o.valid || power_valid_o |-> time_i.tick == out_instant);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(zero_fire && fire_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_fired_q |-> time_i.tick == ahead_instant_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) zero_fire_q == (head_valid && list_next_q
+                   && cycle_start_i && head.instant == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(zero_fire_ahead && fire_ahead));
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Slots);
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !pop || count_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> pop || count_q != CountW'(Slots));
@@ -270,7 +273,7 @@ module ppn_sched_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) fast_req |-> rsp_valid_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({zero_fire, due, past}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({zero_fire_q, due, past}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(list_start_i && defer_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !list_next_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -15,6 +15,7 @@ module ppn_time
     input  logic                      timed_ok_i,
     output ppn_sync_cmd_t             sync_cmd_o,
     output ppn_time_t                 time_o,
+    output ppn_time_t                 time_next_o,
     output logic                      time_valid_o,
     output logic                      fail_silent_o,
     output logic                      sync_mismatch_o
@@ -133,6 +134,40 @@ module ppn_time
   assign cycle_start = epoch_hit && (take_startup || epoch_armed_q) && !take_resync;
   assign lost_time = (mismatch_seen_q || mismatch_now) && !(ok_seen_q || timed_ok_i);
 
+  // the next tick's time is an output too, for the scheduler's registered fire
+  ppn_time_t time_next;
+
+  always_comb begin
+    time_next = '{
+        running: running_q,
+        boundary: 1'b0,
+        tick: tick_q,
+        cycle: cycle_q,
+        now: now_next
+    };
+    if (ctl_i.start) begin
+      time_next.tick    = '0;
+      time_next.cycle   = '0;
+      time_next.running = 1'b0;
+    end else if (take_resync) begin
+      time_next.tick     = resync_tick;
+      time_next.cycle    = resync_cycle;
+      time_next.running  = 1'b1;
+      time_next.boundary = resync_tick == '0;
+    end else if (cycle_start) begin
+      time_next.tick     = '0;
+      time_next.cycle    = '0;
+      time_next.running  = 1'b1;
+      time_next.boundary = 1'b1;
+    end else if (wrap) begin
+      time_next.tick     = '0;
+      time_next.cycle    = cycle_q + 1'b1;
+      time_next.boundary = 1'b1;
+    end else if (running_q) begin
+      time_next.tick = tick_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q      <= '0;
@@ -141,32 +176,11 @@ module ppn_time
       running_q  <= 1'b0;
       boundary_q <= 1'b0;
     end else begin
-      now_q <= now_next;
-      if (ctl_i.start) begin
-        tick_q     <= '0;
-        cycle_q    <= '0;
-        running_q  <= 1'b0;
-        boundary_q <= 1'b0;
-      end else if (take_resync) begin
-        tick_q     <= resync_tick;
-        cycle_q    <= resync_cycle;
-        running_q  <= 1'b1;
-        boundary_q <= resync_tick == '0;
-      end else if (cycle_start) begin
-        tick_q     <= '0;
-        cycle_q    <= '0;
-        running_q  <= 1'b1;
-        boundary_q <= 1'b1;
-      end else if (wrap) begin
-        tick_q     <= '0;
-        cycle_q    <= cycle_q + 1'b1;
-        boundary_q <= 1'b1;
-      end else if (running_q) begin
-        tick_q     <= tick_q + 1'b1;
-        boundary_q <= 1'b0;
-      end else begin
-        boundary_q <= 1'b0;
-      end
+      now_q      <= time_next.now;
+      tick_q     <= time_next.tick;
+      cycle_q    <= time_next.cycle;
+      running_q  <= time_next.running;
+      boundary_q <= time_next.boundary;
     end
   end
 
@@ -297,6 +311,7 @@ module ppn_time
           cycle: cycle_q,
           now: now_q
       };
+  assign time_next_o = time_next;
   assign sync_cmd_o = '{valid: sync_cmd_valid_q, dst: sync_dst_q, epoch: epoch_q};
   assign time_valid_o = valid_q;
   assign fail_silent_o = fail_q;

@@ -56,6 +56,7 @@ module ppn_tile
 
   // unit outputs
   ppn_time_t time_base;
+  ppn_time_t time_next;
   logic time_valid;
   logic fail_silent;
   logic sync_mismatch;
@@ -222,6 +223,7 @@ module ppn_tile
     .timed_ok_i(timed_ok),
     .sync_cmd_o(sync_cmd),
     .time_o(time_base),
+    .time_next_o(time_next),
     .time_valid_o(time_valid),
     .fail_silent_o(fail_silent),
     .sync_mismatch_o(sync_mismatch)
@@ -235,6 +237,7 @@ module ppn_tile
     .rst_ni,
     .ctl_i,
     .time_i(time_base),
+    .time_next_i(time_next),
     .context_i(decision_context),
     .decision_ok_i(decision_ok),
     .decision_heard_i(decision_heard),

@@ -61,6 +61,7 @@ module tb_sched;
   logic                rst_n;
   ppn_ctl_t            ctl;
   ppn_time_t           tm;
+  ppn_time_t           tm_next;
   logic         [ 7:0] agreed_ctx;
   logic                decision_ok;
   logic                decision_heard;
@@ -98,6 +99,7 @@ module tb_sched;
       .rst_ni          (rst_n),
       .ctl_i           (ctl),
       .time_i          (tm),
+      .time_next_i     (tm_next),
       .context_i       (agreed_ctx),
       .decision_ok_i   (decision_ok),
       .decision_heard_i(decision_heard),
@@ -620,33 +622,41 @@ module tb_sched;
     end
   endtask
 
-  // time base model: ppn_time's behaviour at its ports
+  // time base model: ppn_time's behaviour at its ports, with the next tick's time
+  always_comb begin
+    tm_next          = tm;
+    tm_next.now      = tm.now + 1;
+    tm_next.boundary = 1'b0;
+    if (ctl.start) begin
+      tm_next.running = 1'b0;
+      tm_next.tick    = '0;
+      tm_next.cycle   = '0;
+    end else if (start_count != 0) begin
+      if (start_count == 1) begin
+        tm_next.running  = 1'b1;
+        tm_next.boundary = 1'b1;
+      end
+    end else if (tm.running) begin
+      if (tm.tick >= cycle_last) begin
+        tm_next.tick     = '0;
+        tm_next.cycle    = tm.cycle + 1;
+        tm_next.boundary = 1'b1;
+      end else begin
+        tm_next.tick = tm.tick + 1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tm          <= '0;
       start_count <= 0;
     end else begin
-      tm.now      <= tm.now + 1;
-      tm.boundary <= 1'b0;
+      tm <= tm_next;
       if (ctl.start) begin
-        tm.running <= 1'b0;
-        tm.tick    <= '0;
-        tm.cycle   <= '0;
         start_count <= start_lead;
       end else if (start_count != 0) begin
         start_count <= start_count - 1;
-        if (start_count == 1) begin
-          tm.running  <= 1'b1;
-          tm.boundary <= 1'b1;
-        end
-      end else if (tm.running) begin
-        if (tm.tick >= cycle_last) begin
-          tm.tick     <= '0;
-          tm.cycle    <= tm.cycle + 1;
-          tm.boundary <= 1'b1;
-        end else begin
-          tm.tick <= tm.tick + 1;
-        end
       end
     end
   end
