@@ -42,7 +42,8 @@ port                   dir  type                    clock  meaning
 ``axi_rsp_o``          out  ``axi_rsp_t``           tile   AXI4 response, B and R from registers
 ``irq_o``              out  logic                   tile   tile interrupt, level
 ``time_i``             in   ``ppn_time_t``          NoC    the tile's time base
-``inj_cmd_i``          in   ``ppn_inj_cmd_t``       NoC    TT message command, valid on its instant
+``inj_cmd_i``          in   ``ppn_inj_cmd_t``       NoC    TT message command, valid on its instant,
+                                                           from a register in ``ppn_sched``
 ``sync_cmd_i``         in   ``ppn_sync_cmd_t``      NoC    start-up sync command, valid on its instant
 ``report_i``           in   ``ppn_payload_t``       NoC    tile report, payload of port 18 messages
 ``decision_word_i``    in   logic [63:0]            NoC    decision word 0, payload of port 19 messages

@@ -64,7 +64,11 @@ Access timing
 -------------
 
 Every transfer has a setup phase, in which the address is decoded and
-registered. The access phase then takes the number of cycles below, where
+registered. PWDATA and PSTRB are stable from the setup phase, so their checks
+(the strobes of a write, the resource id of FENCE_SET and FENCE_CLEAR, and the
+COMMIT_AT_CYCLE margin) are made and registered there as well. Only these
+registered results, qualified by PENABLE, reach PSLVERR and the write enables.
+The access phase then takes the number of cycles below, where
 ``d`` is the addressed unit's answer time (cycles from the request reaching
 the tile to its acknowledge, at least 1). PREADY is low for the other cycles
 of the access phase.
@@ -123,7 +127,9 @@ place it on a chosen tick. The written value is the low 32 bits of the target
 cycle. The target is the first cycle at or after the current one whose low 32
 bits match, and the commit is accepted when ``n - 2 - cycle``, taken as a
 signed 32-bit number, is not negative. A target more than 2^31 cycles ahead is
-therefore refused. Accepted targets are extended to 44 bits on the broadcast.
+therefore refused. The margin is computed in the setup phase against the cycle
+that the view will show on the next tick, which is the access tick, so the
+decision is the same as one made on the access tick itself. Accepted targets are extended to 44 bits on the broadcast.
 
 The decision also requires a running network, no pending commit, SCHED_BANK_SEL
 different from the active bank, and that bank loaded on every tile with a

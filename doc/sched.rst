@@ -29,6 +29,8 @@ port                   dir  meaning
 ``ctl_i``              in   start (with ``bank``), commit (with ``bank`` and
                             ``commit_cycle``), ``cycle_last0`` and ``cycle_last1``
 ``time_i``             in   the tile's time base
+``time_next_i``        in   the values ``time_i`` takes on the next tick (``time_next_o`` of
+                            ``ppn_time``)
 ``context_i``          in   context of the decision, sampled with ``decision_ok_i``
 ``decision_ok_i``      in   the decision may be applied, sampled while ``branch_now_o``
                             is set
@@ -44,7 +46,7 @@ port                   dir  meaning
 ``rx_rsp_valid_o``     out  RX walker read data valid
 ``rx_rsp_data_o``      out  corrected entry, shared with the scheduler's own walks
 ``rx_rsp_fatal_o``     out  the entry read is uncorrectable
-``inj_cmd_o``          out  TT message start, valid on the entry's instant
+``inj_cmd_o``          out  TT message start, valid on the entry's instant, from a register
 ``decision_slot_o``    out  a TX entry with port 19 fires, whether or not TT is stopped
 ``cycle_last_o``       out  last tick of the running cycle, for ``ppn_time``
 ``running_o``          out  a bank is active and cycle 0 has begun
@@ -134,14 +136,26 @@ is asked for on the response tick itself, from the decoded next pointer, and
 goes ahead of the RX walker, so one entry is read every two ticks whatever
 the monitor reads.
 
-A head entry fires when the tick before its instant compares equal, and
-``inj_cmd_o`` or ``power_valid_o`` is then driven from a register on the
-instant. An entry at instant 0 of the next cycle is driven on the boundary
-tick directly from the head, because the tick before it belongs to the old
-cycle (or to no cycle before cycle 0). An entry at instant 1 behind it is
-compared in the same tick from the second slot. ``inj_cmd_o`` carries the
-entry's ``dst``, ``port``, ``route`` and ``words_m1``, the mode of the running
-cycle and the low eight bits of ``time_i.cycle``.
+A head entry fires when the tick before its instant compares equal. The
+walker hands the entry over on that tick, and ``ppn_sched`` registers it, so
+``inj_cmd_o``, ``decision_slot_o`` and ``power_valid_o`` with its fields are
+driven from registers on the instant and the injector starts from a register.
+The fire is gated with the stop status and the start of cycle of the instant,
+both found a tick ahead. ``tt_stopped_o`` is itself driven from a register
+loaded a tick ahead, because it also enables the injector.
+
+An entry at instant 0 of the next cycle fires on the tick before the boundary,
+which belongs to the old cycle (or to no cycle before cycle 0). The walker
+takes the entry that will be at the head on the boundary tick, and
+``ppn_sched_ctl`` finds whether that tick starts a cycle from ``time_next_i``
+and from its own registers one tick ahead, which also give the mode and the
+stop status of that tick. A resync that lands on tick 0 and the first boundary
+after a start are therefore seen in time as well. An entry at instant 1 behind
+it is compared on the boundary tick from the second slot.
+
+``inj_cmd_o`` carries the entry's ``dst``, ``port``, ``route`` and
+``words_m1``, the mode of the running cycle and the low eight bits of
+``time_i.cycle``, all of the instant.
 
 Entries one tick apart fire correctly as long as the slots hold them. Because
 the walker reads one entry per two ticks, a run of four or more entries on

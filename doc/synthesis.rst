@@ -235,7 +235,9 @@ Worst paths
 Every path meets 3.0 ns before placement, with ideal wires and unbuffered
 nets. The least margins are on paths that cross the port budgets or several
 units in one cycle. These are where registers are wanted before layout adds
-wire delay.
+wire delay. The table is from the run above, which predates the registers on
+the first, second, fourth and fifth paths described below, so those rows give
+the paths as they were then until ``make synth`` is run again.
 
 ==========  ==========  ======================================  ===============================================
 slack       kind        from                                    to
@@ -248,31 +250,46 @@ slack       kind        from                                    to
 +1257 ps    reg to reg  ``walk_mid_q`` of ``ppn_path_dec``      ``path_o``, in ``u_mon`` and ``u_diag``
 ==========  ==========  ======================================  ===============================================
 
-``PSLVERR`` is a combinational function of the APB request. A write of
-``COMMIT_AT_CYCLE`` is refused unless the written cycle is at least two
-cycles ahead, and ``ppn_regs_commit`` computes that margin by a 32-bit
-subtraction of ``PWDATA`` in the access cycle. The result reaches
-``PSLVERR`` through ``commit_accept`` and ``access_error``, and it also
-qualifies every register write, which makes the worst input-to-register path
-end in the fault counters of ``ppn_regs_mgr``. ``PWDATA`` is stable from the
-setup phase, so the check can be registered there, as the address decode
-already is, and leave only a registered flag gated by ``PENABLE`` on the
-output and on the write enables.
+A write of ``COMMIT_AT_CYCLE`` is refused unless the written cycle is at least
+two cycles ahead. ``ppn_regs_commit`` computed that margin by a 32-bit
+subtraction of ``PWDATA`` in the access cycle, and the result reached
+``PSLVERR`` through ``commit_accept`` and ``access_error``. It also qualified
+every register write, which made the worst input-to-register path end in the
+fault counters of ``ppn_regs_mgr``.
+
+``PWDATA`` and ``PSTRB`` are stable from the setup phase, so their checks are
+now made there and registered, as the address decode already was. The margin
+is taken against the cycle that the time view will show on the next tick,
+which is the access tick, and kept in ``margin_ok_q`` of ``ppn_regs_commit``,
+with ``behind_q`` for the carry into the upper bits of the target. The strobe
+check and the resource id check of FENCE_SET and FENCE_CLEAR are kept in
+``strobe_bad_q`` and ``fence_id_bad_q`` of ``ppn_regs``. Only these flags,
+qualified by ``PENABLE``, reach ``PSLVERR`` and the write enables. The paths
+from ``PWDATA`` end in them, and ``view_cycle_q`` no longer reaches
+``PSLVERR``.
 
 ``AWREADY`` depends on the write address in the same cycle: ``ppn_ni_axi``
 decodes ``AWADDR``, ``AWLEN``, ``AWSIZE`` and ``AWBURST`` to hold back BE
 writes (``aw_is_be``). AXI allows it, and the path keeps 767 ps.
 
-The worst register-to-register path runs through five units in one cycle,
+The worst register-to-register path ran through five units in one cycle,
 1.86 ns long: ``time_o.running`` into the schedule controller, its
 ``cycle_start`` into the TX walker, the walker's ``inj_cmd`` into the
 injector, the injector's TX buffer request ``inj_ram_req``, which takes
 priority over the command executor (``tx_gnt``), the executor's
-``wbeat_pop_ready``, and the BE send queue's abort and write enable. A
-register on ``inj_cmd`` between ``ppn_sched_tx`` and ``ppn_ni_inject``, with
-the command issued one cycle earlier so that the injection tick is
-unchanged, cuts it in half. So would a TX buffer grant to the executor that
-does not depend on the injector's request in the same cycle.
+``wbeat_pop_ready``, and the BE send queue's abort and write enable.
+
+The injection command is now registered in ``ppn_sched`` (``inj_cmd_q``, with
+``decision_slot_q``, ``power_valid_q``, ``power_op_q`` and ``power_level_q``),
+and ``ppn_sched_tx`` hands every fire over one tick before its instant, so
+each message starts on the same tick as before. An entry at instant 0 of a new
+cycle is decided on the tick before the boundary, from the time base's next
+tick (``time_next_o`` of ``ppn_time``) and the controller's status one tick
+ahead, and held in ``zero_fire_q``. The stop status, which enables the
+injector, is loaded a tick ahead into ``tt_stopped_q`` of ``ppn_sched_ctl`` for
+the same reason. The path from the time base now ends in these registers, and
+the injector, the TX buffer, the executor and the BE send queue start from
+them.
 
 Known limits
 ------------

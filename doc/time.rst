@@ -12,7 +12,8 @@ when it has lost time.
 Ports
 -----
 
-The unit takes ``Cfg`` and ``TileId``. Every output is driven from a register.
+The unit takes ``Cfg`` and ``TileId``. Every output except ``time_next_o`` is driven from a
+register.
 
 =====================  ===  ===================  ==================================================
 port                   dir  type                 meaning
@@ -25,6 +26,8 @@ port                   dir  type                 meaning
 ``timed_ok_i``         in   logic                another timed arrival of this cycle matched
 ``sync_cmd_o``         out  ``ppn_sync_cmd_t``   start-up sync request to the injector (master only)
 ``time_o``             out  ``ppn_time_t``       ``running``, ``boundary``, ``tick``, ``cycle``, ``now``
+``time_next_o``        out  ``ppn_time_t``       the values ``time_o`` takes on the next tick, for
+                                                 the scheduler's registered fire
 ``time_valid_o``       out  logic                ``now`` is global time
 ``fail_silent_o``      out  logic                the tile has lost time
 ``sync_mismatch_o``    out  logic                pulse per per-cycle sync that disagreed

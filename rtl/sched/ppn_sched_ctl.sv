@@ -42,6 +42,7 @@ module ppn_sched_ctl
   logic              skip_next_q;
   logic              overrun_q;
   logic              fatal_q;
+  logic              tt_stopped_q;
   logic              cycle_zero;
   logic              start_now;
   logic              cycle_start;
@@ -150,7 +151,7 @@ module ppn_sched_ctl
   assign bank_valid_o  = bank_valid_q;
   assign overrun_o     = overrun_q;
   assign ecc_fatal_o   = fatal_q;
-  assign tt_stopped_o  = overrun_q || fatal_q || (cycle_start ? skip_next_q : skip_q);
+  assign tt_stopped_o  = tt_stopped_q;
 
   // the registers above one tick ahead, with the time base's next tick
   logic              decide_take;
@@ -194,13 +195,21 @@ module ppn_sched_ctl
   assign tt_stopped_ahead_o  = overrun_ahead || fatal_ahead
                             || (cycle_start_ahead ? skip_next_ahead : skip_ahead);
 
+  // the stop status gates the injector, so it comes from a register that is loaded a tick ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tt_stopped_q <= 1'b0;
+    end else begin
+      tt_stopped_q <= tt_stopped_ahead_o;
+    end
+  end
+
 `ifndef SYNTHESIS
   // copies of the values ahead, checked on the tick they were meant for
   logic             ahead_valid_q;
   logic             cycle_start_ahead_q;
   logic             running_ahead_q;
   logic [ModeW-1:0] mode_ahead_q;
-  logic             tt_stopped_ahead_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,20 +217,20 @@ module ppn_sched_ctl
       cycle_start_ahead_q <= 1'b0;
       running_ahead_q     <= 1'b0;
       mode_ahead_q        <= '0;
-      tt_stopped_ahead_q  <= 1'b0;
     end else begin
       ahead_valid_q       <= 1'b1;
       cycle_start_ahead_q <= cycle_start_ahead_o;
       running_ahead_q     <= running_ahead_o;
       mode_ahead_q        <= mode_ahead_o;
-      tt_stopped_ahead_q  <= tt_stopped_ahead_o;
     end
   end
 
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_valid_q |->
                    cycle_start == cycle_start_ahead_q && running_o == running_ahead_q
-                   && mode_o == mode_ahead_q && tt_stopped_o == tt_stopped_ahead_q);
+                   && mode_o == mode_ahead_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tt_stopped_q == (overrun_q || fatal_q || (cycle_start ? skip_next_q : skip_q)));
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_valid_o && !$past(
       ctl_i.start
   ) && $changed(

@@ -239,7 +239,8 @@ module ppn_sched_tx
     inj_cmd_ahead_o.route    = ahead_entry.route;
     inj_cmd_ahead_o.words_m1 = ahead_entry.words_m1;
     inj_cmd_ahead_o.mode     = zero_fire_ahead ? mode_ahead_i : mode_i;
-    inj_cmd_ahead_o.seq      = zero_fire_ahead ? time_next_i.cycle[SeqW-1:0] : time_i.cycle[SeqW-1:0];
+    inj_cmd_ahead_o.seq      = zero_fire_ahead ? time_next_i.cycle[SeqW-1:0]
+                                               : time_i.cycle[SeqW-1:0];
   end
 
   assign power_valid_ahead_o = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryPower;
@@ -262,9 +263,10 @@ module ppn_sched_tx
   end
 
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_fired_q |-> time_i.tick == ahead_instant_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) zero_fire_q == (head_valid && list_next_q
-                   && cycle_start_i && head.instant == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ahead_fired_q |-> time_i.tick == ahead_instant_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   zero_fire_q == (head_valid && list_next_q && cycle_start_i && head.instant == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(zero_fire_ahead && fire_ahead));
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Slots);
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !pop || count_q != '0);
