@@ -7,6 +7,17 @@ JOBS ?= $(shell nproc)
 
 export SEED BUILD
 
+# compiler cache for Verilator's C++, kept in the build folder so that it works with an empty HOME
+# and so that the mutant copies reuse every object their fault leaves unchanged
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(shell command -v ccache > /dev/null && echo ccache)
+endif
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+# Verilator writes its headers just before compiling them and uses precompiled headers, and
+# without these exceptions ccache would skip the cache for both
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
+
 COMMON_F := rtl/ppn_common.f
 VFLAGS_LINT := --lint-only -Wall -Idv/lint dv/lint/waivers.vlt
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
