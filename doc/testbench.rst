@@ -788,3 +788,51 @@ Two items of the test plan have no cover point. A scrub write-back dropped for
 an APB write is not visible at the ports or top-level nets. Ambiguity groups
 are reached only by ``fault_sweep``, which ``make test`` runs only when it is
 named.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs. Each is a one-line
+RTL fault, given as the old and the new text of its line and the unit test
+that must catch it. The lines were drawn once with ``shuf`` across the units
+by ``dv/mutants/draw.py``, and half of the rows or more are on control lines.
+Later draws only add rows. A row leaves the table only if it does not build or
+its line is gone, and no row's text is changed after it was drawn.
+
+``make mutants`` runs ``dv/mutants/run.sh``. It first builds and runs every
+test that the table names on an unmutated copy of the tree. Each fault is then
+applied to a copy of its own, and the copy's unit test is built and run with
+seed 1, never in the product. The results are the following:
+
+==============  ==========================================================
+result          meaning
+==============  ==========================================================
+``KILLED``      the test failed a check or an assertion, or its cycle
+                watchdog ended it
+``EQUIVALENT``  the test passed, and every eqy proof that
+                ``dv/mutants/waivers.tsv`` names for the row proved the
+                mutated module equivalent to the original
+``WAIVED``      the test passed, and the row is waived by reasoning alone
+``SURVIVED``    the test passed without such a waiver, or a proof failed
+                or stayed undecided
+``ERROR``       the copy did not build, its line is gone, the run crashed
+                or passed the 600 s wall-clock limit, or the unmutated
+                test does not pass
+==============  ==========================================================
+
+The target fails on any survivor or error and on more than two waived rows. A
+time-out is never counted as a kill, because only the cycle watchdog shows
+that the testbench noticed the fault.
+
+The eqy proofs read the original RTL from ``gold/`` and the mutated RTL from
+the copy, both with slang and ``-DSYNTHESIS``. M06 and M19 extend a generate
+loop by one iteration, so that it writes past the top of an array. slang
+rejects a constant index out of bounds, so the mutated side is read with that
+error lowered to a warning, and the write is dropped as the language requires.
+The M06 proof covers ``ppn_ni_inject`` at tile 5, the tile of the ``ni`` unit
+testbench, and the M19 proofs cover ``ppn_secded_dec`` at the two data widths
+that the RTL instantiates (32 and 70 bits).
+
+Every copy compiles through ``ccache`` when it is installed, with its cache in
+``$(BUILD)/ccache``. A copy then recompiles only the C++ files that its fault
+changes.
