@@ -1,23 +1,40 @@
 #!/usr/bin/env bash
 # Yosys elaboration of each shipped build: no latch outside the clock-gate wrapper,
 # no combinational loop, no undriven or multiply driven net.
+# The builds are elaborated side by side, JOBS at a time, and reported in argument order.
 set -u
-status=0
 build=${BUILD:-build}
-mkdir -p "$build"
-for pair in "$@"; do
-  top=${pair%%:*}
-  list=${pair#*:}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build/elab"
+
+elab_one() {
+  local top=$1 list=$2 report=$build/elab/$1.txt log=$build/elab_$1.log
+  : > "$report"
   if [ ! -f "$list" ]; then
-    echo "FAIL elab $top: missing $list"; status=1; continue
+    echo "FAIL elab $top: missing $list" >> "$report"; return
   fi
-  log=$build/elab_$top.log
   if TMPDIR=/tmp yosys -q -l "$log" -p "read_slang -DSYNTHESIS -f rtl/ppn_common.f -f $list --top $top; \
       hierarchy -check -top $top; proc; opt_clean; check -assert; \
       select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u ppn_clk_gate %n %i" > /dev/null 2>&1; then
-    echo "PASS elab $top"
+    echo "PASS elab $top" >> "$report"
   else
-    grep -iE "error|warning|assert" "$log" | head -30; echo "FAIL elab $top"; status=1
+    { grep -iE "error|warning|assert" "$log" | head -30; echo "FAIL elab $top"; } >> "$report"
   fi
+}
+
+running=0
+for pair in "$@"; do
+  rm -f "$build/elab/${pair%%:*}.txt"
+  elab_one "${pair%%:*}" "${pair#*:}" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then wait -n; running=$((running - 1)); fi
+done
+wait
+
+status=0
+for pair in "$@"; do
+  report=$build/elab/${pair%%:*}.txt
+  if [ -f "$report" ]; then cat "$report"; else echo "FAIL elab ${pair%%:*}: no report"; status=1; fi
+  grep -q "^FAIL" "$report" 2> /dev/null && status=1
 done
 exit $status

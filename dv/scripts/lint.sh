@@ -1,24 +1,44 @@
 #!/usr/bin/env bash
 # Verilator -Wall and slang on each shipped build; arguments are top:filelist pairs.
+# The builds are linted side by side, JOBS at a time, and reported in argument order.
 set -u
-status=0
-mkdir -p "${BUILD:-build}"
-for pair in "$@"; do
-  top=${pair%%:*}
-  list=${pair#*:}
+build=${BUILD:-build}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build/lint"
+
+lint_one() {
+  local top=$1 list=$2 report=$build/lint/$1.txt out
+  : > "$report"
   if [ ! -f "$list" ]; then
-    echo "FAIL lint $top: missing $list"; status=1; continue
+    echo "FAIL lint $top: missing $list" >> "$report"; return
   fi
-  if verilator --lint-only -Wall dv/lint/waivers.vlt -f rtl/ppn_common.f -f "$list" --top-module "$top" > /dev/null 2> "${BUILD:-build}/lint_$top.log"; then
-    echo "PASS verilator lint $top"
+  if verilator --lint-only -Wall dv/lint/waivers.vlt -f rtl/ppn_common.f -f "$list" --top-module "$top" \
+      > /dev/null 2> "$build/lint_$top.log"; then
+    echo "PASS verilator lint $top" >> "$report"
   else
-    cat "${BUILD:-build}/lint_$top.log"; echo "FAIL verilator lint $top"; status=1
+    cat "$build/lint_$top.log" >> "$report"; echo "FAIL verilator lint $top" >> "$report"
   fi
   out=$(slang -f rtl/ppn_common.f -f "$list" --top "$top" 2>&1)
   if echo "$out" | grep -q "Build succeeded: 0 errors, 0 warnings"; then
-    echo "PASS slang $top"
+    echo "PASS slang $top" >> "$report"
   else
-    echo "$out" | tail -30; echo "FAIL slang $top"; status=1
+    { echo "$out" | tail -30; echo "FAIL slang $top"; } >> "$report"
   fi
+}
+
+running=0
+for pair in "$@"; do
+  rm -f "$build/lint/${pair%%:*}.txt"
+  lint_one "${pair%%:*}" "${pair#*:}" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then wait -n; running=$((running - 1)); fi
+done
+wait
+
+status=0
+for pair in "$@"; do
+  report=$build/lint/${pair%%:*}.txt
+  if [ -f "$report" ]; then cat "$report"; else echo "FAIL lint ${pair%%:*}: no report"; status=1; fi
+  grep -q "^FAIL" "$report" 2> /dev/null && status=1
 done
 exit $status
