@@ -12,6 +12,8 @@ only=${1:-}
 out=$build/mutants
 run_limit=600
 mkdir -p "$out"
+# one compiler cache for every copy, also when this script runs without make
+export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
 rows() { grep -v '^#' dv/mutants/mutants.tsv | grep -v '^\s*$' | awk -F'\t' -v u="$only" 'u == "" || $2 == u'; }
 selected=$(rows | cut -f1)
 tests=$(rows | cut -f8 | sort -u)
