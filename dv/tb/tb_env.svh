@@ -344,14 +344,15 @@ task automatic check_health();
 endtask
 
 // The block's own assertions watch the nets that are forced, so they are switched off while a force is
-// applied and for two cycles after its release.
+// applied and for two cycles after its release. Only assert and assume directives are switched, because the
+// simulator applies assertion control to the whole model and would also stop the cover points of tb_cover.
 task automatic assertions_off();
-  $assertoff(0, dut);
+  $assertcontrol(4, 15, 5, 0, dut);
 endtask
 
 task automatic assertions_on();
   noc_cycles(2);
-  $asserton(0, dut);
+  $assertcontrol(3, 15, 5, 0, dut);
 endtask
 
 // a message written straight onto a tile's local link, one flit per cycle
