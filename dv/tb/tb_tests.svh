@@ -331,14 +331,10 @@ task automatic test_noc_reset();
   reset_to[0] = noc_cycle + 1;
   rst_noc_n = 1'b1;
 
-  // first cycle after it: an APB read, and a tile read at its next edge
-  apb.immediate = 1;
-  apb.apb_read(RegId, value, err);
-  if (err || value != IdValue)
-    fail($sformatf("ID read in the first cycle after NoC reset: 0x%08h err %0b", value, err));
+  // first cycle after it: an APB read, and a tile read that is valid on the tile's first edge
+  // The tile read starts with the release instead of after the APB read, which takes more than one tile clock.
   fork
     begin
-      axi[probe_tile].tick();
       axi[probe_tile].read_burst(AxiTileStatus, 1, txn, AxiBurstIncr, 1);
       if (txn.lost || txn.resp[0] != AxiRespOkay)
         fail($sformatf("tile %0d: TILE_STATUS read in the first cycle after NoC reset not served", probe_tile));
@@ -347,6 +343,10 @@ task automatic test_noc_reset();
       if (be_on) be.hold[probe_tile] = 0;
     end
   join_none
+  apb.immediate = 1;
+  apb.apb_read(RegId, value, err);
+  if (err || value != IdValue)
+    fail($sformatf("ID read in the first cycle after NoC reset: 0x%08h err %0b", value, err));
   noc_cycles(2000);
   stop_traffic();
   if (be_on) begin
