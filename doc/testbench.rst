@@ -135,6 +135,9 @@ the running images reaches. For each read the scoreboard does the following:
 
 The block's own assertions watch the forced nets, so the testbench switches
 them off while a force or overwrite is applied and for two cycles after it.
+Only assert and assume directives are switched (``$assertcontrol``), because
+Verilator applies assertion control to the whole model, and the cover points
+must keep sampling while a fault is applied.
 
 The testbench maps the block's ``now`` to its own ``clk_noc`` count by one
 TIME_LO read after the start, taking the value as ``now`` on the edge on which
@@ -689,96 +692,121 @@ file under ``rtl/``. Line points are Verilator's: one per procedural block,
 ``if`` arm and ``case`` item. Branch points are the two arms of every ``if``
 and conditional operator. Points are merged over instances, so a point is
 covered when any instance in any run reached it. Points on a line listed in
-``dv/coverage/exclusions.tsv`` are left out. The check fails when no data file
-exists, when lines or branches are below the specification's 90%, when an
-exclusion matches no source line, excludes no point or excludes a point that
-was reached, and when a cover point of ``tb_cover.sv`` is missing from the
-data or was never hit. It prints one row per unit and writes
-``uncovered.txt`` and ``cover_points.txt`` into ``$(BUILD)/coverage/report/``.
+``dv/coverage/exclusions.tsv`` are left out. The specification's 90% of lines
+and of branches applies to the whole of ``rtl/`` and to every unit directory
+(``rtl/common``, ``rtl/ni`` and so on) on its own. The check fails when no
+data file exists, when any of these figures is below 90%, when an exclusion
+matches no source line, excludes no point or excludes a point that was
+reached, and when a cover point of ``tb_cover.sv`` is missing from the data or
+was never hit. It prints a table with one row per unit directory and one for
+the whole RTL, and writes ``uncovered.txt`` and ``cover_points.txt`` into
+``$(BUILD)/coverage/report/``. CI runs ``make coverage`` after ``make test
+COVERAGE=1``.
+
+An exclusion names a file, the exact text of a line (or ``*`` for the whole
+file) and the reason. Only lines that no simulation can reach are excluded,
+such as a function that is evaluated during elaboration only to build a
+constant.
 
 Cover points
 ~~~~~~~~~~~~
 
 ``tb_cover`` is bound into ``ppn_top`` and samples its ports and top-level
 nets only. Points on the tile ports are written once per tile and count as
-hit when any tile reaches them. The last column names the tests of the test
-plan that are meant to reach each point.
+hit when any tile reaches them, except the points of ``gen_tile_reset``, which
+``make coverage`` counts per tile (``tile_reset_alone_axi_first[0]`` to
+``[15]``). Every tile port has its own clock, reset and synchronizers into the
+NoC domain, so a reset served on one tile shows nothing about another. The
+last column names the tests of the test plan that are meant to reach each
+point.
 
-==============================  ============================================  ========================================
-cover point                     shows                                         meant to be hit by
-==============================  ============================================  ========================================
-``start_accepted``              the time master's tile starts running         ``cold_start``
-``start_refused``               a start (COMMIT_AT_CYCLE while stopped) ends  ``cold_start``
-                                with PSLVERR
-``commit_refused``              a COMMIT_AT_CYCLE write ends with PSLVERR     ``commit``, ``commit_late``
-                                while running
-``commit_on_cycle``             the master's bank changes in the cycle that   ``commit``, ``commit_switch``
-                                the last accepted commit named
-``commit_with_mode_switch``     the master's bank and mode change at one      ``commit_switch``
-                                boundary
-``bank_switch_while_stopped``   a tile whose TT transmission is stopped       ``stopped_bank_switch``
-                                switches banks
-``mode_switch``                 the master's mode changes while it runs       ``mode_switch``, ``branch_tick_event``
-``detour_running``              a mode other than 0 runs while a fence        ``detour_link``, ``detour_router``,
-                                raises the fault field                        ``mode_switch``
-``twelve_hop_message``          a TT head with twelve hops leaves an eject    ``detour12``
-                                link
-``decision_copy_lost``          a tile reports a cycle without a usable       ``decision_lost_both``,
-                                decision                                      ``decision_differ``
-``tile_rejoined``               a stopped tile resumes TT transmission        ``decision_differ``,
-                                                                              ``rejoin_after_switch``
-``guard_blocked_before_start``  a guardian blocks a TT flit of a tile that    ``prestart_block``
-                                is not running
-``monitor_failure``             a tile's monitor reports a failure            ``transient_link``, ``detour_link``
-``resource_named``              diagnosis names a resource                    ``detour_link``, ``diag_router_fault``
-``fence_applied``               a bit of the fence vector rises               ``detour_link``, ``mode_switch``
-``fence_refused``               recovery refuses a fence                      ``diag_router_fault``,
-                                                                              ``fence_refused_attachment``
-``fence_cleared``               a bit of the fence vector falls               ``mode_switch``,
-                                                                              ``fence_refused_attachment``
-``manual_fence_logged``         a manual fence enters the fault log           ``mode_switch``, ``diag_router_fault``
-``tile_cut_off``                a tile is cut off                             ``detour_router``
-``fault_log_read``              a FAULT_LOG read returns a valid entry        ``firmware_sequence``
-``fault_log_empty_read``        a FAULT_LOG read returns zero                 ``firmware_sequence``
-``quiesce_accepted``            ``qacceptn`` falls while ``qreqn`` is low     ``pwr_accept``
-``quiesce_denied``              ``qdeny`` rises while ``qreqn`` is low        ``pwr_deny``
-``qactive_while_stopped``       ``qactive`` rises while the Q-channel is      ``pwr_qactive``
-                                stopped
-``power_handshake_timeout``     a power handshake phase times out             ``pwr_late_accept``
-``perf_level_change``           a performance handshake completes at a new    ``pwr_perf``, ``pwr_accept``
-                                level
-``tile_reset_while_gated``      a tile reset is asserted while its Q-channel  ``pwr_tile_reset``
-                                is stopped
-``irq_noc_raised``              ``irq_noc`` rises                             ``pwr_deny``, ``scrub``
-``be_drop_stall``               a tile drops BE flits while its port is out   ``be_stall_drop``, ``gated_tile_be``
-                                of reset
-``be_route_refused``            a BE_ROUTE write ends with PSLVERR            ``detour12``
-``bank_write_refused``          an entry (+8) or window write ends with       ``commit_bank_locked``
-                                PSLVERR while running
-``ecc_entry_corrected``         a single-bit error in a schedule entry is     ``scrub``
-                                corrected
-``ecc_window_corrected``        a single-bit error in a guard window is       ``scrub``
-                                corrected
-``ecc_double_bit``              a tile reports an uncorrectable word          ``scrub``
-``scrub_correction_read``       a SCRUB_CORRECTED read returns a nonzero      ``scrub``
-                                count
-``scrub_fatal_read``            a SCRUB_LAST read returns a valid entry       ``scrub``
-``noc_reset_running``           the NoC reset is asserted while the network   ``noc_reset``
-                                runs
-``tile_reset_running``          a tile reset is asserted while its tile runs  ``tile_reset``
-``apb_after_noc_reset``         an APB transfer starts within two cycles of   ``noc_reset``
-                                the NoC reset release
-``axi_wrap_write``              an AW with a WRAP burst is accepted           ``axi_mixed``
-``axi_wrap_read``               an AR with a WRAP burst is accepted           ``axi_mixed``
-``axi_fixed_write``             an AW with a FIXED burst is accepted          ``axi_mixed``
-``axi_fixed_read``              an AR with a FIXED burst is accepted          ``axi_mixed``
-``axi_slverr``                  a B or R beat carries SLVERR                  ``axi_mixed``, ``noc_reset``
-``axi_decerr``                  an R beat carries DECERR                      ``axi_mixed``
-``axi_two_writes_open``         two writes are open at one port               ``axi_mixed``
-``axi_two_reads_open``          two reads are open at one port                ``axi_mixed``
-``axi_after_tile_reset``        AWVALID or ARVALID within two tile clocks of  ``tile_reset``
-                                the tile reset release
-==============================  ============================================  ========================================
+A reset is alone when no other reset is asserted from its assertion to its
+release, and in mid-traffic when, on the edge before it, the tile (or for the
+NoC reset the time master) was running and a router output carried a flit or
+a transaction was open at a tile port.
+
+==================================  ============================================  ========================================
+cover point                         shows                                         meant to be hit by
+==================================  ============================================  ========================================
+``start_accepted``                  the time master's tile starts running         ``cold_start``
+``start_refused``                   a start (COMMIT_AT_CYCLE while stopped) ends  ``cold_start``
+                                    with PSLVERR
+``commit_refused``                  a COMMIT_AT_CYCLE write ends with PSLVERR     ``commit``, ``commit_late``
+                                    while running
+``commit_on_cycle``                 the master's bank changes in the cycle that   ``commit``, ``commit_switch``
+                                    the last accepted commit named
+``commit_with_mode_switch``         the master's bank and mode change at one      ``commit_switch``
+                                    boundary
+``bank_switch_while_stopped``       a tile whose TT transmission is stopped       ``stopped_bank_switch``
+                                    switches banks
+``mode_switch``                     the master's mode changes while it runs       ``mode_switch``, ``branch_tick_event``
+``detour_running``                  a mode other than 0 runs while a fence        ``detour_link``, ``detour_router``,
+                                    raises the fault field                        ``mode_switch``
+``twelve_hop_message``              a TT head with twelve hops leaves an eject    ``detour12``
+                                    link
+``decision_copy_lost``              a tile reports a cycle without a usable       ``decision_lost_both``,
+                                    decision                                      ``decision_differ``
+``tile_rejoined``                   a stopped tile resumes TT transmission        ``decision_differ``,
+                                                                                  ``rejoin_after_switch``
+``guard_blocked_before_start``      a guardian blocks a TT flit of a tile that    ``prestart_block``
+                                    is not running
+``monitor_failure``                 a tile's monitor reports a failure            ``transient_link``, ``detour_link``
+``resource_named``                  diagnosis names a resource                    ``detour_link``, ``diag_router_fault``
+``fence_applied``                   a bit of the fence vector rises               ``detour_link``, ``mode_switch``
+``fence_refused``                   recovery refuses a fence                      ``diag_router_fault``,
+                                                                                  ``fence_refused_attachment``
+``fence_cleared``                   a bit of the fence vector falls               ``mode_switch``,
+                                                                                  ``fence_refused_attachment``
+``manual_fence_logged``             a manual fence enters the fault log           ``mode_switch``, ``diag_router_fault``
+``tile_cut_off``                    a tile is cut off                             ``detour_router``
+``fault_log_read``                  a FAULT_LOG read returns a valid entry        ``firmware_sequence``
+``fault_log_empty_read``            a FAULT_LOG read returns zero                 ``firmware_sequence``
+``quiesce_accepted``                ``qacceptn`` falls while ``qreqn`` is low     ``pwr_accept``
+``quiesce_denied``                  ``qdeny`` rises while ``qreqn`` is low        ``pwr_deny``
+``qactive_while_stopped``           ``qactive`` rises while the Q-channel is      ``pwr_qactive``
+                                    stopped
+``power_handshake_timeout``         a power handshake phase times out             ``pwr_late_accept``
+``perf_level_change``               a performance handshake completes at a new    ``pwr_perf``, ``pwr_accept``
+                                    level
+``tile_reset_while_gated``          a tile reset is asserted while its Q-channel  ``pwr_tile_reset``
+                                    is stopped
+``irq_noc_raised``                  ``irq_noc`` rises                             ``pwr_deny``, ``scrub``
+``be_drop_stall``                   a tile drops BE flits while its port is out   ``be_stall_drop``, ``gated_tile_be``
+                                    of reset
+``be_route_refused``                a BE_ROUTE write ends with PSLVERR            ``detour12``
+``bank_write_refused``              an entry (+8) or window write ends with       ``commit_bank_locked``
+                                    PSLVERR while running
+``ecc_entry_corrected``             a single-bit error in a schedule entry is     ``scrub``
+                                    corrected
+``ecc_window_corrected``            a single-bit error in a guard window is       ``scrub``
+                                    corrected
+``ecc_double_bit``                  a tile reports an uncorrectable word          ``scrub``
+``scrub_correction_read``           a SCRUB_CORRECTED read returns a nonzero      ``scrub``
+                                    count
+``scrub_fatal_read``                a SCRUB_LAST read returns a valid entry       ``scrub``
+``noc_reset_running``               the NoC reset is asserted while the network   ``noc_reset``
+                                    runs
+``tile_reset_running``              a tile reset is asserted while its tile runs  ``tile_reset``
+``apb_after_noc_reset``             an APB transfer starts within two cycles of   ``noc_reset``
+                                    the NoC reset release
+``noc_reset_alone_apb_first``       an APB setup phase on the first edge after    ``noc_reset``
+                                    a NoC reset alone in mid-traffic
+``axi_wrap_write``                  an AW with a WRAP burst is accepted           ``axi_mixed``
+``axi_wrap_read``                   an AR with a WRAP burst is accepted           ``axi_mixed``
+``axi_fixed_write``                 an AW with a FIXED burst is accepted          ``axi_mixed``
+``axi_fixed_read``                  an AR with a FIXED burst is accepted          ``axi_mixed``
+``axi_slverr``                      a B or R beat carries SLVERR                  ``axi_mixed``, ``noc_reset``
+``axi_decerr``                      an R beat carries DECERR                      ``axi_mixed``
+``axi_two_writes_open``             two writes are open at one port               ``axi_mixed``
+``axi_two_reads_open``              two reads are open at one port                ``axi_mixed``
+``axi_after_tile_reset``            AWVALID or ARVALID within two tile clocks of  ``tile_reset``
+                                    the tile reset release
+``axi_first_edge_after_noc_reset``  AWVALID or ARVALID on the first tile clock    ``noc_reset``
+                                    edge after the NoC reset release
+``tile_reset_alone_axi_first``      AWVALID or ARVALID on the first edge after    ``tile_reset``
+                                    the tile's reset alone in mid-traffic, per
+                                    tile
+==================================  ============================================  ========================================
 
 ``cover_points.txt`` lists the runs that hit each point in the measured data.
 A point whose tests all fail stays unhit, because a failing run writes no data

@@ -11,6 +11,8 @@ import sys
 TARGET = 90.0
 COVER_FILE = "dv/tb/tb_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
+# points in this generate block must be hit by every tile, not by any one
+PER_TILE_BLOCK = re.compile(r"gen_tile_reset(?:\[|__BRA__)(\d+)")
 
 
 def parse_points(path, keep):
@@ -131,25 +133,25 @@ def main():
     def percent(figure):
         return 100.0 * figure[1] / figure[0] if figure[0] else 0.0
 
+    # whole rtl/ and every unit directory on its own against the same figure
     print(f"coverage of rtl/ from {len(runs)} data files, {len(excluded)} lines excluded")
-    print(f"{'unit':10} {'lines':>22} {'branches':>22}")
-    for unit in sorted(units):
-        line, branch = units[unit]["line"], units[unit]["branch"]
-        low = " below 90%" if percent(line) < TARGET or percent(branch) < TARGET else ""
-        print(f"{unit:10} {percent(line):6.1f}% {line[1]:6}/{line[0]:<6} "
-              f"{percent(branch):6.1f}% {branch[1]:6}/{branch[0]:<6}{low}")
-    line, branch = totals["line"], totals["branch"]
-    print(f"{'total':10} {percent(line):6.1f}% {line[1]:6}/{line[0]:<6} "
-          f"{percent(branch):6.1f}% {branch[1]:6}/{branch[0]:<6}")
-    if percent(line) < TARGET:
-        errors.append(f"line coverage {percent(line):.1f}% is below the specification's {TARGET:.0f}%")
-    if percent(branch) < TARGET:
-        errors.append(f"branch coverage {percent(branch):.1f}% is below the specification's {TARGET:.0f}%")
+    print(f"{'directory':14} {'lines':>8} {'hit':>6} {'points':>6} {'branches':>9} {'hit':>6} {'points':>6}  result")
+    rows = [(f"rtl/{unit}", units[unit]) for unit in sorted(units)] + [("rtl (total)", totals)]
+    for name, figures in rows:
+        line, branch = figures["line"], figures["branch"]
+        low = [kind for kind, figure in (("lines", line), ("branches", branch)) if percent(figure) < TARGET]
+        print(f"{name:14} {percent(line):7.1f}% {line[1]:6} {line[0]:6} {percent(branch):8.1f}% "
+              f"{branch[1]:6} {branch[0]:6}  {'below ' + ' and '.join(low) if low else 'ok'}")
+        for kind, figure in (("line", line), ("branch", branch)):
+            if figure[0] and percent(figure) < TARGET:
+                errors.append(f"{name}: {kind} coverage {percent(figure):.1f}% is below the "
+                              f"specification's {TARGET:.0f}%")
 
     # cover points of the test plan, per run
     with open(COVER_FILE, encoding="utf-8") as source:
         declared = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", source.read(), re.M)
     hits = {name: [] for name in declared}
+    per_tile = {}
     seen = set()
     for run in runs:
         run_hits = collections.defaultdict(int)
@@ -157,11 +159,26 @@ def main():
             if fields.get("t") != "user" or fields.get("f") != COVER_FILE:
                 continue
             name = fields.get("o", "")
+            tile = PER_TILE_BLOCK.search(fields.get("h", ""))
+            if tile:
+                per_tile.setdefault(name, set()).add(int(tile.group(1)))
+                name = f"{name}[{tile.group(1)}]"
             seen.add(name)
             run_hits[name] += count
         for name, count in run_hits.items():
-            if count and name in hits and run_name(run) not in hits[name]:
+            if count and run_name(run) not in hits.setdefault(name, []):
                 hits[name].append(run_name(run))
+    # a per-tile point stands for one point per tile
+    expanded = []
+    for name in declared:
+        if name in per_tile:
+            tiles = sorted(per_tile[name])
+            if tiles != list(range(len(tiles))):
+                errors.append(f"cover point {name} has data for tiles {tiles} only")
+            expanded += [f"{name}[{tile}]" for tile in tiles]
+        else:
+            expanded.append(name)
+    declared = expanded
     with open(os.path.join(out_dir, "cover_points.txt"), "w", encoding="utf-8") as table:
         for name in declared:
             table.write(f"{name}\t{' '.join(hits[name]) or '-'}\n")

@@ -71,6 +71,8 @@ module tb_cover
   logic [NumTiles-1:0] ecc_corrected_window;
   logic [NumTiles-1:0] ecc_fatal;
   logic [NumTiles-1:0] twelve_hop_head;
+  logic [NumTiles-1:0][NumPorts-1:0] link_valid;
+  logic [NumTiles-1:0] port_busy;
   logic [ModeW-1:0]    master_mode;
   logic [31:0]         master_cycle;
 
@@ -93,12 +95,21 @@ module tb_cover
     assign ecc_corrected_window[t] = tile_stat[t].ecc_corrected_window;
     assign ecc_fatal[t] = tile_stat[t].ecc_fatal;
 
+    for (genvar p = 0; p < NumPorts; p++) begin : gen_link
+      assign link_valid[t][p] = router_out_flit[t][p].valid;
+    end
+
     assign eject_head = ppn_head_t'(router_out_flit[t][PortLocal].data);
     assign twelve_hop_head[t] = router_out_flit[t][PortLocal].valid &&
                                 router_out_flit[t][PortLocal].head &&
                                 router_out_flit[t][PortLocal].cls == ClassTt &&
                                 eject_head.hops == 4'(MaxHops);
   end
+
+  // traffic: a flit on any router output or a transaction open at any tile port
+  logic traffic;
+
+  assign traffic = link_valid != '0 || port_busy != '0;
 
   // last accepted commit target, low word as written
   logic        commit_seen;
@@ -264,6 +275,22 @@ module tb_cover
   apb_after_noc_reset: cover property (@(posedge clk_noc)
     rst_noc_n && apb_req.psel && !apb_req.penable && (!$past(rst_noc_n) || !$past(rst_noc_n, 2)));
 
+  // NoC reset alone in mid-traffic, kept until the first edge after its release
+  logic rst_noc_q;
+  logic noc_busy_q;
+  logic noc_reset_alone;
+
+  always_ff @(posedge clk_noc) begin
+    rst_noc_q <= rst_noc_n;
+    noc_busy_q <= running[Master] && traffic;
+    if (rst_noc_n) noc_reset_alone <= 1'b0;
+    else if (rst_noc_q) noc_reset_alone <= noc_busy_q && aresetn == '1;
+    else if (aresetn != '1) noc_reset_alone <= 1'b0;
+  end
+
+  noc_reset_alone_apb_first: cover property (@(posedge clk_noc)
+    rst_noc_n && !rst_noc_q && noc_reset_alone && apb_req.psel && !apb_req.penable);
+
   // tile ports, each on its own clock
   for (genvar t = 0; t < NumTiles; t++) begin : gen_port
     logic aw_done;
@@ -287,6 +314,13 @@ module tb_cover
         reads_open <= reads_open + int'(ar_done) - int'(r_last_done);
       end
     end
+
+    assign port_busy[t] = writes_open != 0 || reads_open != 0;
+
+    // NoC reset as seen on this tile clock
+    logic rst_noc_seen_q;
+
+    always_ff @(posedge aclk[t]) rst_noc_seen_q <= rst_noc_n;
 
     axi_wrap_write: cover property (@(posedge aclk[t]) disable iff (!aresetn[t])
       aw_done && axi_req[t].aw.burst == AxiBurstWrap);
@@ -316,6 +350,31 @@ module tb_cover
     axi_after_tile_reset: cover property (@(posedge aclk[t])
       aresetn[t] && (axi_req[t].aw_valid || axi_req[t].ar_valid) &&
       (!$past(aresetn[t]) || !$past(aresetn[t], 2)));
+
+    axi_first_edge_after_noc_reset: cover property (@(posedge aclk[t])
+      aresetn[t] && rst_noc_n && !rst_noc_seen_q && (axi_req[t].aw_valid || axi_req[t].ar_valid));
+  end
+
+  // Each tile's reset alone in mid-traffic and an access on the first edge after it. These points count per
+  // tile, because every tile port has its own clock, reset and synchronizers into the NoC domain.
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_tile_reset
+    logic others_running;
+    logic aresetn_q;
+    logic busy_q;
+    logic alone;
+
+    assign others_running = (aresetn | NumTiles'(1) << t) == '1 && rst_noc_n;
+
+    always_ff @(posedge aclk[t]) begin
+      aresetn_q <= aresetn[t];
+      busy_q <= running[t] && traffic;
+      if (aresetn[t]) alone <= 1'b0;
+      else if (aresetn_q) alone <= busy_q && others_running;
+      else if (!others_running) alone <= 1'b0;
+    end
+
+    tile_reset_alone_axi_first: cover property (@(posedge aclk[t])
+      aresetn[t] && !aresetn_q && alone && (axi_req[t].aw_valid || axi_req[t].ar_valid));
   end
 
 endmodule
