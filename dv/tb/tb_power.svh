@@ -1994,6 +1994,54 @@ task automatic test_scrub();
   check_health();
 endtask
 
+// ecc_walk_fatal: an uncorrectable header of the running mode stops TT transmission at its tile only
+task automatic test_ecc_walk_fatal();
+  tb_image image;
+  logic [77:0] word;
+  logic [31:0] value;
+  longint tt_heads;
+  int tile = rnd(N);
+  int bit_a;
+  int bit_b;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  arm_watchdog(longint'(12) * image.cycle_len + 400000);
+  wait_cycles_of_schedule(1);
+  apb.write_ok(RegIrqStatus, 32'hFFFF_FFFF);
+  apb.read_ok(RegTileStopped, value);
+  if (value != 0) fail($sformatf("TILE_STOPPED 0x%04h before the error", value[15:0]));
+
+  // two bits of every mode header in bank 1, so the header the walkers read next is uncorrectable
+  bit_a = rnd(EntryCodeW);
+  bit_b = (bit_a + 1 + rnd(EntryCodeW - 1)) % EntryCodeW;
+  for (int mode = 0; mode < 8; mode++) begin
+    pwr_backdoor(tile, PwrRamEntries, 1024 + mode, 0, word);
+    word[bit_a] ^= 1'b1;
+    word[bit_b] ^= 1'b1;
+    pwr_backdoor(tile, PwrRamEntries, 1024 + mode, 1, word);
+  end
+  wait_cycles_of_schedule(2);
+
+  apb.read_ok(RegTileStopped, value);
+  if (value[15:0] != 16'(1) << tile)
+    fail($sformatf("TILE_STOPPED 0x%04h after a double-bit header error at tile %0d", value[15:0], tile));
+  apb.read_ok(RegIrqStatus, value);
+  if (!value[IrqTtStopped]) fail($sformatf("IRQ_STATUS 0x%08h, TT_STOPPED expected", value));
+
+  // no TT head leaves the tile's NI until the next start
+  tt_heads = sent_heads[tile];
+  wait_cycles_of_schedule(2);
+  if (sent_heads[tile] != tt_heads)
+    fail($sformatf("tile %0d sent %0d TT heads after the uncorrectable header", tile, sent_heads[tile] - tt_heads));
+  apb.read_ok(RegTileStopped, value);
+  if (!value[tile]) fail($sformatf("TILE_STOPPED 0x%04h at the end, tile %0d still stopped expected", value[15:0],
+                                   tile));
+  note($sformatf("tile %0d: bits %0d and %0d of every bank 1 header flipped", tile, bit_a, bit_b));
+endtask
+
 // rx_back_to_back: slow reads of one RX buffer while a new message arrives in it every 64 ticks (DR9)
 task automatic test_rx_back_to_back();
   tb_image image;

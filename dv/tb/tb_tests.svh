@@ -987,6 +987,7 @@ int test_matched = 0;
 `TB_TEST(axi_mixed)
 `TB_TEST(firmware_sequence)
 `TB_TEST(scrub)
+`TB_TEST(ecc_walk_fatal)
 `TB_TEST(rx_back_to_back)
 
 `undef TB_TEST
