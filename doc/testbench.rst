@@ -320,7 +320,13 @@ test                    checks
                         APB write. SCRUB_CORRECTED and ECC_CORRECTED must count 34, SCRUB_FATAL
                         one, SCRUB_LAST must name entry 47, and IRQ_STATUS.SCRUB_FATAL must rise
                         with ``irq_noc``. At least one write-back must have been dropped for the
-                        APB write.
+                        APB write. The scrub reads entry 47 in bank 0, which no walker needs, so
+                        the tile itself reports no uncorrectable word.
+``ecc_walk_fatal``      ``dense.txt`` runs in bank 1. Two bits are flipped in every mode header of
+                        bank 1 of one random tile. Two cycles later TILE_STOPPED must show that
+                        tile only and IRQ_STATUS.TT_STOPPED must be set. For two more cycles the
+                        tile's NI must hand no TT head to its guardian, and the tile must still
+                        be stopped at the end.
 ``rx_back_to_back``     ``rx_back_to_back.txt`` delivers an eight-word message into RX buffer 3
                         of tile 6 every 64 ticks while tile 5 rewrites its TX buffer back to
                         back. Tile 6 reads with RREADY low 95% of the time, so reads span two or
@@ -712,10 +718,11 @@ Cover points
 ~~~~~~~~~~~~
 
 ``tb_cover`` is bound into ``ppn_top`` and samples its ports and top-level
-nets only. Points on the tile ports are written once per tile and count as
-hit when any tile reaches them, except the points of ``gen_tile_reset``, which
-``make coverage`` counts per tile (``tile_reset_alone_axi_first[0]`` to
-``[15]``). Every tile port has its own clock, reset and synchronizers into the
+nets only. Points on the tile ports are written once in a generate loop, and
+Verilator merges the instances of such a point in its data, so they count as
+hit when any tile reaches them. The tile reset point is the exception. It is
+written out for every tile (``tile_reset_alone_axi_first_0`` to ``_15``),
+because every tile port has its own clock, reset and synchronizers into the
 NoC domain, so a reset served on one tile shows nothing about another. The
 last column names the tests of the test plan that are meant to reach each
 point.
@@ -780,7 +787,7 @@ cover point                         shows                                       
                                     corrected
 ``ecc_window_corrected``            a single-bit error in a guard window is       ``scrub``
                                     corrected
-``ecc_double_bit``                  a tile reports an uncorrectable word          ``scrub``
+``ecc_double_bit``                  a tile reports an uncorrectable word          ``ecc_walk_fatal``
 ``scrub_correction_read``           a SCRUB_CORRECTED read returns a nonzero      ``scrub``
                                     count
 ``scrub_fatal_read``                a SCRUB_LAST read returns a valid entry       ``scrub``
@@ -803,9 +810,8 @@ cover point                         shows                                       
                                     the tile reset release
 ``axi_first_edge_after_noc_reset``  AWVALID or ARVALID on the first tile clock    ``noc_reset``
                                     edge after the NoC reset release
-``tile_reset_alone_axi_first``      AWVALID or ARVALID on the first edge after    ``tile_reset``
-                                    the tile's reset alone in mid-traffic, per
-                                    tile
+``tile_reset_alone_axi_first_<t>``  AWVALID or ARVALID on the first edge after    ``tile_reset``
+                                    the reset of tile ``t`` alone in mid-traffic
 ==================================  ============================================  ========================================
 
 ``cover_points.txt`` lists the runs that hit each point in the measured data.

@@ -11,8 +11,6 @@ import sys
 TARGET = 90.0
 COVER_FILE = "dv/tb/tb_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
-# points in this generate block must be hit by every tile, not by any one
-PER_TILE_BLOCK = re.compile(r"gen_tile_reset(?:\[|__BRA__)(\d+)")
 
 
 def parse_points(path, keep):
@@ -134,6 +132,9 @@ def main():
         return 100.0 * figure[1] / figure[0] if figure[0] else 0.0
 
     # whole rtl/ and every unit directory on its own against the same figure
+    for unit in sorted(os.listdir("rtl")):
+        if glob.glob(os.path.join("rtl", unit, "*.sv")) and unit not in units:
+            errors.append(f"rtl/{unit}: no line or branch point in the data (did its unit test run and pass?)")
     print(f"coverage of rtl/ from {len(runs)} data files, {len(excluded)} lines excluded")
     print(f"{'directory':14} {'lines':>8} {'hit':>6} {'points':>6} {'branches':>9} {'hit':>6} {'points':>6}  result")
     rows = [(f"rtl/{unit}", units[unit]) for unit in sorted(units)] + [("rtl (total)", totals)]
@@ -151,7 +152,6 @@ def main():
     with open(COVER_FILE, encoding="utf-8") as source:
         declared = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", source.read(), re.M)
     hits = {name: [] for name in declared}
-    per_tile = {}
     seen = set()
     for run in runs:
         run_hits = collections.defaultdict(int)
@@ -159,26 +159,11 @@ def main():
             if fields.get("t") != "user" or fields.get("f") != COVER_FILE:
                 continue
             name = fields.get("o", "")
-            tile = PER_TILE_BLOCK.search(fields.get("h", ""))
-            if tile:
-                per_tile.setdefault(name, set()).add(int(tile.group(1)))
-                name = f"{name}[{tile.group(1)}]"
             seen.add(name)
             run_hits[name] += count
         for name, count in run_hits.items():
-            if count and run_name(run) not in hits.setdefault(name, []):
+            if count and name in hits and run_name(run) not in hits[name]:
                 hits[name].append(run_name(run))
-    # a per-tile point stands for one point per tile
-    expanded = []
-    for name in declared:
-        if name in per_tile:
-            tiles = sorted(per_tile[name])
-            if tiles != list(range(len(tiles))):
-                errors.append(f"cover point {name} has data for tiles {tiles} only")
-            expanded += [f"{name}[{tile}]" for tile in tiles]
-        else:
-            expanded.append(name)
-    declared = expanded
     with open(os.path.join(out_dir, "cover_points.txt"), "w", encoding="utf-8") as table:
         for name in declared:
             table.write(f"{name}\t{' '.join(hits[name]) or '-'}\n")

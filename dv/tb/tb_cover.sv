@@ -355,8 +355,11 @@ module tb_cover
       aresetn[t] && rst_noc_n && !rst_noc_seen_q && (axi_req[t].aw_valid || axi_req[t].ar_valid));
   end
 
-  // Each tile's reset alone in mid-traffic and an access on the first edge after it. These points count per
-  // tile, because every tile port has its own clock, reset and synchronizers into the NoC domain.
+  // Each tile's reset alone in mid-traffic and an access on the first edge after it. These points are written out
+  // per tile, because every tile port has its own clock, reset and synchronizers, and the coverage data merges the
+  // instances of a point inside a generate loop.
+  logic [NumTiles-1:0] tile_reset_first;
+
   for (genvar t = 0; t < NumTiles; t++) begin : gen_tile_reset
     logic others_running;
     logic aresetn_q;
@@ -364,6 +367,8 @@ module tb_cover
     logic alone;
 
     assign others_running = (aresetn | NumTiles'(1) << t) == '1 && rst_noc_n;
+    assign tile_reset_first[t] = aresetn[t] && !aresetn_q && alone &&
+                                 (axi_req[t].aw_valid || axi_req[t].ar_valid);
 
     always_ff @(posedge aclk[t]) begin
       aresetn_q <= aresetn[t];
@@ -372,10 +377,24 @@ module tb_cover
       else if (aresetn_q) alone <= busy_q && others_running;
       else if (!others_running) alone <= 1'b0;
     end
-
-    tile_reset_alone_axi_first: cover property (@(posedge aclk[t])
-      aresetn[t] && !aresetn_q && alone && (axi_req[t].aw_valid || axi_req[t].ar_valid));
   end
+
+  tile_reset_alone_axi_first_0: cover property (@(posedge aclk[0]) tile_reset_first[0]);
+  tile_reset_alone_axi_first_1: cover property (@(posedge aclk[1]) tile_reset_first[1]);
+  tile_reset_alone_axi_first_2: cover property (@(posedge aclk[2]) tile_reset_first[2]);
+  tile_reset_alone_axi_first_3: cover property (@(posedge aclk[3]) tile_reset_first[3]);
+  tile_reset_alone_axi_first_4: cover property (@(posedge aclk[4]) tile_reset_first[4]);
+  tile_reset_alone_axi_first_5: cover property (@(posedge aclk[5]) tile_reset_first[5]);
+  tile_reset_alone_axi_first_6: cover property (@(posedge aclk[6]) tile_reset_first[6]);
+  tile_reset_alone_axi_first_7: cover property (@(posedge aclk[7]) tile_reset_first[7]);
+  tile_reset_alone_axi_first_8: cover property (@(posedge aclk[8]) tile_reset_first[8]);
+  tile_reset_alone_axi_first_9: cover property (@(posedge aclk[9]) tile_reset_first[9]);
+  tile_reset_alone_axi_first_10: cover property (@(posedge aclk[10]) tile_reset_first[10]);
+  tile_reset_alone_axi_first_11: cover property (@(posedge aclk[11]) tile_reset_first[11]);
+  tile_reset_alone_axi_first_12: cover property (@(posedge aclk[12]) tile_reset_first[12]);
+  tile_reset_alone_axi_first_13: cover property (@(posedge aclk[13]) tile_reset_first[13]);
+  tile_reset_alone_axi_first_14: cover property (@(posedge aclk[14]) tile_reset_first[14]);
+  tile_reset_alone_axi_first_15: cover property (@(posedge aclk[15]) tile_reset_first[15]);
 
 endmodule
 

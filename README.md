@@ -142,18 +142,20 @@ gives the worst paths. No layout has been run, so no power figure is claimed.
   cycles. Fences, the worm timeout and closing tails are outside the router
   proofs. The 2x2 mesh has only a bmc of 8 steps (`make formal-mesh`, not in
   CI). The testbench document, section Formal, lists what each proof states.
-- `make coverage` is not in CI yet, because seven cover points of the test
-  plan were never hit in the last `.ci/run`: bank_switch_while_stopped,
-  decision_copy_lost, guard_blocked_before_start, resource_named,
-  fault_log_empty_read and ecc_double_bit stayed at zero although the tests
-  meant to reach them passed, and tile_reset_while_gated belongs to
-  pwr_tile_reset, which failed in that run and passes now. Why the six stay at
-  zero is not yet found. The same run (`make test` instrumented, then
-  `make coverage`) measured 95.0% of lines (802 of 844 points) and 97.2% of
-  branches (1,058 of 1,088) against the specification's 90%, with no
-  exclusions, and 41 of 48 cover points. rtl/common (78.0% of lines) and rtl/ni
-  (89.8%) are below 90% on their own. The top-level testbench counts lines and
-  branches of rtl/top only; every other unit is counted by its own unit test.
+- `make coverage` runs in CI after the instrumented `make test`, and it holds
+  every unit directory of rtl/ to the specification's 90% as well as the whole.
+  Its figures have not been measured on this tree: the last instrumented run
+  that completed (`make test` instrumented, then `make coverage`) predates the
+  fixes and gave 95.0% of lines and 97.2% of branches over rtl/, with rtl/common
+  at 78.0% and rtl/ni at 89.8% of lines, and 41 of 48 cover points. Five of the
+  six points that stayed at zero were switched off by the testbench's own
+  assertion control while a fault was forced; ecc_double_bit had no test until
+  ecc_walk_fatal, which has not run yet. The constant functions of the CRC and
+  SECDED blocks are excluded from the line figures (dv/coverage/exclusions.tsv).
+  No test of rtl/ni has been added, so `make coverage`, and with it CI, is
+  expected to fail on rtl/ni's lines until its unit test reaches more of them.
+  The top-level testbench counts lines and branches of rtl/top only; every
+  other unit is counted by its own unit test.
 - Layout (`make pnr`) does not exist yet.
 - `make synth` has not been rerun since the RAM macro branches gained hold
   registers, the handshake ports were timed and the NI's publish enable took
