@@ -131,20 +131,22 @@ def main():
     def percent(figure):
         return 100.0 * figure[1] / figure[0] if figure[0] else 0.0
 
+    # whole rtl/ and every unit directory on its own against the same figure
+    for unit in sorted(os.listdir("rtl")):
+        if glob.glob(os.path.join("rtl", unit, "*.sv")) and unit not in units:
+            errors.append(f"rtl/{unit}: no line or branch point in the data (did its unit test run and pass?)")
     print(f"coverage of rtl/ from {len(runs)} data files, {len(excluded)} lines excluded")
-    print(f"{'unit':10} {'lines':>22} {'branches':>22}")
-    for unit in sorted(units):
-        line, branch = units[unit]["line"], units[unit]["branch"]
-        low = " below 90%" if percent(line) < TARGET or percent(branch) < TARGET else ""
-        print(f"{unit:10} {percent(line):6.1f}% {line[1]:6}/{line[0]:<6} "
-              f"{percent(branch):6.1f}% {branch[1]:6}/{branch[0]:<6}{low}")
-    line, branch = totals["line"], totals["branch"]
-    print(f"{'total':10} {percent(line):6.1f}% {line[1]:6}/{line[0]:<6} "
-          f"{percent(branch):6.1f}% {branch[1]:6}/{branch[0]:<6}")
-    if percent(line) < TARGET:
-        errors.append(f"line coverage {percent(line):.1f}% is below the specification's {TARGET:.0f}%")
-    if percent(branch) < TARGET:
-        errors.append(f"branch coverage {percent(branch):.1f}% is below the specification's {TARGET:.0f}%")
+    print(f"{'directory':14} {'lines':>8} {'hit':>6} {'points':>6} {'branches':>9} {'hit':>6} {'points':>6}  result")
+    rows = [(f"rtl/{unit}", units[unit]) for unit in sorted(units)] + [("rtl (total)", totals)]
+    for name, figures in rows:
+        line, branch = figures["line"], figures["branch"]
+        low = [kind for kind, figure in (("lines", line), ("branches", branch)) if percent(figure) < TARGET]
+        print(f"{name:14} {percent(line):7.1f}% {line[1]:6} {line[0]:6} {percent(branch):8.1f}% "
+              f"{branch[1]:6} {branch[0]:6}  {'below ' + ' and '.join(low) if low else 'ok'}")
+        for kind, figure in (("line", line), ("branch", branch)):
+            if figure[0] and percent(figure) < TARGET:
+                errors.append(f"{name}: {kind} coverage {percent(figure):.1f}% is below the "
+                              f"specification's {TARGET:.0f}%")
 
     # cover points of the test plan, per run
     with open(COVER_FILE, encoding="utf-8") as source:
