@@ -1,18 +1,34 @@
 [tasks]
+tt
+link
+cut
 bmc
 
 [options]
-timeout 3600
+timeout 1800
+tt: mode prove
+tt: depth 1
+link: mode prove
+link: depth 1
+cut: mode prove
+cut: depth 1
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 40
 
 [engines]
-bmc: abc bmc3
+tt: smtbmc bitwuzla
+link: smtbmc bitwuzla
+cut: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -f rtl/ppn_common.f -f rtl/ppn_router.f dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+tt: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_TT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+link: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_LINK rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+cut: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_CUT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+bmc: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 prep -top ppn_formal_mesh
 
 [files]
 rtl rtl
 dv/formal/ppn_formal_mesh.sv dv/formal/ppn_formal_mesh.sv
+dv/formal/free/ppn_guard_walk.sv dv/formal/free/ppn_guard_walk.sv

@@ -225,22 +225,66 @@ module tb_formal_sim;
     gd_clear  = $urandom_range(199) == 0;
   end
 
-  // 2x2 mesh harness: local senders with credits, worm framing and tt reservations
-  ppn_flit_t [MeshTiles-1:0]            ms_flit;
-  logic      [MeshTiles-1:0][NumVc-1:0] ms_release;
+  // 2x2 mesh harness: guardians with one open window, NIs that keep their credits and the
+  // schedule rule, rare cut-offs
+  localparam int unsigned MeshPeriod = 64;
+  localparam int unsigned MeshSharedEnd = 40;
+  localparam int unsigned MeshOwnStart = 50;
+  localparam int unsigned MeshOwnLast = 55;
+
+  ppn_flit_t    [MeshTiles-1:0]            ms_flit;
+  logic         [MeshTiles-1:0][NumVc-1:0] ms_release;
+  ppn_time_t    [MeshTiles-1:0]            ms_time;
+  logic         [MeshTiles-1:0]            ms_running;
+  logic         [MeshTiles-1:0]            ms_silent;
+  logic         [MeshTiles-1:0]            ms_fence;
+  logic         [MeshTiles-1:0]            ms_clear;
+  ppn_cfg_req_t [MeshTiles-1:0]            ms_cfg;
 
   ppn_formal_mesh u_mesh_harness (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .local_flit_i  (ms_flit),
-      .sink_release_i(ms_release)
+      .ni_flit_i     (ms_flit),
+      .sink_release_i(ms_release),
+      .time_i        (ms_time),
+      .running_i     (ms_running),
+      .mode_i        ('0),
+      .bank_i        ('0),
+      .fail_silent_i (ms_silent),
+      .fence_i       (ms_fence),
+      .clear_i       (ms_clear),
+      .cut_cycles_i  ({MeshTiles{4'd2}}),
+      .cfg_req_i     (ms_cfg)
   );
 
-  // a short route that ends with an eject code; some leave the mesh and are refused
+  always_comb begin
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      ms_time[tile] = '0;
+      ms_time[tile].running = ms_running[tile];
+      ms_time[tile].boundary = cycle % 256 == 0;
+      ms_time[tile].tick = TickW'(cycle % 256);
+      ms_time[tile].cycle = CycleW'(cycle / 256);
+      ms_time[tile].now = TimeW'(cycle);
+    end
+  end
+
+  // mode 0 of bank 0 starts at window 0, which is open from tick 2 to tick 249; a request is
+  // one cycle long and is given 20 cycles to complete
+  task automatic mesh_config(int unsigned tile, logic [2:0] target, logic [11:0] addr,
+                             logic [EntryW-1:0] wdata);
+    @(negedge clk);
+    ms_cfg[tile] = '{valid: 1'b1, write: 1'b1, tile: TileIdW'(tile), target: target, addr: addr,
+                     wdata: wdata};
+    @(negedge clk);
+    ms_cfg[tile] = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // a first direction and turns that end with an eject code after one to three hops
   function automatic logic [RouteW-1:0] mesh_route();
     logic [RouteW-1:0] route;
     int unsigned hops;
-    hops  = $urandom_range(2, 1);
+    hops  = $urandom_range(3, 1);
     route = RouteW'($urandom_range(3));
     for (int hop = 1; hop < hops; hop++) begin
       route[2*hop+:2] = 2'($urandom_range(2));
@@ -249,23 +293,33 @@ module tb_formal_sim;
     return route;
   endfunction
 
-  bit ms_tt_open[MeshTiles];
+  bit          ms_started;
+  bit          ms_tt_open [MeshTiles];
+  int unsigned ms_tt_left [MeshTiles];
+  int unsigned ms_marked;
+  int unsigned ms_tt_ejected;
 
   always @(negedge clk) begin
+    int unsigned phase;
+    int unsigned owner;
+    phase = int'(cycle % MeshPeriod);
+    owner = int'((cycle / MeshPeriod) % MeshTiles);
     for (int tile = 0; tile < MeshTiles; tile++) begin
       int v;
       ms_flit[tile] = FlitIdle;
-      if (ms_tt_open[tile]) begin
+      if (ms_started && ms_tt_open[tile]) begin
         ms_flit[tile].valid = 1'b1;
         ms_flit[tile].cls   = ClassTt;
-        ms_flit[tile].tail  = $urandom_range(2) == 0;
-      end else if ($urandom_range(29) == 0) begin
+        ms_flit[tile].tail  = ms_tt_left[tile] == 1;
+      end else if (ms_started && ((phase < MeshSharedEnd && $urandom_range(7) == 0) ||
+                                  (tile == owner && phase >= MeshOwnStart &&
+                                   phase <= MeshOwnLast))) begin
         ms_flit[tile].valid = 1'b1;
         ms_flit[tile].cls   = ClassTt;
         ms_flit[tile].head  = 1'b1;
-        ms_flit[tile].tail  = $urandom_range(4) == 0;
+        ms_flit[tile].tail  = phase < MeshSharedEnd;
         ms_flit[tile].data[RouteW-1:0] = mesh_route();
-      end else if ($urandom_range(2) != 0) begin
+      end else if (ms_started && $urandom_range(2) != 0) begin
         v = $urandom_range(NumVc - 1);
         if (u_mesh_harness.send_credit_q[tile][v] != '0) begin
           ms_flit[tile].valid = 1'b1;
@@ -278,26 +332,64 @@ module tb_formal_sim;
           end
         end
       end
+      ms_flit[tile].data[DataW-1] = u_mesh_harness.cut_off[tile];
       for (int c = 0; c < NumVc; c++) begin
         ms_release[tile][c] = u_mesh_harness.sink_held_q[tile][c] != '0 && $urandom_range(2) != 0;
       end
+      ms_silent[tile] = ((cycle + 500 * tile) % 3000) >= 2900;
+      ms_fence[tile]  = $urandom_range(1999) == 0;
+      ms_clear[tile]  = $urandom_range(299) == 0;
     end
 
-    // a tt head that meets a claimed output waits, in tile order as the harness checks it
+    // a tt head whose route leaves the mesh or meets a claimed output waits, in tile order as
+    // the harness checks it
     for (int tile = 0; tile < MeshTiles; tile++) begin
       #1;
       if (ms_flit[tile].valid && ms_flit[tile].cls == ClassTt && ms_flit[tile].head &&
-          !u_mesh_harness.tt_head_ok[tile]) begin
+          !(u_mesh_harness.ni_path[tile].legal && u_mesh_harness.ni_free[tile])) begin
         ms_flit[tile] = FlitIdle;
+        ms_flit[tile].data[DataW-1] = u_mesh_harness.cut_off[tile];
       end
     end
   end
 
   always @(posedge clk) begin
     for (int tile = 0; tile < MeshTiles; tile++) begin
-      ms_tt_open[tile] = rst_n && ms_flit[tile].valid && ms_flit[tile].cls == ClassTt &&
-          !ms_flit[tile].tail;
+      if (rst_n && ms_flit[tile].valid && ms_flit[tile].cls == ClassTt) begin
+        if (ms_flit[tile].head) begin
+          ms_tt_left[tile] = $urandom_range(8, 2) - 1;
+        end else begin
+          ms_tt_left[tile]--;
+        end
+        ms_tt_open[tile] = !ms_flit[tile].tail;
+      end
+      if (rst_n && ms_flit[tile].valid && ms_flit[tile].data[DataW-1]) begin
+        ms_marked++;
+      end
+      if (rst_n && u_mesh_harness.out_flit[tile][PortLocal].valid &&
+          u_mesh_harness.out_flit[tile][PortLocal].cls == ClassTt) begin
+        ms_tt_ejected++;
+      end
     end
+  end
+
+  initial begin
+    ms_started = 1'b0;
+    ms_marked = 0;
+    ms_tt_ejected = 0;
+    ms_running = '0;
+    ms_cfg = '0;
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      ms_tt_open[tile] = 1'b0;
+      ms_tt_left[tile] = 0;
+    end
+    wait (rst_n);
+    for (int tile = 0; tile < MeshTiles; tile++) begin
+      mesh_config(tile, CfgGuardRoot, 12'h000, '0);
+      mesh_config(tile, CfgWindow, 12'h000, EntryW'({1'b1, 11'd248, 20'd2}));
+    end
+    ms_running = '1;
+    ms_started = 1'b1;
   end
 
   // traffic seen, so that no property holds only for want of stimulus
@@ -308,6 +400,7 @@ module tb_formal_sim;
   int unsigned gd_closing_tails;
   int unsigned ms_be_flits;
   int unsigned ms_tt_heads;
+  int unsigned ms_cut_offs;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -332,12 +425,15 @@ module tb_formal_sim;
       end
       for (int tile = 0; tile < MeshTiles; tile++) begin
         for (int v = 0; v < NumVc; v++) begin
-          if (u_mesh_harness.sink_arrive[tile][v]) begin
+          if (u_mesh_harness.sink_stage_q[tile][v]) begin
             ms_be_flits++;
           end
         end
         if (ms_flit[tile].valid && ms_flit[tile].cls == ClassTt && ms_flit[tile].head) begin
           ms_tt_heads++;
+        end
+        if (u_mesh_harness.cut_off[tile] && !u_mesh_harness.cut_last_q[tile]) begin
+          ms_cut_offs++;
         end
       end
     end
@@ -351,13 +447,11 @@ module tb_formal_sim;
     gd_closing_tails = 0;
     ms_be_flits = 0;
     ms_tt_heads = 0;
+    ms_cut_offs = 0;
     rt_load = 60;
     gd_running = 1'b1;
     gd_mode = '0;
     gd_bank = 1'b0;
-    for (int tile = 0; tile < MeshTiles; tile++) begin
-      ms_tt_open[tile] = 1'b0;
-    end
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -367,13 +461,19 @@ module tb_formal_sim;
              rt_tt_flits, rt_max_wait);
     $display("guardian harness: %0d cut-offs, %0d closing tails while silenced", gd_cut_offs,
              gd_closing_tails);
-    $display("mesh harness: %0d be flits ejected, %0d tt heads", ms_be_flits, ms_tt_heads);
+    $display("mesh harness: %0d be flits ejected, %0d tt heads sent, %0d tt flits ejected",
+             ms_be_flits, ms_tt_heads, ms_tt_ejected);
+    $display("mesh harness: %0d cut-offs, %0d flits presented while cut off", ms_cut_offs,
+             ms_marked);
     if (rt_worms < 1000) fail("router harness completed too few worms");
     if (rt_tt_flits < 100) fail("router harness forwarded too few tt flits");
     if (gd_cut_offs < 5) fail("guardian harness saw too few cut-offs");
     if (gd_closing_tails < 5) fail("guardian harness saw too few closing tails");
     if (ms_be_flits < 1000) fail("mesh harness ejected too few be flits");
     if (ms_tt_heads < 100) fail("mesh harness sent too few tt heads");
+    if (ms_tt_ejected < 100) fail("mesh harness ejected too few tt flits");
+    if (ms_cut_offs < 5) fail("mesh harness saw too few cut-offs");
+    if (ms_marked < 100) fail("mesh harness presented too few flits while cut off");
     if (failures != 0) begin
       $fatal(1, "tb_formal_sim failed");
     end
