@@ -555,19 +555,21 @@ Formal
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, two at a time,
 and prints one line per proof with its name, task and depth, or
 ``unbounded`` for a full proof. A proof that fails, stays undecided or passes
-its time limit (600 s in each sby file) prints ``FAIL``, as does a missing
+its time limit (given in each sby file) prints ``FAIL``, as does a missing
 ``sby``, and the target then fails.
 
-Each harness drives one block through free inputs, constrains them by
-assumptions and checks the block with immediate assertions, the form that
-Yosys reads. The same assumptions and checks are also written as concurrent
-SVA. The unit test ``tb_formal_sim`` runs the three harnesses side by side in
+Each harness drives its blocks through free inputs, constrains them by
+assumptions and checks them with immediate assertions, the form that Yosys
+reads. The same assumptions and checks are also written as concurrent SVA.
+The unit test ``tb_formal_sim`` runs the three harnesses side by side in
 Verilator for 40,000 cycles with random legal stimulus. There an assumption is
 checked like an assertion, so stimulus that leaves the proof's environment
 fails the test. The test also fails if the router harness completes fewer
 than 1,000 worms or forwards fewer than 100 TT flits, if the guardian harness
 sees fewer than five cut-offs or closing tails, or if the mesh harness ejects
-fewer than 1,000 BE flits or sends fewer than 100 TT heads.
+fewer than 1,000 BE flits or 100 TT flits, sends fewer than 100 TT heads, sees
+fewer than five cut-offs or presents fewer than 100 flits while a tile is cut
+off.
 
 =================  ================  =========  ===========================================
 proof              engine            depth      size
@@ -576,14 +578,14 @@ proof              engine            depth      size
                                                 window RAM
 ``guard prove``    abc pdr           unbounded  as above, RAM read data free every cycle
 ``router link``    smtbmc, yices     unbounded  one router, 4-flit VCs, 1-induction
-``router worm``    smtbmc, yices     unbounded  one router, 2-flit VCs, 1-induction
+``router worm``    smtbmc, bitwuzla  unbounded  one router, 4-flit VCs, 1-induction
 ``router wait``    abc bmc3          16         one router, 2-flit VCs
 ``router bmc``     abc bmc3          8          one router, 4-flit VCs
-``mesh bmc``       abc bmc3          8          2x2 mesh of routers, 4-flit VCs
+``mesh tt``        smtbmc, bitwuzla  unbounded  2x2 mesh with guardians, free window walk,
+                                                4-flit VCs, 1-induction
+``mesh link``      smtbmc, bitwuzla  unbounded  as above
+``mesh cut``       abc pdr           unbounded  as above
 =================  ================  =========  ===========================================
-
-``mesh bmc`` takes several minutes and runs only under ``make formal-mesh``,
-which CI does not run.
 
 Guardian
 ~~~~~~~~
@@ -634,32 +636,83 @@ sequence order and from the input of its head. No flit is poisoned and no
 route error is raised, so no flit of a worm is lost, duplicated or reordered.
 The proof carries the link checks and a chain invariant: each worm in flight
 forms one chain from its sender through the input stage, the buffer and the
-output register to the output monitor.
+output register to the output monitor. Yices did not finish this induction at
+4-flit VCs within five minutes, and bitwuzla proves it.
 
 ``router wait`` states progress: a VC that holds its route, has a flit and has
 downstream credit is switched before it has waited 10 consecutive cycles
-(``NumPorts * NumVc``) in which no TT flit uses the crossbar. ``router bmc`` checks the link, worm and progress
-properties together at the shipped VC depth.
+(``NumPorts * NumVc``) in which no TT flit uses the crossbar. ``router bmc``
+checks the link, worm and progress properties together at the shipped VC
+depth.
 
-The proofs leave out fences, the worm timeout, a head that closes an open worm
-and the poisoned tails these make, TT collisions and TT timing (TT traffic is
-present, but only its effect on BE flits is checked), and data bits other than
-the marks. Progress is bounded only, because an unbounded pdr run did not
-converge within seven minutes, and a head that waits for a VC owned by another
-worm has no bound, since that worm waits on its own sender and sink. The
-unbounded worm proof covers 2-flit VCs only, because the same induction at 4
-flits did not finish within five minutes. The proofs need a power-of-two VC
-depth. They make no assumption about the power-up contents of the buffers,
-which have no reset.
+The router proofs leave out fences, the worm timeout, a head that closes an
+open worm and the poisoned tails these make, TT collisions and TT timing
+(covered by the mesh proofs), and data bits other than the marks. Progress is
+bounded only, because an unbounded pdr run did not converge within seven
+minutes, and a head that waits for a VC owned by another worm has no bound,
+since that worm waits on its own sender and sink. The proofs need a
+power-of-two VC depth. They make no assumption about the power-up contents of
+the buffers, which have no reset.
 
 Mesh
 ~~~~
 
-The 2x2 mesh harness has a local sender at every tile, which keeps its credits
-and worm framing and sends a TT head only on outputs that no TT packet in
-flight has claimed. It states that no TT collision and no BE drop occurs and
-that every credit counter stays in range. No unbounded mesh proof exists.
+The mesh harness is a 2x2 mesh of ``ppn_router`` with ``PpnFormalCfg``
+(4-flit VCs), wired and credited as in ``ppn_top``, with the guardian of each
+tile in front of its local input as in ``ppn_tile``. Fences between routers
+are tied off. In the proofs the guardian's window walk is replaced by free
+outputs (``dv/formal/free``), so every window decision, uncorrectable window
+and config response is covered, and the guardian's fence, clear, fail-silent,
+time and mode inputs are free. Each local output feeds a sink like the one of
+the router harness. The NI in front of each guardian follows these rules:
 
+- A BE flit is sent only with a credit, and a worm starts with a head exactly
+  when its VC has no open worm. BE routes and data are free.
+- No flit is poisoned. Bit 63 of every flit is set exactly while the
+  guardian has the tile cut off.
+- TT packets are contiguous and use VC 0. A head carries a route of one to
+  three hops that stays in the mesh and ends with the eject code, with zeros
+  above it, and the other data bits below bit 63 are zero.
+- The schedule rule of the C model (source rule 7): a TT flit that the NI
+  presents on cycle ``c`` leaves router ``k`` of its path on cycle ``c + 2k +
+  3``, through the port of the next hop or the local port at the last router,
+  and no two TT flits may be placed on one router output in one cycle. The
+  harness keeps every TT flit of the last nine cycles with its route and
+  accepts a new one only if its outputs and cycles are free.
+
+``mesh tt`` states that no router raises its collision flag, that no two TT
+flits enter one router in one cycle for the same output (by the harness's own
+turn table), and that every TT flit that enters a router through any port
+leaves it exactly two cycles later on the output its route names, unchanged
+apart from the route shift of a head, whatever the BE traffic and guardian
+decisions. The helper invariants follow every TT flit from the local link
+through each stage and output register: each of them, and the TT packet state
+of every input and of every guardian, agrees with the flits the harness has
+kept, and no two kept flits claim one output in one cycle.
+
+``mesh link`` states, for every link and VC of the mesh, the local links
+through the guardians and the local sinks, that no BE flit is dropped or
+reaches a full VC, that every credit counter stays within 0 and ``vc_depth``,
+and that the credits, the flits in transit and in the buffers, and the
+credits on their way back add up to ``vc_depth``. On the local link this sum
+takes in the guardian's output register and the credits it owes for blocked
+flits. The router proof's helper invariants are carried to every router and
+link, together with one that keeps every output at the mesh edge idle and full
+of credit.
+
+``mesh cut`` states that no flit that the NI presented while its tile was cut
+off ever reaches a router output or is held in a router, and that in the cycle
+after a cut-off the guardian sends nothing but a poisoned closing tail with a
+zero data word.
+
+The mesh proofs run under ``make formal-mesh``, which CI does not run,
+because none of them is decided on this tree. ``mesh tt`` passes its base case
+and fails its induction step on the TT stage and output register invariant,
+so a helper invariant is still missing. ``mesh link`` and ``mesh cut`` were
+stopped after 30 minutes without a result on a heavily loaded machine. No
+bounded mesh proof has been run, so the 2x2 mesh proofs are not yet
+delivered. ``tb_formal_sim`` checks every mesh assumption and property as
+concurrent SVA.
 Coverage
 --------
 

@@ -4,7 +4,7 @@ FORMAL_JOBS ?= 2
 
 # proof name and sby task, with the depth of each bmc task in its sby file
 FORMAL_RUNS := guard:bmc guard:prove router:link router:worm router:wait router:bmc
-FORMAL_LONG_RUNS := mesh:bmc
+FORMAL_MESH_RUNS := mesh:tt mesh:link mesh:cut
 
 .PHONY: formal formal-mesh
 
@@ -12,4 +12,4 @@ formal:
 	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_RUNS)
 
 formal-mesh:
-	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal 1 $(FORMAL_LONG_RUNS)
+	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_MESH_RUNS)

@@ -2,30 +2,24 @@
 tt
 link
 cut
-bmc
 
 [options]
-timeout 1800
+timeout 2400
 tt: mode prove
 tt: depth 1
 link: mode prove
 link: depth 1
 cut: mode prove
-cut: depth 1
-bmc: mode bmc
-bmc: depth 40
 
 [engines]
 tt: smtbmc bitwuzla
 link: smtbmc bitwuzla
-cut: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
+cut: abc pdr
 
 [script]
 tt: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_TT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 link: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_LINK rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 cut: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_CUT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
-bmc: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 prep -top ppn_formal_mesh
 
 [files]

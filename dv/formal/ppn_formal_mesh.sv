@@ -411,8 +411,8 @@ module ppn_formal_mesh
   end
 
   // the router outputs each history flit uses, one bit per router and port for each cycle from
-  // now; an output claimed twice in one cycle clears claims_apart
-  localparam int unsigned Dists = 2 * TtHops + 4;
+  // the last one; an output claimed twice in one cycle clears claims_apart
+  localparam int unsigned Dists = 2 * TtHops + 5;
   localparam int unsigned Slots = NumTiles * NumPorts;
 
   function automatic logic [Slots-1:0] slot_bit(logic [TileW-1:0] router, logic [PortSelW-1:0] port);
@@ -439,8 +439,8 @@ module ppn_formal_mesh
       for (int age = 0; age < Ages; age++) begin
         step = '0;
         for (int k = 0; k <= TtHops; k++) begin
-          if (2 * k + 2 >= age && hist[tile][age].valid && path[tile][age].used[k]) begin
-            step[2*k+2-age] = slot_bit(path[tile][age].router[k], path[tile][age].out_port[k]);
+          if (2 * k + 3 >= age && hist[tile][age].valid && path[tile][age].used[k]) begin
+            step[2*k+3-age] = slot_bit(path[tile][age].router[k], path[tile][age].out_port[k]);
           end
         end
         claims_apart &= (claimed & step) == '0;
@@ -454,7 +454,7 @@ module ppn_formal_mesh
       step = '0;
       for (int k = 0; k <= TtHops; k++) begin
         if (ni_tt[tile] && ni_path[tile].used[k]) begin
-          step[2*k+3] = slot_bit(ni_path[tile].router[k], ni_path[tile].out_port[k]);
+          step[2*k+4] = slot_bit(ni_path[tile].router[k], ni_path[tile].out_port[k]);
         end
       end
       ni_free[tile] = (taken & step) == '0;
@@ -664,7 +664,7 @@ module ppn_formal_mesh
         edge_port = o != int'(PortLocal) && peer == NumTiles;
         ok_edge[r][o] = 1'b1;
         if (edge_port) begin
-          ok_edge[r][o] = !out_flit[r][o].valid && !stage_flit[r][o].valid;
+          ok_edge[r][o] = !stage_flit[r][o].valid;
         end
         for (int v = 0; v < NumVc; v++) begin
           logic [SumW-1:0]   sum;
@@ -704,7 +704,8 @@ module ppn_formal_mesh
               SumW'(out_credit_q[r][o][v]);
           ok_sum[r][o][v] = sum == SumW'(Depth);
           if (edge_port) begin
-            ok_edge[r][o] &= out_count[r][o][v] == FullCount && !out_busy[r][o][v] &&
+            ok_edge[r][o] &= !be_on(out_flit[r][o], v) && out_count[r][o][v] == FullCount &&
+                !out_busy[r][o][v] &&
                 !out_credit_q[r][o][v] && in_count[r][o][v] == '0 &&
                 !route_valid[r][o][v] && !worm_open[r][o][v] && !close_tail[r][o][v] &&
                 !in_credit[r][o].credit[v];
@@ -809,8 +810,8 @@ module ppn_formal_mesh
     end
   end
 
-  // tt proves the tt properties, link the credit properties, cut the cut-off property, and bmc
-  // checks every property
+  // tt proves the tt properties, link the credit properties and cut the cut-off property, and
+  // without a define every check is asserted
   always_comb begin
     if (rst_ni && started_q) begin
       for (int r = 0; r < NumTiles; r++) begin
