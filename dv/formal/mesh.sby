@@ -1,18 +1,28 @@
 [tasks]
-bmc
+tt
+link
+cut
 
 [options]
-timeout 3600
-bmc: mode bmc
-bmc: depth 8
+timeout 2400
+tt: mode prove
+tt: depth 1
+link: mode prove
+link: depth 1
+cut: mode prove
 
 [engines]
-bmc: abc bmc3
+tt: smtbmc bitwuzla
+link: smtbmc bitwuzla
+cut: abc pdr
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -f rtl/ppn_common.f -f rtl/ppn_router.f dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+tt: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_TT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+link: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_LINK rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
+cut: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_CUT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 prep -top ppn_formal_mesh
 
 [files]
 rtl rtl
 dv/formal/ppn_formal_mesh.sv dv/formal/ppn_formal_mesh.sv
+dv/formal/free/ppn_guard_walk.sv dv/formal/free/ppn_guard_walk.sv
