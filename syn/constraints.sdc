@@ -7,62 +7,111 @@ set io_share 0.3
 set io_max [expr {$clk_period * $io_share}]
 set io_min 0
 
-# clocks
-create_clock -name clk_noc -period $clk_period [get_ports clk_noc]
+if {[llength [get_ports -quiet clk_noc]] > 0} {
+  # clocks
+  create_clock -name clk_noc -period $clk_period [get_ports clk_noc]
 
-set num_tiles [llength [get_ports {aclk[*]}]]
-set tile_groups {}
-for {set tile 0} {$tile < $num_tiles} {incr tile} {
-  create_clock -name aclk_$tile -period $clk_period [get_ports "aclk\[$tile\]"]
-  lappend tile_groups -group aclk_$tile
-}
-
-# every crossing between clk_noc and a tile clock goes through ppn_afifo or ppn_sync,
-# and the tile clocks never meet each other
-set_clock_groups -asynchronous -name clock_domains -group clk_noc {*}$tile_groups
-
-# port bits of one tile in a port array
-proc tile_bits {name tile num_tiles} {
-  set width [expr {[llength [get_ports "$name\[*\]"]] / $num_tiles}]
-  set bits {}
-  for {set bit [expr {$tile * $width}]} {$bit < ($tile + 1) * $width} {incr bit} {
-    lappend bits [get_ports "$name\[$bit\]"]
+  set num_tiles [llength [get_ports {aclk[*]}]]
+  set tile_groups {}
+  for {set tile 0} {$tile < $num_tiles} {incr tile} {
+    create_clock -name aclk_$tile -period $clk_period [get_ports "aclk\[$tile\]"]
+    lappend tile_groups -group aclk_$tile
   }
-  return $bits
+
+  # every crossing between clk_noc and a tile clock goes through ppn_afifo or ppn_sync,
+  # and the tile clocks never meet each other
+  set_clock_groups -asynchronous -name clock_domains -group clk_noc {*}$tile_groups
+
+  # port bits of one tile in a port array
+  proc tile_bits {name tile num_tiles} {
+    set width [expr {[llength [get_ports "$name\[*\]"]] / $num_tiles}]
+    set bits {}
+    for {set bit [expr {$tile * $width}]} {$bit < ($tile + 1) * $width} {incr bit} {
+      lappend bits [get_ports "$name\[$bit\]"]
+    }
+    return $bits
+  }
+
+  # NoC side ports
+  set noc_inputs [get_ports {rst_noc_n apb_req*}]
+  set noc_outputs [get_ports {apb_rsp* irq_noc}]
+  set_input_delay -max $io_max -clock clk_noc $noc_inputs
+  set_input_delay -min $io_min -clock clk_noc $noc_inputs
+  set_output_delay -max $io_max -clock clk_noc $noc_outputs
+  set_output_delay -min $io_min -clock clk_noc $noc_outputs
+
+  # tile ports
+  for {set tile 0} {$tile < $num_tiles} {incr tile} {
+    set inputs [concat [get_ports "aresetn\[$tile\]"] [tile_bits axi_req $tile $num_tiles]]
+    set outputs [concat [get_ports "irq_tile\[$tile\]"] [tile_bits axi_rsp $tile $num_tiles]]
+    set_input_delay -max $io_max -clock aclk_$tile $inputs
+    set_input_delay -min $io_min -clock aclk_$tile $inputs
+    set_output_delay -max $io_max -clock aclk_$tile $outputs
+    set_output_delay -min $io_min -clock aclk_$tile $outputs
+  }
+
+  # Q-channel and performance handshake
+  set handshake_inputs [get_ports {qacceptn* qdeny* qactive* perf_ack*}]
+  set handshake_outputs [get_ports {qreqn* perf_req* perf_level*}]
+  set_input_delay -max $io_max -clock clk_noc $handshake_inputs
+  set_input_delay -min $io_min -clock clk_noc $handshake_inputs
+  set_output_delay -max $io_max -clock clk_noc $handshake_outputs
+  set_output_delay -min $io_min -clock clk_noc $handshake_outputs
+} else {
+  # A unit laid out on its own has clk_i for clk_noc, and ppn_ni adds aclk_i for its tile
+  # clock. Its ports take the same budgets as the block's ports, against the clock of
+  # the domain that drives or samples them.
+  proc port_names {ports} {
+    set names {}
+    foreach port $ports {
+      lappend names [get_full_name $port]
+    }
+    return $names
+  }
+
+  create_clock -name clk_noc -period $clk_period [get_ports clk_i]
+  set tile_inputs {}
+  set tile_outputs {}
+  if {[llength [get_ports -quiet aclk_i]] > 0} {
+    create_clock -name aclk -period $clk_period [get_ports aclk_i]
+    set_clock_groups -asynchronous -name clock_domains -group clk_noc -group aclk
+    set tile_inputs [get_ports {aresetn_i axi_req_i*}]
+    set tile_outputs [get_ports {axi_rsp_o* irq_o}]
+    set_input_delay -max $io_max -clock aclk $tile_inputs
+    set_input_delay -min $io_min -clock aclk $tile_inputs
+    set_output_delay -max $io_max -clock aclk $tile_outputs
+    set_output_delay -min $io_min -clock aclk $tile_outputs
+  }
+
+  set tile_names [port_names [concat $tile_inputs $tile_outputs]]
+  set noc_inputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[lsearch -exact $tile_names [get_full_name $port]] < 0} {
+      lappend noc_inputs $port
+    }
+  }
+  set noc_outputs {}
+  foreach port [all_outputs] {
+    if {[lsearch -exact $tile_names [get_full_name $port]] < 0} {
+      lappend noc_outputs $port
+    }
+  }
+  set_input_delay -max $io_max -clock clk_noc $noc_inputs
+  set_input_delay -min $io_min -clock clk_noc $noc_inputs
+  set_output_delay -max $io_max -clock clk_noc $noc_outputs
+  set_output_delay -min $io_min -clock clk_noc $noc_outputs
 }
-
-# NoC side ports
-set noc_inputs [get_ports {rst_noc_n apb_req*}]
-set noc_outputs [get_ports {apb_rsp* irq_noc}]
-set_input_delay -max $io_max -clock clk_noc $noc_inputs
-set_input_delay -min $io_min -clock clk_noc $noc_inputs
-set_output_delay -max $io_max -clock clk_noc $noc_outputs
-set_output_delay -min $io_min -clock clk_noc $noc_outputs
-
-# tile ports
-for {set tile 0} {$tile < $num_tiles} {incr tile} {
-  set inputs [concat [get_ports "aresetn\[$tile\]"] [tile_bits axi_req $tile $num_tiles]]
-  set outputs [concat [get_ports "irq_tile\[$tile\]"] [tile_bits axi_rsp $tile $num_tiles]]
-  set_input_delay -max $io_max -clock aclk_$tile $inputs
-  set_input_delay -min $io_min -clock aclk_$tile $inputs
-  set_output_delay -max $io_max -clock aclk_$tile $outputs
-  set_output_delay -min $io_min -clock aclk_$tile $outputs
-}
-
-# Q-channel and performance handshake
-set handshake_inputs [get_ports {qacceptn* qdeny* qactive* perf_ack*}]
-set handshake_outputs [get_ports {qreqn* perf_req* perf_level*}]
-set_input_delay -max $io_max -clock clk_noc $handshake_inputs
-set_input_delay -min $io_min -clock clk_noc $handshake_inputs
-set_output_delay -max $io_max -clock clk_noc $handshake_outputs
-set_output_delay -min $io_min -clock clk_noc $handshake_outputs
 
 # The handshakes are asynchronous to clk_noc, and the two-flop synchronizers on either
 # side resolve their values. They are still timed with the clk_noc delays above, which
 # bounds the wire into the first synchronizer stage and out of the last NoC register so
 # that neither eats the settle time. Hold is not checked on these ports.
-set_false_path -hold -from $handshake_inputs
-set_false_path -hold -to $handshake_outputs
+set handshake_inputs [get_ports -quiet {qacceptn* qdeny* qactive* perf_ack*}]
+set handshake_outputs [get_ports -quiet {qreqn* perf_req* perf_level*}]
+if {[llength $handshake_inputs] > 0} {
+  set_false_path -hold -from $handshake_inputs
+  set_false_path -hold -to $handshake_outputs
+}
 
 # drive and load as the synthesis mapping assumes
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

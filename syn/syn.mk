@@ -7,3 +7,24 @@ synth:
 # the RAM wrappers' macro branches in simulation, against their behavioural models
 synth-macros:
 	@JOBS=$(JOBS) bash syn/macro_check/run.sh $(BUILD)/syn_macros
+
+.PHONY: pnr pnr-summary netlist-check
+UNIT ?=
+PNR_TARGET ?= finish
+
+# one unit through the OpenROAD flow for ASAP7; PNR_TARGET=synth stops after Yosys
+pnr:
+	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=ppn_router"; exit 1; }
+	@bash syn/pnr.sh $(UNIT) $(BUILD)/pnr $(PNR_TARGET)
+
+# one line per unit from the reports of earlier make pnr runs
+PNR_UNITS ?= ppn_router ppn_ni ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_agent ppn_pwr \
+	ppn_diag ppn_recover ppn_agree_mgr ppn_regs
+pnr-summary:
+	@python3 syn/pnr_summary.py --work $(BUILD)/pnr $(PNR_UNITS)
+
+# reset check in Icarus of each unit's netlist from make pnr, the layout's where it exists
+netlist-check:
+	@test -n "$$FLOW_HOME" || { echo "FAIL netlist-check: FLOW_HOME is not set"; exit 1; }
+	@python3 syn/netlist_check/check.py --work $(BUILD)/pnr --out $(BUILD)/netlist_check \
+		--flow $$FLOW_HOME $(if $(UNIT),$(UNIT),$(PNR_UNITS))
