@@ -1,11 +1,13 @@
-Synthesis and timing
-====================
+Synthesis, layout and netlist checks
+====================================
 
 ``make synth`` synthesizes the full-size ``ppn_top`` in its default
 configuration for the ASAP7 platform of the OpenROAD flow and times the
 netlist with OpenSTA at the slow corner. It is the pre-placement check of the
-clock target. Layout (``make pnr``) starts from the same configuration and
-SDC.
+clock target. ``make pnr`` takes one unit of the block through the whole
+flow, from synthesis to a routed and extracted layout timed at the slow and
+fast corners, with the same SDC. ``make netlist-check`` simulates the unit
+netlists in Icarus from an undefined state through reset.
 
 Running
 -------
@@ -193,6 +195,24 @@ Clocks are ideal before placement, and no wire load or parasitics are
 applied, since the ASAP7 libraries carry no wire-load model and the flow uses
 none before placement. Only setup is checked.
 
+A unit laid out on its own by ``make pnr`` has no ``clk_noc`` port, and the
+SDC then names ``clk_i`` as ``clk_noc``. ``ppn_ni`` also has ``aclk_i``, which
+is the tile clock ``aclk``, and its AXI side (``aresetn_i``, ``axi_req_i``,
+``axi_rsp_o`` and ``irq_o``) is timed against ``aclk``. Every other port of a
+unit, ``rst_ni`` included, is timed against ``clk_noc``. The budgets are the
+block's: a maximum delay of 900 ps and a minimum delay of 0 ps on every input
+and output. Inside a tile these ports face other units, so the budget is an
+assumption about the neighbour rather than the tile's real timing. A port that
+is registered on both sides needs less than 900 ps of wire, and a path that
+passes through two units without a register is only checked whole by
+``make synth``. The exceptions are the same as for the block:
+``clk_noc`` and ``aclk`` are asynchronous in ``ppn_ni``, and the hold checks
+are removed on the handshake ports of ``ppn_pwr`` (``qacceptn_i``,
+``qdeny_i``, ``qactive_i``, ``perf_ack_i``, ``qreqn_o``, ``perf_req_o`` and
+``perf_level_o``) for the reason given in the table above. Reset is timed in
+layout, with recovery and removal checks on.
+
+
 Results
 -------
 
@@ -274,6 +294,149 @@ the command issued one cycle earlier so that the injection tick is
 unchanged, cuts it in half. So would a TX buffer grant to the executor that
 does not depend on the injector's request in the same cycle.
 
+Layout
+------
+
+``make pnr UNIT=<module>`` runs the OpenROAD flow on one unit, from Yosys to
+the final report, with ``syn/pnr_config.mk`` as the design configuration and
+``syn/constraints.sdc`` as the SDC. The unit is named by the make variable,
+and its sources are ``rtl/ppn_common.f`` and the file list that holds the
+unit's source file, so a submodule can be laid out as well. The run prints
+one line of results and fails when the unit does not pass.
+
+::
+
+   make pnr UNIT=ppn_router BUILD=/tmp/run   # flow in /tmp/run/pnr
+   make pnr UNIT=ppn_mon PNR_TARGET=synth    # Yosys only, for the cell count
+   make pnr-summary                          # one line per unit already run
+   make pnr-summary PNR_UNITS="ppn_time ppn_pwr"
+
+Each unit takes from a few minutes to over an hour and several gigabytes of
+memory, so ``make pnr`` is not part of the per-landing CI. The flow runs on
+two threads unless ``NUM_CORES`` is set. The script sets ``TMPDIR`` to
+``/tmp`` because ABC hangs under a long ``TMPDIR`` when ``TERM`` is unset.
+
+The configuration differs from the one of ``make synth`` in a few settings.
+Synthesis is flat and maps to the RVT cells of the slow corner, and every
+later step reads the RVT libraries of both corners (``CORNERS = WC BC``): the
+slow corner at 0.63 V and 100 C and the fast corner at 0.77 V and 25 C. The
+fake macros' Liberty files, which have one corner, are added to both. The RAM
+wrappers take the macro branches (``PPN_ASAP7_MACROS``), the macros are placed
+by the flow with a halo of 2 um, and their GDS is allowed to be empty. The
+placement density is 0.60, and the die is sized by one of three rules:
+
+- A unit whose port bits need more edge than its cell area gives has a
+  square die with about 0.4 um of edge per port bit. A denser edge leaves the
+  detailed router too little room near the pins (``ppn_time``, 502 port bits
+  on a 25 um die, took over 15 minutes in its first router iteration).
+- The schedule and guard RAMs (``fakeram7_2048x39``) are 166.6 um tall, so
+  ``ppn_guard`` has a die of 90 x 200 um and ``ppn_sched`` one of
+  110 x 200 um.
+- Every other unit has a core sized for 40% utilization.
+
+=====================  =========  ===============
+unit                   port bits  die (um)
+=====================  =========  ===============
+``ppn_time``           502        56 x 56
+``ppn_agree_agent``    1,207      124 x 124
+``ppn_agree_mgr``      1,260      130 x 130
+``ppn_recover``        929        96 x 96
+``ppn_mon``            1,385      142 x 142
+``ppn_guard``          459        90 x 200
+``ppn_sched``          772        110 x 200
+=====================  =========  ===============
+
+A unit passes when all of the following hold in the flow's reports:
+
+- every signal net with two or more pins has routing (``unrouted 0``),
+- the detailed router reports no DRC violation,
+- the worst setup slack and the worst hold slack are at least 0 ps at WC and
+  at BC, measured in the final report after extraction with propagated
+  clocks.
+
+The flow reports its worst slack over both corners, so
+``syn/pnr_final.tcl`` runs after the final report and writes the worst setup
+and hold path of each corner and the number of unrouted nets to
+``6_ppn_layout.rpt``. ``syn/pnr_summary.py`` reads that report, the router's
+DRC count and the final cell count and area. A report or a figure that is
+missing fails the unit. A failing path is printed with its start and end
+points. The clock and port budgets are the specification's and are never
+changed to make a unit pass. A path that fails is fixed in the RTL.
+
+A unit over about 40,000 cells is laid out at its submodules, with
+``UNIT`` naming each.
+
+=============================================================  =============================================
+file under ``$(BUILD)/pnr``                                    contents
+=============================================================  =============================================
+``<unit>.log``                                                 output of the flow
+``logs/asap7/<unit>/base/``                                    logs and metrics (JSON) of every step
+``reports/asap7/<unit>/base/synth_stat.txt``                   Yosys cell statistics
+``reports/asap7/<unit>/base/6_ppn_layout.rpt``                 slack per corner, unrouted nets
+``reports/asap7/<unit>/base/5_route_drc.rpt``                  router DRC violations
+``reports/asap7/<unit>/base/6_finish.rpt``                     the flow's final timing report
+``results/asap7/<unit>/base/6_final.v``, ``6_final.gds``       layout netlist and GDS
+=============================================================  =============================================
+
+Netlist checks
+--------------
+
+``make netlist-check`` simulates the netlist of each unit in Icarus with the
+platform's Verilog models of the RVT cells (``empty.v`` for the physical
+cells). It takes the layout netlist ``6_final.v`` of a unit that has one, and
+otherwise the synthesis netlist, and prints which. ``UNIT`` selects one unit.
+Every flip-flop and memory word starts at X, as the cell models leave them.
+
+The testbench is generated from the netlist's ports. Every input other than
+the clocks is held at 0, and the resets are held low for 10 cycles of
+``clk_i``. ``aclk_i`` of ``ppn_ni`` runs at a different period. After the
+release, the control outputs listed in ``syn/netlist_check/controls.txt`` are
+checked at every falling edge of ``clk_i`` for 64 cycles, and a bit that is X
+or Z in any of them fails the unit. A struct port is checked at its control
+fields (a valid, ready, acknowledge or error bit), and the positions of the
+fields are printed by a Verilator build of ``ppn_pkg`` and ``ppn_diag_pkg``,
+not written by hand. A port of a unit with several copies of a struct is
+checked in every copy.
+
+=====================  ==================================================================
+unit                   control outputs checked
+=====================  ==================================================================
+``ppn_router``         ``in_credit_o``, ``out_flit_o.valid``, ``collision_o``,
+                       ``be_drops_o``, ``route_error_o``
+``ppn_ni``             AXI ``aw_ready``, ``w_ready``, ``b_valid``, ``ar_ready``,
+                       ``r_valid``, ``irq_o``, flit and message valids, ``in_credit_o``,
+                       ``cfg_rsp_o.ack`` and ``err``, ``events_o``, ``be_drop_o``,
+                       ``tile_idle_o``
+``ppn_sched``          the branch, grant, response, injection and power valids, the
+                       bank and mode state, the error flags, ``cfg_rsp_o.ack`` and ``err``
+``ppn_guard``          ``ni_credit_o``, ``router_flit_o.valid``, ``cfg_rsp_o.ack`` and
+                       ``err``, ``cut_off_o``, ``violation_o``, the ECC flags
+``ppn_time``           ``sync_cmd_o.valid``, ``time_o.running`` and ``boundary``,
+                       ``time_valid_o``, ``fail_silent_o``, ``sync_mismatch_o``
+``ppn_mon``            ``rx_req_o``, ``rx_class_o``, ``timed_ok_o``,
+                       ``report_local_o.valid``, ``fail_o``, ``overrun_o``
+``ppn_agree_agent``    every output
+``ppn_pwr``            ``qreqn_o``, ``perf_req_o``, ``quiescent_o``, ``deny_o``,
+                       ``timeout_o``, ``state_o``
+``ppn_diag``           the valids of ``named_o``, ``group_o`` and ``report_events_o``,
+                       ``charged_o``, ``charged_valid_o``, ``records_o``
+``ppn_recover``        ``fence_o``, ``log_o.valid``, ``fenced_o``, ``ambiguous_o``,
+                       ``refused_o``, the valids of ``named_o`` and ``group_o``
+``ppn_agree_mgr``      ``local_a_o.valid``, ``local_b_o.valid``, ``context_o``
+``ppn_regs``           ``apb_rsp_o.pready`` and ``pslverr``, ``irq_o``,
+                       ``cfg_req_o.valid`` and ``write``, the strobes of ``ctl_o``,
+                       ``pwr_timeout_o``, ``mgr_cfg_o.fence_set`` and ``fence_clear``
+=====================  ==================================================================
+
+Icarus cannot parse the edge-sensitive paths in the specify blocks of the
+platform's models of ``fakeram7_2048x39`` and ``fakeram_256x64``, so the check
+reads copies of them with the specify blocks removed, written to the build
+folder on every run. ``fakeregfile_128x64`` is the testbench stand-in of
+``syn/macro_check``. The check of the check: a copy of the ``ppn_pwr``
+synthesis netlist with the reset and set pins of every flip-flop tied
+inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
+``state_o`` left X.
+
 Known limits
 ------------
 
@@ -289,6 +452,22 @@ Known limits
 - High-fanout nets are unbuffered before placement and wires are ideal, so
   the slack above is an estimate ahead of layout.
 - No hold, recovery or removal check is made before placement.
+- ``ppn_ni`` and ``ppn_diag`` exceed 40,000 cells and are laid out at their
+  submodules (``ppn_ni_axi``, ``ppn_ni_txbuf``, ``ppn_ni_rxbuf``,
+  ``ppn_ni_beq``, ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``, and
+  ``ppn_diag_intake``, ``ppn_diag_eval``, ``ppn_diag_count``). The logic
+  that sits in the unit's own module, such as the clock-crossing FIFOs and
+  synchronizers of ``ppn_ni``, is in none of these layouts.
+- A submodule is laid out with its default parameters. ``ppn_ni_eject`` then
+  has ``CollectReports`` at 0, and the ejector of a manager attachment, which
+  collects reports, is larger.
+- The port budgets of a unit are assumptions about its neighbours in the
+  tile, so a unit that passes alone can still fail in the tile on a path that
+  crosses units without a register.
+- The worst setup and hold slack of ``make pnr`` include the recovery and
+  removal checks of the asynchronous resets.
+- The synthesized ``ppn_top`` netlist has not been simulated. The full-size
+  synthesis that would give it did not finish.
 - ``read_slang`` elaborates a register as undefined when its only assignment
   outside reset sits under a condition that is constant false, and Yosys
   then removes the logic it feeds. ``rr_q`` of ``ppn_sched_ram`` is such a

@@ -39,9 +39,28 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+# Floorplan. Most units have far more port bits than their cell area can line, so
+# those get a square die with about 0.4 um of edge per port bit, which leaves the
+# router room to reach the pins. The schedule and guard RAMs are 166.6 um tall, so
+# those units get a die that fits them on end. Every other unit is sized from its
+# cell area.
+DIE_SIDE_ppn_time        = 56
+DIE_SIDE_ppn_agree_agent = 124
+DIE_SIDE_ppn_agree_mgr   = 130
+DIE_SIDE_ppn_recover     = 96
+DIE_SIDE_ppn_mon         = 142
+DIE_SIZE_ppn_guard       = 90 200
+DIE_SIZE_ppn_sched       = 110 200
+ifneq ($(DIE_SIDE_$(UNIT)),)
+  DIE_SIZE_$(UNIT) = $(DIE_SIDE_$(UNIT)) $(DIE_SIDE_$(UNIT))
+endif
+ifneq ($(DIE_SIZE_$(UNIT)),)
+  export DIE_AREA  = 0 0 $(DIE_SIZE_$(UNIT))
+  export CORE_AREA = 2 2 $(shell echo $$(($(word 1,$(DIE_SIZE_$(UNIT))) - 2)) $$(($(word 2,$(DIE_SIZE_$(UNIT))) - 2)))
+else
+  export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.60
 
 # slack per corner and the unrouted net count, for syn/pnr_summary.py
 export POST_FINAL_REPORT_TCL = $(PPN_ROOT)/syn/pnr_final.tcl
