@@ -454,6 +454,83 @@ synthesis netlist with the reset and set pins of every flip-flop tied
 inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
 ``state_o`` left X.
 
+Cells and area per unit
+-----------------------
+
+The full-size ``make synth`` run that was to give these figures per module
+did not finish: Yosys was stopped by the kernel for lack of memory on a
+shared machine. The table therefore lists the flat synthesis of each unit
+alone, by ``make pnr UNIT=<unit> PNR_TARGET=synth``, with the platform's RVT
+cells of the slow corner. Area includes the fake macros. One tile holds one
+of each unit from ``ppn_router`` to ``ppn_pwr``. The manager's units sit in
+the manager's tiles.
+
+=====================  ==========  ===========  ========  ========================================
+unit                   cells       area (um2)   RTL       macros
+=====================  ==========  ===========  ========  ========================================
+``ppn_router``         25,641      3,471.5      8dcb3ae
+``ppn_ni``             75,272      11,609.2     8dcb3ae   1 ``fakeram_256x64``,
+                                                          2 ``fakeregfile_128x64``
+``ppn_sched``          6,426       7,606.2      1b84777   2 ``fakeram7_2048x39``
+``ppn_guard``          3,540       3,846.8      8dcb3ae   1 ``fakeram7_2048x39``
+``ppn_time``           1,670       221.7        8dcb3ae
+``ppn_mon``            15,434      2,094.3      8dcb3ae
+``ppn_agree_agent``    629         88.8         8dcb3ae
+``ppn_pwr``            498         65.7         8dcb3ae
+``ppn_diag``           73,893      9,352.0      8dcb3ae
+``ppn_recover``        3,465       453.0        8dcb3ae
+``ppn_agree_mgr``      1,322       117.0        8dcb3ae
+``ppn_regs``           42,973      5,841.7      1b84777
+=====================  ==========  ===========  ========  ========================================
+
+The RTL column gives the commit whose RTL was read. ``ppn_time`` and
+``ppn_sched`` have changed since (76f672a), so their rows are older than the
+tree. ``ppn_ni`` is synthesized with ``CollectReports`` at 0, as in a tile that is
+not a manager attachment. The units that take ``TileId`` are synthesized for
+tile 0.
+
+Layout results
+--------------
+
+Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
+``make pnr-summary``. Slack is in picoseconds. The RTL column gives the commit
+whose RTL the run read.
+
+=============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
+unit           RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted  DRC
+=============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
+``ppn_pwr``    8dcb3ae   695    74.3        +1981.2   +11.4    +2035.5   +3.2     0 of 626  0
+=============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
+
+``ppn_pwr`` passes. Its worst setup and hold paths are the recovery and
+removal checks from ``rst_ni``. The cell count is the flow's final count of
+standard cells, with the buffers, hold cells and clock tree that it adds.
+
+No other unit has a layout result yet. The first run of ``ppn_time``, on a
+25 um die with 502 port bits, still had 392 router violations after the first
+detailed-routing iteration and was stopped. The die rule above comes from it.
+The RTL of ``ppn_time`` has changed since, and the unit has no layout of the
+current RTL yet. ``ppn_regs``
+(42,973 cells), ``ppn_ni`` (75,272) and ``ppn_diag`` (73,893) exceed 40,000
+cells and are laid out at their submodules:
+
+=============  ===================================================================
+unit           submodules laid out
+=============  ===================================================================
+``ppn_regs``   ``ppn_regs_mgr``, ``ppn_regs_counters``, ``ppn_regs_fault_log``,
+               ``ppn_regs_commit``, ``ppn_regs_scrub``, ``ppn_regs_route_check``
+``ppn_ni``     ``ppn_ni_axi``, ``ppn_ni_txbuf``, ``ppn_ni_rxbuf``, ``ppn_ni_beq``,
+               ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``
+``ppn_diag``   ``ppn_diag_intake``, ``ppn_diag_eval``, ``ppn_diag_count``
+=============  ===================================================================
+
+The reset check of ``make netlist-check`` passes on the layout netlist of
+``ppn_pwr`` and on the synthesis netlists of ``ppn_router``, ``ppn_guard``,
+``ppn_mon``, ``ppn_agree_agent``, ``ppn_diag``, ``ppn_recover``,
+``ppn_agree_mgr`` and ``ppn_regs`` (RTL of the table above), and on that of
+``ppn_time`` at 8dcb3ae.
+
+
 Known limits
 ------------
 
