@@ -471,7 +471,7 @@ unit                   cells       area (um2)   RTL       macros
 ``ppn_router``         25,641      3,471.5      8dcb3ae
 ``ppn_ni``             75,272      11,609.2     8dcb3ae   1 ``fakeram_256x64``,
                                                           2 ``fakeregfile_128x64``
-``ppn_sched``          6,426       7,606.2      1b84777   2 ``fakeram7_2048x39``
+``ppn_sched``          6,473       7,611.8      76f672a   2 ``fakeram7_2048x39``
 ``ppn_guard``          3,540       3,846.8      8dcb3ae   1 ``fakeram7_2048x39``
 ``ppn_time``           1,670       221.7        8dcb3ae
 ``ppn_mon``            15,434      2,094.3      8dcb3ae
@@ -483,9 +483,8 @@ unit                   cells       area (um2)   RTL       macros
 ``ppn_regs``           42,973      5,841.7      1b84777
 =====================  ==========  ===========  ========  ========================================
 
-The RTL column gives the commit whose RTL was read. ``ppn_time`` and
-``ppn_sched`` have changed since (76f672a), so their rows are older than the
-tree. ``ppn_ni`` is synthesized with ``CollectReports`` at 0, as in a tile that is
+The RTL column gives the commit whose RTL was read. ``ppn_time`` has changed
+since (76f672a), so its row is older than the tree. ``ppn_ni`` is synthesized with ``CollectReports`` at 0, as in a tile that is
 not a manager attachment. The units that take ``TileId`` are synthesized for
 tile 0.
 
@@ -525,10 +524,10 @@ unit           submodules laid out
 =============  ===================================================================
 
 The reset check of ``make netlist-check`` passes on the layout netlist of
-``ppn_pwr`` and on the synthesis netlists of ``ppn_router``, ``ppn_guard``,
-``ppn_mon``, ``ppn_agree_agent``, ``ppn_diag``, ``ppn_recover``,
-``ppn_agree_mgr`` and ``ppn_regs`` (RTL of the table above), and on that of
-``ppn_time`` at 8dcb3ae.
+``ppn_pwr`` and on the synthesis netlists of ``ppn_router``, ``ppn_ni``,
+``ppn_sched``, ``ppn_guard``, ``ppn_mon``, ``ppn_agree_agent``, ``ppn_diag``,
+``ppn_recover``, ``ppn_agree_mgr`` and ``ppn_regs`` (RTL of the table above),
+and on that of ``ppn_time`` at 8dcb3ae.
 
 
 Known limits
