@@ -1,0 +1,66 @@
+# OpenROAD flow configuration of one unit for layout, read with DESIGN_CONFIG and UNIT
+PPN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+UNIT ?= ppn_router
+
+# the unit's file list is the one that holds its source, so a submodule can be laid out too
+UNIT_SOURCE := $(firstword $(shell find $(PPN_ROOT)/rtl -name '$(UNIT).sv'))
+UNIT_LIST   := $(firstword $(shell grep -l '/$(UNIT).sv$$' $(filter-out %/ppn_top.f %/ppn_common.f,$(wildcard $(PPN_ROOT)/rtl/ppn_*.f))))
+ifeq ($(UNIT_LIST),)
+  ifeq ($(filter rtl/common/$(UNIT).sv,$(shell cat $(PPN_ROOT)/rtl/ppn_common.f)),)
+    $(error no file list holds the source of $(UNIT))
+  endif
+endif
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)
+
+export VERILOG_FILES = $(addprefix $(PPN_ROOT)/,$(shell cat $(PPN_ROOT)/rtl/ppn_common.f $(UNIT_LIST))) \
+                       $(PPN_ROOT)/syn/asap7_macros.sv
+export VERILOG_DEFINES = -D PPN_ASAP7_MACROS
+export SDC_FILE        = $(PPN_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# synthesis maps to the slow corner, and every later step times both corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export ASAP7_USE_VT = RVT
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+MACROS := fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan. Most units have far more port bits than their cell area can line, so
+# those get a square die with about 0.4 um of edge per port bit, which leaves the
+# router room to reach the pins. The schedule and guard RAMs are 166.6 um tall, so
+# those units get a die that fits them on end. Every other unit is sized from its
+# cell area.
+DIE_SIDE_ppn_time        = 56
+DIE_SIDE_ppn_agree_agent = 124
+DIE_SIDE_ppn_agree_mgr   = 130
+DIE_SIDE_ppn_recover     = 96
+DIE_SIDE_ppn_mon         = 142
+DIE_SIZE_ppn_guard       = 90 200
+DIE_SIZE_ppn_sched       = 110 200
+ifneq ($(DIE_SIDE_$(UNIT)),)
+  DIE_SIZE_$(UNIT) = $(DIE_SIDE_$(UNIT)) $(DIE_SIDE_$(UNIT))
+endif
+ifneq ($(DIE_SIZE_$(UNIT)),)
+  export DIE_AREA  = 0 0 $(DIE_SIZE_$(UNIT))
+  export CORE_AREA = 2 2 $(shell echo $$(($(word 1,$(DIE_SIZE_$(UNIT))) - 2)) $$(($(word 2,$(DIE_SIZE_$(UNIT))) - 2)))
+else
+  export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.60
+
+# slack per corner and the unrouted net count, for syn/pnr_summary.py
+export POST_FINAL_REPORT_TCL = $(PPN_ROOT)/syn/pnr_final.tcl
