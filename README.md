@@ -76,8 +76,10 @@ The register header for software is [sw/ppn_regs.h](sw/ppn_regs.h).
 
 ## Use
 
-Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys with Yices and
-ABC, Python 3, gcc and zlib. `.ci/run` installs the Debian packages it needs.
+Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys and eqy with
+Yices, Bitwuzla and ABC, Python 3, gcc, ccache and zlib. `.ci/run` installs the
+Debian packages it needs. Synthesis and layout use the OpenROAD flow found
+through `FLOW_HOME`.
 
 ```
 make test                         # every unit, model and top-level test but the long ones (CI runs this)
@@ -86,80 +88,103 @@ make test COVERAGE=1              # the same, instrumented for coverage
 make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (not in CI yet)
 make lint                         # Verilator -Wall and slang on each shipped build
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
-make formal                       # SymbiYosys proofs of the guardian and one router (CI runs this, about 2 min)
-make formal-mesh                  # bounded proof of a 2x2 router mesh (not in CI, about 5 min)
-make mutants                      # deliberate one-line faults against each unit's test
+make formal                       # SymbiYosys proofs of the guardian and one router (CI runs this)
+make formal-mesh                  # unbounded proofs of a 2x2 mesh with guardians (not in CI, not yet decided)
+make mutants                      # deliberate one-line faults against each unit's test, eqy proofs of the waived ones
 make model                        # Murphi models of agreement and bank commit (not in CI)
-make synth                        # ASAP7 synthesis and OpenSTA at the slow corner (not in CI, about 1.5 h)
+make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 1.5 h)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
+make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both corners (not in CI)
+make pnr-summary                  # one line per unit from the layouts made so far
+make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
 ```
 
 `make test` leaves out the tests marked `long` in dv/tb/tests.txt; today that
 is `fault_sweep`, which `make test TEST=fault_sweep` runs in eight shards side
-by side.
+by side. The layout is made unit by unit, because the whole block has about
+2.5 million cells. Units past 40,000 cells (ppn_ni, ppn_diag and ppn_regs) are
+laid out at their submodules, which doc/synthesis.rst names.
 
 ## Measured results
 
+Unless a row names another tree, the figures come from the tree of this
+README's commit, run on a loaded 8-core machine with the make target given.
+
 | figure | specification | measured | make target |
 |---|---|---|---|
-| latency, 7 routers and 10 flits | at most 36 ticks | 29 ticks, equal to the formula | `make test TEST=tt_latency SEED=1` |
-| jitter of scheduled messages under full BE load from every tile, 200 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,131 reads, 21,049 messages followed to publication) | `make test TEST=tt_latency SEED=1` |
+| latency, 7 routers and 10 flits | at most 36 ticks | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` |
+| jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,131 reads, 22,736 messages on the eject links) | `make test TEST=tt_latency SEED=1` |
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, every run agreeing with the model; 1,214 s in eight shards side by side | `make test TEST=fault_sweep` (seed 1, eight shards, the shards and the table run by hand on a build of this tree) |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, every run agreeing with the model; 1,214 s in eight shards side by side | `make test TEST=fault_sweep` (seed 1, on the tree of commit dc5053d, before the APB checks and the injection command were registered; not rerun on this tree) |
+| top-level, unit and model tests | every test passes | 43 top-level tests, 16 unit tests and the model test pass, none known to fail | `make test` (top-level tests run side by side from its build, seed 1) |
+| formal | proofs as listed in the testbench document | six proofs pass in 89 s: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8 | `make formal` |
+| CI steps, 8-core machine under other load | about 30 minutes for `.ci/run` | `make lint` and `make elab` 138 s with JOBS=2, `make formal` 89 s with FORMAL_JOBS=2; `make test` and `make mutants` not timed as a whole | the targets named, one by one |
+| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv) | `make mutants` (the diagnosis rows on this tree, the other rows on a tree that differs from it only in the diagnosis unit and its tests) |
+| layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | 695 cells, 74.3 um2, setup +1,981 ps (WC) and +2,036 ps (BC), hold +11.4 ps (WC) and +3.2 ps (BC), 626 of 626 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
 | worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +224 ps, every aclk +767 ps, no failing endpoint | `make synth` (RTL of commit 17cc438) |
-| CI time on 8 cores | about 30 minutes | 2,552 s (43 minutes) while the machine also built two testbenches and ran the fault sweep: lint, elab, `make test` instrumented for coverage (58 passed, 1 known failure, fault_sweep not run), six formal proofs and 30 mutants, then a failing `make coverage`, which has since left `.ci/run` (known issues) | `.ci/run` on a clone of commit 36f10e4 |
 
 The latency formula and its fixed delays are in doc/interface.rst, section
-"Scheduled transmission and latency". The synthesis figures come from a run
-on the RTL before the RAM macro branches gained their hold registers (3,920
-register bits more) and before the handshake ports were timed; doc/synthesis.rst
-gives the worst paths. No layout has been run, so no power figure is claimed.
+"Scheduled transmission and latency". doc/synthesis.rst gives the worst paths
+of the synthesis run, the cells and area of each unit from its own synthesis,
+and the layout flow with its port budgets. No power figure is claimed.
 
 ## Known issues
 
+- The customer's 2x2 mesh proofs are not met. `make formal-mesh` holds a 2x2
+  mesh of ppn_router with a guardian in front of each local input and three
+  unbounded proofs (no TT collision and two cycles per router under the
+  schedule rule, credit safety on every link and VC, and a cut-off tile's
+  flits reaching no router output but its closing tail). None has been
+  decided: the induction step of the collision proof fails on a missing helper
+  invariant, and the other two ran out of time on a loaded machine. No bounded
+  fallback has been run. Their concurrent SVA runs in formal_sim and passes.
+  `make formal` (in CI) proves the guardian, and one router's credit, drop, VC
+  ownership and worm properties without bound at the shipped 4-flit VCs;
+  switch progress is a bmc to 16 cycles. The testbench document, section
+  Formal, lists what each proof states.
 - fault_sweep is marked long and left out of CI's `make test`, because its
-  320 runs take about 20 minutes on eight cores.
-- The C model does not yet know the report's stopped bit, by which diagnosis
-  treats the resources charged by a tile that missed both decision copies as
-  good. For such a tile the model still predicts that it is named and fenced,
-  and the directed agreement tests keep DIAG_THRESHOLD at 255.
+  320 runs take about 20 minutes on eight cores. It has not been rerun on this
+  tree since the APB checks and the injection command were registered; the
+  figure above is from the previous tree.
 - A tile that stays stopped for two cycles in a row sends no report in the
-  second, so the omissions of its first stopped cycle are charged. A stop on
-  the path of a real fault hides that fault's charge for one evaluation.
+  second, so the omissions of its first stopped cycle are charged, and a
+  healthy tile can be named and fenced. A stop on the path of a real fault
+  hides that fault's charge for one evaluation.
 - After FENCE_CLEAR, diagnosis at its default settings names the cleared
   resource again from the reports of its fenced cycles, and recovery fences it
   again. The specification says so, but firmware that clears a fence must
   expect it.
+- The C model does not yet know the report's stopped bit, by which diagnosis
+  treats the resources charged by a tile that missed both decision copies as
+  good. For such a tile the model still predicts that it is named and fenced,
+  and the directed agreement tests keep DIAG_THRESHOLD at 255.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
-- `make formal` proves the router's credit, drop and VC ownership properties
-  without bound at 4-flit VCs, its worm properties (whole, in order, on route)
-  without bound only at 2-flit VCs, and switch progress only by bmc to 16
-  cycles. Fences, the worm timeout and closing tails are outside the router
-  proofs. The 2x2 mesh has only a bmc of 8 steps (`make formal-mesh`, not in
-  CI). The testbench document, section Formal, lists what each proof states.
-- `make coverage` runs in CI after the instrumented `make test`, and it holds
-  every unit directory of rtl/ to the specification's 90% as well as the whole.
-  Its figures have not been measured on this tree: the last instrumented run
-  that completed (`make test` instrumented, then `make coverage`) predates the
-  fixes and gave 95.0% of lines and 97.2% of branches over rtl/, with rtl/common
-  at 78.0% and rtl/ni at 89.8% of lines, and 41 of 48 cover points. Five of the
-  six points that stayed at zero were switched off by the testbench's own
-  assertion control while a fault was forced; ecc_double_bit had no test until
-  ecc_walk_fatal, which has not run yet. The constant functions of the CRC and
-  SECDED blocks are excluded from the line figures (dv/coverage/exclusions.tsv).
-  No test of rtl/ni has been added, so `make coverage`, and with it CI, is
-  expected to fail on rtl/ni's lines until its unit test reaches more of them.
-  The top-level testbench counts lines and branches of rtl/top only; every
-  other unit is counted by its own unit test.
-- Layout (`make pnr`) does not exist yet.
-- `make synth` has not been rerun since the RAM macro branches gained hold
-  registers, the handshake ports were timed and the NI's publish enable took
-  the monitor's class; the figures above are from the earlier RTL.
-- Mutants: 30 rows, 20 of them on control lines, more than the half the
-  specification asks. In the last `.ci/run` every row was killed except M06 and
-  M19, which are waived as equivalent (dv/mutants/waivers.tsv).
+- `make coverage` is not a CI check yet. Its figures have not been measured on
+  this tree: no instrumented run of the whole suite finished. rtl/ni was at
+  89.8% of lines in the last measured run, below the specification's 90% for
+  each unit directory, and no test of it has been added since. Five of the six
+  cover points that stayed at zero were switched off by the testbench's own
+  assertion control while a fault was forced, which now switches only
+  assertions; ecc_double_bit had no test until ecc_walk_fatal. The new cover
+  points of each reset alone in mid-traffic, with an access on the first edge
+  after it, have not been measured. The top-level testbench counts lines and
+  branches of rtl/top only; every other unit is counted by its own unit test.
+- Layout: of the twelve units only ppn_pwr has been laid out (`make pnr`); the
+  others have not finished a layout. The ppn_top netlist has not run a
+  top-level test in Verilator, because no ppn_top netlist of this RTL exists.
+  `make netlist-check` has been run on the ppn_pwr layout netlist and on the
+  unit synthesis netlists.
+- `make synth` has not been rerun on this RTL; the figures above are from
+  commit 17cc438, before the RAM macro branches gained hold registers, the
+  handshake ports were timed and the APB checks and injection command were
+  registered.
+- CI time: `.ci/run` as a whole has not been timed on this tree, on eight
+  cores or on two. Its steps were run one by one on a loaded machine (see
+  Measured results).
+- Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
+  the NI unit test that runs the mutant; the other tiles are not proved in CI.
