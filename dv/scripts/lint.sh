@@ -26,19 +26,5 @@ lint_one() {
   fi
 }
 
-running=0
-for pair in "$@"; do
-  rm -f "$build/lint/${pair%%:*}.txt"
-  lint_one "${pair%%:*}" "${pair#*:}" &
-  running=$((running + 1))
-  if [ $running -ge "$jobs" ]; then wait -n; running=$((running - 1)); fi
-done
-wait
-
-status=0
-for pair in "$@"; do
-  report=$build/lint/${pair%%:*}.txt
-  if [ -f "$report" ]; then cat "$report"; else echo "FAIL lint ${pair%%:*}: no report"; status=1; fi
-  grep -q "^FAIL" "$report" 2> /dev/null && status=1
-done
-exit $status
+source "$(dirname "$0")/side_by_side.sh"
+side_by_side lint "$@"
