@@ -4,9 +4,12 @@ Design review
 The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
-Rows DR1 to DR10 come from the first review, rows R1 to R6 from a second one.
-A test that fails today is listed in ``dv/known_failures.txt`` and in the
-README's known issues.
+Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
+one. Rows M1 to M3 are faults found later in the diagnosis unit and the C
+model, fixed in the specification, the RTL and the model. A test that fails
+today is listed in ``dv/known_failures.txt`` and in the README's known issues.
+Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
+test TEST=fault_sweep``.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +28,8 @@ README's known issues.
      - The manager is attached at tiles 5 and 10, which share no router. One
        report copy and one decision copy go through each, and the last
        working attachment is never fenced.
-     - top-level ``diag_router_fault`` (router 5, then router 10), the
-       ``fault_sweep`` rows for tiles and routers 5 and 10
+     - top-level ``diag_router_fault`` (router 5, then router 10); the
+       ``fault_sweep`` rows for tiles and routers 5 and 10 (long)
    * - DR2
      - A one-cycle delay transient pushes a CRC tail past its window, the
        guardian cuts the tile off for good and diagnosis fences it.
@@ -62,8 +65,9 @@ README's known issues.
        or once a packet has found the receive queue full past
        BE_STALL_LIMIT.
      - tb_ni (drop after the stall limit and while the tile side is in
-       reset); top-level ``tile_reset`` with ``+BE_LOAD=1``, ``be_stall_drop``
-       and ``gated_tile_be``
+       reset); top-level ``be_stall_drop`` and ``gated_tile_be``.
+       ``tile_reset`` carries BE load only with ``+BE_LOAD=1``, which
+       ``make test`` does not pass
    * - DR6
      - The start-up sync leaves the time master before any window exists,
        so its guardian blocks it and start-up hangs.
@@ -161,3 +165,41 @@ README's known issues.
        instant.
      - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
        ``commit_bank_locked``, ``stopped_bank_switch`` and ``commit_late``
+   * - M1
+     - A FENCE_CLEAR left the resource's suspicion frozen, and the reports
+       taken in the cycle of the clear and the next still carried the
+       omissions of messages that the fence had stopped. Diagnosis named and
+       fenced the cleared resource again although it was healthy.
+     - high
+     - A FENCE_CLEAR that lifts a fence in cycle ``c`` zeroes the suspicion
+       and masks the resource until the boundary into ``c + 2``. Records over
+       a masked resource are dropped and it is not ranked, so only failures
+       from ``c + 1`` on can name it again.
+     - model tests of the diagnosis and of the sweep image (FENCE_CLEAR);
+       top-level ``fence_clear_healthy``, ``fence_clear_refault`` and
+       ``fence_refused_attachment`` at the reset settings
+   * - M2
+     - A healthy tile that missed the decision in two cycles in a row sent
+       no report in its second stopped cycle, so the omissions of its first
+       stopped cycle were evaluated without its stopped bit, and diagnosis
+       named and fenced the tile. A stop on the path of a real fault hid that
+       fault's charge for one evaluation.
+     - high
+     - An evaluation is held while a tile whose records were counted is
+       silent and no stopped report of it was taken. Counts, good flags,
+       stopped tiles and per-source charges carry over, and the third
+       evaluation in a row is applied.
+     - model tests of held evaluations and of stops of one to three cycles;
+       top-level ``stop_two_cycles``, ``stop_three_cycles``,
+       ``stop_with_fault`` and ``stop_at_commit``
+   * - M3
+     - The C model ignored the stopped bit of a report, so it named every
+       tile that lost both decision copies. The agreement tests ran with
+       DIAG_THRESHOLD at 255 to match it and never compared diagnosis.
+     - medium
+     - The model sets the stopped bit in a rejoining tile's first report and
+       treats the paths charged by that source as good. The agreement tests
+       run at the reset settings and compare DIAG_NAMED, DIAG_GROUP, FENCED
+       and FAULT_LOG with the model's fault simulation.
+     - model test of the stopped bit; the directed agreement tests from
+       ``decision_lost_both`` to ``rejoin_late_copy``
