@@ -231,6 +231,7 @@
 #define PPN_HEADER_RX_ROOT_SHIFT   10
 #define PPN_HEADER_BRANCH_ROOT_SHIFT 20
 #define PPN_HEADER_VALID_SHIFT     30
+#define PPN_HEADER_AGREED_SHIFT    31
 
 /* guard windows */
 #define PPN_WINDOW_START_SHIFT     0
