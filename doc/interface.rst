@@ -275,8 +275,9 @@ starts cycle 0, tick 0, mode 0, at ``now == E``. The guardian of every tile
 passes nothing before cycle 0 except, at the time master, these sync messages.
 A receiver's ``now`` equals the master's from the second tick after the sync
 is published. A sync whose epoch is already past on arrival clears the
-receiver's time valid flag, and the tile does not start. A start while
-running is a restart: every tile stops, and the master takes a new epoch.
+receiver's time valid flag, and the tile does not start. STATUS.RUNNING
+then stays clear until a NoC reset and a new start, because RESYNC sets the
+time of such a tile but cannot start its schedule.
 
 Per-cycle sync and lost time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,8 +350,8 @@ entry is taken keeps the current mode and is reported as an overrun. So is a
 TX list that holds an RX or branch entry, a pointer into entries 1 to 7, a
 chosen mode whose header is not valid, or a first chain entry reached after
 its instant. After an overrun or an uncorrectable entry the walkers keep
-walking, so the mode stays right for the guardian, but no TT message is sent
-until the next start.
+walking, so the mode stays right for the guardian, but the tile sends no TT
+message until the next NoC reset and start.
 
 SECDED
 ~~~~~~
@@ -424,8 +425,7 @@ status is ``now`` on tick ``L`` of the cycle, so for a message in cycle ``c``
 it is ``E + c * cycle_len + L`` while the cycle length is unchanged.
 
 A TX walker that finds an entry's instant already past stops TT transmission
-at its tile (status ``overrun``) and nothing is sent off its tick. A stopped
-tile sends no TT flit until the next start.
+at its tile (status ``overrun``) and nothing is sent off its tick.
 
 Start and bank commit
 ---------------------
@@ -441,7 +441,10 @@ network with the sequence
 3. ``apb_write(COMMIT_AT_CYCLE, n)`` (``n`` is ignored while stopped)
 4. ``poll(STATUS.ACTIVE_BANK == b)`` with ``STATUS.RUNNING`` set
 
-A commit while stopped is the start. It is refused with PSLVERR if bank
+The network is stopped from a NoC reset until a start is accepted, and a commit
+while stopped is the start. The network is started once after each NoC reset,
+because a COMMIT_AT_CYCLE write while it is starting or running is never a
+start. A start is refused with PSLVERR, and sets STATUS.COMMIT_REFUSED, if bank
 ``b`` is unloaded on any tile or CYCLE_LEN\ ``b`` is out of range. An accepted
 start sends the start-up sync and every tile runs cycle 0 of bank ``b`` from
 mode 0's roots at the epoch. STATUS.ACTIVE_BANK and RUNNING change when every
@@ -688,24 +691,25 @@ Tile AXI port
 -------------
 
 Every tile port is an AXI4 slave with 64-bit data. Every beat must be 64 bits
-(``AxSIZE`` 3) at an aligned address with all byte strobes set, and bursts
-are INCR, WRAP (2, 4, 8 or 16 beats) or FIXED. An access that breaks a rule
-below ends with SLVERR and has no effect. An address in no region ends with
-DECERR: 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1188 to 0x11FF and everything
-from 0x1230. Words 10 to 15 of an RX buffer's slot are outside the buffer and
-end with SLVERR. Registers take single-beat accesses only, and a write to a
-read-only register ends with SLVERR. Up to eight writes and eight reads can
-be outstanding. A tile's NI is idle when every AW and AR accepted on its port
-has had its B or last R handshake and the NoC side has taken every write beat
-and read command from the crossing. The power controller sees this level on
+(``AxSIZE`` 3) at an aligned address with all byte strobes set, and bursts are
+INCR, WRAP (2, 4, 8 or 16 beats) or FIXED. An access that breaks a rule below
+ends with SLVERR and has no effect. A burst whose start address is in no region
+ends with DECERR: 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1181 to 0x11FF and
+everything above 0x1228. An unaligned start address inside a region ends with
+SLVERR. Words 10 to 15 of an RX buffer's slot are outside the buffer and end
+with SLVERR. Registers take single-beat accesses only, and a write to a
+read-only register ends with SLVERR. Up to eight writes and eight reads can be
+outstanding. A tile's NI is idle when every AW and AR accepted on its port has
+had its B or last R handshake and the NoC side has taken every write beat and
+read command from the crossing. The power controller sees this level on
 ``clk_noc`` at most three NoC cycles after the last handshake, and requests
-quiescence only while it is high. After a NoC reset every access accepted before it ends with
-SLVERR, even a write that was carried out before its response was lost. A
-write response already shown on the B channel when the reset hits keeps its
-value, as AXI requires. Unused register bits are ignored on write and read as
-zero. Writes are carried out in the order
-their AW was accepted and reads in AR order. The order between a read and a
-write is free, and responses keep AXI ID ordering.
+quiescence only while it is high. After a NoC reset every access accepted
+before it ends with SLVERR, even a write that was carried out before its
+response was lost. A write response already shown on the B channel when the
+reset hits keeps its value, as AXI requires. Unused register bits are ignored
+on write and read as zero. Writes are carried out in the order their AW was
+accepted and reads in AR order. The order between a read and a write is free,
+and responses keep AXI ID ordering.
 
 ==================  ==================  ====================================================
 offset              region              access
@@ -732,7 +736,9 @@ published when the burst's last beat has been written, and B is returned
 after publication. Words a burst did not write are undefined in the new copy.
 The injector always sends the last published copy, and a message that has
 started is sent whole from one copy. Reads of a TX buffer return the last
-published copy.
+published copy. Until its first publication after a NoC reset a TX buffer
+holds undefined data, and the injector sends that data if the schedule fires
+the buffer.
 
 RX buffers
 ~~~~~~~~~~
@@ -750,24 +756,24 @@ write, ends with SLVERR. The NoC-side reset clears ``valid``.
 BE queues
 ~~~~~~~~~
 
-A write burst to BE_TX carries one packet: beat 0 is a descriptor
-(destination in bits 3:0, VC in bit 4, payload words in bits 11:8) and beats 1
-to ``words`` the payload. The burst must have exactly ``words + 1`` beats,
-and a descriptor with zero or more than eight words, or a destination that is
-the own tile or outside the mesh, ends with SLVERR. AW is held until the send
-queue has room for a packet of the largest size and the previous BE_TX burst
-has had its response. A read of BE_TX returns zero. A read burst at
-BE_RX returns the oldest packet, descriptor first (``valid`` in bit 31, source
-in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in bit 12) and then its
-payload, beats past the packet return zero, and the packet is removed at the
-burst's end. The burst is INCR of up to 16 beats or FIXED of any length. The
-packet a BE_RX burst returns is fixed when the burst starts: a burst that
+A write burst to BE_TX carries one packet: beat 0 is a descriptor (destination
+in bits 3:0, VC in bit 4, payload words in bits 11:8) and beats 1 to ``words``
+the payload. The burst must have exactly ``words + 1`` beats, and a descriptor
+with zero or more than eight words, or a destination that is the own tile or
+outside the mesh, ends with SLVERR. AW is held until the send queue has room
+for a packet of the largest size and the previous BE_TX burst has had its
+response. A read of BE_TX must be a single beat and returns zero. A read burst
+at BE_RX returns the oldest packet, descriptor first (``valid`` in bit 31,
+source in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in bit 12) and
+then its payload, beats past the packet return zero, and the packet is removed
+at the burst's end. The burst is INCR of up to 16 beats or FIXED of any length.
+The packet a BE_RX burst returns is fixed when the burst starts: a burst that
 starts on an empty queue returns zeros and removes nothing, even if a packet
 arrives meanwhile. A BE_RX read cut off by a tile reset may already have
-removed its packet. Packets keep their
-order within a VC, and the two VCs may overtake each other. A packet with a
-bad CRC, a poisoned flit, a wrong length or another destination is discarded
-at the ejector, so the poisoned bit of a descriptor is always zero.
+removed its packet. Packets keep their order within a VC, and the two VCs may
+overtake each other. A packet with a bad CRC, a poisoned flit, a wrong length
+or another destination is discarded at the ejector, so the poisoned bit of a
+descriptor is always zero.
 
 Interrupts
 ~~~~~~~~~~
@@ -801,7 +807,8 @@ offset   name                type  contents
 0x010    SCHED_BANK_SEL      RW    bank the tile windows, GUARD_ROOT and commits address
 0x014    CYCLE_LEN0          RW    bank 0 cycle length in ticks (20:0), 64 to 2^20
 0x018    CYCLE_LEN1          RW    bank 1 cycle length
-0x01C    COMMIT_AT_CYCLE     RW    write: commit or start; read: pending target cycle
+0x01C    COMMIT_AT_CYCLE     RW    write: commit or start; read: the written value of the
+                                   last commit accepted while running, reset 0
 0x020    CYCLE_LO            RO    cycle count bits 31:0
 0x024    CYCLE_HI            RO    cycle count bits 43:32
 0x028    TICK                RO    tick in cycle
@@ -860,17 +867,18 @@ event on the tick of the clear counts as the first one after it. RW registers
 reset to zero unless the table gives another value, and GUARD_LIMIT and
 BE_STALL_LIMIT reset to ``guard_cut_cycles`` and ``be_stall_limit``.
 
-The cycle, tick and time registers show the lowest-numbered tile whose time
-is valid, as of the tick on which the read completes. EPOCH is the time
-master's ``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and
-is checked only at a start or commit. A write to a read-only register ends
-with PSLVERR. The two staged words of SCHED_ENTRY are shared by every tile
-and entry, and a write at +C ends with PSLVERR. A bank becomes loaded on an
+ACTIVE_VALID always equals RUNNING, and ACTIVE_BANK reads zero while RUNNING is
+clear. The cycle, tick and time registers show the lowest-numbered tile whose
+time is valid, as of the tick on which the read completes. EPOCH is the time
+master's ``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and is
+checked only at a start or commit. A write to a read-only register ends with
+PSLVERR. The two staged words of SCHED_ENTRY are shared by every tile and
+entry, and a write at +C ends with PSLVERR. A bank becomes loaded on an
 error-free entry or window write; GUARD_ROOT and BE_ROUTE writes do not load
 it. Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
-BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write.
-PWR_TIMEOUT reaches the power controllers, and the diagnosis settings and
-EVAL_TICK reach diagnosis, on the tick after the write completes.
+BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write. PWR_TIMEOUT
+reaches the power controllers, and the diagnosis settings and EVAL_TICK reach
+diagnosis, on the tick after the write completes.
 
 EVAL_TICK0 and EVAL_TICK1 follow the write rules of CYCLE_LEN0 and
 CYCLE_LEN1: a write to the register of the active bank, or of the target of a
@@ -893,17 +901,14 @@ Fault log
 ~~~~~~~~~
 
 The fault log holds up to 16 entries from recovery, at most one new entry per
-tick. A read of FAULT_LOG returns the oldest entry and removes it. A read of
-an empty log returns zero and removes nothing. An entry that arrives while the
-log is full is dropped and counted in FAULT_LOG_COUNT bits 23:16, which stop
-at 255 and clear on a write of FAULT_LOG_COUNT. A read and a new entry on one
-tick both take effect: the read returns the entry that was oldest before that
-tick, so a full log keeps the new entry, and a read of an empty log returns
-zero while the new entry stays. The entry's class is the monitor result of a
-named resource (1 omission, 2 corruption, 3 delay, 4 misroute), 5 for each
-member of a new ambiguity group, 6 for a fence refused to keep a manager
-attachment and 7 for a manual fence. Its cycle field holds bits 20:0 of the
-cycle count when the entry was made.
+tick. A read of FAULT_LOG returns the oldest entry and removes it. A read of an
+empty log returns zero and removes nothing. An entry that arrives while the log
+is full is dropped and counted in FAULT_LOG_COUNT bits 23:16, which stop at 255
+and clear on a write of FAULT_LOG_COUNT. The entry's class is the monitor
+result of a named resource (1 omission, 2 corruption, 3 delay, 4 misroute), 5
+for each member of a new ambiguity group, 6 for a fence refused to keep a
+manager attachment and 7 for a manual fence. Its cycle field holds bits 20:0 of
+the cycle count when the entry was made.
 
 Block interrupts
 ~~~~~~~~~~~~~~~~
@@ -983,37 +988,51 @@ offset            name               contents
 0x5128            PWR_STATE          bit 0: the tile's Q-channel is stopped, RO
 ================  =================  ====================================================
 
-A read of an entry returns the corrected data. Both entry and window accesses
-wait (PREADY low) while the walkers use the RAM. BE routes are not banked. A
-BE_ROUTE write is refused with PSLVERR if the route leaves the mesh, has more
-than twelve hops, breaks west-first or does not end at tile ``d``; the entry
-for the tile's own id accepts only zero. The counters from GUARD_VIOLATIONS to
-DECISIONS_LOST are 16 bits wide, saturate and clear on a write of any value,
-and an event on the tick of a clear counts as one. TILE_STAT and PWR_STATE are
-read-only.
+A read of an entry returns the corrected data, and a read of an uncorrectable
+entry ends with PSLVERR. A read at +C returns the stored check bits and never
+ends with an error. Both entry and window accesses wait (PREADY low) while the
+walkers use the RAM. BE routes are not banked. A BE_ROUTE write is refused with
+PSLVERR if the route leaves the mesh, has more than twelve hops, breaks
+west-first or does not end at tile ``d``; the entry for the tile's own id
+accepts only zero. The counters from GUARD_VIOLATIONS to DECISIONS_LOST are 16
+bits wide, saturate and clear on a write of any value, and an event on the tick
+of a clear counts as one. TILE_STAT and PWR_STATE are read-only.
 
 Ordering where requests meet
 ----------------------------
 
-================================================  ====================================================
-case                                              outcome
-================================================  ====================================================
-injector and AXI write on the TX RAM              injector first; the write waits, nothing is lost
-TX publish while that buffer is being sent        the message in flight stays whole from its copy
-RX arrival while a read burst runs on the buffer  the burst returns the copy it started on
-two arrivals for one RX buffer in one cycle       cannot happen in a legal schedule; the later
-                                                  publication wins
-two TT flits for one router output                lower input port wins; the loser is dropped to its
-                                                  tail and counted
-TT and BE flit for one output                     TT; BE waits
-BE flits for one output                           round robin; order free
-walker and APB on the bank RAM                    walker first; PREADY stays low
-scrub write-back and APB write on one entry       the APB write wins; the write-back is dropped
-COMMIT_AT_CYCLE while a commit is pending         refused
-two AXI writes to one TX buffer                   in AW order; the later burst's copy is published last
-AXI read and write to one TX buffer               order free; the read returns the copy published
-                                                  when it is served
-================================================  ====================================================
+=================================================  ====================================================
+case                                               outcome
+=================================================  ====================================================
+injector and AXI access on the TX RAM              The injector goes first. The AXI access waits and
+                                                   nothing is lost.
+TX publish while that buffer is being sent         The message in flight stays whole from its copy.
+two AXI writes to one TX buffer                    In AW order. The later burst's copy is published
+                                                   last.
+AXI read and write to one TX buffer                Order free. The read returns the copy published
+                                                   when it is served.
+RX arrival while a read burst runs on the buffer   The burst returns the copy it started on.
+two messages for one RX buffer                     Each is published on its own publish tick, and the
+                                                   later publication wins.
+two TT flits for one router output                 The lower input port wins. The loser is dropped to
+                                                   its tail and counted.
+TT and BE flit for one output                      TT goes first and BE waits.
+BE flits for one output                            Round robin, otherwise order free.
+walker and APB on the bank RAM                     The walker goes first and PREADY stays low.
+scrub write-back and APB write on one entry        The APB write wins and the write-back is dropped.
+COMMIT_AT_CYCLE while a commit is pending          Refused.
+FAULT_LOG read and a new log entry on one tick     Both take effect. The read returns the entry that
+                                                   was oldest before that tick, so a full log keeps
+                                                   the new entry, and a read of an empty log returns
+                                                   zero while the new entry stays.
+counter read and a counted event on one tick       The read returns the count before the event.
+FENCE_SET and FENCE_CLEAR                          They never meet, because APB accesses complete at
+                                                   least two ticks apart.
+name from diagnosis and a FENCE_SET or             The name is applied first and the register request
+FENCE_CLEAR on one tick                            second. A FENCE_CLEAR of the named resource lifts
+                                                   the new fence at once, and the name is still logged
+                                                   and still sets IRQ_STATUS.FENCED.
+=================================================  ====================================================
 
 Schedule text
 -------------
