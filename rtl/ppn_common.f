@@ -5,7 +5,6 @@ rtl/common/ppn_ram_sp.sv
 rtl/common/ppn_ram_1r1w.sv
 rtl/common/ppn_fifo.sv
 rtl/common/ppn_afifo.sv
-rtl/common/ppn_clk_gate.sv
 rtl/common/ppn_secded_enc.sv
 rtl/common/ppn_secded_dec.sv
 rtl/common/ppn_crc32.sv
