@@ -3,10 +3,9 @@ Parapet-NoC interface specification
 
 Parapet-NoC connects sixteen tiles in a 4x4 mesh of 64-bit links. Every tile
 position holds a five-port router and a network interface (NI) with its
-scheduler, injection guardian, time base and, as they land, monitor, agreement
-agent and power controller. One register block sits on the APB port, and one
-manager (agreement, diagnosis, recovery) is attached to the NIs of two tile
-positions.
+scheduler, injection guardian, time base, monitor, agreement agent and power
+controller. One register block sits on the APB port, and one manager
+(agreement, diagnosis, recovery) is attached to the NIs of two tile positions.
 
 Scheduled (TT) messages leave their source on an exact tick of a global
 schedule and arrive on an exact tick, whatever best-effort (BE) traffic does.
