@@ -748,8 +748,8 @@ or delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit 
 (bits 3:1, the monitor's result, 0 good or 3 delay), ``words`` (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16),
 source tile (bits 23:20) and a publish counter (bits 63:32) that counts every
 publication into that buffer since reset. Word 9 is the arrival time. A read
-burst inside one buffer returns words of one published message and its status,
-whatever arrives meanwhile. A burst that crosses a buffer boundary, and any
+burst inside one buffer, of any burst type, returns words of one published
+message and its status, whatever arrives meanwhile. A burst that crosses a buffer boundary, and any
 write, ends with SLVERR. The NoC-side reset clears ``valid``.
 
 BE queues

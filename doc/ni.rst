@@ -132,6 +132,16 @@ goes to the other copy, and the next one reaches any word the run still needs
 only after the run has read it. A FIXED burst reads the RAM once and repeats
 the word.
 
+This holds because a run reads the RAM in ascending word order, one word per
+cycle, as the next message writes it. The run's read of a word and that
+message's write of it can fall in the same cycle, and the RAM then returns the
+old word. A WRAP burst that starts above its wrap boundary would read its low
+words last, so its run first reads the words from the boundary up to the start
+into a holding register of seven words without returning beats. It then reads
+and returns the words from the start to the top of the wrap, and returns the
+held words last. Such a run takes up to seven cycles longer than the burst has
+beats, and the response FIFO room it needs is unchanged.
+
 Injection
 ---------
 
@@ -303,7 +313,12 @@ back-to-back arrivals to one buffer, TX reads of every burst type, the error
 responses, the registers and interrupt, BE send and receive with drops after
 the stall limit, and a tile reset and a NoC reset in mid-traffic with an
 access right after each. A directed case cuts a 256-beat read and a half-written
-burst with a NoC reset and requires SLVERR for both.
+burst with a NoC reset and requires SLVERR for both. Another sends
+back-to-back eight-word messages to one RX buffer and reads the buffer
+meanwhile with WRAP bursts of 2, 4 and 8 beats and with INCR and FIXED bursts,
+from random start words. Every read must return the words of exactly one
+message, one that was the published message at some time between its AR and
+its last beat, with that message's status.
 
 The monitor and manager side is checked as follows.
 

@@ -65,6 +65,7 @@ module ppn_ni_exec #(
 
   localparam int unsigned RespDepth = 16;
   localparam int unsigned RespCountW = $clog2(RespDepth + 1);
+  localparam int unsigned LowWords = TxWords - 1;
 
   // registers
   logic [CtxW-1:0] events_q;
@@ -118,6 +119,23 @@ module ppn_ni_exec #(
   logic         [WordIdxW-1:0] run_word_next;
   logic         [WordIdxW-1:0] wrap_mask;
   logic         [         4:0] run_need;
+  logic                        run_fill_q;
+  logic                        run_split;
+  logic                        run_low_beat;
+  logic                        split_start;
+  logic         [WordIdxW-1:0] start_mask;
+  logic         [   DataW-1:0] wrap_low_q       [LowWords];
+
+  // A WRAP run from the RX RAM that starts above its wrap boundary reads the RAM upward from the
+  // boundary and keeps the words below the start until their beats are due. Reading the low
+  // words last would let the next arrival overwrite them when the run's copy stops being the
+  // published one during the run.
+  function automatic logic split_wrap(ppn_ni_region_e region, logic [WordIdxW-1:0] word,
+                                      logic [WordIdxW-1:0] mask, logic [1:0] burst,
+                                      logic [1:0] resp);
+    return resp == AxiRespOkay && region == RegionRx && burst == AxiBurstWrap && !word[3] &&
+           (word & mask) != '0;
+  endfunction
 
   // beat on its way into the response FIFO
   typedef enum logic [1:0] {
@@ -131,6 +149,8 @@ module ppn_ni_exec #(
   source_e                        stage_source_q;
   ppn_ni_rbeat_t                  stage_beat_q;
   logic          [     DataW-1:0] held_q;
+  logic                           stage_fill_q;
+  logic          [           2:0] stage_fill_word_q;
   ppn_ni_rbeat_t                  push_beat;
   logic                           resp_wready;
   logic          [RespCountW-1:0] resp_count;
@@ -147,6 +167,14 @@ module ppn_ni_exec #(
                      (read_turn_q || !wbeat_valid_i) && (RespCountW + 1)'(run_need) <= resp_room;
   assign rcmd_ready_o = run_start;
   assign rx_status_buf_o = rcmd_i.index;
+  assign start_mask = rcmd_i.len[WordIdxW-1:0];
+  assign split_start = split_wrap(
+      rcmd_i.region, rcmd_i.word, start_mask, rcmd_i.burst, rcmd_i.resp
+  );
+  assign run_split = split_wrap(
+      run_cmd_q.region, run_cmd_q.word, wrap_mask, run_cmd_q.burst, run_cmd_q.resp
+  );
+  assign run_low_beat = run_split && !run_fill_q && run_word_q < run_cmd_q.word;
 
   assign wrap_mask = run_cmd_q.len[WordIdxW-1:0];
   always_comb begin
@@ -157,19 +185,25 @@ module ppn_ni_exec #(
     endcase
   end
 
-  assign run_last = run_beat_q == run_cmd_q.len;
+  assign run_last = !run_fill_q && run_beat_q == run_cmd_q.len;
   assign run_fixed_repeat = run_cmd_q.burst == AxiBurstFixed && run_beat_q != '0;
   assign run_from_tx = run_cmd_q.resp == AxiRespOkay && run_cmd_q.region == RegionTx &&
                        !run_fixed_repeat;
   assign run_from_rx = run_cmd_q.resp == AxiRespOkay && run_cmd_q.region == RegionRx &&
-                       !run_fixed_repeat && run_word_q < WordIdxW'(TxWords);
+                       !run_fixed_repeat && !run_low_beat && run_word_q < WordIdxW'(TxWords);
   assign rq_offset_o = RecvAddrW'(run_beat_q);
 
   always_comb begin
     run_data = '0;
     if (run_cmd_q.resp == AxiRespOkay) begin
       unique case (run_cmd_q.region)
-        RegionRx:  run_data = (run_word_q == WordIdxW'(8)) ? run_word8_q : run_word9_q;
+        RegionRx: begin
+          if (run_low_beat) begin
+            run_data = wrap_low_q[run_word_q[2:0]];
+          end else begin
+            run_data = (run_word_q == WordIdxW'(8)) ? run_word8_q : run_word9_q;
+          end
+        end
         RegionReg: run_data = reg_value(run_cmd_q.index);
         RegionBeRx: begin
           if (run_packet_q && run_beat_q <= {4'd0, rq_head_i[11:8]}) begin
@@ -299,25 +333,32 @@ module ppn_ni_exec #(
   // read runs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q          <= 1'b0;
-      run_cmd_q      <= '0;
-      run_beat_q     <= '0;
-      run_word_q     <= '0;
-      run_copy_q     <= 1'b0;
-      run_packet_q   <= 1'b0;
-      run_word8_q    <= '0;
-      run_word9_q    <= '0;
-      read_turn_q    <= 1'b0;
-      stage_valid_q  <= 1'b0;
-      stage_source_q <= SourceData;
-      stage_beat_q   <= '0;
-      held_q         <= '0;
+      run_q             <= 1'b0;
+      run_cmd_q         <= '0;
+      run_beat_q        <= '0;
+      run_word_q        <= '0;
+      run_copy_q        <= 1'b0;
+      run_packet_q      <= 1'b0;
+      run_word8_q       <= '0;
+      run_word9_q       <= '0;
+      read_turn_q       <= 1'b0;
+      stage_valid_q     <= 1'b0;
+      stage_source_q    <= SourceData;
+      stage_beat_q      <= '0;
+      held_q            <= '0;
+      run_fill_q        <= 1'b0;
+      stage_fill_q      <= 1'b0;
+      stage_fill_word_q <= '0;
+      for (int i = 0; i < int'(LowWords); i++) begin
+        wrap_low_q[i] <= '0;
+      end
     end else begin
       if (run_start) begin
         run_q <= 1'b1;
         run_cmd_q <= rcmd_i;
         run_beat_q <= '0;
-        run_word_q <= rcmd_i.word;
+        run_word_q <= split_start ? rcmd_i.word & ~start_mask : rcmd_i.word;
+        run_fill_q <= split_start;
         run_copy_q <= (rcmd_i.region == RegionTx) ? tx_published_i[rcmd_i.index] : rx_status_copy_i;
         run_word8_q <= rx_status_word8_i;
         run_word9_q <= rx_status_word9_i;
@@ -325,6 +366,9 @@ module ppn_ni_exec #(
         // packet committed during an empty read is neither shown in part nor removed
         run_packet_q <= rq_packets_i != '0;
         read_turn_q <= 1'b0;
+      end else if (run_issue && run_fill_q) begin
+        run_word_q <= run_word_q + 1'b1;
+        run_fill_q <= run_word_q + 1'b1 != run_cmd_q.word;
       end else if (run_issue) begin
         run_beat_q <= run_beat_q + 1'b1;
         run_word_q <= run_word_next;
@@ -336,8 +380,8 @@ module ppn_ni_exec #(
         read_turn_q <= 1'b1;
       end
 
-      stage_valid_q <= run_issue;
-      if (run_issue) begin
+      stage_valid_q <= run_issue && !run_fill_q;
+      if (run_issue && !run_fill_q) begin
         stage_source_q <= run_from_tx ? SourceTx : run_from_rx ? SourceRx :
                           (run_fixed_repeat && run_cmd_q.region != RegionBeRx) ? SourceHeld :
                           SourceData;
@@ -345,6 +389,15 @@ module ppn_ni_exec #(
       end
       if (stage_valid_q) begin
         held_q <= push_beat.data;
+      end
+
+      // words below the wrap start
+      stage_fill_q <= run_issue && run_fill_q;
+      if (run_issue && run_fill_q) begin
+        stage_fill_word_q <= run_word_q[2:0];
+      end
+      if (stage_fill_q) begin
+        wrap_low_q[stage_fill_word_q] <= rx_rdata_i;
       end
     end
   end
@@ -390,6 +443,19 @@ module ppn_ni_exec #(
                    run_q && run_cmd_q.region == RegionRx && run_cmd_q.resp == AxiRespOkay &&
                    run_cmd_q.burst != AxiBurstFixed |-> run_issue);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_q && write_step));
+  // RX RAM reads of a run climb one word per cycle, as the next arrival writes its copy
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_read_o && $past(
+      rx_read_o
+  ) |-> rx_read_addr_o == $past(
+      rx_read_addr_o
+  ) + 1'b1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_fill_q |-> run_q && run_split);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_fill_q |-> run_word_q < run_cmd_q.word && run_from_rx);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_q && run_low_beat |-> 32'(run_word_q) < LowWords);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_fill_q |-> 32'(stage_fill_word_q) < LowWords && !stage_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_q && run_packet_q |-> rq_packets_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_push_o |-> sq_free_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1866,6 +1866,140 @@ module tb_ni;
     class_any = 1'b0;
   endtask
 
+  // RX reads of every burst type around the publications of back-to-back arrivals
+  int unsigned whole_reads[3];
+  int unsigned whole_across[3];
+  int unsigned whole_split;
+
+  // word w of the k-th message published into a buffer, as a read of the buffer returns it
+  function automatic word_t rx_word_of(input int unsigned buffer, input int unsigned k,
+                                       input int unsigned w);
+    rx_msg_t m;
+    word_t   word;
+    m = rx_published[buffer][k];
+    if (w < 8) return m.payload[w];
+    if (w == 9) return m.arrival;
+    word = '0;
+    word[0] = 1'b1;
+    word[3:1] = m.cls;
+    word[7:4] = 4'(m.words);
+    word[15:8] = 8'(m.seq);
+    word[18:16] = 3'(m.mode);
+    word[23:20] = 4'(m.src);
+    word[63:32] = 32'(k + 1);
+    return word;
+  endfunction
+
+  // AXI beat order: FIXED repeats the start word, WRAP turns at its aligned boundary
+  function automatic int unsigned beat_word(input ax_t a, input int unsigned beat);
+    int unsigned start;
+    int unsigned span;
+    int unsigned base;
+    start = (a.addr % 128) / 8;
+    if (a.burst == AxiBurstFixed) return start;
+    if (a.burst == AxiBurstIncr) return start + beat;
+    span = a.len + 1;
+    base = start / span * span;
+    return base + (start - base + beat) % span;
+  endfunction
+
+  task automatic rx_whole_read(input int unsigned buffer, input ax_t a);
+    word_t data[$];
+    logic [1:0] resp[$];
+    int unsigned first_count;
+    int unsigned last_count;
+    int found;
+    int unsigned kind;
+    string beats;
+    if (expected_resp(a, 1'b0, 1'b0) != AxiRespOkay) fail("RX burst of the window case is illegal");
+    first_count = rx_published[buffer].size();
+    axi_read(a, data, resp);
+    last_count = rx_published[buffer].size();
+    foreach (resp[i]) if (resp[i] != AxiRespOkay) fail("RX read response");
+    // the run reads the copy published when it starts, between AR and the last beat
+    found = -1;
+    for (int k = int'(last_count) - 1; k >= int'(first_count) - 1 && k >= 0 && found < 0; k--) begin
+      bit match;
+      match = 1'b1;
+      foreach (data[i]) if (data[i] != rx_word_of(buffer, k, beat_word(a, i))) match = 1'b0;
+      if (match) found = k;
+    end
+    if (found < 0) begin
+      beats = "";
+      foreach (data[i]) begin
+        int owner;
+        owner = -1;
+        for (int k = 0; k < int'(last_count); k++) begin
+          if (data[i] == rx_word_of(buffer, k, beat_word(a, i))) owner = k;
+        end
+        beats = {beats, $sformatf(" word %0d from message %0d;", beat_word(a, i), owner)};
+      end
+      fail($sformatf(
+           "RX read of buffer %0d (burst %0d, %0d beats, start word %0d) is not one message, %s%s",
+           buffer, a.burst, a.len + 1, beat_word(a, 0),
+           $sformatf("messages %0d to %0d were published:", int'(first_count) - 1, last_count - 1),
+           beats));
+    end
+    kind = (a.burst == AxiBurstWrap) ? 0 : (a.burst == AxiBurstIncr) ? 1 : 2;
+    whole_reads[kind]++;
+    if (found != int'(last_count) - 1) whole_across[kind]++;
+    if (a.burst == AxiBurstWrap && beat_word(a, 0) % (a.len + 1) != 0 &&
+        found != int'(last_count) - 1) begin
+      whole_split++;
+    end
+  endtask
+
+  task automatic phase_whole_reads(input int unsigned count);
+    int unsigned buffer;
+    bit reading;
+    buffer = rnd(16);
+    tt_arrivals.push_back(make_tt_arrival(buffer, 8, 0));
+    wait_publications();
+    reading = 1'b1;
+    fork
+      begin
+        while (reading) begin
+          if (tt_arrivals.size() < 3) tt_arrivals.push_back(make_tt_arrival(buffer, 8, 0));
+          wait_noc(1);
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          ax_t a;
+          int unsigned start;
+          int unsigned span;
+          int unsigned pick;
+          a.size = 3'd3;
+          a.id = 4'(rnd(16));
+          pick = rnd(4);
+          unique case (pick)
+            0, 1: begin
+              span = 2 << rnd(3);
+              start = (span == 2) ? rnd(10) : rnd(8);
+              a.burst = AxiBurstWrap;
+              a.len = 8'(span - 1);
+            end
+            2: begin
+              start = rnd(10);
+              a.burst = AxiBurstIncr;
+              a.len = 8'(rnd(10 - start));
+            end
+            default: begin
+              start = rnd(10);
+              a.burst = AxiBurstFixed;
+              a.len = 8'(rnd(4));
+            end
+          endcase
+          a.addr = 16'h0800 + 16'(buffer * 128) + 16'(start * 8);
+          rx_whole_read(buffer, a);
+          if (rnd(2) != 0) wait_noc(rnd(10));
+        end
+        reading = 1'b0;
+      end
+    join
+    wait_publications();
+  endtask
+
   // BE send
   task automatic be_send_random();
     word_t data[$];
@@ -2746,6 +2880,9 @@ module tb_ni;
     strict_checked = 0;
     irq_checked = 0;
     window_reads = 0;
+    whole_reads = '{0, 0, 0};
+    whole_across = '{0, 0, 0};
+    whole_split = 0;
     gap_messages = 0;
     history_on = 1'b0;
     status_churn = 1'b0;
@@ -2786,6 +2923,14 @@ module tb_ni;
         events_changes, events_checked, irq_checked, window_reads);
     phase_rx(400);
     phase_atomic(200);
+    phase_whole_reads(600);
+    $display(
+        "tb_ni: whole RX reads (replaced before the last beat), WRAP %0d (%0d, %0d above the boundary), INCR %0d (%0d), FIXED %0d (%0d)",
+        whole_reads[0], whole_across[0], whole_split, whole_reads[1], whole_across[1],
+        whole_reads[2], whole_across[2]);
+    if (whole_split < 10 || whole_across[1] < 10 || whole_across[2] < 10) begin
+      fail("too few RX reads of a message replaced during the read");
+    end
     phase_sinks(150);
     $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
              sync_rx_count);
