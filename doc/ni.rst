@@ -354,11 +354,14 @@ arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
 ===============================================  =======================================================
 command                                          result
 ===============================================  =======================================================
-``Vtb_ni``, ``n`` = 1 to 20                      PASS, 1,700 to 3,900 TT messages, 199 to 232 RX
-                                                 publications, 339 to 373 complete messages withheld
-                                                 for their class, 960 arrival reports, 48 to 75
-                                                 reports and 29 to 62 decisions taken and 1,100 to
-                                                 1,300 rises of ``tile_idle_o`` checked per seed
+``Vtb_ni``, ``n`` = 1 to 10                      PASS, 2,733 to 4,752 TT messages, 1,290 to 2,045
+                                                 RX publications, 339 to 373 complete messages
+                                                 withheld for their class, 2,037 to 2,784 arrival
+                                                 reports, 47 to 79 reports and 39 to 57 decisions
+                                                 taken, 1,851 to 1,894 rises of ``tile_idle_o`` and
+                                                 289 to 312 WRAP, 136 to 170 INCR and 128 to 162
+                                                 FIXED reads during back-to-back arrivals checked
+                                                 per seed
 ``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
                                                  project waivers)
 ``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS
