@@ -23,8 +23,25 @@ PNR_UNITS ?= ppn_router ppn_ni ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_ag
 pnr-summary:
 	@python3 syn/pnr_summary.py --work $(BUILD)/pnr $(PNR_UNITS)
 
+# the netlist of make synth, checked with UNIT=ppn_top
+NETLIST_TOP ?= $(BUILD)/syn/results/asap7/ppn_top/base/1_2_yosys.v
+
 # reset check in Icarus of each unit's netlist from make pnr, the layout's where it exists
 netlist-check:
 	@test -n "$$FLOW_HOME" || { echo "FAIL netlist-check: FLOW_HOME is not set"; exit 1; }
 	@python3 syn/netlist_check/check.py --work $(BUILD)/pnr --out $(BUILD)/netlist_check \
-		--flow $$FLOW_HOME $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+		--flow $$FLOW_HOME --netlist ppn_top=$(NETLIST_TOP) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+.PHONY: netlist-test
+NETLIST_TEST ?= cold_start
+# units whose make pnr synthesis netlist replaces the RTL in tile 0, or everywhere for a
+# manager unit; NETLIST_CHOICES adds unit=netlist[:module][@Param=value,...] choices
+NETLIST_UNITS ?= ppn_router ppn_ni ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_agent ppn_pwr \
+	ppn_diag ppn_recover ppn_agree_mgr ppn_regs
+NETLIST_CHOICES ?=
+
+# one top-level test with units from synthesis netlists and the rest from RTL
+netlist-test:
+	@JOBS=$(JOBS) SEED=$(SEED) bash syn/netlist_sim/run.sh $(BUILD)/netlist_test $(NETLIST_TEST) \
+		$(foreach unit,$(NETLIST_UNITS),$(unit)=$(BUILD)/pnr/results/asap7/$(unit)/base/1_2_yosys.v) \
+		$(NETLIST_CHOICES)

@@ -95,9 +95,11 @@ def netlist_ports(netlist, unit):
 
 
 def testbench(unit, ports, checks):
-    clocks = [name for name in ("clk_i", "aclk_i") if name in ports]
-    resets = [name for name in ("rst_ni", "aresetn_i") if name in ports]
-    if "clk_i" not in clocks or "rst_ni" not in resets:
+    # a unit has clk_i and rst_ni, ppn_top has clk_noc and rst_noc_n; aclk is one bit per tile
+    main_clock = next((name for name in ("clk_i", "clk_noc") if name in ports), None)
+    side_clock = next((name for name in ("aclk_i", "aclk") if name in ports), None)
+    resets = [name for name in ("rst_ni", "rst_noc_n", "aresetn_i", "aresetn") if name in ports]
+    if not main_clock or not any(name in ports for name in ("rst_ni", "rst_noc_n")):
         raise ValueError("no clk_i or rst_ni")
     lines = ["`timescale 1ns/1ps", "module tb;"]
     for name, (direction, width) in ports.items():
@@ -108,17 +110,17 @@ def testbench(unit, ports, checks):
             lines.append(f"  wire {vector}{name};")
     connections = ",\n".join(f"    .{name}({name})" for name in ports)
     lines += [f"  {unit} dut (", connections, "  );", ""]
-    lines.append("  always #1.5 clk_i = ~clk_i;")
-    if "aclk_i" in clocks:
-        lines.append("  always #1.9 aclk_i = ~aclk_i;")
+    lines.append(f"  always #1.5 {main_clock} = ~{main_clock};")
+    if side_clock:
+        lines.append(f"  always #1.9 {side_clock} = ~{side_clock};")
     lines += ["", "  integer errors = 0;", "  integer cycle;"]
     for index, _ in enumerate(checks):
         lines.append(f"  reg seen{index} = 0;")
-    lines += ["", "  initial begin", f"    repeat ({RESET_CYCLES}) @(posedge clk_i);",
+    lines += ["", "  initial begin", f"    repeat ({RESET_CYCLES}) @(posedge {main_clock});",
               "    #0.2;"]
-    lines += [f"    {reset} = 1;" for reset in resets]
+    lines += [f"    {reset} = '1;" for reset in resets]
     lines += [f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin",
-              "      @(negedge clk_i);"]
+              f"      @(negedge {main_clock});"]
     for index, (label, port, msb, lsb) in enumerate(checks):
         select = f"{port}[{msb}:{lsb}]" if ports[port][1] > 1 else port
         lines += [f"      if (^({select}) === 1'bx && !seen{index}) begin",
@@ -165,8 +167,11 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--flow", required=True, type=Path)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--netlist", action="append", default=[], metavar="UNIT=FILE",
+                        help="a synthesis netlist read in place of the make pnr results")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    given = dict(choice.split("=", 1) for choice in args.netlist)
 
     args.out.mkdir(parents=True, exist_ok=True)
     controls = read_controls()
@@ -187,7 +192,10 @@ def main():
         results = args.work / "results" / "asap7" / unit / "base"
         netlist = results / "6_final.v"
         kind = "layout"
-        if not netlist.exists():
+        if unit in given:
+            netlist = Path(given[unit])
+            kind = "synthesis"
+        elif not netlist.exists():
             netlist = results / "1_2_yosys.v"
             kind = "synthesis"
         if not netlist.exists():
