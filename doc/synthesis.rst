@@ -443,7 +443,15 @@ unit                   control outputs checked
 ``ppn_regs``           ``apb_rsp_o.pready`` and ``pslverr``, ``irq_o``,
                        ``cfg_req_o.valid`` and ``write``, the strobes of ``ctl_o``,
                        ``pwr_timeout_o``, ``mgr_cfg_o.fence_set`` and ``fence_clear``
+``ppn_top``            ``apb_rsp.pready`` and ``pslverr``, ``irq_noc``, the AXI
+                       ``aw_ready``, ``w_ready``, ``b_valid``, ``ar_ready`` and
+                       ``r_valid`` of every tile, ``irq_tile``, ``qreqn``, ``perf_req``
 =====================  ==================================================================
+
+``ppn_top`` is checked with ``UNIT=ppn_top``. It takes the netlist of
+``make synth`` (``NETLIST_TOP``, by default in the build folder), drives
+``clk_noc`` and every bit of ``aclk``, and holds ``rst_noc_n`` and every bit
+of ``aresetn`` low for the same 10 cycles.
 
 Icarus cannot parse the edge-sensitive paths in the specify blocks of the
 platform's models of ``fakeram7_2048x39`` and ``fakeram_256x64``, so the check
@@ -453,6 +461,55 @@ folder on every run. ``fakeregfile_128x64`` is the testbench stand-in of
 synthesis netlist with the reset and set pins of every flip-flop tied
 inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
 ``state_o`` left X.
+
+Top-level test on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make netlist-test`` builds the top-level testbench of ``make tb-build`` in
+Verilator with chosen units taken from synthesis netlists and the rest from
+RTL, and runs one test (``NETLIST_TEST``, ``cold_start`` by default, or
+``tt_latency``) with the seed of ``SEED``. It passes when the test prints its
+PASS line, exactly as on RTL. The cells are the platform's Verilog models of
+the RVT cells, whose UDP tables Verilator reads. Every register starts at a
+random value (``--x-initial unique``, ``+verilator+rand+reset+2``), and an X
+produced by a cell is also given a random value (``--x-assign unique``).
+
+::
+
+   make pnr UNIT=ppn_pwr PNR_TARGET=synth
+   make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent" JOBS=2
+
+``NETLIST_UNITS`` names units whose netlist from ``make pnr`` is used. Such a
+netlist is synthesized with the RTL defaults of ``TileId``, ``RouterId`` and
+``CollectReports``, so it replaces the unit in tile 0 only, which is the time
+master and not a manager attachment. The manager's units (``ppn_regs``,
+``ppn_diag``, ``ppn_recover``, ``ppn_agree_mgr``) have one instance each and
+are replaced outright. ``NETLIST_CHOICES`` adds choices of the form
+``unit=netlist[:module][@TileId=5,...]``, which take a named module of any
+netlist, such as a module kept in the hierarchical netlist of ``make synth``,
+for the instances with those parameters. The build prints every choice and
+writes them to ``netlists.txt`` in its folder.
+
+Each chosen unit is compiled as a generated module of its own name
+(``syn/netlist_sim/mix.py``). The module holds the RTL body of the unit, with
+its outputs renamed, and an instance of the netlist. Where the instance's
+parameters match the netlist, the unit's outputs are driven by the netlist and
+the RTL body runs alongside with its outputs unconnected. Elsewhere they are
+driven by the RTL. The RTL body is kept because the testbench reads and
+writes paths inside the units (the schedule and window RAMs of the power
+tests), which must resolve. Note that in a replaced instance these paths
+reach the RTL body, not the netlist, and so do the unit's own assertions. A
+test that writes memory through such a path is not meaningful on a netlist
+unit. ``cold_start`` and ``tt_latency`` use none of them. An unpacked array
+port is flattened by ``read_slang`` with element 0 in the top bits, and the
+module repacks it. The width of every netlist port is checked against the RTL
+port at the start of the simulation.
+
+The platform's Verilog model of a single-port fake RAM ORs a write into the
+old word, so the test reads behavioural models of ``fakeram7_2048x39`` and
+``fakeram_256x64`` from ``syn/netlist_sim``. A write stores the word and
+returns the old one, and ``rd_out`` is random after a clock without
+``ce_in``. ``fakeregfile_128x64`` is the stand-in of ``syn/macro_check``.
 
 Cells and area per unit
 -----------------------
