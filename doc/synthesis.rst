@@ -511,6 +511,35 @@ old word, so the test reads behavioural models of ``fakeram7_2048x39`` and
 returns the old one, and ``rd_out`` is random after a clock without
 ``ce_in``. ``fakeregfile_128x64`` is the stand-in of ``syn/macro_check``.
 
+The results below were measured on netlists of the RTL at 742a332, each with
+``make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent" SEED=1``, the
+second with ``NETLIST_TEST=tt_latency`` on the same build. In both runs
+``u_pwr`` and ``u_agent`` of ``gen_tile[0].u_tile`` are the synthesis
+netlists of ``make pnr UNIT=<unit> PNR_TARGET=synth`` (498 and 629 cells),
+and every other instance is RTL.
+
+===============  ======  ================================================================
+test             result  notes
+===============  ======  ================================================================
+``cold_start``   PASS    58 ms of simulated time
+``tt_latency``   PASS    202 ms of simulated time, 7,131 RX reads checked, 0 mismatches
+===============  ======  ================================================================
+
+No other unit and no whole tile has run from a netlist yet. The Verilator
+build of the testbench took about two hours on a shared, fully loaded
+machine, which left no time for a second build with more units. Synthesis
+netlists of ``ppn_time``, ``ppn_guard``, ``ppn_sched``, ``ppn_mon``,
+``ppn_router``, ``ppn_recover`` and ``ppn_agree_mgr`` were made from the same
+RTL but have not been through the test.
+The full-size ``make synth`` that would give the ``ppn_top`` netlist had not
+finished, so neither the whole netlist in Verilator nor the reset check with
+``UNIT=ppn_top`` has run.
+
+The reset check of ``make netlist-check`` was run again on the synthesis
+netlists of the RTL at 742a332 of ``ppn_pwr``, ``ppn_agree_agent``,
+``ppn_time``, ``ppn_guard``, ``ppn_sched``, ``ppn_mon``, ``ppn_router``,
+``ppn_recover`` and ``ppn_agree_mgr``, which pass.
+
 Cells and area per unit
 -----------------------
 
