@@ -593,7 +593,7 @@ proof              engine            depth      size
 ``mesh tt``        smtbmc, bitwuzla  unbounded  2x2 mesh with guardians, free window walk,
                                                 4-flit VCs, 1-induction
 ``mesh link``      smtbmc, bitwuzla  unbounded  as above
-``mesh cut``       abc pdr           unbounded  as above
+``mesh cut``       smtbmc, bitwuzla  unbounded  as above
 =================  ================  =========  ===========================================
 
 Guardian
@@ -687,7 +687,9 @@ the router harness. The NI in front of each guardian follows these rules:
   3``, through the port of the next hop or the local port at the last router,
   and no two TT flits may be placed on one router output in one cycle. The
   harness keeps every TT flit of the last nine cycles with its route and
-  accepts a new one only if its outputs and cycles are free.
+  accepts a new one only if its outputs and cycles are free. Only ``mesh tt``
+  assumes this rule. ``mesh link`` and ``mesh cut`` hold for any TT timing, so
+  the kept flits drop out of their models.
 
 ``mesh tt`` states that no router raises its collision flag, that no two TT
 flits enter one router in one cycle for the same output (by the harness's own
@@ -697,7 +699,12 @@ apart from the route shift of a head, whatever the BE traffic and guardian
 decisions. The helper invariants follow every TT flit from the local link
 through each stage and output register: each of them, and the TT packet state
 of every input and of every guardian, agrees with the flits the harness has
-kept, and no two kept flits claim one output in one cycle.
+kept, and no two kept flits claim one router output, or one router input, in
+one cycle. Input claims are needed because a flit in an output register no
+longer shows which input it came through. Every mesh proof also carries the
+router proof's buffer invariant (the entries between the pointers are BE
+flits), because a TT flit left in a VC buffer would otherwise reach an output
+in the induction step.
 
 ``mesh link`` states, for every link and VC of the mesh, the local links
 through the guardians and the local sinks, that no BE flit is dropped or
@@ -707,21 +714,31 @@ credits on their way back add up to ``vc_depth``. On the local link this sum
 takes in the guardian's output register and the credits it owes for blocked
 flits. The router proof's helper invariants are carried to every router and
 link, together with one that keeps every output at the mesh edge idle and full
-of credit.
+of credit. The NI has no gap rule here, so the worm timeout of a router input
+can fire and is covered.
 
 ``mesh cut`` states that no flit that the NI presented while its tile was cut
 off ever reaches a router output or is held in a router, and that in the cycle
 after a cut-off the guardian sends nothing but a poisoned closing tail with a
 zero data word.
 
-The mesh proofs run under ``make formal-mesh``, which CI does not run,
-because none of them is decided on this tree. ``mesh tt`` passes its base case
-and fails its induction step on the TT stage and output register invariant,
-so a helper invariant is still missing. ``mesh link`` and ``mesh cut`` were
-stopped after 30 minutes without a result on a heavily loaded machine. No
-bounded mesh proof has been run, so the 2x2 mesh proofs are not yet
-delivered. ``tb_formal_sim`` checks every mesh assumption and property as
-concurrent SVA.
+The mesh proofs leave out fences between routers, BE worm order and integrity
+across the mesh (proved for one router by ``router worm``), data bits other
+than the mark bit and the route of a head, and the real window walk, whose
+decisions are free in these proofs.
+
+Status
+~~~~~~
+
+``make formal`` (and so CI) runs ``mesh link`` first, with a time limit of
+600 s in ``dv/formal/mesh.sby``. It is proved unbounded by 1-induction with
+bitwuzla. ``mesh tt`` and ``mesh cut`` pass their base cases, but neither
+induction step has finished on this tree, so they stay under ``make
+formal-mesh``, which CI does not run, and the customer's no-collision, TT
+timing and cut-off proofs on the mesh are not yet delivered. No bounded
+fallback has been run. The specification's 12-minute budget for ``make
+formal`` on two cores has not been measured with ``mesh link`` in it.
+
 Coverage
 --------
 

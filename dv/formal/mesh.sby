@@ -4,17 +4,18 @@ link
 cut
 
 [options]
-timeout 2400
+timeout 600
 tt: mode prove
 tt: depth 1
 link: mode prove
 link: depth 1
 cut: mode prove
+cut: depth 1
 
 [engines]
 tt: smtbmc bitwuzla
 link: smtbmc bitwuzla
-cut: abc pdr
+cut: smtbmc bitwuzla
 
 [script]
 tt: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_TT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh

@@ -410,8 +410,8 @@ module ppn_formal_mesh
     end
   end
 
-  // the router outputs each history flit uses, one bit per router and port for each cycle from
-  // the last one; an output claimed twice in one cycle clears claims_apart
+  // the router outputs and inputs each history flit uses, one bit per router and port for each
+  // cycle from the last one; a port claimed twice in one cycle clears claims_apart
   localparam int unsigned Dists = 2 * TtHops + 5;
   localparam int unsigned Slots = NumTiles * NumPorts;
 
@@ -427,24 +427,34 @@ module ppn_formal_mesh
   endfunction
 
   logic [Dists-1:0][Slots-1:0] claimed;
+  logic [Dists-1:0][Slots-1:0] entered;
   logic                        claims_apart;
   logic [NumTiles-1:0]         ni_free;
 
   always_comb begin
     logic [Dists-1:0][Slots-1:0] step;
+    logic [Dists-1:0][Slots-1:0] step_in;
     logic [Dists-1:0][Slots-1:0] taken;
     claimed      = '0;
+    entered      = '0;
     claims_apart = 1'b1;
     for (int tile = 0; tile < NumTiles; tile++) begin
       for (int age = 0; age < Ages; age++) begin
-        step = '0;
+        step    = '0;
+        step_in = '0;
         for (int k = 0; k <= TtHops; k++) begin
           if (2 * k + 3 >= age && hist[tile][age].valid && path[tile][age].used[k]) begin
             step[2*k+3-age] = slot_bit(path[tile][age].router[k], path[tile][age].out_port[k]);
           end
+          // inputs are claimed too, because a flit in an output register no longer shows which
+          // input it came through, and the induction needs that input to be its own
+          if (2 * k + 2 >= age && hist[tile][age].valid && path[tile][age].used[k]) begin
+            step_in[2*k+2-age] = slot_bit(path[tile][age].router[k], path[tile][age].in_port[k]);
+          end
         end
-        claims_apart &= (claimed & step) == '0;
+        claims_apart &= (claimed & step) == '0 && (entered & step_in) == '0;
         claimed |= step;
+        entered |= step_in;
       end
     end
 
@@ -794,7 +804,12 @@ module ppn_formal_mesh
         if (ni_tt[tile]) begin
           assume (ni_flit_i[tile].vc == 1'b0);
           assume (ni_path[tile].legal);
+`ifndef PROVE_LINK
+`ifndef PROVE_CUT
+          // the credit and cut-off proofs hold for any tt timing, and leave the history out
           assume (ni_free[tile]);
+`endif
+`endif
           if (ni_flit_i[tile].head) begin
             assume (ni_flit_i[tile].data[MarkBit-1:TtRouteW] == '0);
           end else begin
@@ -849,12 +864,12 @@ module ppn_formal_mesh
           end
         end
 `endif
+`endif
         for (int p = 0; p < NumPorts; p++) begin
           for (int v = 0; v < NumVc; v++) begin
             assert (ok_pointers[r][p][v]);
           end
         end
-`endif
       end
 `ifndef PROVE_LINK
 `ifndef PROVE_CUT
