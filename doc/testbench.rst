@@ -730,14 +730,29 @@ decisions are free in these proofs.
 Status
 ~~~~~~
 
-``make formal`` (and so CI) runs ``mesh link`` first, with a time limit of
-600 s in ``dv/formal/mesh.sby``. It is proved unbounded by 1-induction with
-bitwuzla. ``mesh tt`` and ``mesh cut`` pass their base cases, but neither
-induction step has finished on this tree, so they stay under ``make
-formal-mesh``, which CI does not run, and the customer's no-collision, TT
-timing and cut-off proofs on the mesh are not yet delivered. No bounded
-fallback has been run. The specification's 12-minute budget for ``make
-formal`` on two cores has not been measured with ``mesh link`` in it.
+The mesh proofs run under ``make formal-mesh``, which CI does not run, with a
+time limit of 600 s each in ``dv/formal/mesh.sby``. The customer's 2x2 mesh
+proofs are not yet delivered.
+
+``mesh link`` is proved unbounded by 1-induction with bitwuzla. On the
+8-core development machine at a load average of about 35, a lone run took 37
+minutes, of which the induction step took 5 minutes. Within ``taskset -c 0,1
+make formal BUILD=build FORMAL_JOBS=2`` at a load average of about 24 it
+passed its 600 s limit undecided, while the six other proofs took 568 s
+between them. It stays out of ``make formal`` until it has been timed within
+the specification's 12 minutes on two cores.
+
+``mesh tt`` and ``mesh cut`` pass their base cases. Their induction steps did
+not finish on the same loaded machine. ``mesh tt`` ran for over 11 minutes
+with bitwuzla after its input claims were added, and ``mesh cut`` for over 10
+minutes with bitwuzla, after an abc pdr run was stopped while its AIG (1.3
+million gates) was still being written. A bounded fallback would need a depth
+of 34 cycles, counted from the reset cycle 0 with the first NI flit in cycle 1
+and a 3-hop route. A TT flit takes one cycle through the guardian and two
+through each router, so the last flit of a 10-flit packet is on the eject
+output in cycle 19. A 10-flit BE worm at full speed, with every sink releasing
+each cycle, has the NI's last credit back in cycle 21 and the last credit of
+the eject output back in cycle 33. No bounded run has been made.
 
 Coverage
 --------
