@@ -742,17 +742,22 @@ passed its 600 s limit undecided, while the six other proofs took 568 s
 between them. It stays out of ``make formal`` until it has been timed within
 the specification's 12 minutes on two cores.
 
-``mesh tt`` and ``mesh cut`` pass their base cases. Their induction steps did
-not finish on the same loaded machine. ``mesh tt`` ran for over 11 minutes
-with bitwuzla after its input claims were added, and ``mesh cut`` for over 10
-minutes with bitwuzla, after an abc pdr run was stopped while its AIG (1.3
-million gates) was still being written. A bounded fallback would need a depth
-of 34 cycles, counted from the reset cycle 0 with the first NI flit in cycle 1
-and a 3-hop route. A TT flit takes one cycle through the guardian and two
-through each router, so the last flit of a 10-flit packet is on the eject
-output in cycle 19. A 10-flit BE worm at full speed, with every sink releasing
-each cycle, has the NI's last credit back in cycle 21 and the last credit of
-the eject output back in cycle 33. No bounded run has been made.
+``mesh cut`` is proved unbounded by 1-induction with bitwuzla. Its base case
+passed within an sby run, and its induction step passed in 757 s on the model
+that run wrote, run by hand with ``yosys-smtbmc`` after sby's own time limit
+had ended the run. It has not yet passed as one sby run within 600 s. An abc
+pdr run was stopped earlier while its AIG (1.3 million gates) was still being
+written.
+
+``mesh tt`` passes its base case. Its induction step did not finish. After the
+input claims were added it ran for over 14 minutes with bitwuzla on the same
+loaded machine without a result. A bounded fallback would need a depth of 34
+cycles, counted from the reset cycle 0 with the first NI flit in cycle 1 and a
+3-hop route. A TT flit takes one cycle through the guardian and two through
+each router, so the last flit of a 10-flit packet is on the eject output in
+cycle 19. A 10-flit BE worm at full speed, with every sink releasing each
+cycle, has the NI's last credit back in cycle 21 and the last credit of the
+eject output back in cycle 33. No bounded run has been made.
 
 Coverage
 --------
