@@ -4,7 +4,9 @@ FORMAL_JOBS ?= 2
 
 # proof name and sby task, with the depth of each bmc task in its sby file
 FORMAL_RUNS := guard:bmc guard:prove router:link router:worm router:wait router:bmc
-FORMAL_MESH_RUNS := mesh:tt mesh:link mesh:cut
+
+# mesh proofs, kept out of make formal and CI until each is decided within the time budget
+FORMAL_MESH_RUNS := mesh:link mesh:tt mesh:cut
 
 .PHONY: formal formal-mesh
 
