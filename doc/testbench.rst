@@ -762,6 +762,10 @@ the whole RTL, and writes ``uncovered.txt`` and ``cover_points.txt`` into
 ``$(BUILD)/coverage/report/``. CI runs ``make coverage`` after ``make test
 COVERAGE=1``.
 
+No instrumented ``make test COVERAGE=1`` of the whole suite has finished on
+this tree, so the figures of ``make coverage`` and the time of the
+instrumented suite have not been measured.
+
 An exclusion names a file, the exact text of a line (or ``*`` for the whole
 file) and the reason. Only lines that no simulation can reach are excluded,
 such as a function that is evaluated during elaboration only to build a
@@ -784,6 +788,17 @@ A reset is alone when no other reset is asserted from its assertion to its
 release, and in mid-traffic when, on the edge before it, the tile (or for the
 NoC reset the time master) was running and a router output carried a flit or
 a transaction was open at a tile port.
+
+While a fault is forced, the testbench switches off the block's own assert and
+assume directives with ``$assertcontrol`` (directive type 5). Cover directives
+are left on, because Verilator applies assertion control to the whole model and
+a plain ``$assertoff`` would also stop every point of ``tb_cover``. Five points
+(``bank_switch_while_stopped``, ``decision_copy_lost``,
+``guard_blocked_before_start``, ``resource_named`` and
+``fault_log_empty_read``) are meant to be reached by tests that force a fault
+on the way, and they stayed at zero while the testbench used ``$assertoff``.
+With Verilator 5.052 a cover directive keeps counting while the assert and
+assume directives are switched off this way.
 
 ==================================  ============================================  ========================================
 cover point                         shows                                         meant to be hit by
