@@ -1776,6 +1776,18 @@ module tb_ni;
     reg_write(16'h0400, 64'h1, AxiRespDecerr);
     errors_checked += 6;
     drain_writes();
+
+    // misaligned inside the register window
+    begin
+      word_t value;
+      logic [1:0] resp;
+      reg_write(16'h1204, 64'h1, AxiRespSlverr);
+      drain_writes();
+      reg_read(16'h121C, value, resp);
+      if (resp != AxiRespSlverr || value != '0)
+        fail($sformatf("read of 0x121C: resp %0d data %h, SLVERR and zero expected", resp, value));
+      errors_checked += 2;
+    end
   endtask
 
   task automatic phase_registers();
