@@ -769,7 +769,8 @@ instrumented suite have not been measured.
 An exclusion names a file, the exact text of a line (or ``*`` for the whole
 file) and the reason. Only lines that no simulation can reach are excluded,
 such as a function that is evaluated during elaboration only to build a
-constant.
+constant, or an arm whose condition is constant false for the package's types
+(the NI decode arm for AXI address bits above bit 15).
 
 Cover points
 ~~~~~~~~~~~~
