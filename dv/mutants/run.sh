@@ -11,6 +11,9 @@ jobs=${JOBS:-$(nproc)}
 only=${1:-}
 out=$build/mutants
 run_limit=600
+# pass the COVERAGE of the last make test, so that the baselines reuse its binaries and the
+# copies its cached objects; instrumentation does not change what a test checks
+coverage=${COVERAGE:-0}
 mkdir -p "$out"
 # one compiler cache for every copy, also when this script runs without make
 export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
@@ -20,24 +23,27 @@ tests=$(rows | cut -f8 | sort -u)
 for id in $selected; do rm -f "$out/$id.result" "$out/$id.eqy"; done
 for test in $tests; do rm -f "$out/original_$test.result"; done
 
-# runs one unit test binary in the current folder; prints pass, fail, time-out or crash
+# runs one unit test binary of the given build folder; prints pass, fail, time-out or crash
 run_test() {
-  local test=$1 log=$2 status=0
-  timeout "$run_limit" "build/unit/$test/Vtb_$test" +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
-    > "$log" 2>&1 || status=$?
+  local test=$1 dir=$2 log=$3 status=0 data=()
+  [ "$coverage" = 1 ] && data=("+verilator+coverage+file+${log%.log}.dat")
+  timeout "$run_limit" "$dir/unit/$test/Vtb_$test" +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+    "${data[@]}" > "$log" 2>&1 || status=$?
   if [ $status = 124 ]; then echo time-out
   elif [ $status -gt 128 ]; then echo crash
   elif [ $status = 0 ] && grep -q "^PASS tb_$test" "$log"; then echo pass
   else echo fail; fi
 }
 
-# unmutated baseline: every test must pass on the original tree, built as the copies are
+# unmutated baseline: every test must pass on the original tree, built by the rule and flags
+# of the copies; the rule leaves a binary of make test as it is when nothing has changed
 run_original() {
-  local test=$1 dir=$out/original
-  if ! make -s -C "$dir" "unit-build-$test" BUILD=build JOBS=2 > "$dir/build_$test.log" 2>&1; then
+  local test=$1
+  if ! make -s "unit-build-$test" BUILD="$build" JOBS=2 COVERAGE="$coverage" \
+      > "$out/original_$test.build.log" 2>&1; then
     echo "build" > "$out/original_$test.result"; return
   fi
-  (cd "$dir" && run_test "$test" "run_$test.log") > "$out/original_$test.result"
+  run_test "$test" "$build" "$out/original_$test.log" > "$out/original_$test.result"
 }
 
 run_one() {
@@ -75,10 +81,10 @@ PY
     echo "$status" >> "$out/$id.eqy"
   fi
 
-  if ! make -s -C "$dir" "unit-build-$test" BUILD=build JOBS=2 > "$dir/build.log" 2>&1; then
+  if ! make -s -C "$dir" "unit-build-$test" BUILD=build JOBS=2 COVERAGE="$coverage" > "$dir/build.log" 2>&1; then
     echo "$id error build" > "$out/$id.result"; return
   fi
-  verdict=$(cd "$dir" && run_test "$test" run.log)
+  verdict=$(run_test "$test" "$dir/build" "$dir/run.log")
   case $verdict in
     pass) echo "$id survived" > "$out/$id.result" ;;
     fail) echo "$id killed" > "$out/$id.result" ;;
@@ -86,11 +92,9 @@ PY
   esac
 }
 export -f run_one run_test
-export out root run_limit
+export out root run_limit coverage build
 
-# the baselines also fill the compiler cache for the copies
-rm -rf "$out/original"; mkdir -p "$out/original"
-cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$out/original/"
+# baselines first, so that the copies find their unchanged objects in the compiler cache
 export -f run_original
 printf '%s\0' $tests | xargs -0 -n 1 -P "$jobs" bash -c 'run_original "$@"' _
 
@@ -102,7 +106,7 @@ killed=0; equivalent=0; waived=0; survived=0; errors=0
 declare -A original
 for test in $tests; do
   original[$test]=$(cat "$out/original_$test.result" 2>/dev/null || echo "no result")
-  [ "${original[$test]}" = pass ] || echo "ERROR original $test (${original[$test]}, log: $out/original)"
+  [ "${original[$test]}" = pass ] || echo "ERROR original $test (${original[$test]}, log: $out/original_$test.log)"
 done
 for id in $selected; do
   result=$out/$id.result

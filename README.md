@@ -82,15 +82,16 @@ Debian packages it needs. Synthesis and layout use the OpenROAD flow found
 through `FLOW_HOME`.
 
 ```
-make test                         # every unit, model and top-level test but the long ones (CI runs this)
+make test COVERAGE=1              # every unit, model and top-level test but the long ones, instrumented (CI runs this)
+make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (CI runs this)
+make test                         # the same tests without instrumentation
 make test TEST=tt_latency SEED=1  # one test
-make test COVERAGE=1              # the same, instrumented for coverage
-make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (not in CI yet)
 make lint                         # Verilator -Wall and slang on each shipped build
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
 make formal                       # SymbiYosys proofs of the guardian and one router (CI runs this)
 make formal-mesh                  # unbounded proofs of a 2x2 mesh with guardians (not in CI, not yet decided)
-make mutants                      # deliberate one-line faults against each unit's test, eqy proofs of the waived ones
+make mutants COVERAGE=1           # deliberate one-line faults against each unit's test, eqy proofs of the waived ones;
+                                  # COVERAGE as in the last make test, so that its unit binaries are the baselines
 make model                        # Murphi models of agreement and bank commit (not in CI)
 make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 1.5 h)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
