@@ -734,8 +734,9 @@ and branches of ``rtl/top/`` only (``dv/coverage/coverage_top.vlt``). Every
 other unit is counted by its own unit test, because instrumenting sixteen
 copies of every unit made the generated C++ too large to compile in CI (one
 file compiled for over an hour). A plain ``make test`` builds without
-instrumentation, and so do ``make tb-build``, ``make unit-build-<name>`` and
-the mutant copies, which keep their own build command.
+instrumentation, and so do ``make tb-build`` and ``make unit-build-<name>``
+unless they are given ``COVERAGE=1``. ``make mutants`` builds its copies with
+the ``COVERAGE`` it is given, and CI gives it the same as ``make test``.
 
 Every run writes its own data file into ``$(BUILD)/coverage/``:
 ``unit_<name>.dat`` for a unit test, ``top_<name>.dat`` for a top-level test
@@ -886,10 +887,15 @@ by ``dv/mutants/draw.py``, and half of the rows or more are on control lines.
 Later draws only add rows. A row leaves the table only if it does not build or
 its line is gone, and no row's text is changed after it was drawn.
 
-``make mutants`` runs ``dv/mutants/run.sh``. It first builds and runs every
-test that the table names on an unmutated copy of the tree. Each fault is then
-applied to a copy of its own, and the copy's unit test is built and run with
-seed 1, never in the product. The results are the following:
+``make mutants`` runs ``dv/mutants/run.sh``. It first runs every test that
+the table names on the unmutated tree, from the unit binary in the build
+folder. The binary comes from the same ``make unit-build-<name>`` rule and
+flags as the copies, so a binary that ``make test`` built with the same
+``COVERAGE`` is reused, and Verilator rebuilds it only when a source or a flag
+has changed. Each fault is then applied to a copy of its own, and the copy's
+unit test is built and run with seed 1, never in the product. The copies share
+the compiler cache of the build folder, so an object that the fault leaves
+unchanged is not compiled again. The results are the following:
 
 ==============  ==========================================================
 result          meaning
