@@ -27,20 +27,23 @@ is_long() { echo "$long_tests" | grep -qx "$1"; }
 selected() { if [ -z "$only" ]; then ! is_long "$1"; else [ "$only" = "$1" ]; fi; }
 
 run_unit() {
-  local t=$1 status=0
+  local t=$1 status=0 start=$SECONDS built
   make -s "unit-build-$t" JOBS=2 COVERAGE="$coverage" > "$logs/$t.log" 2>&1 || status=1
+  built=$SECONDS
   if [ $status = 0 ]; then
     "$build/unit/$t/Vtb_$t" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 $(cov_arg "unit_$t") \
       >> "$logs/$t.log" 2>&1 || status=1
     grep -q "^PASS tb_$t" "$logs/$t.log" || status=1
   fi
+  echo "build $((built - start)) s, run $((SECONDS - built)) s" > "$logs/$t.time"
   echo $status > "$logs/$t.status"
 }
 
 run_model() {
-  local status=0
+  local status=0 start=$SECONDS
   make -s model-test > "$logs/model.log" 2>&1 || status=1
   grep -Eq '^[0-9]+ passed, 0 failed' "$logs/model.log" || status=1
+  echo "build and run $((SECONDS - start)) s" > "$logs/model.time"
   echo $status > "$logs/model.status"
 }
 
@@ -53,7 +56,7 @@ run_shard() {
 }
 
 run_top() {
-  local t=$1 status=0 n
+  local t=$1 status=0 n start=$SECONDS
   n=$(shards_of "$t")
   if [ "$(cat "$logs/tb-build.status" 2>/dev/null)" = 0 ] && [ -n "$n" ]; then
     rm -f "$logs/$t".shard*
@@ -78,14 +81,20 @@ run_top() {
     status=1
     cp "$logs/tb-build.log" "$logs/$t.log" 2>/dev/null
   fi
+  echo "run $((SECONDS - start)) s" > "$logs/$t.time"
   echo $status > "$logs/$t.status"
 }
 
 build_top() {
-  local status=0
+  local status=0 start=$SECONDS
   make -s tb-build JOBS="$jobs" COVERAGE="$coverage" > "$logs/tb-build.log" 2>&1 || status=1
+  echo "top-level build $((SECONDS - start)) s" > "$logs/tb-build.time"
   echo $status > "$logs/tb-build.status"
 }
+
+# processor time (user and system) of the processes waited for, from the output of times, which
+# must run in this shell and not in a subshell
+cpu_seconds() { tail -1 "$1" | awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, p, /[ms]/); t += p[1] * 60 + p[2] } printf "%d", t }'; }
 
 # builds and unit tests side by side with the top-level build
 pids=()
@@ -101,6 +110,7 @@ for t in $unit_tests; do
 done
 if selected model; then run_model & pids+=($!); fi
 wait "${pids[@]}" 2> /dev/null
+times > "$logs/builds.cpu"
 
 # top-level tests side by side
 if [ $want_top = 1 ]; then
@@ -113,13 +123,16 @@ if [ $want_top = 1 ]; then
   done
   wait
 fi
+times > "$logs/all.cpu"
+build_cpu=$(cpu_seconds "$logs/builds.cpu")
+run_cpu=$(($(cpu_seconds "$logs/all.cpu") - build_cpu))
 
 passed=0; failed=0; known_failed=0
 for t in $unit_tests model $top_tests; do
   selected "$t" || continue
   status=$(cat "$logs/$t.status" 2>/dev/null || echo 1)
   if [ "$status" = 0 ]; then
-    echo "PASS $t"; passed=$((passed + 1))
+    echo "PASS $t ($(cat "$logs/$t.time" 2>/dev/null))"; passed=$((passed + 1))
   elif echo "$known" | grep -qx "$t"; then
     echo "KNOWN-FAIL $t (known issue, see README)"; known_failed=$((known_failed + 1))
   else
@@ -136,6 +149,8 @@ if [ $total = 0 ]; then
   echo "no test matched '$only'"
   exit 1
 fi
+[ $want_top = 0 ] || cat "$logs/tb-build.time" 2>/dev/null
+echo "processor time: ${build_cpu} s for the unit builds and runs, the model test and the top-level build, ${run_cpu} s for the top-level runs"
 [ $known_failed = 0 ] || echo "$known_failed known failures, listed in README"
 echo "$passed passed, $failed failed"
 [ $failed = 0 ]

@@ -165,8 +165,9 @@ and the layout flow with its port budgets. No power figure is claimed.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
-- `make coverage` is not a CI check yet. Its figures have not been measured on
-  this tree: no instrumented run of the whole suite finished. rtl/ni was at
+- `make coverage` runs in CI after `make test COVERAGE=1`. Its figures have
+  not been measured on this tree: no instrumented run of the whole suite
+  finished. rtl/ni was at
   89.8% of lines in the last measured run, below the specification's 90% for
   each unit directory, and no test of it has been added since. Five of the six
   cover points that stayed at zero were switched off by the testbench's own
