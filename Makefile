@@ -19,7 +19,6 @@ CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_cti
 export OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 
 COMMON_F := rtl/ppn_common.f
-VFLAGS_LINT := --lint-only -Wall -Idv/lint dv/lint/waivers.vlt
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	-CFLAGS -O1 -LDFLAGS -lz
 

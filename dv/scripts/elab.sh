@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Yosys elaboration of each shipped build: no latch outside the clock-gate wrapper,
-# no combinational loop, no undriven or multiply driven net.
+# Yosys elaboration of each shipped build: no latch, no combinational loop, no undriven or
+# multiply driven net.
 # The builds are elaborated side by side, JOBS at a time, and reported in argument order.
 set -u
 build=${BUILD:-build}
@@ -15,7 +15,7 @@ elab_one() {
   fi
   if TMPDIR=/tmp yosys -q -l "$log" -p "read_slang -DSYNTHESIS -f rtl/ppn_common.f -f $list --top $top; \
       hierarchy -check -top $top; proc; opt_clean; check -assert; \
-      select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u ppn_clk_gate %n %i" > /dev/null 2>&1; then
+      select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u" > /dev/null 2>&1; then
     echo "PASS elab $top" >> "$report"
   else
     { grep -iE "error|warning|assert" "$log" | head -30; echo "FAIL elab $top"; } >> "$report"
