@@ -5,8 +5,9 @@ The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
-one. Rows M1 to M3 are faults found later in the diagnosis unit and the C
-model, fixed in the specification, the RTL and the model. A test that fails
+one. Rows M1 to M4 are faults found later. M1 to M3 lie in the diagnosis unit
+and the C model and are not yet fixed in this release, so the README lists
+them among the known issues. M4 lies in the NI and is fixed. A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -171,13 +172,11 @@ test TEST=fault_sweep``.
        omissions of messages that the fence had stopped. Diagnosis named and
        fenced the cleared resource again although it was healthy.
      - high
-     - A FENCE_CLEAR that lifts a fence in cycle ``c`` zeroes the suspicion
-       and masks the resource until the boundary into ``c + 2``. Records over
-       a masked resource are dropped and it is not ranked, so only failures
-       from ``c + 1`` on can name it again.
-     - model tests of the diagnosis and of the sweep image (FENCE_CLEAR);
-       top-level ``fence_clear_healthy``, ``fence_clear_refault`` and
-       ``fence_refused_attachment`` at the reset settings
+     - Open. The planned fix: a FENCE_CLEAR that lifts a fence in cycle
+       ``c`` zeroes the suspicion and masks the resource until the boundary
+       into ``c + 2``, so only failures from ``c + 1`` on can name it again.
+     - none yet; ``fence_refused_attachment`` covers the clear of a refused
+       fence only
    * - M2
      - A healthy tile that missed the decision in two cycles in a row sent
        no report in its second stopped cycle, so the omissions of its first
@@ -185,21 +184,28 @@ test TEST=fault_sweep``.
        named and fenced the tile. A stop on the path of a real fault hid that
        fault's charge for one evaluation.
      - high
-     - An evaluation is held while a tile whose records were counted is
-       silent and no stopped report of it was taken. Counts, good flags,
-       stopped tiles and per-source charges carry over, and the third
-       evaluation in a row is applied.
-     - model tests of held evaluations and of stops of one to three cycles;
-       top-level ``stop_two_cycles``, ``stop_three_cycles``,
-       ``stop_with_fault`` and ``stop_at_commit``
+     - Open. The planned fix: an evaluation is held while a tile whose
+       records were counted is silent and no stopped report of it was
+       taken, and a stopped tile's own records are taken out of the counts
+       so that a fault on its paths keeps the charge from other sources.
+     - none yet
    * - M3
      - The C model ignored the stopped bit of a report, so it named every
        tile that lost both decision copies. The agreement tests ran with
        DIAG_THRESHOLD at 255 to match it and never compared diagnosis.
      - medium
-     - The model sets the stopped bit in a rejoining tile's first report and
-       treats the paths charged by that source as good. The agreement tests
-       run at the reset settings and compare DIAG_NAMED, DIAG_GROUP, FENCED
-       and FAULT_LOG with the model's fault simulation.
-     - model test of the stopped bit; the directed agreement tests from
-       ``decision_lost_both`` to ``rejoin_late_copy``
+     - Open. The directed agreement tests run with DIAG_THRESHOLD at 255
+       until the model has the stopped bit.
+     - none yet
+   * - M4
+     - A WRAP read of an RX buffer that starts above its wrap boundary reads
+       the low words last. When the buffer's copy stops being the published
+       one during the read, the next arrival for that buffer overwrites those
+       words first, so the tile reads parts of two messages.
+     - high
+     - A WRAP run on the RX region reads the RAM upward from its wrap
+       boundary and holds the words below the start in a register until
+       their beats are due, so every RAM read stays ahead of the next
+       arrival's writes.
+     - tb_ni (back-to-back arrivals read with WRAP, INCR and FIXED bursts,
+       each read compared with the messages published)

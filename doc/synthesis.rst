@@ -594,9 +594,10 @@ standard cells, with the buffers, hold cells and clock tree that it adds.
 No other unit has a layout result yet. The first run of ``ppn_time``, on a
 25 um die with 502 port bits, still had 392 router violations after the first
 detailed-routing iteration and was stopped. The die rule above comes from it.
-The RTL of ``ppn_time`` has changed since, and the unit has no layout of the
-current RTL yet. ``ppn_regs``
-(42,973 cells), ``ppn_ni`` (75,272) and ``ppn_diag`` (73,893) exceed 40,000
+A second run, on the 56 um die and the current RTL, ran at low priority on a
+machine at a load average of about 20 and was stopped after 23 minutes of
+detailed routing, at 80% of the first iteration with 193 violations. Neither
+run gives a layout result. ``ppn_regs`` (42,973 cells), ``ppn_ni`` (75,272) and ``ppn_diag`` (73,893) exceed 40,000
 cells and are laid out at their submodules:
 
 =============  ===================================================================

@@ -89,7 +89,7 @@ make test TEST=tt_latency SEED=1  # one test
 make lint                         # Verilator -Wall and slang on each shipped build
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
 make formal                       # SymbiYosys proofs of the guardian and one router (CI runs this)
-make formal-mesh                  # unbounded proofs of a 2x2 mesh with guardians (not in CI, not yet decided)
+make formal-mesh                  # unbounded proofs of a 2x2 mesh with guardians (not in CI, see known issues)
 make mutants COVERAGE=1           # deliberate one-line faults against each unit's test, eqy proofs of the waived ones;
                                   # COVERAGE as in the last make test, so that its unit binaries are the baselines
 make model                        # Murphi models of agreement and bank commit (not in CI)
@@ -98,6 +98,7 @@ make synth-macros                 # the RAM wrappers' macro branches against the
 make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both corners (not in CI)
 make pnr-summary                  # one line per unit from the layouts made so far
 make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
+make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent"  # cold_start with tile 0's units from their netlists
 ```
 
 `make test` leaves out the tests marked `long` in dv/tb/tests.txt; today that
@@ -109,21 +110,25 @@ laid out at their submodules, which doc/synthesis.rst names.
 ## Measured results
 
 Unless a row names another tree, the figures come from the tree of this
-README's commit, run on a loaded 8-core machine with the make target given.
+README's commit, run on an 8-core machine under other load (load average 15
+to 25) with the make target given.
 
 | figure | specification | measured | make target |
 |---|---|---|---|
 | latency, 7 routers and 10 flits | at most 36 ticks | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` |
-| jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,131 reads, 22,736 messages on the eject links) | `make test TEST=tt_latency SEED=1` |
+| jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,131 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` |
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
-| mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, every run agreeing with the model; 1,214 s in eight shards side by side | `make test TEST=fault_sweep` (seed 1, on the tree of commit dc5053d, before the APB checks and the injection command were registered; not rerun on this tree) |
-| top-level, unit and model tests | every test passes | 43 top-level tests, 16 unit tests and the model test pass, none known to fail | `make test` (top-level tests run side by side from its build, seed 1) |
-| formal | proofs as listed in the testbench document | six proofs pass in 89 s: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8 | `make formal` |
-| CI steps, 8-core machine under other load | about 30 minutes for `.ci/run` | `make lint` and `make elab` 138 s with JOBS=2, `make formal` 89 s with FORMAL_JOBS=2; `make test` and `make mutants` not timed as a whole | the targets named, one by one |
-| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv) | `make mutants` (the diagnosis rows on this tree, the other rows on a tree that differs from it only in the diagnosis unit and its tests) |
-| layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | 695 cells, 74.3 um2, setup +1,981 ps (WC) and +2,036 ps (BC), hold +11.4 ps (WC) and +3.2 ps (BC), 626 of 626 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` |
+| mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` (on the tree of commit bd18045, not rerun on this tree; `mode_switch` at seed 1 passes in `make test`) |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, every run agreeing with the model | `make test TEST=fault_sweep` (seed 1, on the tree of commit dc5053d; not rerun to the end on this tree) |
+| top-level, unit and model tests | every test passes | 43 top-level tests, 16 unit tests and the model test pass, none known to fail | `make test COVERAGE=1` (seed 1) |
+| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.6% of lines and 97.8% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
+| formal | proofs as listed in the testbench document | six proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8 (88 s with FORMAL_JOBS=8) | `make formal` |
+| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 2,497 s | `make mutants COVERAGE=1` |
+| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 67.5 minutes on eight cores at a load average of 10 to 25 from other work (lint 60 s, elab 89 s, test 1,310 s, coverage 1 s, formal 88 s, mutants 2,497 s), with 10,665 s of processor time; not measured on two cores | `JOBS=8 /usr/bin/time -v bash .ci/run` |
+| layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | 695 cells, 74.3 um2, setup +1,981 ps (WC) and +2,036 ps (BC), hold +11.4 ps (WC) and +3.2 ps (BC), 626 of 626 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (RTL of commit 8dcb3ae; ppn_pwr has not changed since) |
+| top-level test on netlists | one top-level test passes | `cold_start` and `tt_latency` pass with ppn_pwr and ppn_agree_agent of tile 0 taken from their synthesis netlists and every other instance from RTL | `make netlist-test` (RTL of commit 742a332) |
+| reset from X in Icarus | every control output known after reset | 0 outputs left X in the synthesis netlists of ppn_pwr, ppn_agree_agent, ppn_time, ppn_guard, ppn_sched, ppn_mon, ppn_router, ppn_recover and ppn_agree_mgr | `make netlist-check` (RTL of commit 742a332) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
 | worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +224 ps, every aclk +767 ps, no failing endpoint | `make synth` (RTL of commit 17cc438) |
 
@@ -134,26 +139,31 @@ and the layout flow with its port budgets. No power figure is claimed.
 
 ## Known issues
 
-- The customer's 2x2 mesh proofs are not met. `make formal-mesh` holds a 2x2
-  mesh of ppn_router with a guardian in front of each local input and three
-  unbounded proofs (no TT collision and two cycles per router under the
-  schedule rule, credit safety on every link and VC, and a cut-off tile's
-  flits reaching no router output but its closing tail). None has been
-  decided: the induction step of the collision proof fails on a missing helper
-  invariant, and the other two ran out of time on a loaded machine. No bounded
-  fallback has been run. Their concurrent SVA runs in formal_sim and passes.
-  `make formal` (in CI) proves the guardian, and one router's credit, drop, VC
-  ownership and worm properties without bound at the shipped 4-flit VCs;
-  switch progress is a bmc to 16 cycles. The testbench document, section
-  Formal, lists what each proof states.
+- The customer's 2x2 mesh proofs are met only in part, and none is in CI.
+  Under `make formal-mesh`, credit safety on every link and VC (`mesh link`)
+  and the guardian cut-off (`mesh cut`) are proved unbounded by 1-induction
+  with bitwuzla, but neither has passed within the 600 s limit of one sby run
+  on a loaded machine (`mesh link` took 37 minutes alone, and the induction
+  step of `mesh cut` passed in 757 s only when run by hand on the model sby
+  wrote). The no-collision and two-cycle proof (`mesh tt`) passes its base case
+  and its induction was undecided after 25 minutes. The bounded fallback it
+  needs (depth 34, computed in the testbench document, section Formal) has not
+  been run. Their concurrent SVA runs in formal_sim and passes. `make formal`
+  (in CI) proves the guardian, and one router's credit, drop, VC ownership and
+  worm properties without bound at the shipped 4-flit VCs.
 - fault_sweep is marked long and left out of CI's `make test`, because its
-  320 runs take about 20 minutes on eight cores. It has not been rerun on this
-  tree since the APB checks and the injection command were registered; the
-  figure above is from the previous tree.
+  320 runs take about 20 minutes on eight cores. Its figure above is from an
+  older tree, before the APB checks and the injection command were registered
+  and the NI's WRAP reads were changed. A run on this tree was started late
+  and had not finished when this README was written. Of its 320 runs, the 203
+  that had finished were each detected in the fault's first cycle and named
+  exactly after at most two cycles, as the model predicts.
 - A tile that stays stopped for two cycles in a row sends no report in the
   second, so the omissions of its first stopped cycle are charged, and a
   healthy tile can be named and fenced. A stop on the path of a real fault
-  hides that fault's charge for one evaluation.
+  hides that fault's charge for one evaluation. A fix of the diagnosis unit
+  and the model, with six top-level tests, exists but is not in this tree,
+  because the unit test of the diagnosis unit does not yet pass with it.
 - After FENCE_CLEAR, diagnosis at its default settings names the cleared
   resource again from the reports of its fenced cycles, and recovery fences it
   again. The specification says so, but firmware that clears a fence must
@@ -162,31 +172,31 @@ and the layout flow with its port budgets. No power figure is claimed.
   treats the resources charged by a tile that missed both decision copies as
   good. For such a tile the model still predicts that it is named and fenced,
   and the directed agreement tests keep DIAG_THRESHOLD at 255.
+- A tile whose start-up sync arrives after the epoch (a fault on the sync
+  path) never starts its schedule, so STATUS.RUNNING never rises. RESYNC sets
+  its time but cannot start its walkers, which start only at cycle 0. This was
+  found by reading the RTL and has not been simulated.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
-- `make coverage` runs in CI after `make test COVERAGE=1`. Its figures have
-  not been measured on this tree: no instrumented run of the whole suite
-  finished. rtl/ni was at
-  89.8% of lines in the last measured run, below the specification's 90% for
-  each unit directory, and no test of it has been added since. Five of the six
-  cover points that stayed at zero were switched off by the testbench's own
-  assertion control while a fault was forced, which now switches only
-  assertions; ecc_double_bit had no test until ecc_walk_fatal. The new cover
-  points of each reset alone in mid-traffic, with an access on the first edge
-  after it, have not been measured. The top-level testbench counts lines and
-  branches of rtl/top only; every other unit is counted by its own unit test.
-- Layout: of the twelve units only ppn_pwr has been laid out (`make pnr`); the
-  others have not finished a layout. The ppn_top netlist has not run a
-  top-level test in Verilator, because no ppn_top netlist of this RTL exists.
-  `make netlist-check` has been run on the ppn_pwr layout netlist and on the
-  unit synthesis netlists.
-- `make synth` has not been rerun on this RTL; the figures above are from
-  commit 17cc438, before the RAM macro branches gained hold registers, the
-  handshake ports were timed and the APB checks and injection command were
-  registered.
-- CI time: `.ci/run` as a whole has not been timed on this tree, on eight
-  cores or on two. Its steps were run one by one on a loaded machine (see
-  Measured results).
+- CI time: `.ci/run` has not been measured on two cores. Its 10,665 s of
+  processor time on the loaded 8-core machine, half of which is 89 minutes,
+  suggests that two cores would not stay within the 90 minutes aimed at, and
+  on eight cores it took 67.5 minutes against the 30 aimed at. Both figures
+  were taken under heavy other load, so neither is a clean measurement.
+- Layout: of the twelve units only ppn_pwr has been laid out (`make pnr`).
+  A second layout of ppn_time, on its 56 um die, was stopped at 80% of the
+  first detailed-routing iteration with 193 violations after 23 minutes on a
+  loaded machine; the other units have not been started on this RTL. The full-size `make synth` was not rerun on this RTL; a run
+  was stopped after 1 h 45 min in Yosys, because it and the test builds
+  running beside it had exhausted the machine's memory. So no ppn_top
+  netlist of this RTL exists, and neither the top-level test nor the reset
+  check has run on the ppn_top netlist. `make netlist-test` has run
+  `cold_start` and `tt_latency` with only two units of tile 0 from netlists,
+  and no synthesis netlist of ppn_ni, ppn_diag or ppn_regs has been made.
+- `make synth` figures are from commit 17cc438, before the RAM macro branches
+  gained hold registers, the handshake ports were timed, the APB checks and
+  injection command were registered and the NI gained the holding register
+  of split WRAP reads (448 flops per tile, not synthesized).
 - Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
   the NI unit test that runs the mutant; the other tiles are not proved in CI.
