@@ -120,7 +120,7 @@ to 25) with the make target given.
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` (on the tree of commit bd18045, not rerun on this tree; `mode_switch` at seed 1 passes in `make test`) |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, every run agreeing with the model | `make test TEST=fault_sweep` (seed 1, on the tree of commit dc5053d; not rerun to the end on this tree) |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, none ambiguous or missed, every run agreeing with the model; 1,411 s in eight shards side by side, instrumented, beside other load | `make test TEST=fault_sweep COVERAGE=1` (seed 1) |
 | top-level, unit and model tests | every test passes | 43 top-level tests, 16 unit tests and the model test pass, none known to fail | `make test COVERAGE=1` (seed 1) |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.6% of lines and 97.8% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
 | formal | proofs as listed in the testbench document | six proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8 (88 s with FORMAL_JOBS=8) | `make formal` |
@@ -152,12 +152,7 @@ and the layout flow with its port budgets. No power figure is claimed.
   (in CI) proves the guardian, and one router's credit, drop, VC ownership and
   worm properties without bound at the shipped 4-flit VCs.
 - fault_sweep is marked long and left out of CI's `make test`, because its
-  320 runs take about 20 minutes on eight cores. Its figure above is from an
-  older tree, before the APB checks and the injection command were registered
-  and the NI's WRAP reads were changed. A run on this tree was started late
-  and had not finished when this README was written. Of its 320 runs, the 203
-  that had finished were each detected in the fault's first cycle and named
-  exactly after at most two cycles, as the model predicts.
+  320 runs take over 20 minutes on eight cores.
 - A tile that stays stopped for two cycles in a row sends no report in the
   second, so the omissions of its first stopped cycle are charged, and a
   healthy tile can be named and fenced. A stop on the path of a real fault
