@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
-Rows DR1 to DR10 come from the first review, rows R1 to R6 from a second one.
+Rows DR1 to DR10 come from the first review, rows R1 to R6 from a second one,
+and rows C1 to C3 from a review of the fault-handling units and the model.
 A test that fails today is listed in ``dv/known_failures.txt`` and in the
 README's known issues.
 
@@ -161,3 +162,40 @@ README's known issues.
        instant.
      - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
        ``commit_bank_locked``, ``stopped_bank_switch`` and ``commit_late``
+   * - C1
+     - A FENCE_CLEAR left the resource's suspicion frozen, and the reports
+       taken in the cycle of the clear and the next still carried the
+       omissions of messages that the fence had stopped. Diagnosis named and
+       fenced the cleared resource again although it was healthy.
+     - high
+     - A FENCE_CLEAR that lifts a fence in cycle ``c`` zeroes the suspicion
+       and masks the resource until the boundary into ``c + 2``. Records over
+       a masked resource are dropped and it is not ranked, so only failures
+       from ``c + 1`` on can name it again.
+     - model tests of the diagnosis and of the sweep image (FENCE_CLEAR);
+       top-level ``fence_clear_healthy``, ``fence_clear_refault`` and
+       ``fence_refused_attachment`` at the reset settings
+   * - C2
+     - A healthy tile that missed the decision in two cycles in a row sent
+       no report in its second stopped cycle, so the omissions of its first
+       stopped cycle were evaluated without its stopped bit, and diagnosis
+       named and fenced the tile.
+     - high
+     - An evaluation is held while a tile whose records were counted is
+       silent and no stopped report of it was taken. Counts, good flags,
+       stopped tiles and per-source charges carry over, and the third
+       evaluation in a row is applied.
+     - model tests of held evaluations and of stops of one to three cycles;
+       top-level ``stop_two_cycles``, ``stop_three_cycles``,
+       ``stop_with_fault`` and ``stop_at_commit``
+   * - C3
+     - The C model ignored the stopped bit of a report, so it named every
+       tile that lost both decision copies. The agreement tests ran with
+       DIAG_THRESHOLD at 255 to match it and never compared diagnosis.
+     - medium
+     - The model sets the stopped bit in a rejoining tile's first report and
+       treats the paths charged by that source as good. The agreement tests
+       run at the reset settings and compare DIAG_NAMED, DIAG_GROUP, FENCED
+       and FAULT_LOG with the model's fault simulation.
+     - model test of the stopped bit; the directed agreement tests from
+       ``decision_lost_both`` to ``rejoin_late_copy``
