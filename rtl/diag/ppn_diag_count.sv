@@ -13,10 +13,12 @@ module ppn_diag_count
     output logic            [  QueueFreeW-1:0] free_o,
     input  logic                               eval_i,
     input  logic                               ready_i,
+    input  logic                               hold_i,
     output logic                               snap_o,
     output logic            [MaxRes-1:0][SuspW-1:0] count_o,
     output logic            [MaxRes-1:0][     1:0] cls_o,
-    output logic            [MaxTiles-1:0][MaxRes-1:0] source_o
+    output logic            [MaxTiles-1:0][MaxRes-1:0] source_o,
+    output logic            [MaxTiles-1:0]     source_any_o
 );
 
   localparam int unsigned IndexW = $clog2(QueueDepth);
@@ -48,6 +50,7 @@ module ppn_diag_count
   logic avail;
   logic issue;
   logic pop;
+  logic clear;
 
   assign used   = wr_q - rd_q;
   assign free_o = QueueFreeW'(QueueDepth) - QueueFreeW'(used);
@@ -191,7 +194,7 @@ module ppn_diag_count
           end
         end
         sum = {1'b0, count_q[r]} + (SuspW + 1)'(inc);
-        if (snap_o) begin
+        if (clear) begin
           count_q[r] <= '0;
         end else begin
           count_q[r] <= sum[SuspW] ? CountMax : sum[SuspW-1:0];
@@ -220,6 +223,9 @@ module ppn_diag_count
     end
   end
 
+  // a held evaluation keeps the counts, so the next one adds to them
+  assign clear = snap_o && !hold_i;
+
   // resources charged by each source tile, for the sources that report a stopped cycle
   logic [MaxTiles-1:0][MaxRes-1:0] source_q;
   logic [MaxTiles-1:0][MaxRes-1:0] source_next;
@@ -234,16 +240,32 @@ module ppn_diag_count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       source_q <= '0;
-    end else if (snap_o) begin
+    end else if (clear) begin
       source_q <= '0;
     end else begin
       source_q <= source_next;
     end
   end
 
-  assign count_o  = count_q;
-  assign cls_o    = cls_q;
-  assign source_o = source_q;
+  // sources with a charge, registered for the hold decision at the hand-over
+  logic [MaxTiles-1:0] source_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_any_q <= '0;
+    end else if (clear) begin
+      source_any_q <= '0;
+    end else begin
+      for (int t = 0; t < MaxTiles; t++) begin
+        source_any_q[t] <= source_next[t] != '0;
+      end
+    end
+  end
+
+  assign count_o      = count_q;
+  assign cls_o        = cls_q;
+  assign source_o     = source_q;
+  assign source_any_o = source_any_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
@@ -274,6 +296,19 @@ module ppn_diag_count
 
   a_source_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) source_any == counted);
+
+  logic [MaxTiles-1:0] source_seen;
+
+  always_comb begin
+    for (int t = 0; t < MaxTiles; t++) begin
+      source_seen[t] = source_q[t] != '0;
+    end
+  end
+
+  a_source_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) source_any_q == source_seen);
+  a_hold_at_snap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> snap_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
