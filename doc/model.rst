@@ -348,9 +348,9 @@ Reports, the manager and the diagnosis follow the interface of these units:
   does nothing.
 * The fault log is kept without limit: the named class for an applied name,
   6 for a refused name or manual fence, 7 for an applied manual fence, and
-  5 for each member of a group that differs from the last group logged. The
-  cycle of an entry is the cycle of the tick on which recovery acts (eval
-  tick plus 97 for a result).
+  5 for each member of a group whose member set differs from the last group
+  logged. The cycle of an entry is the cycle of the tick on which recovery
+  acts (eval tick plus 97 for a result).
 * A resource named at the evaluation is fenced 97 ticks after the eval tick,
   unless the fence would leave no working attachment (the tile or router of
   the other attachment already fenced). A named resource's class is that of

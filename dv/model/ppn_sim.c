@@ -1486,7 +1486,15 @@ int ppn_model_sim_run(int cycles) {
         }
       }
       if (kind == EvalGroup) {
+        // a group is new when its member set differs, whatever the rank order
         int group[4] = {diag.count, diag.ids[0], diag.ids[1], diag.ids[2]};
+        for (int i = 1; i < diag.count; i++)
+          for (int k = i + 1; k <= diag.count; k++)
+            if (group[k] < group[i]) {
+              int swap = group[i];
+              group[i] = group[k];
+              group[k] = swap;
+            }
         if (memcmp(group, last_group, sizeof group)) {
           for (int k = 0; k < diag.count; k++) log_add(LogGroup, diag.ids[k], log_cycle);
           memcpy(last_group, group, sizeof group);
