@@ -377,9 +377,11 @@ margin 2). Each directed test ends by running the model's fault simulation
 on the same events, lost and dropped copies, manual fences, GUARD_CLEAR
 writes and fault, and by comparing DIAG_NAMED, DIAG_GROUP, FENCED and every
 FAULT_LOG entry popped since the start with it after the recovery of the last
-cycle. The simulation runs one bank, so a commit test compares the model's
-state before the commit with the registers at its end, and a change of
-diagnosis after a commit to another image would show as a difference.
+cycle. The stop tests also compare DIAG_SUSP of the stopped tile, its router
+and the faulty link there. The simulation runs one bank, so a commit test
+compares the model's state before the commit with the registers at its end,
+and a change of diagnosis after a commit to another image would show as a
+difference.
 
 ============================  ======================================================================
 test                          checks
@@ -453,13 +455,22 @@ test                          checks
 ``stop_three_cycles``         The same for three cycles, with evaluations ``c + 2`` and ``c + 3``
                               held.
 ``stop_with_fault``           The two-cycle stop, and a permanent drop from cycle ``c + 1`` on a
-                              random link that no message of the stopped tile uses. The link is
-                              named, fenced and logged as the model gives (within eight cycles),
-                              and the tile is not charged.
+                              random link that no message of the stopped tile uses. At a tile that
+                              the stop alone leaves without failures, a monitor must fail in
+                              ``c + 1`` or ``c + 2`` where the model has failures. The link must be
+                              named exactly within eight cycles of ``c + 1`` in the model, and the
+                              design must match it, with the tile and its router not charged.
+``stop_on_fault_path``        The same with a link that a message of the stopped tile uses, so that
+                              the stopped report vouches for the link at the evaluation that judges
+                              the stopped cycles.
 ``stop_at_commit``            ``modes.txt`` in both banks and a commit to bank 0 at ``n``. Both
                               copies to a tile are lost in ``n - 2``, so it is stopped in ``n - 1``
                               and runs again in ``n`` from the new bank, where its report has the
-                              stopped bit. Nothing is named or fenced.
+                              stopped bit. Nothing is named, grouped, fenced or logged.
+``stop_two_at_commit``        The same with a stop in ``n - 2`` and ``n - 1``, so the evaluation
+                              of ``n - 1`` is held and the one of ``n`` judges both cycles.
+``stop_over_commit``          The same with a stop in ``n - 1`` and ``n``, so the evaluation of the
+                              switching cycle is held.
 ============================  ======================================================================
 
 Design review coverage
@@ -489,7 +500,8 @@ R3                  ``fence_late_reports``
 M1                  ``fence_clear_healthy``, ``fence_clear_refault``,
                     ``fence_refused_attachment``
 M2                  ``stop_two_cycles``, ``stop_three_cycles``, ``stop_with_fault``,
-                    ``stop_at_commit``
+                    ``stop_on_fault_path``, ``stop_at_commit``, ``stop_two_at_commit``,
+                    ``stop_over_commit``
 M3                  the directed agreement tests, which compare diagnosis with the model
 ==================  ============================================================================
 
@@ -583,15 +595,18 @@ test                       what it checks
 ``fence_clear_healthy``    The link of ``sweep.txt`` whose traffic ends earliest in the cycle is
                            fenced by hand in cycle 2 and cleared in cycle 4, each write on a tick
                            after its last message, so that the model can take the tick the write
-                           completes. From cycle 2 to cycle 12, DIAG_NAMED, DIAG_GROUP, FENCED and
-                           FAULT_LOG after every evaluation must match the model, the manual
-                           fence must be the only log entry, and nothing may be named, grouped or
-                           fenced after the clear (M1).
+                           completes. From cycle 2 to cycle 12, DIAG_NAMED, DIAG_GROUP, FENCED,
+                           FAULT_LOG and the link's DIAG_SUSP after every evaluation must match the
+                           model, the manual fence must be the only log entry, and after the clear
+                           nothing may be named, grouped or fenced and the link's suspicion must
+                           stay zero (M1).
 ``fence_clear_refault``    The same link drops every flit from cycle 2. DIAG_RECORDS is nonzero
-                           in cycle 3, the link is named and fenced as the model gives, its fence
-                           is cleared two cycles later, and it is named and fenced again within
-                           eight cycles of the clear, with every evaluation matching the model
-                           (M1).
+                           in cycle 3, and the link is named and fenced as the model gives. Its
+                           fence is cleared two cycles later, in cycle ``c``. The link's
+                           suspicion must be charged again or the link fenced by cycle ``c + 2``
+                           and named exactly and fenced again by cycle ``c + 8``, with the same
+                           registers as in ``fence_clear_healthy`` matching the model after every
+                           evaluation and two log entries, both naming the link (M1).
 =========================  =====================================================================
 
 Formal

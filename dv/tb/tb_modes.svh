@@ -1537,6 +1537,9 @@ function automatic bit agree_sim(tb_image image, int cycles);
   return status == 0;
 endfunction
 
+// resources whose DIAG_SUSP agree_diag_check also compares, when it reads in cycle last
+int diag_watch[$];
+
 // DIAG_NAMED, DIAG_GROUP, FENCED and every FAULT_LOG entry after the recovery of cycle last, against the model.
 // The registers are read in cycle last, or later when the model cannot run the cycles in between.
 task automatic agree_diag_check(tb_image image, longint last, output model_diag_t expected, input longint read = -1);
@@ -1561,8 +1564,16 @@ task automatic agree_diag_check(tb_image image, longint last, output model_diag_
   apb.read_ok(RegDiagGroup, group);
   read_fenced(fenced);
   pop_fault_log(log);
+  if (read == last)
+    foreach (diag_watch[i]) begin
+      int value;
+      faults.read_suspicion(diag_watch[i], value);
+      if (value != ppn_model_sim_suspicion(int'(last), diag_watch[i]))
+        diff = {diff, $sformatf(" DIAG_SUSP of %s %0d, model %0d;", res_name(diag_watch[i]), value,
+                                ppn_model_sim_suspicion(int'(last), diag_watch[i]))};
+    end
   if (scoreboard.now_of(noc_cycle) >= upto) fail($sformatf("the diagnosis of cycle %0d was read too late", last));
-  diff = model_diag_diff(expected, named, group, fenced, agree_log);
+  diff = {diff, model_diag_diff(expected, named, group, fenced, agree_log)};
   if (diff != "") fail($sformatf("cycle %0d: design and model (through cycle %0d) differ:%s", read, last, diff));
   else
     note($sformatf("through cycle %0d the model and the design agree: DIAG_NAMED 0x%08h, DIAG_GROUP 0x%08h, FENCED 0x%020h, log %s",
@@ -2245,14 +2256,21 @@ typedef struct {
   longint     cycle;
   diag_view_t view;
   int         log_size;
+  int         susp_res;
+  int         susp;
 } diag_poll_t;
 
-task automatic poll_diag(longint cycle, ref diag_poll_t polls[$]);
+task automatic poll_diag(longint cycle, ref diag_poll_t polls[$], input int susp_res = -1);
   diag_poll_t poll;
   wait_until_now(faults.poll_time(cycle));
   faults.diag_read(poll.view);
   poll.cycle = cycle;
   poll.log_size = faults.log_entries.size();
+  poll.susp_res = susp_res;
+  poll.susp = -1;
+  if (susp_res >= 0) faults.read_suspicion(susp_res, poll.susp);
+  if (scoreboard.now_of(noc_cycle) >= tick_now(cycle + 1, ppn_model_eval_tick()))
+    fail($sformatf("the registers of cycle %0d were read after the next evaluation", cycle));
   polls.push_back(poll);
 endtask
 
@@ -2265,6 +2283,9 @@ function automatic void compare_polls(diag_poll_t polls[$]);
     model_diag_at(int'(polls[i].cycle), expected);
     for (int k = 0; k < polls[i].log_size; k++) log.push_back(faults.log_entries[k]);
     diff = model_diag_diff(expected, polls[i].view.named, polls[i].view.group, polls[i].view.fenced, log);
+    if (polls[i].susp_res >= 0 && polls[i].susp != ppn_model_sim_suspicion(int'(polls[i].cycle), polls[i].susp_res))
+      diff = {diff, $sformatf(" DIAG_SUSP of %s %0d, model %0d;", res_name(polls[i].susp_res), polls[i].susp,
+                              ppn_model_sim_suspicion(int'(polls[i].cycle), polls[i].susp_res))};
     if (diff != "") fail($sformatf("cycle %0d: design and model differ:%s", polls[i].cycle, diff));
   end
 endfunction
@@ -2300,7 +2321,7 @@ task automatic test_fence_clear_healthy();
   for (longint c = set_cycle; c <= last; c++) begin
     if (c == set_cycle) quiet_fence(link, 1, c, quiet_from + 1, image.cycle_len);
     if (c == clear_cycle) quiet_fence(link, 0, c, quiet_from + 1, image.cycle_len);
-    poll_diag(c, polls);
+    poll_diag(c, polls, link);
   end
   if (!sweep_sim(image, last + 2)) return;
   compare_polls(polls);
@@ -2310,14 +2331,15 @@ task automatic test_fence_clear_healthy();
     fail($sformatf("FAULT_LOG %s, the manual fence of %s alone expected", faults.log_text(), res_name(link)));
   foreach (polls[i]) begin
     if (polls[i].cycle < clear_cycle) continue;
-    if (polls[i].view.named[31] || polls[i].view.group[31] || polls[i].view.fenced != 0)
-      fail($sformatf("cycle %0d: DIAG_NAMED 0x%08h, DIAG_GROUP 0x%08h, FENCED 0x%020h after the clear", polls[i].cycle,
-                     polls[i].view.named, polls[i].view.group, polls[i].view.fenced));
+    if (polls[i].view.named[31] || polls[i].view.group[31] || polls[i].view.fenced != 0 || polls[i].susp != 0)
+      fail($sformatf("cycle %0d: DIAG_NAMED 0x%08h, DIAG_GROUP 0x%08h, FENCED 0x%020h, suspicion %0d after the clear",
+                     polls[i].cycle, polls[i].view.named, polls[i].view.group, polls[i].view.fenced, polls[i].susp));
   end
   faults.check_running("after the clear", 16'h0000);
 endtask
 
-// fence_clear_refault: a dead link is named and fenced, its fence cleared, and it is named and fenced again
+// fence_clear_refault: a dead link is named and fenced, its fence cleared, and it is charged, named and fenced
+// again within the sweep's bounds counted from the clear
 task automatic test_fence_clear_refault();
   tb_image image;
   diag_poll_t polls[$];
@@ -2325,6 +2347,7 @@ task automatic test_fence_clear_refault();
   int quiet_from;
   int first_name = -1;
   int second_name = -1;
+  longint charged = -1;
   longint fault_cycle = 2;
   longint clear_cycle;
   longint last;
@@ -2348,7 +2371,7 @@ task automatic test_fence_clear_refault();
     return;
   end
   clear_cycle = first_name + 2;
-  last = clear_cycle + 8;
+  last = clear_cycle + LocalTarget;
   arm_watchdog(longint'(last + 4) * image.cycle_len + 100000);
   note($sformatf("model: %s named in cycle %0d; cleared on a quiet tick after %0d of cycle %0d", res_name(link),
                  first_name, quiet_from, clear_cycle));
@@ -2357,24 +2380,34 @@ task automatic test_fence_clear_refault();
   fault_inject(FaultDrop, link, edge_of_now(tick_now(fault_cycle, 0)));
   for (longint c = fault_cycle; c <= last; c++) begin
     if (c == clear_cycle) quiet_fence(link, 0, c, quiet_from + 1, image.cycle_len);
-    poll_diag(c, polls);
+    poll_diag(c, polls, link);
   end
   fault_release();
   if (!sweep_sim(image, last + 2)) return;
   compare_polls(polls);
 
-  // detected within two cycles, and named and fenced again within eight cycles of the clear
+  // detected within two cycles of the fault, and again of the clear; named and fenced again within eight
   records = polls[1].view.records;
   if (records == 0) fail($sformatf("DIAG_RECORDS 0 in cycle %0d, the second cycle of the fault", fault_cycle + 1));
+  foreach (polls[i]) begin
+    if (polls[i].cycle < clear_cycle || charged >= 0) continue;
+    if (polls[i].susp != 0 || polls[i].view.fenced[link]) charged = polls[i].cycle;
+  end
+  if (charged < 0 || charged > clear_cycle + DetectTarget)
+    fail($sformatf("%s charged again in cycle %0d, within %0d cycles of the clear in %0d expected", res_name(link),
+                   charged, DetectTarget, clear_cycle));
   for (int c = int'(clear_cycle) + 1; c <= last && second_name < 0; c++)
     if (ppn_model_sim_eval(c, EvalKind) == EvalNamed && ppn_model_sim_eval(c, EvalId0) == link) second_name = c;
-  if (second_name < 0 || second_name > clear_cycle + 8)
-    fail($sformatf("the model names %s again in cycle %0d, within eight cycles of the clear in %0d expected",
-                   res_name(link), second_name, clear_cycle));
+  if (second_name < 0 || second_name > clear_cycle + LocalTarget)
+    fail($sformatf("the model names %s again in cycle %0d, within %0d cycles of the clear in %0d expected",
+                   res_name(link), second_name, LocalTarget, clear_cycle));
   foreach (polls[i])
     if (polls[i].cycle == last && !polls[i].view.fenced[link])
       fail($sformatf("%s not fenced again by cycle %0d (FENCED 0x%020h)", res_name(link), last, polls[i].view.fenced));
-  note($sformatf("%s named in cycles %0d and %0d, log %s", res_name(link), first_name, second_name, faults.log_text()));
+  if (faults.log_entries.size() != 2 || faults.log_entries[0][27:21] != 7'(link) || faults.log_entries[1][27:21] != 7'(link))
+    fail($sformatf("FAULT_LOG %s, two names of %s expected", faults.log_text(), res_name(link)));
+  note($sformatf("%s named in cycles %0d and %0d, charged again in cycle %0d, log %s", res_name(link), first_name,
+                 second_name, charged, faults.log_text()));
 endtask
 
 // a healthy tile that hears no decision for a number of cycles in a row is never charged
@@ -2399,7 +2432,10 @@ task automatic stop_run(int stops);
   for (int k = 1; k <= stops; k++)
     if (plan_tile[c+k][tile] != -1) fail($sformatf("model: tile %0d runs in cycle %0d", tile, c + k));
   if (plan_tile[c+stops+1][tile] < 0) fail($sformatf("model: tile %0d does not rejoin in cycle %0d", tile, c + stops + 1));
+  diag_watch.push_back(tile);
+  diag_watch.push_back(RouterResBase + tile);
   agree_diag_check(image, last, expected);
+  diag_watch.delete();
   for (longint k = c; k <= last; k++) held = {held, $sformatf("%0d", ppn_model_sim_eval(int'(k), EvalHeld))};
   if (expected.named[31] || expected.group[31] || expected.fenced != 0 || expected.log.size() != 0)
     fail($sformatf("the model charges tile %0d's stop: %s", tile, log_entries_text(expected.log)));
@@ -2416,15 +2452,32 @@ task automatic test_stop_three_cycles();
   stop_run(3);
 endtask
 
-// stop_with_fault: a tile stopped for two cycles while a link off its paths dies; the link is still named
-task automatic test_stop_with_fault();
+// failures at each tile in cycles first to last of the last model run
+function automatic void model_failures(longint first, longint last, output int failures[N]);
+  for (int t = 0; t < N; t++) begin
+    failures[t] = 0;
+    for (longint c = first; c <= last; c++)
+      for (int code = ResultOmission; code <= ResultMisroute; code++) failures[t] += ppn_model_sim_results(int'(c), t, code);
+  end
+endfunction
+
+// A tile stopped in cycles c + 1 and c + 2 while a link dies from c + 1, either a link that none of the tile's
+// messages uses (its stopped report vouches for none of the link's records) or one that some of them use (the
+// stop hides the link's charge for one evaluation). The link must be detected and named exactly within the
+// sweep's bounds counted from c + 1, as the model gives.
+task automatic stop_fault_run(bit on_path);
   tb_image image;
   model_diag_t expected;
   logic [MaxRes-1:0] own = '0;
   int links[$];
+  int quiet[N];
+  int failures[N];
+  int witnesses[$];
+  longint pulses[N];
   int tile;
   int link;
   int named = -1;
+  int detected = 0;
   longint c;
   longint last;
 
@@ -2432,59 +2485,94 @@ task automatic test_stop_with_fault();
   if (image == null) return;
   tile = random_tile(-1, -1);
   c = current_cycle() + 2;
-  last = c + 10;
+  last = c + LocalTarget + 2;
 
-  // a link that none of the tile's messages uses, so that its stopped report vouches for none of the link's records
   foreach (image.msgs[0][i]) if (image.msgs[0][i].src == tile) own |= msg_path(image, image.msgs[0][i]);
   for (int res = LinkResBase; res < NumResources; res++)
-    if (!own[res] && res != SpareLink && last_use(image, res) >= 0) links.push_back(res);
+    if (own[res] == on_path && res != SpareLink && last_use(image, res) >= 0) links.push_back(res);
   if (links.size() == 0) begin
-    fail($sformatf("every used link carries a message of tile %0d", tile));
+    fail($sformatf("no used link %s a message of tile %0d", on_path ? "carries" : "is free of", tile));
     return;
   end
   link = links[rnd(links.size())];
-
   lose_decision(tile, c);
   lose_decision(tile, c + 1);
+
+  // tiles without a failure in cycles c to c + 2 while the stop runs alone, which fail once the link dies
+  if (!agree_sim(image, int'(last) + 2)) return;
+  model_failures(c, c + 2, quiet);
   if (!predict_sim(FaultDrop, link, 0, c + 1, int'(last) + 2, image)) return;
+  model_failures(c + 1, c + DetectTarget, failures);
+  for (int t = 0; t < N; t++) if (quiet[t] == 0 && failures[t] > 0) witnesses.push_back(t);
+  if (witnesses.size() == 0) fail($sformatf("model: no failure of %s apart from the stop in cycles %0d and %0d",
+                                            res_name(link), c + 1, c + DetectTarget));
   for (int k = int'(c) + 1; k <= last && named < 0; k++) if (ppn_model_sim_eval(k, EvalKind) == EvalNamed) named = k;
-  if (named < 0 || ppn_model_sim_eval(named, EvalId0) != link || named > c + 8)
-    fail($sformatf("the model names %0d in cycle %0d; %s within eight cycles of cycle %0d expected",
-                   ppn_model_sim_eval(named, EvalId0), named, res_name(link), c + 1));
-  note($sformatf("tile %0d stopped in cycles %0d and %0d, %s dead from cycle %0d; model: named in cycle %0d", tile,
-                 c + 1, c + 2, res_name(link), c + 1, named));
+  if (named < 0 || ppn_model_sim_eval(named, EvalId0) != link || named > c + LocalTarget)
+    fail($sformatf("the model names %0d in cycle %0d; %s within %0d cycles of cycle %0d expected",
+                   ppn_model_sim_eval(named, EvalId0), named, res_name(link), LocalTarget, c + 1));
+  note($sformatf("tile %0d stopped in cycles %0d and %0d, %s (%s its paths) dead from cycle %0d; model: named in cycle %0d, failures at %0d tiles that the stop alone leaves clear",
+                 tile, c + 1, c + 2, res_name(link), on_path ? "on" : "off", c + 1, named, witnesses.size()));
+
   fork
     agree_track(current_cycle(), last);
   join_none
   wait_until_now(tick_now(c + 1, 0) - 4);
   fault_inject(FaultDrop, link, edge_of_now(tick_now(c + 1, 0)));
+  faults.fail_watch_start();
+  wait_until_now(tick_now(c + 1 + DetectTarget, 0));
+  pulses = fail_pulses;
+  foreach (witnesses[i]) if (pulses[witnesses[i]] > 0) detected++;
+  if (detected == 0)
+    fail($sformatf("no monitor failure in cycles %0d and %0d at the %0d tiles where the model has them", c + 1,
+                   c + DetectTarget, witnesses.size()));
   agree_finish(last);
   fault_release();
+  diag_watch.push_back(link);
+  diag_watch.push_back(tile);
+  diag_watch.push_back(RouterResBase + tile);
   agree_diag_check(image, last, expected);
+  diag_watch.delete();
   if (expected.fenced != (80'b1 << link)) fail($sformatf("the model fences 0x%020h", expected.fenced));
+  if (ppn_model_sim_suspicion(int'(last), tile) != 0 || ppn_model_sim_suspicion(int'(last), RouterResBase + tile) != 0)
+    fail($sformatf("the model charges tile %0d or its router", tile));
   agree_health(16'h0000);
 endtask
 
-// stop_at_commit: a tile stopped in n - 1 runs again in n, the first cycle of the committed bank; both banks hold
-// modes.txt, so the model's one-bank simulation covers the whole run
-task automatic test_stop_at_commit();
+task automatic test_stop_with_fault();
+  stop_fault_run(0);
+endtask
+
+task automatic test_stop_on_fault_path();
+  stop_fault_run(1);
+endtask
+
+// A tile stopped for a number of cycles that rejoins in cycle n + after, around a commit to bank 0 at n. Both banks
+// hold modes.txt, so the model's one-bank simulation covers the whole run. Nothing may be named, grouped,
+// fenced or logged, and neither the tile nor its router charged.
+task automatic stop_commit_run(int stops, int after);
   tb_image image;
   tb_image other;
   model_diag_t expected;
   int tile;
   longint n;
+  longint first;
+  longint last;
+  string held = "";
   logic [31:0] value;
   bit err;
 
   arm_watchdog(800000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), case_path("IMAGE", "modes.txt"), image, other);
   if (image == null) return;
-  arm_watchdog(longint'(12) * image.cycle_len + 400000);
   tile = random_tile(-1, -1);
-  n = current_cycle() + 3;
+  n = current_cycle() + 3 + stops;
+  first = n + after - stops;
+  last = n + after + 3;
+  arm_watchdog(longint'(last - current_cycle() + 6) * image.cycle_len + 400000);
   fork
-    agree_track(n - 3, n + 3);
+    agree_track(first - 2, last);
   join_none
+  for (longint k = first - 1; k < first - 1 + stops; k++) lose_decision(tile, k);
   wait_until_now(tick_now(n - 3, image.cycle_len / 2));
   apb.write_ok(RegSchedBankSel, 0);
   apb.apb_write(RegCommitAtCycle, 32'(n), err);
@@ -2493,15 +2581,36 @@ task automatic test_stop_at_commit();
     return;
   end
   plan_commit(n, other, 0);
-  lose_decision(tile, n - 2);
-  agree_finish(n + 3);
-  if (plan_tile[n-1][tile] != -1 || plan_tile[n][tile] < 0)
-    fail($sformatf("model: tile %0d in cycles %0d and %0d: %0d %0d", tile, n - 1, n, plan_tile[n-1][tile],
-                   plan_tile[n][tile]));
+  agree_finish(last);
+  for (longint k = first; k < first + stops; k++)
+    if (plan_tile[k][tile] != -1) fail($sformatf("model: tile %0d runs in cycle %0d", tile, k));
+  if (plan_tile[first+stops][tile] < 0) fail($sformatf("model: tile %0d does not rejoin in cycle %0d", tile, first + stops));
   apb.read_ok(RegStatus, value);
   if (value[StatusActiveBank] || value[StatusCommitPending])
     fail($sformatf("STATUS 0x%08h after the commit to bank 0", value));
-  agree_diag_check(image, n + 3, expected);
-  if (expected.named[31] || expected.fenced != 0) fail("the model charges the stop that ends at the commit");
+  diag_watch.push_back(tile);
+  diag_watch.push_back(RouterResBase + tile);
+  agree_diag_check(image, last, expected);
+  diag_watch.delete();
+  for (longint k = first - 1; k <= last; k++) held = {held, $sformatf("%0d", ppn_model_sim_eval(int'(k), EvalHeld))};
+  if (expected.named[31] || expected.group[31] || expected.fenced != 0 || expected.log.size() != 0)
+    fail($sformatf("the model charges the stop around the commit: %s", log_entries_text(expected.log)));
+  note($sformatf("tile %0d stopped in cycles %0d to %0d, bank 0 from cycle %0d; held evaluations from cycle %0d: %s", tile,
+                 first, first + stops - 1, n, first - 1, held));
   agree_health(16'h0000);
+endtask
+
+// stop_at_commit: a tile stopped in n - 1 runs again in n, the first cycle of the committed bank
+task automatic test_stop_at_commit();
+  stop_commit_run(1, 0);
+endtask
+
+// stop_two_at_commit: stopped in n - 2 and n - 1, so the evaluation of n - 1 is held and n judges both cycles
+task automatic test_stop_two_at_commit();
+  stop_commit_run(2, 0);
+endtask
+
+// stop_over_commit: stopped in n - 1 and n, so the evaluation held is the one of the switching cycle
+task automatic test_stop_over_commit();
+  stop_commit_run(2, 1);
 endtask

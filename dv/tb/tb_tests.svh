@@ -995,6 +995,9 @@ int test_matched = 0;
 `TB_TEST(stop_three_cycles)
 `TB_TEST(stop_with_fault)
 `TB_TEST(stop_at_commit)
+`TB_TEST(stop_on_fault_path)
+`TB_TEST(stop_two_at_commit)
+`TB_TEST(stop_over_commit)
 
 `undef TB_TEST
 
