@@ -18,8 +18,9 @@ module                 contents
                        lifted fences
 ``ppn_diag_intake``    first-copy filter, event and good-vector intake
 ``ppn_diag_count``     report queue, four path decoders, fence check, per-cycle counts
-``ppn_diag_eval``      evaluation requests, suspicion counters, update walk, ranking,
-                       result queue, readout
+                       and candidate counts
+``ppn_diag_eval``      evaluation requests, candidate vector, suspicion counters, update
+                       walk, ranking, result queue, readout
 ``ppn_recover``        fence vector, refusal rule, fault field, log queue, status
 ``ppn_diag_pkg``       result types and sizes shared by both units and ``ppn_regs``
 =====================  ==============================================================
@@ -96,10 +97,12 @@ the number of remaining paths that contain it, saturating at 255, and records
 the class of the highest-numbered of those records. Records therefore charge
 in take order (A before B on one tick) and in index order within a report,
 and a resource keeps the class of the last record that charged it across
-cycles. Next to the counts, a vector per source tile collects every resource
-that a record of that source charged, and a flag per source tile is set when
-its vector is not empty. These 16 vectors of 80 bits and the flags are cleared
-with the counts.
+cycles. A second count per resource adds only the paths of records whose
+source is a candidate (see Held evaluations), against the candidate vector
+set at the previous hand-over. Next to the counts, a vector
+per source tile collects every resource that a record of that source charged,
+and a flag per source tile is set when its vector is not empty. Both counts,
+the 16 vectors of 80 bits and the flags are cleared together.
 
 ==================================================  ==========
 step                                                tick
@@ -127,11 +130,14 @@ wait until every record taken before the evaluation tick has been counted and
 the update walk is free. Then the evaluation is either held or applied (see Held evaluations). An
 applied evaluation hands over the counts and classes with the request, the
 counts are cleared, ``charged_valid_o`` pulses and the waiting entries are
-counted. At the hand-over the resources charged by each source in the
-request's stopped vector are ORed into its good vector, so a tile that reports
-a stopped cycle vouches for the paths of its omitted messages however its
-report and the records are ordered. ``charged_o`` still shows every resource
-with a nonzero count.
+counted. At the hand-over the candidate counts are subtracted from the counts
+when every candidate with a nonempty per-source vector is in the stopped
+vector. Otherwise the counts are handed over unchanged. The resources charged
+by every stopped source whose records were not subtracted are ORed into the
+good vector, so a tile that reports a stopped cycle vouches for the paths of
+its omitted messages however its report and the records are ordered.
+``charged_o`` shows every resource with a nonzero count before the
+subtraction.
 
 Evaluations normally come a cycle (at least 64 ticks) apart. A bank switch
 can move the evaluation tick from late in one cycle to early in the next, so
@@ -192,13 +198,23 @@ vector. The stopped vector and good vector used here are those of the
 request ORed with the ones carried from held evaluations. The third
 evaluation in a row is applied whatever the vectors show.
 
+The candidate vector is loaded on ``S`` with the request's silent tiles of
+the configured mesh when the evaluation is applied, and has them ORed in when
+it is held. It therefore holds every tile that sent no report in a cycle
+since the last applied evaluation, which includes a tile stopped for that
+whole cycle. Its records in the following cycles are counted twice, in the
+counts and in the candidate counts, so the subtraction at the hand-over takes
+out the omissions of its stopped cycles and leaves the records of every other
+source on the same paths.
+
 A held evaluation does the following on tick ``S``:
 
 * The request is taken off the queue. Its good and stopped vectors are kept
   for the next evaluation, and its settings, fence vector and due tick are
   dropped.
-* The counts, classes, per-source vectors and flags are kept, so the records
-  of the next evaluation add to them (saturating at 255).
+* The counts, candidate counts, classes, per-source vectors and flags are
+  kept, so the records of the next evaluation add to them (saturating at
+  255).
 * No walk is started, so every suspicion stays unchanged and no result is
   queued. ``named_o`` and ``group_o`` stay low on tick ``E + 96``.
 * ``charged_valid_o`` does not pulse and ``charged_o`` keeps its last value.
@@ -311,11 +327,14 @@ stopped bit in its report, placed after the records and in the next cycle
 before them, nothing is named and every suspicion stays zero. Without the bit
 the same records name or group a resource. A tile stopped for two and for
 three cycles (silent, then its report of the stopped cycle) gives one and two
-held evaluations, no result and no suspicion. A four-cycle stop is applied on
-the third evaluation and gives a result. A permanent link fault during a
-two-cycle stop is still named. A faulty link is named and fenced, its fence is
-lifted on tick 20 of a cycle, the records of that cycle and the next are
-dropped, and it is named and fenced again from the records of the cycle after.
+held evaluations, no result and no suspicion, and the stopped tile's records
+are subtracted. A four-cycle stop is applied on the third evaluation and gives
+a result. A permanent link fault during a two-cycle stop, with records from
+other sources on paths that the stopped tile's omitted messages share, is
+named, and no other resource is named. A faulty link is named and
+fenced, its fence is lifted on tick 20 of a cycle, the records of that cycle
+and the next are dropped and give no result, and it is named and fenced again
+from the records of a later cycle, at the earliest the cycle after.
 A healthy link fenced by hand and lifted, with the omissions of its fenced
 messages reported in both masked cycles, is never named and keeps no
 suspicion. A lift of an unfenced link leaves its suspicion to carry over.

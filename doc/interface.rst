@@ -629,12 +629,23 @@ its records whose route is not zero and whose path contains no fenced resource
 adds one to ``n[r]`` of every resource ``r`` on its path.
 
 A tile whose TT transmission is stopped sends nothing in that cycle, so its
-receivers report every one of its messages as omitted. To keep a healthy tile
-that missed both decision copies from being charged for them, the stopped bit
-of a taken report vouches for its source tile ``t``: every resource to which
-a record with source ``t`` added a count for the same evaluation is treated as
-good at that evaluation, as if its bit were set in ``g``. This holds whatever
-order the reports arrive in. The counts ``n`` themselves are unchanged.
+receivers report every one of its messages as omitted. These records must
+neither charge a healthy tile that missed both decision copies nor hide the
+records of other sources on the same paths. Diagnosis therefore keeps a
+second count ``m[r]``, which takes only the records whose source tile is a
+candidate. A candidate is a tile of the configured mesh that was silent (see
+below) on the tick of the last applied evaluation or of a held evaluation
+since. A tile stopped for a whole cycle sent no report in it, so it is a
+candidate for the reports that carry that cycle's results. At an applied
+evaluation, when every candidate with a record among the counts has had a
+report with the stopped bit taken for the evaluation, ``n[r] - m[r]`` takes
+the place of ``n[r]`` below, so only the records of other sources charge a
+resource. The stopped bit of any other taken report vouches for its source
+tile ``t``, and so does every stopped bit when the counts are not reduced:
+every resource to which a record with source ``t`` added a count for the
+evaluation is treated as good at that evaluation, as if its bit were set in
+``g``. Both rules hold whatever order the reports arrive in, and both counts
+saturate at 255.
 
 A stopped tile sends its report of the stopped cycle only once it runs again,
 so diagnosis waits for it. A tile is silent in a cycle when none of its report
@@ -642,12 +653,13 @@ copies was taken in that cycle. An evaluation is held when some tile of the
 configured mesh is silent in the evaluation's cycle, records with that tile
 as source have added counts for the evaluation, and no report of that tile
 with the stopped bit has been taken for it. A held evaluation leaves every
-``s[r]`` unchanged and gives no name or group. Its counts ``n``, good flags
-``g``, stopped tiles and per-source charges are kept, and the next cycle's
-reports add to them, so the next evaluation judges both cycles together. At
-most two evaluations in a row are held, and the third is applied whatever the
-reports say. A tile stopped for up to three cycles in a row is therefore
-never charged for its omitted messages. A fault that silences a tile (on its
+``s[r]`` unchanged and gives no name or group. Its counts ``n`` and ``m``,
+good flags ``g``, stopped tiles and per-source charges are kept, and the next
+cycle's reports add to them, so the next evaluation judges both cycles
+together. At most two evaluations in a row are held, and the third is applied
+whatever the reports say. A tile stopped for up to three cycles in a row is
+therefore never charged for its omitted messages, and a fault whose records
+come from other sources keeps its full charge. A fault that silences a tile (on its
 injection side or its router) is judged one or two evaluations later than
 other faults, on the counts of every cycle since the last applied evaluation.
 
