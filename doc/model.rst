@@ -337,11 +337,16 @@ Reports, the manager and the diagnosis follow the interface of these units:
   stopped report is still charged, and a held evaluation charges nothing.
 * Diagnosis keeps, for each source tile, the set of resources its records
   charged since the last applied evaluation, and a flag for each tile whose
-  report with the stopped bit was taken. At an applied evaluation every
-  resource in the set of a flagged tile is treated as good. An evaluation is
-  held when a tile whose report was not taken in the cycle has a nonempty set
-  and no flag. At most two in a row are held. A held evaluation only clears
-  the taken flags of the cycle.
+  report with the stopped bit was taken. A tile whose report was not taken at
+  the last applied evaluation, or at a held evaluation since, is a candidate,
+  and a second count takes the records of candidates only. At an applied
+  evaluation, when every candidate with a nonempty set is flagged, the second
+  count is subtracted from the first and the flagged candidates vouch for
+  nothing. Every other flagged tile, or every flagged tile when nothing is
+  subtracted, makes the resources in its set good. An evaluation is held when
+  a tile whose report was not taken in the cycle has a nonempty set and no
+  flag. At most two in a row are held. A held evaluation adds the tiles not
+  taken to the candidates and clears the taken flags of the cycle.
 * A FENCE_CLEAR of a fenced resource zeroes its suspicion and masks it for
   two cycle boundaries. Records over a masked resource are dropped, and it is
   neither updated nor ranked. A FENCE_CLEAR of a resource that is not fenced

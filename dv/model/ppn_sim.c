@@ -168,6 +168,7 @@ typedef struct {
   int margin;
   int s[Resources];
   int n[Resources];
+  int m[Resources];
   int good[Resources];
   int fenced[Resources];
   int mask[Resources];
@@ -175,6 +176,7 @@ typedef struct {
   int charged[Resources];
   int taken[Tiles];
   int stopped[Tiles];
+  int candidate[Tiles];
   resset_t charge[Tiles];
   int held;
   int was_held;
@@ -213,6 +215,7 @@ static int diag_take(diag_t *diag, int src, const uint64_t *words) {
     for (int r = 0; r < Resources; r++) {
       if (!set_has(&path, r)) continue;
       if (diag->n[r] < 255) diag->n[r]++;
+      if (diag->candidate[source] && diag->m[r] < 255) diag->m[r]++;
       diag->cls[r] = (int)(record & 3) + 1;
       set_add(&diag->charge[source], r);
     }
@@ -237,29 +240,39 @@ static int diag_evaluate(diag_t *diag) {
   diag->was_held = diag_holds(diag);
   if (diag->was_held) {
     diag->held++;
+    for (int t = 0; t < Tiles; t++)
+      if (!diag->taken[t]) diag->candidate[t] = 1;
     memset(diag->taken, 0, sizeof diag->taken);
     return diag->kind;
   }
   diag->held = 0;
 
-  // a stopped report vouches for every resource its source's records charged
+  // the candidates' own records are taken out when every candidate with records reported its stop
+  int discount = 1;
   for (int t = 0; t < Tiles; t++)
-    if (diag->stopped[t])
+    if (diag->candidate[t] && !diag->stopped[t] && !set_empty(&diag->charge[t])) discount = 0;
+
+  // a stopped report whose records stay in the counts vouches for every resource they charged
+  for (int t = 0; t < Tiles; t++)
+    if (diag->stopped[t] && !(discount && diag->candidate[t]))
       for (int r = 0; r < Resources; r++)
         if (set_has(&diag->charge[t], r)) diag->good[r] = 1;
 
   for (int r = 0; r < Resources; r++) {
+    int count = discount ? diag->n[r] - diag->m[r] : diag->n[r];
     diag->charged[r] = diag->n[r] > 0;
     if (diag->fenced[r] || diag->mask[r]) continue;
-    if (diag->n[r] > 0 && !diag->good[r]) {
-      int s = diag->s[r] + diag->weight * diag->n[r];
+    if (count > 0 && !diag->good[r]) {
+      int s = diag->s[r] + diag->weight * count;
       diag->s[r] = s > 255 ? 255 : s;
     } else {
       int s = diag->s[r] - diag->decay;
       diag->s[r] = s < 0 ? 0 : s;
     }
   }
+  for (int t = 0; t < Tiles; t++) diag->candidate[t] = !diag->taken[t];
   memset(diag->n, 0, sizeof diag->n);
+  memset(diag->m, 0, sizeof diag->m);
   memset(diag->good, 0, sizeof diag->good);
   memset(diag->taken, 0, sizeof diag->taken);
   memset(diag->stopped, 0, sizeof diag->stopped);

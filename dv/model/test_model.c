@@ -1422,7 +1422,9 @@ static void run_diag_held(void) {
   result("diag silent source: two evaluations held, the third applies the counts of three cycles",
          held == 6 && kinds == 0 && diag_all(path_a, 6, 3), detail);
 
+  // tile 4 silent through a cycle without records first, so that its omissions count as a candidate's
   ppn_model_diag_reset(1, 1, 4, 2);
+  diag_close(4);
   diag_report(&omit, 1, 0, 0);
   ppn_model_diag_take(6);
   diag_close(4);
