@@ -84,7 +84,9 @@ module ppn_diag
   logic snap;
   logic hold;
   logic ready;
+  logic [MaxTiles-1:0] cand;
   logic [MaxRes-1:0][SuspW-1:0] count;
+  logic [MaxRes-1:0][SuspW-1:0] count_cand;
   logic [MaxRes-1:0][1:0] cls;
 
   ppn_diag_intake u_intake (
@@ -121,8 +123,10 @@ module ppn_diag
       .eval_i   (eval),
       .ready_i  (ready),
       .hold_i   (hold),
+      .cand_i   (cand),
       .snap_o   (snap),
       .count_o  (count),
+      .count_cand_o(count_cand),
       .cls_o    (cls),
       .source_o (source),
       .source_any_o(source_any)
@@ -143,7 +147,9 @@ module ppn_diag
       .snap_i         (snap),
       .hold_o         (hold),
       .ready_o        (ready),
+      .cand_o         (cand),
       .count_i        (count),
+      .count_cand_i   (count_cand),
       .cls_i          (cls),
       .source_i       (source),
       .source_any_i   (source_any),

@@ -19,7 +19,9 @@ module ppn_diag_eval
     input  logic                                 snap_i,
     output logic                                 hold_o,
     output logic                                 ready_o,
+    output logic            [MaxTiles-1:0]       cand_o,
     input  logic            [MaxRes-1:0][SuspW-1:0] count_i,
+    input  logic            [MaxRes-1:0][SuspW-1:0] count_cand_i,
     input  logic            [MaxRes-1:0][     1:0] cls_i,
     input  logic            [MaxTiles-1:0][MaxRes-1:0] source_i,
     input  logic            [MaxTiles-1:0]       source_any_i,
@@ -261,13 +263,33 @@ module ppn_diag_eval
     end
   end
 
-  // a source that reports a stopped cycle vouches for every resource its records charged
+  // candidates: tiles silent on the last evaluation tick, or on a held one since the last applied
+  logic [MaxTiles-1:0] cand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+    end else if (hold_o) begin
+      cand_q <= cand_q | (request.silent & Present[MaxTiles-1:0]);
+    end else if (apply) begin
+      cand_q <= request.silent & Present[MaxTiles-1:0];
+    end
+  end
+
+  // the candidates' records are taken out of the counts only when every candidate with a charge
+  // has reported a stopped cycle. Any stopped source whose records stay in vouches for what they
+  // charged.
+  logic discount;
+  logic [MaxTiles-1:0] vouch_src;
   logic [MaxRes-1:0] vouched;
+
+  assign discount = (cand_q & source_any_i & ~stopped_all) == '0;
+  assign vouch_src = discount ? stopped_all & ~cand_q : stopped_all;
 
   always_comb begin
     vouched = '0;
     for (int t = 0; t < MaxTiles; t++) begin
-      if (stopped_all[t]) begin
+      if (vouch_src[t]) begin
         vouched = vouched | source_i[t];
       end
     end
@@ -350,7 +372,9 @@ module ppn_diag_eval
         good_q      <= good_all | vouched;
         fence_q     <= request.fence;
         due_q       <= request.due;
-        count_q     <= count_i;
+        for (int r = 0; r < MaxRes; r++) begin
+          count_q[r] <= discount ? count_i[r] - count_cand_i[r] : count_i[r];
+        end
         cls_q       <= cls_i;
         for (int r = 0; r < MaxRes; r++) begin
           charged_q[r] <= count_i[r] != '0;
@@ -514,6 +538,7 @@ module ppn_diag_eval
 
   assign ready_o = !(walk_q || w1_valid_q || w2_valid_q || w3_valid_q || merge_q || decide_q
       || clear_q);
+  assign cand_o          = cand_q;
   assign susp_o          = susp_read_q;
   assign named_o         = named_q;
   assign group_o         = group_q;

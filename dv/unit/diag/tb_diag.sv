@@ -104,6 +104,8 @@ module tb_diag;
   bit m_taken[Tiles];
   bit m_stopped[Tiles];
   resvec_t m_source[Tiles];
+  int unsigned m_count_cand[NumRes];
+  bit m_cand[Tiles];
   int unsigned m_mask[NumRes];
   int unsigned m_held;
   resvec_t fence_prev;
@@ -126,11 +128,13 @@ module tb_diag;
   int unsigned dup_copies;
   int unsigned records_ignored;
   int unsigned vouches;
+  int unsigned discounts;
   int unsigned held_evals;
   int unsigned third_applied;
   int unsigned lifts;
   int unsigned held_before_random;
   int unsigned lifts_before_random;
+  int unsigned discounts_before_random;
 
   // stand-in for recovery: fence a name on the tick after it appears
   bit auto_fence;
@@ -412,6 +416,7 @@ module tb_diag;
       for (int r = 0; r < NumRes; r++) begin
         if (path[r]) begin
           if (m_count[r] < 255) m_count[r]++;
+          if (m_cand[rep.rec[i][5:2]] && m_count_cand[r] < 255) m_count_cand[r]++;
           m_cls[r] = rep.rec[i][1:0];
         end
       end
@@ -428,6 +433,9 @@ module tb_diag;
     charge_t chg;
     resvec_t skip;
     bit waiting;
+    bit discount;
+    bit vouch_src[Tiles];
+    int unsigned count[NumRes];
     chg.eval_period = period;
     chg.charged = '0;
     skip = blocked();
@@ -442,16 +450,28 @@ module tb_diag;
     if (waiting && m_held < 2) begin
       m_held++;
       held_evals++;
+      for (int t = 0; t < Tiles; t++) if (!m_taken[t]) m_cand[t] = 1'b1;
       return;
     end
     if (waiting) third_applied++;
     m_held = 0;
 
-    // a source that reported a stopped cycle vouches for what its records charged
+    // the records of sources silent on the last evaluation tick are taken back when every such
+    // source with a charge reported a stopped cycle; any other stopped source vouches for what
+    // its records charged
+    discount = 1'b1;
     for (int t = 0; t < Tiles; t++) begin
-      if (!m_stopped[t]) continue;
+      if (m_cand[t] && m_source[t] != '0 && !m_stopped[t]) discount = 1'b0;
+    end
+    for (int t = 0; t < Tiles; t++) vouch_src[t] = m_stopped[t] && !(discount && m_cand[t]);
+    for (int r = 0; r < NumRes; r++) begin
+      count[r] = discount ? m_count[r] - m_count_cand[r] : m_count[r];
+      if (count[r] != m_count[r] && !m_good[r]) discounts++;
+    end
+    for (int t = 0; t < Tiles; t++) begin
+      if (!vouch_src[t]) continue;
       for (int r = 0; r < NumRes; r++) begin
-        if (m_source[t][r] && m_count[r] > 0 && !m_good[r]) vouches++;
+        if (m_source[t][r] && count[r] > 0 && !m_good[r]) vouches++;
         if (m_source[t][r]) m_good[r] = 1'b1;
       end
     end
@@ -459,8 +479,8 @@ module tb_diag;
     for (int r = 0; r < NumRes; r++) begin
       chg.charged[r] = m_count[r] > 0;
       if (skip[r] || !present(r)) continue;
-      if (m_count[r] > 0 && !m_good[r]) begin
-        m_susp[r] = m_susp[r] + mgr.weight * m_count[r];
+      if (count[r] > 0 && !m_good[r]) begin
+        m_susp[r] = m_susp[r] + mgr.weight * count[r];
         if (m_susp[r] > 255) m_susp[r] = 255;
       end else begin
         m_susp[r] = (m_susp[r] > mgr.decay) ? m_susp[r] - mgr.decay : 0;
@@ -512,11 +532,13 @@ module tb_diag;
     if (res.named || res.group) exp_results.push_back(res);
     for (int r = 0; r < NumRes; r++) begin
       m_count[r] = 0;
+      m_count_cand[r] = 0;
       m_good[r] = 1'b0;
     end
     for (int t = 0; t < Tiles; t++) begin
       m_stopped[t] = 1'b0;
       m_source[t] = '0;
+      m_cand[t] = !m_taken[t];
     end
   endtask
 
@@ -1015,7 +1037,7 @@ module tb_diag;
     for (int i = 0; i < 10; i++) begin
       int unsigned receiver;
       do receiver = $urandom % Tiles; while (receiver == quiet);
-      add_record(reps[receiver], record_through(NoRes, NoRes, 0, quiet));
+      add_record(reps[receiver], record_through(NoRes, blocked(), 0, quiet));
     end
     order.shuffle();
     if (flag_first) void'(place(reps[quiet], 0, 5, 0));
@@ -1029,20 +1051,24 @@ module tb_diag;
     int unsigned names_before;
     int unsigned groups_before;
     int unsigned vouches_before;
+    int unsigned discounts_before;
     phase = "stopped tile";
     set_defaults();
     expect_quiet_decay();
-    do quiet = $urandom % Tiles; while (fence_q[quiet] || fence_q[16+quiet]);
+    quiet = pick_tile();
     names_before = names_seen;
     groups_before = groups_seen;
     vouches_before = vouches;
+    discounts_before = discounts;
     stopped_cycle(quiet, 1'b1, 1'b0);
     stopped_cycle(quiet, 1'b1, 1'b1);
     expect_quiet(2, 300);
     if (names_seen != names_before || groups_seen != groups_before) begin
       fail("a tile that reported its stopped cycle was named");
     end
-    if (vouches == vouches_before) fail("nothing was vouched for");
+    if (vouches == vouches_before && discounts == discounts_before) begin
+      fail("nothing was vouched for or taken back");
+    end
     check_zero_suspicion();
     stopped_cycle(quiet, 1'b0, 1'b0);
     stopped_cycle(quiet, 1'b0, 1'b0);
@@ -1061,7 +1087,7 @@ module tb_diag;
     report_t reps[Tiles];
     int unsigned order[$];
     resvec_t avoid;
-    avoid = '0;
+    avoid = blocked();
     avoid[quiet] = 1'b1;
     avoid[16+quiet] = 1'b1;
     for (int t = 0; t < Tiles; t++) begin
@@ -1072,7 +1098,7 @@ module tb_diag;
     for (int i = 0; i < omitted; i++) begin
       int unsigned receiver;
       do receiver = $urandom % Tiles; while (receiver == quiet);
-      add_record(reps[receiver], record_through(NoRes, NoRes, 0, quiet));
+      add_record(reps[receiver], record_through(NoRes, blocked(), 0, quiet));
     end
     for (int i = 0; i < failures; i++) begin
       int unsigned receiver;
@@ -1084,9 +1110,28 @@ module tb_diag;
     run_cycle(300);
   endtask
 
+  // a tile whose messages can leave through an unfenced link and router
   function automatic int unsigned pick_tile();
     int unsigned tile;
-    do tile = $urandom % Tiles; while (fence_q[tile] || fence_q[16+tile]);
+    bit open;
+    resvec_t closed;
+    closed = blocked();
+    do begin
+      int unsigned x;
+      int unsigned y;
+      tile = $urandom % Tiles;
+      x = tile % MeshX;
+      y = tile / MeshX;
+      open = 1'b0;
+      for (int dir = 0; dir < 4; dir++) begin
+        int unsigned nx;
+        int unsigned ny;
+        if (on_mesh_step(x, y, dir, nx, ny) && !closed[link_id(x, y, dir)]
+            && !closed[router_id(nx, ny)]) begin
+          open = 1'b1;
+        end
+      end
+    end while (closed[tile] || closed[16+tile] || !open);
     return tile;
   endfunction
 
@@ -1110,7 +1155,7 @@ module tb_diag;
     int unsigned groups_before;
     int unsigned held_before;
     int unsigned third_before;
-    int unsigned vouches_before;
+    int unsigned discounts_before;
     set_defaults();
     for (int cycles = 2; cycles <= 3; cycles++) begin
       phase = $sformatf("stop of %0d cycles", cycles);
@@ -1119,7 +1164,7 @@ module tb_diag;
       names_before = names_seen;
       groups_before = groups_seen;
       held_before = held_evals;
-      vouches_before = vouches;
+      discounts_before = discounts;
       stop_run(quiet, cycles, 1'b1);
       expect_quiet(2, 300);
       if (held_evals != held_before + cycles - 1) begin
@@ -1128,7 +1173,7 @@ module tb_diag;
       if (names_seen != names_before || groups_seen != groups_before) begin
         fail("a tile stopped for a few cycles was named");
       end
-      if (vouches == vouches_before) fail("nothing was vouched for");
+      if (discounts == discounts_before) fail("no charge of the stopped tile was taken back");
       check_zero_suspicion();
     end
 
@@ -1140,7 +1185,8 @@ module tb_diag;
     held_before = held_evals;
     third_before = third_applied;
     stop_run(quiet, 4, 1'b1);
-    expect_quiet(2, 300);
+    // the tile and its router tie on every omission, so their group is reported again while it decays
+    for (int c = 0; c < 2; c++) fault_cycle(300, NoRes, 0, 0, -1);
     if (held_evals != held_before + 2 || third_applied != third_before + 1) begin
       fail("the third evaluation of a long stop was not applied");
     end
@@ -1174,7 +1220,8 @@ module tb_diag;
         y = $urandom % MeshY;
         do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
         link = link_id(x, y, dir);
-        far = y * MeshX + x != quiet && ny * MeshX + nx != quiet && !fence_q[link];
+        far = y * MeshX + x != quiet && ny * MeshX + nx != quiet && !fence_q[link]
+            && !fence_q[y * MeshX + x] && !fence_q[router_id(x, y)] && !fence_q[router_id(nx, ny)];
       end while (!far);
     end
     suspects = '0;
@@ -1225,12 +1272,13 @@ module tb_diag;
     if (fence_q[link] || m_susp[link] != 0) fail("lift did not zero the suspicion");
     fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8);
     if (m_susp[link] != 0) fail("masked link charged");
-    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8);
     if (names_seen != names_before || groups_seen != groups_before) begin
       fail("a result from records taken while masked");
     end
     if (records_ignored < ignored_before + 12) fail("records through the masked link not dropped");
-    for (int c = 0; c < 4 && names_seen == names_before; c++) begin
+
+    // the mask ends on the boundary into c + 2, so that cycle's evaluation can name it
+    for (int c = 0; c < 5 && names_seen == names_before; c++) begin
       fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8);
     end
     if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named again");
@@ -1459,6 +1507,7 @@ module tb_diag;
       m_cls[r] = 0;
     end
     foreach (m_mask[r]) m_mask[r] = 0;
+    foreach (m_count_cand[r]) m_count_cand[r] = 0;
     m_held = 0;
     fence_prev = '0;
     held_evals = 0;
@@ -1470,8 +1519,10 @@ module tb_diag;
       m_taken[t] = 1'b0;
       m_stopped[t] = 1'b0;
       m_source[t] = '0;
+      m_cand[t] = 1'b0;
     end
     vouches = 0;
+    discounts = 0;
     next_free[0] = 0;
     next_free[1] = 0;
     set_defaults();
@@ -1513,6 +1564,7 @@ module tb_diag;
     phase = "random";
     held_before_random = held_evals;
     lifts_before_random = lifts;
+    discounts_before_random = discounts;
     test_random(120, 1'b0);
     phase = "random short cycles";
     test_random(60, 1'b1);
@@ -1533,7 +1585,8 @@ module tb_diag;
              scans, names_seen, groups_seen, group3_seen);
     $display("tb_diag: %0d duplicates, %0d late copies, %0d records ignored at a fence", dup_copies,
              late_copies, records_ignored);
-    $display("tb_diag: %0d charged resources vouched for by a stopped source", vouches);
+    $display("tb_diag: %0d charged resources vouched for by a stopped source, %0d with charges of a stopped source taken back (%0d in the random streams)",
+             vouches, discounts, discounts - discounts_before_random);
     $display("tb_diag: %0d held evaluations (%0d in the random streams), %0d applied as the third, %0d lifted fences",
              held_evals, held_evals - held_before_random, third_applied, lifts);
     $display("tb_diag: %0d ticks with a report waiting for a hand-over, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
