@@ -338,6 +338,8 @@ from the records of a later cycle, at the earliest the cycle after.
 A healthy link fenced by hand and lifted, with the omissions of its fenced
 messages reported in both masked cycles, is never named and keeps no
 suspicion. A lift of an unfenced link leaves its suspicion to carry over.
+The records of these cases avoid every other fenced or masked resource, so only
+the link under test drops them.
 
 The random part runs 120 cycles of 200 to 320 ticks and 60 short cycles of 64
 to 79 ticks with random settings, evaluation ticks in both banks, faults on

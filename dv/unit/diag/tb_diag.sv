@@ -755,7 +755,8 @@ module tb_diag;
   task automatic fault_cycle(input int unsigned len, input resvec_t suspects, input int unsigned
                              failures, input int unsigned cls, input int src_fixed,
                              input int end_tile = -1, input int unsigned first = 1,
-                             input resvec_t record_want = NoRes, input int unsigned good = 4);
+                             input resvec_t record_want = NoRes, input int unsigned good = 4,
+                             input resvec_t record_avoid = NoRes);
     report_t reps[Tiles];
     for (int t = 0; t < Tiles; t++) begin
       reps[t] = blank_report(t);
@@ -764,8 +765,8 @@ module tb_diag;
     for (int i = 0; i < failures; i++) begin
       bit [29:0] rec;
       int unsigned t;
-      rec = record_through((record_want != NoRes) ? record_want : suspects, NoRes, cls, src_fixed,
-                           end_tile);
+      rec = record_through((record_want != NoRes) ? record_want : suspects, record_avoid, cls,
+                           src_fixed, end_tile);
       t = $urandom % Tiles;
       add_record(reps[t], rec);
     end
@@ -1135,10 +1136,30 @@ module tb_diag;
     return tile;
   endfunction
 
+  // a link whose routers are open, so records can cross it around earlier fences
   function automatic int unsigned pick_link();
     int unsigned link;
-    do link = 32 + $urandom % 48; while (fence_q[link]);
+    resvec_t closed;
+    bit open;
+    closed = blocked();
+    do begin
+      int unsigned x;
+      int unsigned y;
+      int unsigned dir;
+      int unsigned nx;
+      int unsigned ny;
+      x = $urandom % MeshX;
+      y = $urandom % MeshY;
+      do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+      link = link_id(x, y, dir);
+      open = !closed[link] && !closed[router_id(x, y)] && !closed[router_id(nx, ny)];
+    end while (!open);
     return link;
+  endfunction
+
+  // resources that records of the lift cases must not cross, other than the suspects
+  function automatic resvec_t closed_except(resvec_t suspects);
+    return blocked() & ~suspects;
   endfunction
 
   // directed: a tile stopped for two, three and four cycles in a row; the evaluations wait for its
@@ -1257,9 +1278,9 @@ module tb_diag;
     suspects[link] = 1'b1;
     names_before = names_seen;
     for (int c = 0; c < 8 && names_seen == names_before; c++) begin
-      fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8);
+      fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
     end
-    fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8);
+    fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
     if (!fence_q[link] || last_named != link) fail("faulty link not fenced");
     if (m_susp[link] == 0) fail("the fenced link kept no suspicion");
 
@@ -1268,9 +1289,9 @@ module tb_diag;
     ignored_before = records_ignored;
     lift_res = int'(link);
     lift_tick = 20;
-    fault_cycle(300, suspects, 6, 2, -1, -1, 30, NoRes, 8);
+    fault_cycle(300, suspects, 6, 2, -1, -1, 30, NoRes, 8, closed_except(suspects));
     if (fence_q[link] || m_susp[link] != 0) fail("lift did not zero the suspicion");
-    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8);
+    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
     if (m_susp[link] != 0) fail("masked link charged");
     if (names_seen != names_before || groups_seen != groups_before) begin
       fail("a result from records taken while masked");
@@ -1279,7 +1300,7 @@ module tb_diag;
 
     // the mask ends on the boundary into c + 2, so that cycle's evaluation can name it
     for (int c = 0; c < 5 && names_seen == names_before; c++) begin
-      fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8);
+      fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
     end
     if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named again");
     fault_cycle(300, NoRes, 0, 0, -1);
@@ -1294,6 +1315,7 @@ module tb_diag;
     int unsigned groups_before;
     int unsigned lifts_before;
     int unsigned susp_before;
+    int unsigned ignored_before;
     resvec_t suspects;
     phase = "healthy link lifted";
     set_defaults();
@@ -1305,11 +1327,11 @@ module tb_diag;
     groups_before = groups_seen;
     lifts_before = lifts;
     fence_q[link] = 1'b1;
-    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8);
+    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
     lift_res = int'(link);
     lift_tick = 5;
-    fault_cycle(300, suspects, 6, 0, -1, -1, 10, NoRes, 8);
-    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8);
+    fault_cycle(300, suspects, 6, 0, -1, -1, 10, NoRes, 8, closed_except(suspects));
+    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
     expect_quiet(3, 300);
     if (lifts != lifts_before + 1) fail("fence not lifted");
     if (names_seen != names_before || groups_seen != groups_before) begin
@@ -1321,13 +1343,15 @@ module tb_diag;
     link = pick_link();
     suspects = '0;
     suspects[link] = 1'b1;
-    fault_cycle(300, suspects, 2, 0, -1, -1, 1, NoRes, 8);
+    fault_cycle(300, suspects, 2, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
     susp_before = m_susp[link];
     lifts_before = lifts;
+    ignored_before = records_ignored;
     lift_res = int'(link);
     lift_tick = 20;
-    fault_cycle(300, suspects, 1, 0, -1, -1, 1, NoRes, 8);
+    fault_cycle(300, suspects, 1, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
     if (lifts != lifts_before) fail("an unfenced link was lifted");
+    if (records_ignored != ignored_before) fail("a record through the unfenced link was dropped");
     if (susp_before == 0 || m_susp[link] <= susp_before - mgr.decay) begin
       fail("the suspicion of an unfenced link did not carry over");
     end
