@@ -2365,19 +2365,8 @@ module tb_ni;
   endtask
 
   function automatic word_t rx_status_word(input int unsigned buffer);
-    word_t   word;
-    rx_msg_t m;
-    word = '0;
-    if (rx_published[buffer].size() == 0) return word;
-    m = rx_published[buffer][$];
-    word[0] = 1'b1;
-    word[3:1] = m.cls;
-    word[7:4] = 4'(m.words);
-    word[15:8] = 8'(m.seq);
-    word[18:16] = 3'(m.mode);
-    word[23:20] = 4'(m.src);
-    word[63:32] = 32'(rx_published[buffer].size());
-    return word;
+    if (rx_published[buffer].size() == 0) return '0;
+    return rx_word_of(buffer, rx_published[buffer].size() - 1, 8);
   endfunction
 
   task automatic set_status_bits(input logic [15:0] value);
