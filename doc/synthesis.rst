@@ -448,6 +448,41 @@ unit                   control outputs checked
                        ``r_valid`` of every tile, ``irq_tile``, ``qreqn``, ``perf_req``
 =====================  ==================================================================
 
+The layout units of ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` (see Cells and
+area per unit) are checked in the same way and are part of the default list.
+
+========================  ===============================================================
+layout unit               control outputs checked
+========================  ===============================================================
+``ppn_ni_axi``            AXI ``aw_ready``, ``w_ready``, ``b_valid``, ``ar_ready``,
+                          ``r_valid``, ``wbeat_valid_o``, ``rcmd_valid_o``,
+                          ``b_ready_o``, ``r_ready_o``, ``idle_o``
+``ppn_ni_txbuf``          ``exec_gnt_o``, ``published_o``
+``ppn_ni_rxbuf``          ``status_copy_o``
+``ppn_ni_beq``            ``free_o``, ``packets_o``
+``ppn_ni_exec``           the AXI beat valids and readies, the TX, RX and queue
+                          strobes, ``events_o``, ``irq_o``, ``be_room_o``
+``ppn_ni_inject``         ``ram_req_o``, ``be_pop_o``, ``out_flit_o.valid``
+``ppn_ni_eject``          ``in_credit_o``, the RX write and publish strobes, the valids
+                          of the five message outputs, the queue strobes, ``be_drop_o``
+``ppn_diag_intake``       ``push_a_o``, ``push_b_o``, ``good_o``, ``stopped_o``,
+                          ``events_o.valid``, ``records_o``
+``ppn_diag_count``        ``free_o``, ``snap_o``
+``ppn_diag_eval``         ``ready_o``, the valids of ``named_o`` and ``group_o``,
+                          ``charged_o``, ``charged_valid_o``
+``ppn_regs_mgr``          ``mgr_cfg_o.fence_set`` and ``fence_clear``
+``ppn_regs_counters``     every per-tile flag and every event pulse
+``ppn_regs_fault_log``    ``count_o``, ``dropped_o``, ``lost_o``
+``ppn_regs_commit``       ``commit_accept_o``, ``commit_done_o``, the strobes of
+                          ``ctl_o``, the start, run, bank and pending flags
+``ppn_regs_scrub``        ``issue_o``, ``req_o.valid`` and ``write``, ``busy_o``,
+                          ``fatal_o``
+``ppn_regs_route_check``  ``valid_o``, ``ok_o``
+========================  ===============================================================
+
+``ppn_ni_axi`` has only the tile clock and reset, so ``aclk_i`` takes the
+place of ``clk_i`` and ``aresetn_i`` that of ``rst_ni``.
+
 ``ppn_top`` is checked with ``UNIT=ppn_top``. It takes the netlist of
 ``make synth`` (``NETLIST_TOP``, by default in the build folder), drives
 ``clk_noc`` and every bit of ``aclk``, and holds ``rst_noc_n`` and every bit
@@ -460,7 +495,23 @@ folder on every run. ``fakeregfile_128x64`` is the testbench stand-in of
 ``syn/macro_check``. The check of the check: a copy of the ``ppn_pwr``
 synthesis netlist with the reset and set pins of every flip-flop tied
 inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
-``state_o`` left X.
+``state_o`` left X. The same copy of ``ppn_ni_axi`` fails with
+``b_valid``, ``r_valid``, ``b_ready_o``, ``r_ready_o`` and ``idle_o`` left X.
+
+``make netlist-check`` was run on the RTL of commit 83be9bd, with the
+netlists of ``make pnr UNIT=<unit> PNR_TARGET=synth`` for every unit and
+layout unit in the tables of Cells and area per unit. Every one of them
+passes, with no control output left X.
+
+==========================================  =======  ===============================
+netlists                                    result   control fields left X
+==========================================  =======  ===============================
+the twelve units                            PASS     0 of 105
+the sixteen layout units                    PASS     0 of 93
+==========================================  =======  ===============================
+
+No RTL change was needed. ``ppn_top`` has not been checked, because no
+netlist of it exists for this RTL.
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,68 +562,132 @@ old word, so the test reads behavioural models of ``fakeram7_2048x39`` and
 returns the old one, and ``rd_out`` is random after a clock without
 ``ce_in``. ``fakeregfile_128x64`` is the stand-in of ``syn/macro_check``.
 
-The results below were measured on netlists of the RTL at 742a332, each with
-``make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent" SEED=1``, the
-second with ``NETLIST_TEST=tt_latency`` on the same build. In both runs
-``u_pwr`` and ``u_agent`` of ``gen_tile[0].u_tile`` are the synthesis
-netlists of ``make pnr UNIT=<unit> PNR_TARGET=synth`` (498 and 629 cells),
-and every other instance is RTL.
+The results below were measured with netlists of ``make pnr UNIT=<unit>
+PNR_TARGET=synth`` on the RTL of commit 83be9bd, seed 1. A unit of tile 0
+replaces ``gen_tile[0].u_tile`` only, and a manager unit replaces its single
+instance. Every instance not named is RTL.
 
-===============  ======  ================================================================
-test             result  notes
-===============  ======  ================================================================
-``cold_start``   PASS    58 ms of simulated time
-``tt_latency``   PASS    202 ms of simulated time, 7,131 RX reads checked, 0 mismatches
-===============  ======  ================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
 
-No other unit and no whole tile has run from a netlist yet. The Verilator
-build of the testbench took about two hours on a shared, fully loaded
-machine, which left no time for a second build with more units. Synthesis
-netlists of ``ppn_time``, ``ppn_guard``, ``ppn_sched``, ``ppn_mon``,
-``ppn_router``, ``ppn_recover`` and ``ppn_agree_mgr`` were made from the same
-RTL but have not been through the test.
-The full-size ``make synth`` that would give the ``ppn_top`` netlist had not
+   * - instances from netlists
+     - result
+     - notes
+   * - ``u_pwr``, ``u_agent``, ``u_time``, ``u_guard`` and ``u_sched`` of
+       tile 0, and ``u_recover`` and ``u_agree_mgr``, with
+       ``make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time
+       ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1``
+     - FAIL
+     - ``cold_start``: the bank starts on time and every tile reports valid
+       time, but none of tile 0's seven data messages reaches its RX buffer
+       (20 failures before the error limit). Built in 22 minutes.
+
+The cause has not been found. Every failing read is of a message sent by
+tile 0, while the start that tile 0 leads as time master completes. The unit testbench of
+the guardian (``tb_guard``), built with the same mixed module so that its
+tile-0 guardian is the netlist, passes its traffic, violation, cut-off and
+fence checks and fails only the correction check, which flips a stored bit
+through a path into the RTL body and so cannot reach the netlist's memory.
+``tt_latency`` has not been run on these netlists. ``ppn_mon``,
+``ppn_router``, ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` have not been
+through the test. The netlist of ``ppn_regs`` has a ``records_i`` port one
+bit narrower than the block's (see Cells and area per unit), so the port
+check at the start of the simulation would refuse it.
+
+An earlier run on the RTL at 742a332, with only ``u_pwr`` and ``u_agent`` of
+tile 0 from their netlists, passed ``cold_start`` and ``tt_latency``.
+The full-size ``make synth`` that would give the ``ppn_top`` netlist has not
 finished, so neither the whole netlist in Verilator nor the reset check with
 ``UNIT=ppn_top`` has run.
-
-The reset check of ``make netlist-check`` was run again on the synthesis
-netlists of the RTL at 742a332 of ``ppn_pwr``, ``ppn_agree_agent``,
-``ppn_time``, ``ppn_guard``, ``ppn_sched``, ``ppn_mon``, ``ppn_router``,
-``ppn_recover`` and ``ppn_agree_mgr``, which pass.
 
 Cells and area per unit
 -----------------------
 
 The full-size ``make synth`` run that was to give these figures per module
 did not finish: Yosys was stopped by the kernel for lack of memory on a
-shared machine. The table therefore lists the flat synthesis of each unit
+shared machine. The tables therefore list the flat synthesis of each unit
 alone, by ``make pnr UNIT=<unit> PNR_TARGET=synth``, with the platform's RVT
-cells of the slow corner. Area includes the fake macros. One tile holds one
-of each unit from ``ppn_router`` to ``ppn_pwr``. The manager's units sit in
-the manager's tiles.
+cells of the slow corner. Area includes the fake macros. Every figure was
+measured on the RTL of commit 83be9bd.
 
-=====================  ==========  ===========  ========  ========================================
-unit                   cells       area (um2)   RTL       macros
-=====================  ==========  ===========  ========  ========================================
-``ppn_router``         25,641      3,471.5      8dcb3ae
-``ppn_ni``             75,272      11,609.2     8dcb3ae   1 ``fakeram_256x64``,
-                                                          2 ``fakeregfile_128x64``
-``ppn_sched``          6,473       7,611.8      76f672a   2 ``fakeram7_2048x39``
-``ppn_guard``          3,540       3,846.8      8dcb3ae   1 ``fakeram7_2048x39``
-``ppn_time``           1,670       221.7        8dcb3ae
-``ppn_mon``            15,434      2,094.3      8dcb3ae
-``ppn_agree_agent``    629         88.8         8dcb3ae
-``ppn_pwr``            498         65.7         8dcb3ae
-``ppn_diag``           73,893      9,352.0      8dcb3ae
-``ppn_recover``        3,465       453.0        8dcb3ae
-``ppn_agree_mgr``      1,322       117.0        8dcb3ae
-``ppn_regs``           42,973      5,841.7      1b84777
-=====================  ==========  ===========  ========  ========================================
+===================  =================  ======  ==========  ========================  ==================================================
+unit                 function           cells   area (um2)  macros                    make target
+===================  =================  ======  ==========  ========================  ==================================================
+``ppn_router``       router             25,641  3,471.5                               ``make pnr UNIT=ppn_router PNR_TARGET=synth``
+``ppn_ni``           network interface  77,622  11,942.8    1 ``fakeram_256x64``,     ``make pnr UNIT=ppn_ni PNR_TARGET=synth``
+                                                            2 ``fakeregfile_128x64``
+``ppn_sched``        scheduler          6,473   7,611.8     2 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_sched PNR_TARGET=synth``
+``ppn_guard``        guardian           3,540   3,846.8     1 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_guard PNR_TARGET=synth``
+``ppn_time``         time base          1,421   196.2                                 ``make pnr UNIT=ppn_time PNR_TARGET=synth``
+``ppn_mon``          monitor            15,434  2,094.3                               ``make pnr UNIT=ppn_mon PNR_TARGET=synth``
+``ppn_agree_agent``  agreement agent    629     88.8                                  ``make pnr UNIT=ppn_agree_agent PNR_TARGET=synth``
+``ppn_pwr``          power controller   498     65.7                                  ``make pnr UNIT=ppn_pwr PNR_TARGET=synth``
+``ppn_diag``         diagnosis          73,893  9,352.0                               ``make pnr UNIT=ppn_diag PNR_TARGET=synth``
+``ppn_recover``      recovery           3,465   453.0                                 ``make pnr UNIT=ppn_recover PNR_TARGET=synth``
+``ppn_agree_mgr``    agreement manager  1,322   117.0                                 ``make pnr UNIT=ppn_agree_mgr PNR_TARGET=synth``
+``ppn_regs``         registers          42,973  5,841.7                               ``make pnr UNIT=ppn_regs PNR_TARGET=synth``
+===================  =================  ======  ==========  ========================  ==================================================
 
-The RTL column gives the commit whose RTL was read. ``ppn_time`` has changed
-since (76f672a), so its row is older than the tree. ``ppn_ni`` is synthesized with ``CollectReports`` at 0, as in a tile that is
-not a manager attachment. The units that take ``TileId`` are synthesized for
-tile 0.
+Each tile holds one of each of the first eight units, and the last four are
+the manager's, which the block holds once. ``ppn_ni`` is synthesized with
+``CollectReports`` at 0, as in a tile that is not a manager attachment. The
+units that take ``TileId`` are synthesized for tile 0. ``ppn_regs`` is
+synthesized with its default ``RecordsW`` of 4, while ``ppn_top`` sets it to
+5, so its ``records_i`` port is one bit narrower than in the block.
+
+Layout units
+~~~~~~~~~~~~
+
+A unit past about 40,000 cells is laid out at its submodules, which are
+synthesized alone by the same target with ``UNIT`` naming the submodule. The
+flow configuration accepts the name because the submodule's source is in the
+unit's file list. Every submodule below takes its default parameters in
+tile 0, so the standalone netlist is the one the unit instantiates, except
+that ``ppn_regs_mgr`` has the ``RecordsW`` of 4 noted above.
+``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
+queue.
+
+========================  ============  =========  ======  ==========  ========================  =======================================================
+layout unit               unit          instances  cells   area (um2)  macros                    make target
+========================  ============  =========  ======  ==========  ========================  =======================================================
+``ppn_ni_axi``            ``ppn_ni``    1          1,803   242.2                                 ``make pnr UNIT=ppn_ni_axi PNR_TARGET=synth``
+``ppn_ni_txbuf``          ``ppn_ni``    1          307     738.1       1 ``fakeram_256x64``      ``make pnr UNIT=ppn_ni_txbuf PNR_TARGET=synth``
+``ppn_ni_rxbuf``          ``ppn_ni``    1          12,343  2,249.8     2 ``fakeregfile_128x64``  ``make pnr UNIT=ppn_ni_rxbuf PNR_TARGET=synth``
+``ppn_ni_beq``            ``ppn_ni``    2          18,821  2,255.6                               ``make pnr UNIT=ppn_ni_beq PNR_TARGET=synth``
+``ppn_ni_exec``           ``ppn_ni``    1          10,796  1,466.7                               ``make pnr UNIT=ppn_ni_exec PNR_TARGET=synth``
+``ppn_ni_inject``         ``ppn_ni``    1          5,411   631.6                                 ``make pnr UNIT=ppn_ni_inject PNR_TARGET=synth``
+``ppn_ni_eject``          ``ppn_ni``    1          9,052   1,201.7                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
+``ppn_diag_intake``       ``ppn_diag``  1          1,576   165.0                                 ``make pnr UNIT=ppn_diag_intake PNR_TARGET=synth``
+``ppn_diag_count``        ``ppn_diag``  1          56,956  6,893.7                               ``make pnr UNIT=ppn_diag_count PNR_TARGET=synth``
+``ppn_diag_eval``         ``ppn_diag``  1          18,348  2,448.3                               ``make pnr UNIT=ppn_diag_eval PNR_TARGET=synth``
+``ppn_regs_mgr``          ``ppn_regs``  1          13,307  1,811.2                               ``make pnr UNIT=ppn_regs_mgr PNR_TARGET=synth``
+``ppn_regs_counters``     ``ppn_regs``  1          17,298  2,382.6                               ``make pnr UNIT=ppn_regs_counters PNR_TARGET=synth``
+``ppn_regs_fault_log``    ``ppn_regs``  1          2,570   406.7                                 ``make pnr UNIT=ppn_regs_fault_log PNR_TARGET=synth``
+``ppn_regs_commit``       ``ppn_regs``  1          6,338   767.2                                 ``make pnr UNIT=ppn_regs_commit PNR_TARGET=synth``
+``ppn_regs_scrub``        ``ppn_regs``  1          736     102.9                                 ``make pnr UNIT=ppn_regs_scrub PNR_TARGET=synth``
+``ppn_regs_route_check``  ``ppn_regs``  1          1,215   149.6                                 ``make pnr UNIT=ppn_regs_route_check PNR_TARGET=synth``
+========================  ============  =========  ======  ==========  ========================  =======================================================
+
+Every layout unit of ``ppn_ni`` and ``ppn_regs`` is under 40,000 cells.
+``ppn_diag_count`` is not. It holds the report queue, the per-resource
+counts, the per-source charge vectors and four instances of
+``ppn_path_dec`` (3,784 cells alone, ``make pnr UNIT=ppn_path_dec
+PNR_TARGET=synth``), and the path decoders are its only submodules.
+A trial synthesis with ``ppn_path_dec`` as a black box (the flow's
+``SYNTH_BLACKBOXES``) still gave 41,716 cells, and OpenSTA could not read its
+netlist, whose black-box instances carry their parameters, so the setting is
+not in the configuration. A split of ``ppn_diag`` that
+stays under 40,000 cells therefore needs a change to the RTL that moves the
+report queue or the counts and charge vectors of ``ppn_diag_count`` into
+modules of their own. It has not been made, so ``ppn_diag`` has no layout
+split yet.
+
+The layout units do not add up to their unit. Synthesized alone, a
+submodule keeps every output and cannot share logic with its neighbours, and
+the logic in the unit's own module (the clock-crossing FIFOs, synchronizers
+and reset synchronizers of ``ppn_ni``, the APB decode and read multiplexer
+of ``ppn_regs``, the glue of ``ppn_diag``) is in none of them.
 
 Layout results
 --------------
@@ -597,24 +712,9 @@ detailed-routing iteration and was stopped. The die rule above comes from it.
 A second run, on the 56 um die and the current RTL, ran at low priority on a
 machine at a load average of about 20 and was stopped after 23 minutes of
 detailed routing, at 80% of the first iteration with 193 violations. Neither
-run gives a layout result. ``ppn_regs`` (42,973 cells), ``ppn_ni`` (75,272) and ``ppn_diag`` (73,893) exceed 40,000
-cells and are laid out at their submodules:
-
-=============  ===================================================================
-unit           submodules laid out
-=============  ===================================================================
-``ppn_regs``   ``ppn_regs_mgr``, ``ppn_regs_counters``, ``ppn_regs_fault_log``,
-               ``ppn_regs_commit``, ``ppn_regs_scrub``, ``ppn_regs_route_check``
-``ppn_ni``     ``ppn_ni_axi``, ``ppn_ni_txbuf``, ``ppn_ni_rxbuf``, ``ppn_ni_beq``,
-               ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``
-``ppn_diag``   ``ppn_diag_intake``, ``ppn_diag_eval``, ``ppn_diag_count``
-=============  ===================================================================
-
-The reset check of ``make netlist-check`` passes on the layout netlist of
-``ppn_pwr`` and on the synthesis netlists of ``ppn_router``, ``ppn_ni``,
-``ppn_sched``, ``ppn_guard``, ``ppn_mon``, ``ppn_agree_agent``, ``ppn_diag``,
-``ppn_recover``, ``ppn_agree_mgr`` and ``ppn_regs`` (RTL of the table above),
-and on that of ``ppn_time`` at 8dcb3ae.
+run gives a layout result. The units past 40,000 cells are laid out at the
+layout units named under Cells and area per unit, and none of those has been
+through the flow past synthesis.
 
 
 Known limits
@@ -632,12 +732,12 @@ Known limits
 - High-fanout nets are unbuffered before placement and wires are ideal, so
   the slack above is an estimate ahead of layout.
 - No hold, recovery or removal check is made before placement.
-- ``ppn_ni`` and ``ppn_diag`` exceed 40,000 cells and are laid out at their
-  submodules (``ppn_ni_axi``, ``ppn_ni_txbuf``, ``ppn_ni_rxbuf``,
-  ``ppn_ni_beq``, ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``, and
-  ``ppn_diag_intake``, ``ppn_diag_eval``, ``ppn_diag_count``). The logic
-  that sits in the unit's own module, such as the clock-crossing FIFOs and
-  synchronizers of ``ppn_ni``, is in none of these layouts.
+- ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` exceed 40,000 cells and are laid
+  out at their submodules. The logic that sits in the unit's own module, such
+  as the clock-crossing FIFOs and synchronizers of ``ppn_ni``, is in none of
+  these layouts. ``ppn_diag_count`` is itself past 40,000 cells, so
+  ``ppn_diag`` has no split within the limit until its RTL is divided
+  further.
 - A submodule is laid out with its default parameters. ``ppn_ni_eject`` then
   has ``CollectReports`` at 0, and the ejector of a manager attachment, which
   collects reports, is larger.

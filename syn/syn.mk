@@ -20,6 +20,10 @@ pnr:
 # one line per unit from the reports of earlier make pnr runs
 PNR_UNITS ?= ppn_router ppn_ni ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_agent ppn_pwr \
 	ppn_diag ppn_recover ppn_agree_mgr ppn_regs
+# the layout units of ppn_ni, ppn_diag and ppn_regs, which are too large to lay out whole
+PNR_SUBUNITS ?= ppn_ni_axi ppn_ni_txbuf ppn_ni_rxbuf ppn_ni_beq ppn_ni_exec ppn_ni_inject ppn_ni_eject \
+	ppn_diag_intake ppn_diag_count ppn_diag_eval \
+	ppn_regs_mgr ppn_regs_counters ppn_regs_fault_log ppn_regs_commit ppn_regs_scrub ppn_regs_route_check
 pnr-summary:
 	@python3 syn/pnr_summary.py --work $(BUILD)/pnr $(PNR_UNITS)
 
@@ -30,7 +34,7 @@ NETLIST_TOP ?= $(BUILD)/syn/results/asap7/ppn_top/base/1_2_yosys.v
 netlist-check:
 	@test -n "$$FLOW_HOME" || { echo "FAIL netlist-check: FLOW_HOME is not set"; exit 1; }
 	@python3 syn/netlist_check/check.py --work $(BUILD)/pnr --out $(BUILD)/netlist_check \
-		--flow $$FLOW_HOME --netlist ppn_top=$(NETLIST_TOP) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+		--flow $$FLOW_HOME --netlist ppn_top=$(NETLIST_TOP) $(if $(UNIT),$(UNIT),$(PNR_UNITS) $(PNR_SUBUNITS))
 
 .PHONY: netlist-test
 NETLIST_TEST ?= cold_start

@@ -95,12 +95,14 @@ def netlist_ports(netlist, unit):
 
 
 def testbench(unit, ports, checks):
-    # a unit has clk_i and rst_ni, ppn_top has clk_noc and rst_noc_n; aclk is one bit per tile
-    main_clock = next((name for name in ("clk_i", "clk_noc") if name in ports), None)
-    side_clock = next((name for name in ("aclk_i", "aclk") if name in ports), None)
+    # a unit has clk_i and rst_ni, ppn_top has clk_noc and rst_noc_n, and the AXI side of
+    # the NI (ppn_ni_axi) has only aclk_i and aresetn_i; aclk is one bit per tile
+    main_clock = next((name for name in ("clk_i", "clk_noc", "aclk_i") if name in ports), None)
+    side_clock = next((name for name in ("aclk_i", "aclk") if name in ports and name != main_clock),
+                      None)
     resets = [name for name in ("rst_ni", "rst_noc_n", "aresetn_i", "aresetn") if name in ports]
-    if not main_clock or not any(name in ports for name in ("rst_ni", "rst_noc_n")):
-        raise ValueError("no clk_i or rst_ni")
+    if not main_clock or not resets:
+        raise ValueError("no clock or reset port")
     lines = ["`timescale 1ns/1ps", "module tb;"]
     for name, (direction, width) in ports.items():
         vector = f"[{width - 1}:0] " if width > 1 else ""
