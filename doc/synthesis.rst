@@ -581,19 +581,40 @@ instance. Every instance not named is RTL.
      - FAIL
      - ``cold_start``: the bank starts on time and every tile reports valid
        time, but none of tile 0's seven data messages reaches its RX buffer
-       (20 failures before the error limit). Built in 22 minutes.
+       (20 failures before the error limit). Built in 22 minutes with the
+       platform's flip-flop models, which cause the failure (see below).
 
-The cause has not been found. Every failing read is of a message sent by
-tile 0, while the start that tile 0 leads as time master completes. The unit testbench of
-the guardian (``tb_guard``), built with the same mixed module so that its
-tile-0 guardian is the netlist, passes its traffic, violation, cut-off and
-fence checks and fails only the correction check, which flips a stored bit
-through a path into the RTL body and so cannot reach the netlist's memory.
-``tt_latency`` has not been run on these netlists. ``ppn_mon``,
-``ppn_router``, ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` have not been
-through the test. The netlist of ``ppn_regs`` has a ``records_i`` port one
-bit narrower than the block's (see Cells and area per unit), so the port
-check at the start of the simulation would refuse it.
+Every failing read is of a message sent by tile 0, while the start that
+tile 0 leads as time master completes. The unit testbench of the scheduler,
+copied into the build folder with ``TileId`` set to 0 and built with the same
+mixed module, shows the cause. Its first configuration read of a schedule
+entry is answered one cycle early and with zero data: the request type passes
+from the first read stage to the response register on one clock edge,
+although the netlist holds the second stage's register. The platform's
+flip-flop models clock their UDPs through the delayed signals of
+``$setuphold``, and Verilator updated one register before the next had
+sampled it. The failure therefore lies in the simulation, not in the
+netlist.
+
+``syn/netlist_sim/asap7_seq.v`` now models the two flip-flops that synthesis
+uses (``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with plain edge
+processes, and ``make netlist-test`` reads it in place of the platform's
+sequential cell models. A cell without a model there fails the build. With
+it, the scheduler's unit testbench on the netlist passes every check up to
+the first one that flips a stored bit through a path into the RTL body,
+which cannot reach the netlist's memory. The guardian's unit testbench
+(``tb_guard``, tile-0 guardian from its netlist) passed its traffic,
+violation, cut-off and fence checks with the platform's models and fails
+only its own check of that kind. ``tb_time`` passes with its tile-0 time
+base from the netlist. These unit runs were made by hand in the build folder
+and are not a make target.
+
+The top-level run above was made before this change, and ``cold_start`` has
+not been rerun with it. ``tt_latency`` has not been run on these netlists.
+``ppn_mon``, ``ppn_router``, ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` have
+not been through the test. The netlist of ``ppn_regs`` has a ``records_i``
+port one bit narrower than the block's (see Cells and area per unit), so the
+port check at the start of the simulation would refuse it.
 
 An earlier run on the RTL at 742a332, with only ``u_pwr`` and ``u_agent`` of
 tile 0 from their netlists, passed ``cold_start`` and ``tt_latency``.

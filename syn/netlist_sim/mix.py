@@ -272,7 +272,9 @@ def main():
         copies.append(str(copy))
 
     stdcell = args.flow / "platforms/asap7/verilog/stdcell"
-    models = sorted(str(path) for path in stdcell.glob("*RVT*.v"))
+    # the flip-flops come from syn/netlist_sim/asap7_seq.v instead of the platform's models
+    models = sorted(str(path) for path in stdcell.glob("*RVT*.v") if "_SEQ_" not in path.name)
+    models.append(str(ROOT / "syn/netlist_sim/asap7_seq.v"))
     macros = [str(ROOT / "syn/netlist_sim/fakeram7_2048x39.sv"),
               str(ROOT / "syn/netlist_sim/fakeram_256x64.sv"),
               str(ROOT / "syn/macro_check/fakeregfile_128x64.sv")]
