@@ -520,8 +520,10 @@ Top-level test on netlists
 Verilator with chosen units taken from synthesis netlists and the rest from
 RTL, and runs one test (``NETLIST_TEST``, ``cold_start`` by default, or
 ``tt_latency``) with the seed of ``SEED``. It passes when the test prints its
-PASS line, exactly as on RTL. The cells are the platform's Verilog models of
-the RVT cells, whose UDP tables Verilator reads. Every register starts at a
+PASS line, exactly as on RTL. The combinational cells are the platform's
+Verilog models of the RVT cells, whose UDP tables Verilator reads. The
+flip-flops are modelled in ``syn/netlist_sim/asap7_seq.v`` for the reason
+given with the results below. Every register starts at a
 random value (``--x-initial unique``, ``+verilator+rand+reset+2``), and an X
 produced by a cell is also given a random value (``--x-assign unique``).
 
