@@ -594,9 +594,10 @@ entry is answered one cycle early and with zero data: the request type passes
 from the first read stage to the response register on one clock edge,
 although the netlist holds the second stage's register. The platform's
 flip-flop models clock their UDPs through the delayed signals of
-``$setuphold``, and Verilator updated one register before the next had
-sampled it. The failure therefore lies in the simulation, not in the
-netlist.
+``$setuphold``, which lets Verilator update one register before the next has
+sampled it. The unit failure therefore lies in the simulation, not in the
+netlist. Whether it is the whole cause of the top-level failure will be
+known only when ``cold_start`` is rerun with the models below.
 
 ``syn/netlist_sim/asap7_seq.v`` now models the two flip-flops that synthesis
 uses (``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with plain edge

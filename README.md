@@ -133,7 +133,7 @@ to 25) with the make target given.
 | mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 2,497 s | `make mutants COVERAGE=1` |
 | CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 67.5 minutes on eight cores at a load average of 10 to 25 from other work (lint 60 s, elab 89 s, test 1,310 s, coverage 1 s, formal 88 s, mutants 2,497 s), with 10,665 s of processor time; not measured on two cores | `JOBS=8 /usr/bin/time -v bash .ci/run` |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | 695 cells, 74.3 um2, setup +1,981 ps (WC) and +2,036 ps (BC), hold +11.4 ps (WC) and +3.2 ps (BC), 626 of 626 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (RTL of commit 8dcb3ae; ppn_pwr has not changed since) |
-| top-level test on netlists | one top-level test passes | `cold_start` fails with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL: none of tile 0's data messages reaches its RX buffer. The cause is a race of the platform's flip-flop models in Verilator, not the netlist (doc/synthesis.rst, section "Top-level test on netlists"). The rerun with the replacement models has not been made | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (RTL of commit 83be9bd) |
+| top-level test on netlists | one top-level test passes | `cold_start` fails with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL: none of tile 0's data messages reaches its RX buffer. The scheduler's unit testbench on its netlist points to a race of the platform's flip-flop models in Verilator rather than to the netlist (doc/synthesis.rst, section "Top-level test on netlists"). The rerun with the replacement models has not been made | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (RTL of commit 83be9bd) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
 | worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +224 ps, every aclk +767 ps, no failing endpoint | `make synth` (RTL of commit 17cc438) |
