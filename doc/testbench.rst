@@ -580,21 +580,28 @@ fewer than 1,000 BE flits or 100 TT flits, sends fewer than 100 TT heads, sees
 fewer than five cut-offs or presents fewer than 100 flits while a tile is cut
 off.
 
-=================  ================  =========  ===========================================
-proof              engine            depth      size
-=================  ================  =========  ===========================================
-``guard bmc``      smtbmc, yices     20         guardian of tile 0, ``PpnFormalCfg``, real
-                                                window RAM
-``guard prove``    abc pdr           unbounded  as above, RAM read data free every cycle
-``router link``    smtbmc, yices     unbounded  one router, 4-flit VCs, 1-induction
-``router worm``    smtbmc, bitwuzla  unbounded  one router, 4-flit VCs, 1-induction
-``router wait``    abc bmc3          16         one router, 2-flit VCs
-``router bmc``     abc bmc3          8          one router, 4-flit VCs
-``mesh tt``        smtbmc, bitwuzla  unbounded  2x2 mesh with guardians, free window walk,
-                                                4-flit VCs, 1-induction
-``mesh link``      smtbmc, bitwuzla  unbounded  as above
-``mesh cut``       smtbmc, bitwuzla  unbounded  as above
-=================  ================  =========  ===========================================
+=================  ================  =========  =======  ===================================
+proof              engine            depth      time     size
+=================  ================  =========  =======  ===================================
+``guard bmc``      smtbmc, yices     20         2        guardian of tile 0, ``PpnFormalCfg``,
+                                                         real window RAM
+``guard prove``    abc pdr           unbounded  0        as above, RAM read data free every
+                                                         cycle
+``router link``    smtbmc, yices     unbounded  19       one router, 4-flit VCs, 1-induction
+``router worm``    smtbmc, bitwuzla  unbounded  33       one router, 4-flit VCs, 1-induction
+``router wait``    abc bmc3          16         22       one router, 2-flit VCs
+``router bmc``     abc bmc3          8          32       one router, 4-flit VCs
+``mesh tt``        smtbmc, bitwuzla  unbounded  217      2x2 mesh with guardians, free window
+                                                         walk, 4-flit VCs, 1-induction
+``mesh link``      smtbmc, bitwuzla  unbounded  109      as above
+``mesh cut``       smtbmc, bitwuzla  unbounded  97       as above
+=================  ================  =========  =======  ===================================
+
+The times are the processor time of each proof in seconds as sby reports it,
+measured by ``taskset -c 6,7 make formal FORMAL_JOBS=2`` on two cores of the
+8-core development machine at a load average of about 14 from other work.
+The whole run took 351 s and 539 s of processor time, of which the mesh
+proofs took 423 s.
 
 Guardian
 ~~~~~~~~
@@ -676,7 +683,7 @@ time and mode inputs are free. Each local output feeds a sink like the one of
 the router harness. The NI in front of each guardian follows these rules:
 
 - A BE flit is sent only with a credit, and a worm starts with a head exactly
-  when its VC has no open worm. BE routes and data are free.
+  when its VC has no open worm. BE routes are free.
 - No flit is poisoned. Bit 63 of every flit is set exactly while the
   guardian has the tile cut off.
 - TT packets are contiguous and use VC 0. A head carries a route of one to
@@ -690,6 +697,14 @@ the router harness. The NI in front of each guardian follows these rules:
   accepts a new one only if its outputs and cycles are free. Only ``mesh tt``
   assumes this rule. ``mesh link`` and ``mesh cut`` hold for any TT timing, so
   the kept flits drop out of their models.
+
+On the local links and on every link between routers the harness ties to zero
+the data bits that no router, guardian or check reads. It keeps the route
+field, the kind and start-up bits of a head, which the guardian decodes, and
+bit 63. Each tied bit would otherwise be a free register bit in every input
+stage, output register and VC entry of the mesh, and with the full 64-bit data
+word the induction step of ``mesh tt`` did not finish within 25 minutes. The
+simulation applies the same tie-off.
 
 ``mesh tt`` states that no router raises its collision flag, that no two TT
 flits enter one router in one cycle for the same output (by the harness's own
@@ -725,39 +740,34 @@ zero data word.
 The mesh proofs leave out fences between routers, BE worm order and integrity
 across the mesh (proved for one router by ``router worm``), data bits other
 than the mark bit and the route of a head, and the real window walk, whose
-decisions are free in these proofs.
+decisions are free in these proofs. They also leave out start-up syncs,
+because the guardian passes one only with the kind and start-up bits of a TT
+head set, and the NI rules keep these bits at zero.
 
 Status
 ~~~~~~
 
-The mesh proofs run under ``make formal-mesh``, which CI does not run, with a
-time limit of 600 s each in ``dv/formal/mesh.sby``. The customer's 2x2 mesh
-proofs are not yet delivered.
+The three mesh proofs run in ``make formal`` and CI, and ``make formal-mesh``
+runs them alone. Each is proved unbounded by 1-induction with bitwuzla within
+the 600 s limit of ``dv/formal/mesh.sby``, and the bounded fallback of depth 34
+is not needed. Most of each proof's time is spent by Yosys reading and
+optimizing the model, and the induction step of ``mesh tt``, the longest,
+takes about a minute.
 
-``mesh link`` is proved unbounded by 1-induction with bitwuzla. On the
-8-core development machine at a load average of about 35, a lone run took 37
-minutes, of which the induction step took 5 minutes. Within ``taskset -c 0,1
-make formal BUILD=build FORMAL_JOBS=2`` at a load average of about 24 it
-passed its 600 s limit undecided, while the six other proofs took 568 s
-between them. It stays out of ``make formal`` until it has been timed within
-the specification's 12 minutes on two cores.
+Without the payload tie-off ``mesh link`` took 37 minutes, the induction step
+of ``mesh cut`` took 757 s, and the induction step of ``mesh tt`` did not
+finish within 25 minutes.
 
-``mesh cut`` is proved unbounded by 1-induction with bitwuzla. Its base case
-passed within an sby run, and its induction step passed in 757 s on the model
-that run wrote, run by hand with ``yosys-smtbmc`` after sby's own time limit
-had ended the run. It has not yet passed as one sby run within 600 s. An abc
-pdr run was stopped earlier while its AIG (1.3 million gates) was still being
-written.
-
-``mesh tt`` passes its base case. Its induction step did not finish. After the
-input claims were added it ran for over 14 minutes with bitwuzla on the same
-loaded machine without a result. A bounded fallback would need a depth of 34
-cycles, counted from the reset cycle 0 with the first NI flit in cycle 1 and a
-3-hop route. A TT flit takes one cycle through the guardian and two through
-each router, so the last flit of a 10-flit packet is on the eject output in
-cycle 19. A 10-flit BE worm at full speed, with every sink releasing each
-cycle, has the NI's last credit back in cycle 21 and the last credit of the
-eject output back in cycle 33. No bounded run has been made.
+The tie-off needs two steps in the sby script before the data bits leave the
+model. The walk's free outputs must be made free inputs (``setundef -undriven
+-anyseq``) before ``opt``, which would otherwise make them undefined constants
+and so block every TT flit at the guardians. ``opt -full`` must run with
+``-keepdc``, because without it Yosys chooses values for undefined bits, and
+in that model the edge outputs of the routers sent flits and the induction
+steps of ``mesh tt`` and ``mesh cut`` failed. The mesh proofs have no cover
+task. Deliberate test bugs, each applied to a copy of the RTL and run by hand
+as bmc on the final script, show that TT flits do pass in the model: a router
+that forwards a TT head without its route shift fails ``mesh tt`` in cycle 4.
 
 Coverage
 --------

@@ -3,10 +3,8 @@ SBY ?= sby
 FORMAL_JOBS ?= 2
 
 # proof name and sby task, with the depth of each bmc task in its sby file
-FORMAL_RUNS := guard:bmc guard:prove router:link router:worm router:wait router:bmc
-
-# mesh proofs, kept out of make formal and CI until each is decided within the time budget
-FORMAL_MESH_RUNS := mesh:link mesh:tt mesh:cut
+FORMAL_MESH_RUNS := mesh:tt mesh:link mesh:cut
+FORMAL_RUNS := $(FORMAL_MESH_RUNS) guard:bmc guard:prove router:link router:worm router:wait router:bmc
 
 .PHONY: formal formal-mesh
 

@@ -22,6 +22,12 @@ tt: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_TT rtl/common/
 link: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_LINK rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 cut: read_slang --unroll-limit=100000 -DFORMAL -DSYNTHESIS -DPROVE_CUT rtl/common/ppn_pkg.sv -f rtl/ppn_router.f dv/formal/free/ppn_guard_walk.sv rtl/guard/ppn_guard.sv dv/formal/ppn_formal_mesh.sv --top ppn_formal_mesh
 prep -top ppn_formal_mesh
+# free the walk's outputs first, because opt would turn them into undefined constants
+setundef -undriven -anyseq
+# buffers as registers, so that opt removes the data bits the harness ties to zero, and -keepdc
+# because opt -full alone picks values for undefined bits and made edge outputs send flits
+memory_map -formal
+opt -full -keepdc
 
 [files]
 rtl rtl

@@ -148,6 +148,21 @@ module ppn_formal_mesh
     return flit;
   endfunction
 
+  // payload bits that no router, guardian or check reads are tied to zero on every link, because
+  // each of them would otherwise cost a register bit in every stage, output and vc entry
+  function automatic ppn_flit_t payload_cut(ppn_flit_t flit);
+    ppn_head_t head;
+    ppn_head_t kept;
+    head         = ppn_head_t'(flit.data);
+    kept         = '0;
+    kept.startup = head.startup;
+    kept.kind    = head.kind;
+    kept.route   = head.route;
+    payload_cut  = flit;
+    payload_cut.data = DataW'(kept);
+    payload_cut.data[MarkBit] = flit.data[MarkBit];
+  endfunction
+
   // mesh and guardians, wired as in ppn_top and ppn_tile
   ppn_flit_t    in_flit      [NumTiles][NumPorts];
   ppn_credit_t  in_credit    [NumTiles][NumPorts];
@@ -171,10 +186,16 @@ module ppn_formal_mesh
         assign in_flit[tile][port]    = FlitIdle;
         assign out_credit[tile][port] = '0;
       end else begin : g_mesh
-        assign in_flit[tile][port]    = out_flit[Peer][port_opposite(port)];
+        assign in_flit[tile][port]    = payload_cut(out_flit[Peer][port_opposite(port)]);
         assign out_credit[tile][port] = in_credit[Peer][port_opposite(port)];
       end
     end
+  end
+
+  ppn_flit_t [NumTiles-1:0] ni_flit;
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_payload
+    assign ni_flit[tile] = payload_cut(ni_flit_i[tile]);
   end
 
   ppn_cfg_rsp_t cfg_rsp[NumTiles];
@@ -190,7 +211,7 @@ module ppn_formal_mesh
     ) u_guard (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .ni_flit_i      (ni_flit_i[tile]),
+        .ni_flit_i      (ni_flit[tile]),
         .ni_credit_o    (ni_credit[tile]),
         .router_flit_o  (guard_flit[tile]),
         .router_credit_i(in_credit[tile][PortLocal]),
@@ -246,7 +267,7 @@ module ppn_formal_mesh
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_sender
     ppn_flit_t flit;
-    assign flit = ni_flit_i[tile];
+    assign flit = ni_flit[tile];
     assign ni_be[tile] = flit.valid && flit.cls == ClassBe;
     assign ni_tt[tile] = tt_on(flit);
     assign ni_route[tile] = (ni_tt[tile] && flit.head) ? flit.data[TtRouteW-1:0] : ni_route_q[tile];

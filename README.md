@@ -88,8 +88,8 @@ make test                         # the same tests without instrumentation
 make test TEST=tt_latency SEED=1  # one test
 make lint                         # Verilator -Wall and slang on each shipped build
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
-make formal                       # SymbiYosys proofs of the guardian and one router (CI runs this)
-make formal-mesh                  # unbounded proofs of a 2x2 mesh with guardians (not in CI, see known issues)
+make formal                       # SymbiYosys proofs of the guardian, one router and a 2x2 mesh (CI runs this)
+make formal-mesh                  # the three 2x2 mesh proofs of make formal alone
 make mutants COVERAGE=1           # deliberate one-line faults against each unit's test, eqy proofs of the waived ones;
                                   # COVERAGE as in the last make test, so that its unit binaries are the baselines
 make model                        # Murphi models of agreement and bank commit (not in CI)
@@ -123,7 +123,7 @@ to 25) with the make target given.
 | fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, none ambiguous or missed, every run agreeing with the model; 1,411 s in eight shards side by side, instrumented, beside other load | `make test TEST=fault_sweep COVERAGE=1` (seed 1) |
 | top-level, unit and model tests | every test passes | 43 top-level tests, 16 unit tests and the model test pass, none known to fail | `make test COVERAGE=1` (seed 1) |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.6% of lines and 97.8% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
-| formal | proofs as listed in the testbench document | six proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8 (88 s with FORMAL_JOBS=8) | `make formal` |
+| formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
 | mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 2,497 s | `make mutants COVERAGE=1` |
 | CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 67.5 minutes on eight cores at a load average of 10 to 25 from other work (lint 60 s, elab 89 s, test 1,310 s, coverage 1 s, formal 88 s, mutants 2,497 s), with 10,665 s of processor time; not measured on two cores | `JOBS=8 /usr/bin/time -v bash .ci/run` |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | 695 cells, 74.3 um2, setup +1,981 ps (WC) and +2,036 ps (BC), hold +11.4 ps (WC) and +3.2 ps (BC), 626 of 626 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (RTL of commit 8dcb3ae; ppn_pwr has not changed since) |
@@ -139,18 +139,12 @@ and the layout flow with its port budgets. No power figure is claimed.
 
 ## Known issues
 
-- The customer's 2x2 mesh proofs are met only in part, and none is in CI.
-  Under `make formal-mesh`, credit safety on every link and VC (`mesh link`)
-  and the guardian cut-off (`mesh cut`) are proved unbounded by 1-induction
-  with bitwuzla, but neither has passed within the 600 s limit of one sby run
-  on a loaded machine (`mesh link` took 37 minutes alone, and the induction
-  step of `mesh cut` passed in 757 s only when run by hand on the model sby
-  wrote). The no-collision and two-cycle proof (`mesh tt`) passes its base case
-  and its induction was undecided after 25 minutes. The bounded fallback it
-  needs (depth 34, computed in the testbench document, section Formal) has not
-  been run. Their concurrent SVA runs in formal_sim and passes. `make formal`
-  (in CI) proves the guardian, and one router's credit, drop, VC ownership and
-  worm properties without bound at the shipped 4-flit VCs.
+- The 2x2 mesh proofs have no cover task, so a model that never lets a TT
+  flit through passes them unnoticed. A script that blocked every TT flit at
+  the guardians passed all three, and was caught only because a deliberate
+  test bug on a copy of the router (no route shift) was not. The mesh proofs also never let a start-up sync through a guardian,
+  because the harness keeps the data bits of a TT head above its route at
+  zero.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take over 20 minutes on eight cores.
 - A tile that stays stopped for two cycles in a row sends no report in the
