@@ -766,8 +766,11 @@ and so block every TT flit at the guardians. ``opt -full`` must run with
 in that model the edge outputs of the routers sent flits and the induction
 steps of ``mesh tt`` and ``mesh cut`` failed. The mesh proofs have no cover
 task. Deliberate test bugs, each applied to a copy of the RTL and run by hand
-as bmc on the final script, show that TT flits do pass in the model: a router
-that forwards a TT head without its route shift fails ``mesh tt`` in cycle 4.
+as bmc with this script, are caught: a router that forwards a TT head
+without its route shift fails ``mesh tt`` in cycle 4, so TT flits do pass in
+the model, a guardian whose cut-off does not silence the tile fails ``mesh
+cut`` in cycle 3, and an output that restores its credit count while the
+downstream VC still holds flits fails ``mesh link`` in cycle 15.
 
 Coverage
 --------
