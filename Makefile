@@ -19,8 +19,11 @@ CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_cti
 export OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 
 COMMON_F := rtl/ppn_common.f
+# unit tests compile without optimization, because Verilator inlines every testbench task at each
+# call site and gcc at -O1 spent more time on that C++ than the unoptimized runs add
+UNIT_OPT ?= -O0
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	-CFLAGS -O1 -LDFLAGS -lz
+	-CFLAGS $(UNIT_OPT) -LDFLAGS -lz
 
 # shipped builds: unit tops with their file lists, and the whole block
 LINT_TOPS := ppn_router:rtl/ppn_router.f ppn_ni:rtl/ppn_ni.f ppn_sched:rtl/ppn_sched.f \

@@ -1002,4 +1002,16 @@ that the RTL instantiates (32 and 70 bits).
 
 Every copy compiles through ``ccache`` when it is installed, with its cache in
 ``$(BUILD)/ccache``. A copy then recompiles only the C++ files that its fault
-changes.
+changes. A small unit is written out as a single C++ file, which every copy
+compiles again. A large unit is split into files, and a copy reuses most of
+them.
+
+The unit testbenches, and with them the mutant copies, are compiled with
+``-O0`` (``UNIT_OPT`` in the Makefile), and the top-level testbench with
+``-O1``. Verilator inlines every testbench task and function at each call
+site, so a unit testbench turns into many megabytes of C++, while most unit
+runs take seconds. At ``-O0`` gcc compiles a unit in about half the processor
+time or less. The runs get slower, most of them by seconds and ``tb_regs`` and
+``tb_formal_sim`` by up to a minute and a half, which the shorter builds in
+``make test`` and in every mutant copy more than repay. The top-level tests
+run for minutes each on one shared binary, so that binary keeps ``-O1``.
