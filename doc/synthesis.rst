@@ -163,9 +163,13 @@ Every input and output has a maximum delay of 900 ps (30% of the period) and
 a minimum delay of 0 ps against its clock. The APB and AXI peers are
 registered next to the block, so 30% covers their clock-to-output time, the
 wire and their setup time, and leaves 70% to the first or last stage inside
-the block. The minimum of 0 ps assumes nothing outside the block on a hold
-path. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 3.898 fF,
-the drive and load that the flow gives ABC.
+the block. Output delays are measured from the ideal clock edge. Input delays
+are measured from the clock pin of one register of the same clock inside the
+design (``-reference_pin``), which is the ideal edge while clocks are ideal
+and the clock tree's insertion delay once layout propagates them. The reason
+is given under Layout. The minimum output delay of 0 ps assumes nothing
+outside the block on a hold path. Inputs are driven by ``BUFx2_ASAP7_75t_R``
+and outputs load 3.898 fF, the drive and load that the flow gives ABC.
 
 .. list-table::
    :header-rows: 1
@@ -201,8 +205,9 @@ is the tile clock ``aclk``, and its AXI side (``aresetn_i``, ``axi_req_i``,
 ``axi_rsp_o`` and ``irq_o``) is timed against ``aclk``. Every other port of a
 unit, ``rst_ni`` included, is timed against ``clk_noc``. The budgets are the
 block's: a maximum delay of 900 ps and a minimum delay of 0 ps on every input
-and output. Inside a tile these ports face other units, so the budget is an
-assumption about the neighbour rather than the tile's real timing. A port that
+and output, with the input delays measured from a register of the unit.
+Inside a tile these ports face other units, so the budget is an assumption
+about the neighbour rather than the tile's real timing. A port that
 is registered on both sides needs less than 900 ps of wire, and a path that
 passes through two units without a register is only checked whole by
 ``make synth``. The exceptions are the same as for the block:
@@ -379,6 +384,35 @@ DRC count and the final cell count and area. A report or a figure that is
 missing fails the unit. A failing path is printed with its start and end
 points. The clock and port budgets are the specification's and are never
 changed to make a unit pass. A path that fails is fixed in the RTL.
+
+After clock-tree synthesis the clocks are propagated, so a capture flop sees
+the insertion delay of the tree. An input's peer is a register of a
+neighbouring unit on the same balanced tree, and its data cannot change
+before that insertion delay plus its own clock-to-output time. Measured from
+the ideal edge, a minimum input delay of 0 ps would let the data change a
+whole insertion delay earlier than any register can launch it, and hold
+repair would pad every input path by that much. ``ppn_guard`` shows it,
+since ``router_flit_o`` registers ``ni_flit_i`` and ``u_walk.cfg_q``
+registers ``cfg_req_i`` through a single gate. With the ideal edge, the hold
+repair after clock-tree synthesis in ``make pnr UNIT=ppn_guard`` found 846
+failing endpoints with a worst slack of -281 ps and stopped at its buffer
+limit after 1,290 hold buffers, still at -150 ps.
+
+The SDC therefore measures every input delay, minimum and maximum, from the
+clock pin of one of the unit's own registers on the same clock, the first by
+name with macros left out. A hold check on an input path then covers the skew
+between that leaf and the capture leaf, and the peer's clock-to-output time,
+taken as zero, is its margin. OpenSTA keeps one reference pin per port and
+clock, so the maximum input delay moves with the minimum, which makes setup
+on an input path tighter by the insertion delay. Output delays stay on the
+ideal edge, because a reference pin there would loosen setup by the same
+amount. The clock period and the port budgets are unchanged, and before
+clock-tree synthesis the reference pin sees the ideal edge, so ``make synth``
+times the same paths as before.
+
+The guard RAM is a clock sink of its own, and clock-tree synthesis balances
+it to the register tree with delay buffers on its own branch, so it adds no
+latency at the register leaves.
 
 A unit over about 40,000 cells is laid out at its submodules, with
 ``UNIT`` naming each.
@@ -646,6 +680,12 @@ Known limits
   crosses units without a register.
 - The worst setup and hold slack of ``make pnr`` include the recovery and
   removal checks of the asynchronous resets.
+- The minimum output delay is measured from the ideal edge, while the peer
+  captures at the insertion delay of the tree, so the hold check on an output
+  path of a laid-out unit is looser than the real one by that delay.
+- The input delays of a unit refer to one register leaf of its own tree, and
+  the skew between that unit's tree and its neighbour's in the tile is not
+  modelled beyond the neighbour's clock-to-output time.
 - The synthesized ``ppn_top`` netlist has not been simulated. The full-size
   synthesis that would give it did not finish.
 - ``read_slang`` elaborates a register as undefined when its only assignment

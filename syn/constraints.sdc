@@ -7,6 +7,32 @@ set io_share 0.3
 set io_max [expr {$clk_period * $io_share}]
 set io_min 0
 
+# Input delays are measured from the clock pin of one of the unit's own registers on the
+# same clock, not from the ideal edge. The peers are registers on the same balanced tree,
+# so their data changes no earlier than the tree's insertion delay, which the capture
+# flops also see once clocks are propagated. Against the ideal edge, hold repair pads
+# every input path by the whole insertion delay. The peer's clock-to-output is taken as
+# zero and is the margin for skew between leaves. The maximum input delay takes the same
+# reference, which tightens setup by the insertion delay. Output delays stay on the ideal
+# edge, where a reference pin would loosen setup.
+proc tree_reference {clock} {
+  global tree_pins
+  if {![info exists tree_pins($clock)]} {
+    set pins {}
+    foreach pin [all_registers -edge_triggered -clock $clock -clock_pins] {
+      set cell [get_property [get_cells -of_objects $pin] liberty_cell]
+      if {$cell ne "" && ![get_property $cell is_memory]} {
+        lappend pins [get_full_name $pin]
+      }
+    }
+    set tree_pins($clock) [lindex [lsort -dictionary $pins] 0]
+  }
+  if {$tree_pins($clock) eq ""} {
+    return {}
+  }
+  return [list -reference_pin [get_pins $tree_pins($clock)]]
+}
+
 if {[llength [get_ports -quiet clk_noc]] > 0} {
   # clocks
   create_clock -name clk_noc -period $clk_period [get_ports clk_noc]
@@ -35,8 +61,8 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
   # NoC side ports
   set noc_inputs [get_ports {rst_noc_n apb_req*}]
   set noc_outputs [get_ports {apb_rsp* irq_noc}]
-  set_input_delay -max $io_max -clock clk_noc $noc_inputs
-  set_input_delay -min $io_min -clock clk_noc $noc_inputs
+  set_input_delay -max $io_max -clock clk_noc {*}[tree_reference clk_noc] $noc_inputs
+  set_input_delay -min $io_min -clock clk_noc {*}[tree_reference clk_noc] $noc_inputs
   set_output_delay -max $io_max -clock clk_noc $noc_outputs
   set_output_delay -min $io_min -clock clk_noc $noc_outputs
 
@@ -44,8 +70,8 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
   for {set tile 0} {$tile < $num_tiles} {incr tile} {
     set inputs [concat [get_ports "aresetn\[$tile\]"] [tile_bits axi_req $tile $num_tiles]]
     set outputs [concat [get_ports "irq_tile\[$tile\]"] [tile_bits axi_rsp $tile $num_tiles]]
-    set_input_delay -max $io_max -clock aclk_$tile $inputs
-    set_input_delay -min $io_min -clock aclk_$tile $inputs
+    set_input_delay -max $io_max -clock aclk_$tile {*}[tree_reference aclk_$tile] $inputs
+    set_input_delay -min $io_min -clock aclk_$tile {*}[tree_reference aclk_$tile] $inputs
     set_output_delay -max $io_max -clock aclk_$tile $outputs
     set_output_delay -min $io_min -clock aclk_$tile $outputs
   }
@@ -53,8 +79,8 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
   # Q-channel and performance handshake
   set handshake_inputs [get_ports {qacceptn* qdeny* qactive* perf_ack*}]
   set handshake_outputs [get_ports {qreqn* perf_req* perf_level*}]
-  set_input_delay -max $io_max -clock clk_noc $handshake_inputs
-  set_input_delay -min $io_min -clock clk_noc $handshake_inputs
+  set_input_delay -max $io_max -clock clk_noc {*}[tree_reference clk_noc] $handshake_inputs
+  set_input_delay -min $io_min -clock clk_noc {*}[tree_reference clk_noc] $handshake_inputs
   set_output_delay -max $io_max -clock clk_noc $handshake_outputs
   set_output_delay -min $io_min -clock clk_noc $handshake_outputs
 } else {
@@ -77,8 +103,8 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
     set_clock_groups -asynchronous -name clock_domains -group clk_noc -group aclk
     set tile_inputs [get_ports {aresetn_i axi_req_i*}]
     set tile_outputs [get_ports {axi_rsp_o* irq_o}]
-    set_input_delay -max $io_max -clock aclk $tile_inputs
-    set_input_delay -min $io_min -clock aclk $tile_inputs
+    set_input_delay -max $io_max -clock aclk {*}[tree_reference aclk] $tile_inputs
+    set_input_delay -min $io_min -clock aclk {*}[tree_reference aclk] $tile_inputs
     set_output_delay -max $io_max -clock aclk $tile_outputs
     set_output_delay -min $io_min -clock aclk $tile_outputs
   }
@@ -96,8 +122,8 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
       lappend noc_outputs $port
     }
   }
-  set_input_delay -max $io_max -clock clk_noc $noc_inputs
-  set_input_delay -min $io_min -clock clk_noc $noc_inputs
+  set_input_delay -max $io_max -clock clk_noc {*}[tree_reference clk_noc] $noc_inputs
+  set_input_delay -min $io_min -clock clk_noc {*}[tree_reference clk_noc] $noc_inputs
   set_output_delay -max $io_max -clock clk_noc $noc_outputs
   set_output_delay -min $io_min -clock clk_noc $noc_outputs
 }
