@@ -376,13 +376,14 @@ A unit passes when all of the following hold in the flow's reports:
   at BC, measured in the final report after extraction with propagated
   clocks.
 
-The flow reports its worst slack over both corners, so
-``syn/pnr_final.tcl`` runs after the final report and writes the worst setup
-and hold path of each corner and the number of unrouted nets to
-``6_ppn_layout.rpt``. ``syn/pnr_summary.py`` reads that report, the router's
-DRC count and the final cell count and area. A report or a figure that is
-missing fails the unit. A failing path is printed with its start and end
-points. The clock and port budgets are the specification's and are never
+The flow reports its worst slack over both corners, so ``syn/pnr_final.tcl``
+runs after the final report and writes the worst setup and hold path of each
+corner and the number of unrouted nets to ``6_ppn_layout.rpt``. The worst
+path is taken over all path groups, the asynchronous group of the recovery
+and removal checks included. ``syn/pnr_summary.py`` reads that report, the
+router's DRC count and the final cell count and area. A report or a figure
+that is missing fails the unit. A failing path is printed with its start and
+end points. The clock and port budgets are the specification's and are never
 changed to make a unit pass. A path that fails is fixed in the RTL.
 
 After clock-tree synthesis the clocks are propagated, so a capture flop sees
@@ -411,8 +412,9 @@ clock-tree synthesis the reference pin sees the ideal edge, so ``make synth``
 times the same paths as before.
 
 The guard RAM is a clock sink of its own, and clock-tree synthesis balances
-it to the register tree with delay buffers on its own branch, so it adds no
-latency at the register leaves.
+it to the register tree with delay buffers on its own branch. It adds no
+latency at the register leaves, but after routing it is clocked late (see
+Layout results).
 
 A unit over about 40,000 cells is laid out at its submodules, with
 ``UNIT`` naming each.
@@ -622,7 +624,26 @@ unit           RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 
 ``ppn_pwr`` passes. Its worst setup and hold paths are the recovery and
-removal checks from ``rst_ni``. The cell count is the flow's final count of
+removal checks from ``rst_ni``. Its figures were written while
+``syn/pnr_final.tcl`` still took the worst path of the first path group
+only, which was the asynchronous one, and before the input delays took a
+register leaf as their reference, so they are to be measured again.
+
+``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
+one at WC. Every failing path runs from ``u_walk.cfg_q`` or
+``u_walk.wb_data_q`` through one gate into ``wd_in`` of the
+``fakeram7_2048x39`` macro, whose hold time is 50 ps. Clock-tree synthesis
+balances the macro's clock branch to the register tree with seven delay
+buffers, against register latencies estimated from placement. Routing makes
+the register tree faster than that estimate while the delay buffers keep
+their delay. In the final report of ``make pnr UNIT=ppn_guard`` the RAM's
+clock pin is at 287 ps (WC) and 156 ps (BC), the register leaves at about
+175 to 210 ps (WC), and the register of the worst path at 116 ps (BC). Most
+of the estimate's excess is the unbuffered wire from ``clk_i``, which the
+pin placer puts on the bottom edge next to the RAM's clock pin, to the root
+of the register tree about 145 um away. The port paths of ``router_flit_o``,
+``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the input delays of the
+Constraints section. The cell count is the flow's final count of
 standard cells, with the buffers, hold cells and clock tree that it adds.
 
 No other unit has a layout result yet. The first run of ``ppn_time``, on a
@@ -680,6 +701,11 @@ Known limits
   crosses units without a register.
 - The worst setup and hold slack of ``make pnr`` include the recovery and
   removal checks of the asynchronous resets.
+- ``ppn_guard`` fails hold at the data inputs of its RAM (see Layout
+  results). The CTS option ``-delay_buffer_derate 0`` leaves the seven delay
+  buffers in place in the installed OpenROAD, and
+  ``-no_insertion_delay`` puts the RAM into the register tree at the cost of
+  a larger skew. Neither has been taken through ``make pnr``.
 - The minimum output delay is measured from the ideal edge, while the peer
   captures at the insertion delay of the tree, so the hold check on an output
   path of a laid-out unit is looser than the real one by that delay.

@@ -3,7 +3,8 @@ set out [open $::env(REPORTS_DIR)/6_ppn_layout.rpt w]
 
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1]
+    set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
+                 -sort_by_slack]
     if {[llength $paths] == 0} {
       puts $out "$check $corner none"
       continue
