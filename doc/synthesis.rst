@@ -615,12 +615,14 @@ Layout results
 
 Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
 ``make pnr-summary``. Slack is in picoseconds. The RTL column gives the commit
-whose RTL the run read.
+whose RTL the run read. The cell count is the flow's final count of standard
+cells, with the buffers, hold cells and clock tree that it adds.
 
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 unit           RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted  DRC
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 ``ppn_pwr``    8dcb3ae   695    74.3        +1981.2   +11.4    +2035.5   +3.2     0 of 626  0
+``ppn_guard``  83be9bd   6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456 0
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 
 ``ppn_pwr`` passes. Its worst setup and hold paths are the recovery and
@@ -643,17 +645,17 @@ of the estimate's excess is the unbuffered wire from ``clk_i``, which the
 pin placer puts on the bottom edge next to the RAM's clock pin, to the root
 of the register tree about 145 um away. The port paths of ``router_flit_o``,
 ``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the input delays of the
-Constraints section. The cell count is the flow's final count of
-standard cells, with the buffers, hold cells and clock tree that it adds.
+Constraints section, which this run was the first to use.
 
-No other unit has a layout result yet. The first run of ``ppn_time``, on a
-25 um die with 502 port bits, still had 392 router violations after the first
-detailed-routing iteration and was stopped. The die rule above comes from it.
-A second run, on the 56 um die and the current RTL, ran at low priority on a
-machine at a load average of about 20 and was stopped after 23 minutes of
-detailed routing, at 80% of the first iteration with 193 violations. Neither
-run gives a layout result. ``ppn_regs`` (42,973 cells), ``ppn_ni`` (75,272) and ``ppn_diag`` (73,893) exceed 40,000
-cells and are laid out at their submodules:
+No other unit has a layout result in this table yet. The first run of
+``ppn_time``, on a 25 um die with 502 port bits, still had 392 router
+violations after the first detailed-routing iteration and was stopped. The
+die rule above comes from it. A second run, on the 56 um die and the current
+RTL, ran at low priority on a machine at a load average of about 20 and was
+stopped after 23 minutes of detailed routing, at 80% of the first iteration
+with 193 violations. Neither run gives a layout result. ``ppn_regs`` (42,973
+cells), ``ppn_ni`` (75,272) and ``ppn_diag`` (73,893) exceed 40,000 cells
+and are laid out at their submodules:
 
 =============  ===================================================================
 unit           submodules laid out
