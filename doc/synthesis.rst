@@ -163,9 +163,13 @@ Every input and output has a maximum delay of 900 ps (30% of the period) and
 a minimum delay of 0 ps against its clock. The APB and AXI peers are
 registered next to the block, so 30% covers their clock-to-output time, the
 wire and their setup time, and leaves 70% to the first or last stage inside
-the block. The minimum of 0 ps assumes nothing outside the block on a hold
-path. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 3.898 fF,
-the drive and load that the flow gives ABC.
+the block. Output delays are measured from the ideal clock edge. Input delays
+are measured from the clock pin of one register of the same clock inside the
+design (``-reference_pin``), which is the ideal edge while clocks are ideal
+and the clock tree's insertion delay once layout propagates them. The reason
+is given under Layout. The minimum output delay of 0 ps assumes nothing
+outside the block on a hold path. Inputs are driven by ``BUFx2_ASAP7_75t_R``
+and outputs load 3.898 fF, the drive and load that the flow gives ABC.
 
 .. list-table::
    :header-rows: 1
@@ -201,8 +205,9 @@ is the tile clock ``aclk``, and its AXI side (``aresetn_i``, ``axi_req_i``,
 ``axi_rsp_o`` and ``irq_o``) is timed against ``aclk``. Every other port of a
 unit, ``rst_ni`` included, is timed against ``clk_noc``. The budgets are the
 block's: a maximum delay of 900 ps and a minimum delay of 0 ps on every input
-and output. Inside a tile these ports face other units, so the budget is an
-assumption about the neighbour rather than the tile's real timing. A port that
+and output, with the input delays measured from a register of the unit.
+Inside a tile these ports face other units, so the budget is an assumption
+about the neighbour rather than the tile's real timing. A port that
 is registered on both sides needs less than 900 ps of wire, and a path that
 passes through two units without a register is only checked whole by
 ``make synth``. The exceptions are the same as for the block:
@@ -371,14 +376,45 @@ A unit passes when all of the following hold in the flow's reports:
   at BC, measured in the final report after extraction with propagated
   clocks.
 
-The flow reports its worst slack over both corners, so
-``syn/pnr_final.tcl`` runs after the final report and writes the worst setup
-and hold path of each corner and the number of unrouted nets to
-``6_ppn_layout.rpt``. ``syn/pnr_summary.py`` reads that report, the router's
-DRC count and the final cell count and area. A report or a figure that is
-missing fails the unit. A failing path is printed with its start and end
-points. The clock and port budgets are the specification's and are never
+The flow reports its worst slack over both corners, so ``syn/pnr_final.tcl``
+runs after the final report and writes the worst setup and hold path of each
+corner and the number of unrouted nets to ``6_ppn_layout.rpt``. The worst
+path is taken over all path groups, the asynchronous group of the recovery
+and removal checks included. ``syn/pnr_summary.py`` reads that report, the
+router's DRC count and the final cell count and area. A report or a figure
+that is missing fails the unit. A failing path is printed with its start and
+end points. The clock and port budgets are the specification's and are never
 changed to make a unit pass. A path that fails is fixed in the RTL.
+
+After clock-tree synthesis the clocks are propagated, so a capture flop sees
+the insertion delay of the tree. An input's peer is a register of a
+neighbouring unit on the same balanced tree, and its data cannot change
+before that insertion delay plus its own clock-to-output time. Measured from
+the ideal edge, a minimum input delay of 0 ps would let the data change a
+whole insertion delay earlier than any register can launch it, and hold
+repair would pad every input path by that much. ``ppn_guard`` shows it,
+since ``router_flit_o`` registers ``ni_flit_i`` and ``u_walk.cfg_q``
+registers ``cfg_req_i`` through a single gate. With the ideal edge, the hold
+repair after clock-tree synthesis in ``make pnr UNIT=ppn_guard`` found 846
+failing endpoints with a worst slack of -281 ps and stopped at its buffer
+limit after 1,290 hold buffers, still at -150 ps.
+
+The SDC therefore measures every input delay, minimum and maximum, from the
+clock pin of one of the unit's own registers on the same clock, the first by
+name with macros left out. A hold check on an input path then covers the skew
+between that leaf and the capture leaf, and the peer's clock-to-output time,
+taken as zero, is its margin. OpenSTA keeps one reference pin per port and
+clock, so the maximum input delay moves with the minimum, which makes setup
+on an input path tighter by the insertion delay. Output delays stay on the
+ideal edge, because a reference pin there would loosen setup by the same
+amount. The clock period and the port budgets are unchanged, and before
+clock-tree synthesis the reference pin sees the ideal edge, so ``make synth``
+times the same paths as before.
+
+The guard RAM is a clock sink of its own, and clock-tree synthesis balances
+it to the register tree with delay buffers on its own branch. It adds no
+latency at the register leaves, but after routing it is clocked late (see
+Layout results).
 
 A unit over about 40,000 cells is laid out at its submodules, with
 ``UNIT`` naming each.
@@ -718,17 +754,37 @@ Layout results
 
 Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
 ``make pnr-summary``. Slack is in picoseconds. The RTL column gives the commit
-whose RTL the run read.
+whose RTL the run read. The cell count is the flow's final count of standard
+cells, with the buffers, hold cells and clock tree that it adds.
 
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 unit           RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted  DRC
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 ``ppn_pwr``    8dcb3ae   695    74.3        +1981.2   +11.4    +2035.5   +3.2     0 of 626  0
+``ppn_guard``  83be9bd   6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456 0
 =============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
 
 ``ppn_pwr`` passes. Its worst setup and hold paths are the recovery and
-removal checks from ``rst_ni``. The cell count is the flow's final count of
-standard cells, with the buffers, hold cells and clock tree that it adds.
+removal checks from ``rst_ni``. Its figures were written while
+``syn/pnr_final.tcl`` still took the worst path of the first path group
+only, which was the asynchronous one, and before the input delays took a
+register leaf as their reference, so they are to be measured again.
+
+``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
+one at WC. Every failing path runs from ``u_walk.cfg_q`` or
+``u_walk.wb_data_q`` through one gate into ``wd_in`` of the
+``fakeram7_2048x39`` macro, whose hold time is 50 ps. Clock-tree synthesis
+balances the macro's clock branch to the register tree with seven delay
+buffers, against register latencies estimated from placement. Routing makes
+the register tree faster than that estimate while the delay buffers keep
+their delay. In the final report of ``make pnr UNIT=ppn_guard`` the RAM's
+clock pin is at 287 ps (WC) and 156 ps (BC), the register leaves at about
+175 to 210 ps (WC), and the register of the worst path at 116 ps (BC). Most
+of the estimate's excess is the unbuffered wire from ``clk_i``, which the
+pin placer puts on the bottom edge next to the RAM's clock pin, to the root
+of the register tree about 145 um away. The port paths of ``router_flit_o``,
+``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the input delays of the
+Constraints section, which this run was the first to use.
 
 No other unit has a layout result yet. The first run of ``ppn_time``, on a
 25 um die with 502 port bits, still had 392 router violations after the first
@@ -770,6 +826,17 @@ Known limits
   crosses units without a register.
 - The worst setup and hold slack of ``make pnr`` include the recovery and
   removal checks of the asynchronous resets.
+- ``ppn_guard`` fails hold at the data inputs of its RAM (see Layout
+  results). The CTS option ``-delay_buffer_derate 0`` leaves the seven delay
+  buffers in place in the installed OpenROAD, and
+  ``-no_insertion_delay`` puts the RAM into the register tree at the cost of
+  a larger skew. Neither has been taken through ``make pnr``.
+- The minimum output delay is measured from the ideal edge, while the peer
+  captures at the insertion delay of the tree, so the hold check on an output
+  path of a laid-out unit is looser than the real one by that delay.
+- The input delays of a unit refer to one register leaf of its own tree, and
+  the skew between that unit's tree and its neighbour's in the tile is not
+  modelled beyond the neighbour's clock-to-output time.
 - The synthesized ``ppn_top`` netlist has not been simulated. The full-size
   synthesis that would give it did not finish.
 - ``read_slang`` elaborates a register as undefined when its only assignment
