@@ -42,7 +42,8 @@ agent its own copy (``local_a_o``, ``local_b_o``), which cannot be lost on the
 network.
 
 The time base and ``net_mode_i`` are those of attachment A, or of B once A's
-tile or router is fenced. The selection is made outside the manager. Because
+tile or router is fenced or while B runs and A has not started (interface
+specification, Late start). The selection is made outside the manager. Because
 each attachment always hears its internal copy, its scheduler runs in the
 network's mode.
 
@@ -104,7 +105,7 @@ port                     dir  type                            meaning
 ``clk_i``                in   logic                           NoC clock
 ``rst_ni``               in   logic                           NoC reset, active low
 ``time_i``               in   ``ppn_time_t``                  tile's time base
-``running_i``            in   logic                           ``running_o`` of the scheduler
+``running_i``            in   logic                           ``active_o`` of the scheduler
 ``mode_i``               in   logic [ModeW-1:0]               ``mode_o`` of the scheduler
 ``tt_stopped_i``         in   logic                           ``tt_stopped_o`` of the scheduler
 ``decision_rx_i``        in   ``ppn_msg_rx_t``                decision copy on its publish tick

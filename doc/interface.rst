@@ -273,10 +273,9 @@ and the hop count in its head, that is always possible. Every tile then
 starts cycle 0, tick 0, mode 0, at ``now == E``. The guardian of every tile
 passes nothing before cycle 0 except, at the time master, these sync messages.
 A receiver's ``now`` equals the master's from the second tick after the sync
-is published. A sync whose epoch is already past on arrival clears the
-receiver's time valid flag, and the tile does not start. STATUS.RUNNING
-then stays clear until a NoC reset and a new start, because RESYNC sets the
-time of such a tile but cannot start its schedule.
+is published. A tile whose start-up sync is lost, or whose sync carries an
+epoch that has already passed on arrival, does not start at the epoch and
+its time is not valid. Firmware starts it later by a resync (Late start).
 
 Per-cycle sync and lost time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -292,6 +291,72 @@ that has lost time goes fail-silent: its guardian passes no TT or BE flit
 until firmware writes its bit in RESYNC, after which the next sync it accepts
 sets its time, tick and cycle count from the payload and it rejoins the
 schedule at the next cycle boundary.
+
+Late start
+~~~~~~~~~~
+
+Every other tile runs from cycle 0 while a tile that missed its start-up
+sync has not started. That tile's bit stays clear in TILE_RUNNING, and in its
+TILE_STATUS the running bit (0) and the time valid bit (5) stay clear. The
+network stays in the start (STATUS.STARTING set, STATUS.RUNNING clear), so a
+COMMIT_AT_CYCLE write is refused with PSLVERR and sets
+STATUS.COMMIT_REFUSED. The tile therefore always starts in the bank that was
+started. Firmware starts it in three steps:
+
+1. Firmware writes the tile's bit in RESYNC. The request reaches the tile
+   ``CtlLatency`` (3) ticks after the write completes, and the tile takes the
+   first per-cycle sync to it that is published on that tick or later.
+2. That sync sets the tile's ``now``, tick and cycle count exactly as for a
+   tile that lost time, and TILE_STATUS bit 5 sets. The tile's time equals
+   the master's from the second tick after the publish tick on.
+3. The tile waits for a decision. Its first waiting cycle is the first cycle
+   that begins on or after the tick on which its time first equals the
+   master's (the cycle that begins on that tick, if it is tick 0). In every
+   waiting cycle it takes decision copies as a stopped tile does
+   (Agreement). If it hears a usable one, it evaluates the chain of the
+   decision's mode with the decision's context in the active bank, at that
+   mode's branch instant, and runs from the next boundary in the mode that
+   the chain names. A waiting cycle without a usable decision, or with a
+   refused one, leaves it waiting for the next cycle.
+
+The first cycle in which the tile runs is thus the cycle after the first
+waiting cycle in which it heard a usable decision. If its time is set during
+cycle ``c`` on a tick other than 0, that is cycle ``c + 2`` at the earliest.
+From tick 0 of that cycle the tile is in the network's mode, its TX entries
+fire on their instants, its messages arrive on their formula ticks, its
+guardian applies the windows of that mode and its monitor checks every
+arrival. Its running status (TILE_STATUS bit 0 and its TILE_RUNNING bit)
+sets at the tile on tick 1 of that cycle. When every tile runs, STATUS.RUNNING and ACTIVE_VALID set,
+STARTING clears and IRQ_STATUS.COMMIT_DONE rises, as at the end of any
+start.
+
+Until its first running cycle the tile sends nothing. Its scheduler fires no
+TT message, report, decision copy or power entry, its guardian passes no TT
+or BE flit, and its monitor checks nothing, so data messages for it are
+published as before cycle 0. Its TILE_STATUS bit 7 (TT stopped) stays clear,
+and it counts no lost decision in DECISIONS_LOST and raises no
+DECISION_LOST. A start-up sync that arrives after the resync has set its
+time is ignored.
+
+A mode whose header has ``agreed`` clear sends no decision, so a tile waits
+for as long as the network runs such modes, and it joins after the first
+usable decision of a mode with ``agreed`` set. An image in which no mode that
+runs has ``agreed`` set cannot take a late tile in. Such a tile stays out
+until a NoC reset and a new start.
+
+While the tile has not started, every receiver of its messages reports each
+of them as omitted from cycle 0 on, as for any silent tile. The tile itself
+sends no report, so nothing vouches for it, and diagnosis charges the paths
+of those messages and can name the tile, or a resource on one of its paths,
+and fence it. In its first running cycle the tile sends the report of its
+last waiting cycle: no record, an empty good-path vector and the stopped bit
+set, which vouches for it at that evaluation as for a tile that rejoins
+after a stop. A tile that diagnosis has fenced meanwhile stays fenced when it
+runs.
+
+If the late tile is attachment A and attachment B runs, the manager takes
+its time base and the network's mode from B until A runs, as when A is
+fenced. Either attachment's decision slots count only once that tile runs.
 
 Schedule image
 --------------
@@ -476,9 +541,9 @@ Guardian
 --------
 
 The guardian sits between the NI and the router's local input and delays
-every flit by one cycle. Outside cycle 0 and later (before start, or on a
-stopped or fail-silent tile) it passes nothing except the time master's
-start-up syncs. While running it passes a TT flit only inside a window of the
+every flit by one cycle. Outside cycle 0 and later (before start, on a tile
+that has not started, or on a stopped or fail-silent tile) it passes nothing
+except the time master's start-up syncs. While running it passes a TT flit only inside a window of the
 current mode and blocks every other TT flit, counts it and raises a guard
 event. A blocked flit closes its packet: flits of the same packet are blocked
 too, and if the head had passed, a poisoned tail is sent in place of the first

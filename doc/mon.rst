@@ -30,7 +30,7 @@ port                   dir  type                      meaning
 ``clk_i``              in   logic                     NoC clock
 ``rst_ni``             in   logic                     NoC reset, active low, asynchronous
 ``time_i``             in   ``ppn_time_t``            the tile's time base
-``running_i``          in   logic                     ``running_o`` of ``ppn_sched``
+``running_i``          in   logic                     ``active_o`` of ``ppn_sched``
 ``bank_i``             in   logic                     active bank, new value on the boundary tick
 ``mode_i``             in   logic [2:0]               running mode, new value on the boundary tick
 ``tt_stopped_i``       in   logic                     the tile starts no TT message
@@ -62,8 +62,10 @@ Checking
 --------
 
 The monitor starts a cycle on every boundary tick of a running time base at
-which ``running_i`` is set, or ``time_i.cycle`` is zero (``running_i`` rises
-one tick after cycle 0 begins). Before cycle 0, and while ``time_i.running``
+which ``running_i`` is set, or ``time_i.cycle`` is zero. ``running_i`` is
+set on the tick the scheduler's first cycle begins, whether cycle 0 or the
+first waiting cycle of a late start, and the stop status keeps a waiting
+tile from checking. Before cycle 0, and while ``time_i.running``
 is clear, it is idle and holds an empty report.
 
 The monitor checks arrivals only while the tile is not stopped and the cycle

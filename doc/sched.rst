@@ -49,12 +49,17 @@ port                   dir  meaning
 ``inj_cmd_o``          out  TT message start, valid on the entry's instant, from a register
 ``decision_slot_o``    out  a TX entry with port 19 fires, whether or not TT is stopped
 ``cycle_last_o``       out  last tick of the running cycle, for ``ppn_time``
-``running_o``          out  a bank is active and cycle 0 has begun
+``running_o``          out  a bank is active and the tile runs, from the tick after its
+                            first cycle began
+``active_o``           out  the scheduler walks cycles: ``running_o``, the tick on which the
+                            first cycle begins, or a tile waiting for a decision after a
+                            late start
 ``bank_o``             out  active bank
 ``bank_valid_o``       out  a bank has been started
 ``mode_o``             out  mode of the running cycle
 ``tt_stopped_o``       out  no TT message is started (overrun, uncorrectable entry,
-                            or no decision applied in the previous cycle)
+                            no decision applied in the previous cycle, or waiting
+                            after a late start)
 ``overrun_o``          out  schedule overrun, level until the next start
 ``ecc_corrected_o``    out  pulse per corrected read
 ``ecc_fatal_o``        out  uncorrectable entry needed by a walker, level until the
@@ -267,6 +272,30 @@ header, first TX entries and first chain entry. The tile starts cycle 0 on the
 first tick where ``time_i.running`` and ``time_i.boundary`` are set with
 ``time_i.cycle`` zero. Nothing fires before then. A start while running
 abandons the running schedule at once.
+
+Late start
+----------
+
+A tile that missed its start-up sync has no valid time at the epoch and does
+not begin cycle 0. When a resync sets its time, the first boundary it sees
+has a cycle count other than zero. On that boundary the scheduler begins its
+first waiting cycle: ``active_o`` rises, the mode stays 0 and the bank stays
+the started one, and the tile is stopped as after a missing decision, with
+``running_o`` still clear. A waiting tile ignores its own chain whatever the
+``agreed`` bit of its mode. It hears decisions and rejoins through the path
+of a stopped tile (Stop and rejoin), and it always treats the decision as
+needed, so only a decision with ``decision_ok_i`` set at its sample lets it
+join. A waiting cycle that ends without one, by the margin tick or by a
+refusal, keeps the tile waiting, and mode 0's header is read again for the
+next cycle.
+
+On the boundary after a join the tile runs the mode that the chain named
+and starts its TX list, and ``running_o`` rises on the next tick, as after
+cycle 0 begins. While the tile waits no ``inj_cmd_o``,
+``decision_slot_o`` or ``power_valid_o`` is driven, the TX list of mode 0 is
+handed on to its end without firing, and ``mode_agreed_o`` is clear, so the
+agent counts no lost decision. No commit can reach a waiting tile, because
+the register block refuses commits until every tile runs.
 
 Commit
 ------

@@ -84,8 +84,12 @@ any sync at the time master           ignored
 
 The epoch must leave the receiver at least two ticks after the publish tick
 (``E >= word0 + D + 2``). A start-up sync with an earlier epoch clears
-``time_valid_o`` and the armed state, and the tile does not start. It stays
-so until the next start, or until a resync sets its time. With the default
+``time_valid_o`` and the armed state, and the tile does not start. A tile
+whose start-up sync is lost stays armed with ``time_valid_o`` clear. Either
+tile stays so until the next start, or until a resync sets its time and
+``running``, after which the scheduler lets it join the running schedule
+(Scheduler document, Late start). A resync also clears the armed state, so a
+start-up sync that arrives after it is ignored. With the default
 configuration the last start-up sync is published at most 596 ticks after
 the start against a ``start_lead`` of 1024, so this happens only with a
 corrupted message or a configuration whose ``start_lead`` is too short.
@@ -134,7 +138,10 @@ then covers late per-cycle syncs with and without a ``timed_ok_i`` pulse, a
 corrupted sync taken on a resync, the resulting mismatch and fail-silent,
 resync with a payload that is published in the next cycle and one whose tick
 wraps exactly on the set, and a restart in which one tile receives an epoch
-that is already past.
+that is already past. That tile and one whose start-up sync is dropped are
+then resynced, must be valid and equal to the master two ticks after the
+publish tick of the per-cycle sync they take, and must ignore a start-up sync
+sent after the resync.
 
 ``timed_ok_i`` is tied to zero at the tile until the monitor is built, so a
 single mismatching sync is enough to make a tile fail-silent.
