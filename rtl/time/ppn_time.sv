@@ -208,8 +208,11 @@ module ppn_time
         if (cycle_start) begin
           epoch_armed_q <= 1'b0;
         end
+        // a resync also disarms, so a start-up sync that arrives after it is ignored
         if (take_resync) begin
-          valid_q <= 1'b1;
+          armed_q       <= 1'b0;
+          epoch_armed_q <= 1'b0;
+          valid_q       <= 1'b1;
         end else if (wrap && lost_time && !rejoin_q && !IsMaster) begin
           valid_q <= 1'b0;
         end
@@ -328,6 +331,8 @@ module ppn_time
   ) + 1'b1);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sync_cmd_valid_q |-> sync_dst_q != MasterId);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sync_cmd_valid_q |=> !sync_cmd_valid_q || Cfg.sync_spacing == 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_resync && !ctl_i.start |=>
+                   !armed_q && !epoch_armed_q && valid_q && running_q);
   if (IsMaster) begin : g_master_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q && !fail_q);
   end else begin : g_receiver_checks

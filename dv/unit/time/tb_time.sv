@@ -74,6 +74,8 @@ module tb_time;
   longint unsigned valid_due[NumInst];
   int unsigned mismatch_due[NumInst][$];
   bit late_epoch[NumInst];
+  bit drop_startup[NumInst];
+  bit set_on_sync[NumInst];
 
   task automatic fail(input string msg);
     $display("FAIL tb_time: %s (period %0d)", msg, period);
@@ -176,7 +178,7 @@ module tb_time;
       end
       if (sync_cmd[0].epoch != start_period + Cfg.start_lead) fail("start-up sync epoch");
       inst = inst_of(sync_cmd[0].dst);
-      if (inst > 0) begin
+      if (inst > 0 && !drop_startup[inst]) begin
         send_sync(inst, 1'b1, time_q[0].now, sync_cmd[0].epoch, 0);
         if (!synced[inst]) valid_due[inst] = pending[$].due + 2;
       end
@@ -204,6 +206,12 @@ module tb_time;
     if (valid_due[i] != 0 && period == valid_due[i]) begin
       if (!time_valid[i] || time_q[i].now != time_q[0].now) begin
         fail($sformatf("tile %0d not synced two ticks after publication", Ids[i]));
+      end
+      // a late-started tile is compared in full from the tick its resync takes effect
+      if (set_on_sync[i]) begin
+        set_on_sync[i] = 1'b0;
+        skip_compare[i] = 1'b0;
+        lost[i] = 1'b0;
       end
       synced[i] = 1'b1;
       synced_from[i] = period;
@@ -298,6 +306,9 @@ module tb_time;
           if (extra[i] != 0 || wrong[i]) begin
             mismatch_due[i].push_back(int'(pending[$].due + 2));
           end
+          if (set_on_sync[i]) begin
+            valid_due[i] = pending[$].due + 2;
+          end
         end
         if (ok_pulse[i] && ref_tick == instant[i] + 50) begin
           timed_ok[i] = 1'b1;
@@ -337,6 +348,8 @@ module tb_time;
       wrap_sync[i] = 0;
       valid_due[i] = 0;
       late_epoch[i] = 1'b0;
+      drop_startup[i] = 1'b0;
+      set_on_sync[i] = 1'b0;
       no_extra[i] = 0;
       no_ok[i] = 1'b0;
     end
@@ -443,6 +456,39 @@ module tb_time;
         fail($sformatf("tile %0d lost the restart", Ids[i]));
     end
     for (int c = 0; c < 2; c++) run_cycle(no_extra, no_ok, no_ok);
+
+    // late start: restart with tile 15's epoch past and tile 6's start-up sync lost, then resync
+    // both; the per-cycle sync each takes sets now, tick, cycle and running
+    drop_startup[2] = 1'b1;
+    skip_compare[2] = 1'b1;
+    lost[2] = 1'b1;
+    start_network();
+    run_until(ref_epoch + 60);
+    if (time_valid[4] || time_q[4].running) fail("tile 15 started after its epoch had passed");
+    if (time_q[2].running) fail("tile 6 started without its start-up sync");
+    for (int c = 0; c < 2; c++) run_cycle(no_extra, no_ok, no_ok);
+    if (time_valid[4] || time_q[4].running || time_q[2].running) begin
+      fail("late tile started without a resync");
+    end
+    ctl.resync[Ids[2]] = 1'b1;
+    ctl.resync[Ids[4]] = 1'b1;
+    step();
+    ctl.resync = '0;
+    synced[4] = 1'b0;
+    set_on_sync[2] = 1'b1;
+    set_on_sync[4] = 1'b1;
+    run_cycle(no_extra, no_ok, no_ok);
+    run_until(period + 60);
+    if (set_on_sync[2] || set_on_sync[4]) fail("resync of a late tile never took effect");
+    for (int i = 1; i < NumInst; i++) begin
+      if (!time_valid[i] || !time_q[i].running) fail($sformatf("tile %0d not running", Ids[i]));
+    end
+
+    // a start-up sync after the resync finds tile 15 disarmed; taken, it would move now
+    late_epoch[4] = 1'b0;
+    drop_startup[2] = 1'b0;
+    send_sync(4, 1'b1, time_q[0].now + 64'd500, time_q[0].now + 64'd900, 0);
+    for (int c = 0; c < 3; c++) run_cycle(no_extra, no_ok, no_ok);
 
     $display("tb_time: %0d checks, cycle lengths %0d and %0d", checks, len0, len1);
     $display("PASS tb_time");
