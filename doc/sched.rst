@@ -54,6 +54,9 @@ port                   dir  meaning
 ``active_o``           out  the scheduler walks cycles: ``running_o``, the tick on which the
                             first cycle begins, or a tile waiting for a decision after a
                             late start
+``waiting_o``          out  a tile waiting for a decision after a late start, from the
+                            boundary its first waiting cycle begins on to the boundary
+                            it joins at
 ``bank_o``             out  active bank
 ``bank_valid_o``       out  a bank has been started
 ``mode_o``             out  mode of the running cycle
@@ -368,4 +371,11 @@ It also covers single-bit errors corrected in use and written back, a config
 read of a corrupted entry with a raw read of its check bits, a refused raw
 write, an uncorrectable TX entry, an uncorrectable entry read by the RX
 walker, an overrun and a restart that clears them, and eleven schedule
-faults. A cycle watchdog ends a hung run.
+faults. Four late starts close the run: the epoch passes unseen, the time is
+set on tick 0, the last tick or a random tick of a later cycle, and the first
+waiting cycle hears nothing, a refused copy, a copy after the branch instant
+or a good copy. Every tick of the waits is checked against the reference for
+no fire, no power entry or decision slot, mode 0, the stop status and
+``running_o``, ``active_o`` and ``waiting_o``, and the tile must join in the
+network's mode at the boundary after its first usable decision. A cycle
+watchdog ends a hung run.

@@ -28,6 +28,8 @@ module ppn_sched
     output logic                         decision_slot_o,
     output logic         [    TickW-1:0] cycle_last_o,
     output logic                         running_o,
+    output logic                         active_o,
+    output logic                         waiting_o,
     output logic                         bank_o,
     output logic                         bank_valid_o,
     output logic         [    ModeW-1:0] mode_o,
@@ -86,6 +88,10 @@ module ppn_sched
   logic                                        br_fatal;
   logic                                        cycle_start_ahead;
   logic                                        running_ahead;
+  logic                                        late_ahead;
+  logic                                        active;
+  logic                                        waiting;
+  logic                                        agreed;
   logic         [    ModeW-1:0]                mode_ahead;
   logic                                        tt_stopped_ahead;
   ppn_inj_cmd_t                                tx_inj_cmd;
@@ -111,6 +117,8 @@ module ppn_sched
       .fetch_bank_o (fetch_bank),
       .cycle_last_o (cycle_last_o),
       .running_o    (running_o),
+      .active_o     (active),
+      .waiting_o    (waiting),
       .bank_o       (bank_o),
       .bank_valid_o (bank_valid_o),
       .mode_o       (mode_o),
@@ -119,6 +127,7 @@ module ppn_sched
       .ecc_fatal_o  (ecc_fatal_o),
       .cycle_start_ahead_o(cycle_start_ahead),
       .running_ahead_o    (running_ahead),
+      .late_ahead_o       (late_ahead),
       .mode_ahead_o       (mode_ahead),
       .tt_stopped_ahead_o (tt_stopped_ahead)
   );
@@ -128,7 +137,8 @@ module ppn_sched
       .rst_ni          (rst_ni),
       .restart_i       (restart),
       .cycle_start_i   (cycle_start),
-      .active_i        (running_o),
+      .active_i        (running_o || waiting),
+      .waiting_i       (waiting),
       .stopped_i       (tt_stopped_o),
       .time_i          (time_i),
       .cycle_last_i    (cycle_last_o),
@@ -154,7 +164,7 @@ module ppn_sched
       .list_bank_o     (list_bank),
       .branch_now_o    (branch_now_o),
       .branch_instant_o(branch_instant_o),
-      .agreed_o        (mode_agreed_o),
+      .agreed_o        (agreed),
       .overrun_o       (br_overrun),
       .fatal_o         (br_fatal)
   );
@@ -250,7 +260,7 @@ module ppn_sched
   logic [1:0]   power_op_q;
   logic [3:0]   power_level_q;
 
-  assign fire_open = running_ahead || cycle_start_ahead;
+  assign fire_open = (running_ahead || cycle_start_ahead) && !late_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,6 +282,10 @@ module ppn_sched
     end
   end
 
+  // a waiting tile has no mode of its own yet, so it counts no lost decision
+  assign active_o        = active;
+  assign waiting_o       = waiting;
+  assign mode_agreed_o   = agreed && running_o;
   assign inj_cmd_o       = inj_cmd_q;
   assign decision_slot_o = decision_slot_q;
   assign power_valid_o   = power_valid_q;
@@ -302,6 +316,11 @@ module ppn_sched
       {decision_slot_o, rx_gnt_o, rx_rsp_valid_o, branch_now_o}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(inj_cmd_o.valid && tt_stopped_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting && !cycle_start |->
+                   !inj_cmd_o.valid && !decision_slot_o && !power_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting && !cycle_start |->
+                   tt_stopped_o && active_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_o |-> active_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {inj_cmd_o.valid, power_valid_o, running_o, bank_valid_o}
   ));

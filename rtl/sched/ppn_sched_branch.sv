@@ -6,6 +6,7 @@ module ppn_sched_branch
     input  logic                      restart_i,
     input  logic                      cycle_start_i,
     input  logic                      active_i,
+    input  logic                      waiting_i,
     input  logic                      stopped_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tick is read
@@ -115,6 +116,7 @@ module ppn_sched_branch
   // the running mode takes its branch by agreement; a mode without decision slots never waits for one
   logic                          agreed_q;
   logic                          agreed_next_q;
+  logic                          agreed;
   logic              [ModeW-1:0] fetch_mode_d;
 
   assign rsp_header = ppn_header_entry_t'(rsp_data_i);
@@ -122,9 +124,12 @@ module ppn_sched_branch
   assign rsp_use = rsp_valid_i && !drop_q;
   assign rsp_branch_ok = rsp_use && !rsp_fatal_i && rsp_branch.kind == EntryBranch;
 
+  // a tile waiting after a late start has no mode of its own and needs a decision in any mode
+  assign agreed = agreed_q || waiting_i;
+
   // first entry waits for its own cycle and instant; a stopped tile ignores its own chain
   assign current = !chain_next_q || cycle_start_i;
-  assign watch = join_q || !stopped_i || !agreed_q;
+  assign watch = join_q || (!waiting_i && (!stopped_i || !agreed_q));
   assign first_due  = state_q == BrArmed && current && watch
                    && {1'b0, time_i.tick} + 1'b1 == {1'b0, first_q.instant};
   assign first_past = state_q == BrArmed && current && watch && first_q.instant <= time_i.tick;
@@ -171,9 +176,9 @@ module ppn_sched_branch
     eval_entry   = first_q;
     eval_context = context_q;
     if (sample) begin
-      eval         = decision_ok_i || !agreed_q;
+      eval         = decision_ok_i || !agreed;
       eval_entry   = sample_join ? rsp_branch : first_q;
-      eval_context = agreed_q ? context_i : '0;
+      eval_context = agreed ? context_i : '0;
     end else if (state_q == BrNextWait && rsp_branch_ok) begin
       eval       = 1'b1;
       eval_entry = rsp_branch;
@@ -307,7 +312,7 @@ module ppn_sched_branch
     end
 
     // no decision applied: the mode is kept and the next cycle sends no TT message
-    keep = (sample && agreed_q && !decision_ok_i) || hold_go || join_fail;
+    keep = (sample && agreed && !decision_ok_i) || hold_go || join_fail;
     if (keep) begin
       decide_d      = 1'b1;
       decide_skip_d = 1'b1;
@@ -408,7 +413,7 @@ module ppn_sched_branch
           first_q <= rsp_branch;
         end
         if (sample) begin
-          context_q <= agreed_q ? context_i : '0;
+          context_q <= agreed ? context_i : '0;
         end
         if (state_q == BrHeaderWait && rsp_use) begin
           agreed_next_q <= rsp_header.agreed;
@@ -468,6 +473,14 @@ module ppn_sched_branch
   assert property (@(posedge clk_i) disable iff (!rst_ni) sample |-> active_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    join_go |-> stopped_i && decision_heard_i);
+  // a waiting tile decides by a heard decision only, and otherwise stays out
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   waiting_i && sample |-> join_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   waiting_i && eval && sample |-> decision_ok_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   waiting_i && decide_d && !join_q && !sample && state_q != BrNextWait
+                   |-> decide_skip_d);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

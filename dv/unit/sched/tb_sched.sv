@@ -80,6 +80,8 @@ module tb_sched;
   ppn_inj_cmd_t        inj_cmd;
   logic         [19:0] cycle_last;
   logic                running;
+  logic                active;
+  logic                waiting;
   logic                bank;
   logic                bank_valid;
   logic         [ 2:0] mode;
@@ -118,6 +120,8 @@ module tb_sched;
       .decision_slot_o (decision_slot),
       .cycle_last_o    (cycle_last),
       .running_o       (running),
+      .active_o        (active),
+      .waiting_o       (waiting),
       .bank_o          (bank),
       .bank_valid_o    (bank_valid),
       .mode_o          (mode),
@@ -176,6 +180,19 @@ module tb_sched;
   int unsigned            stop_tick;
   int unsigned            stopped_switches;
   int unsigned            start_lead;
+
+  // late start: the epoch passes unseen, then a resync sets the time at a chosen tick
+  bit                     hold_epoch;
+  bit                     late_set;
+  longint unsigned        late_cycle;
+  int unsigned            late_tick;
+  bit                     model_late;
+  bit                     model_late_pending;
+  bit                     late_join_now;
+  int unsigned            late_net;
+  int unsigned            late_joins;
+  int unsigned            late_waits;
+  int unsigned            late_refusals;
 
   // the network's mode, which a tile that missed a decision no longer follows
   int unsigned            net_mode;
@@ -632,10 +649,15 @@ module tb_sched;
       tm_next.tick    = '0;
       tm_next.cycle   = '0;
     end else if (start_count != 0) begin
-      if (start_count == 1) begin
+      if (start_count == 1 && !hold_epoch) begin
         tm_next.running  = 1'b1;
         tm_next.boundary = 1'b1;
       end
+    end else if (late_set) begin
+      tm_next.running  = 1'b1;
+      tm_next.tick     = 20'(late_tick);
+      tm_next.cycle    = 44'(late_cycle);
+      tm_next.boundary = late_tick == 0;
     end else if (tm.running) begin
       if (tm.tick >= cycle_last) begin
         tm_next.tick     = '0;
@@ -933,7 +955,17 @@ module tb_sched;
     bit joined;
     t = tm.tick;
 
+    // rest of the cycle in which a resync set the time: nothing runs before the next boundary
+    if (model_late_pending && !tm.boundary) begin
+      if (running || waiting || active || inj_cmd.valid || power_valid || decision_slot
+          || branch_now) begin
+        fail("activity before the first boundary after a late resync");
+      end
+      return;
+    end
+
     // boundary transitions
+    late_join_now = 1'b0;
     if (tm.boundary) begin
       if (tm.cycle == 0) begin
         model_mode      = 0;
@@ -942,6 +974,17 @@ module tb_sched;
         model_skip_next = 0;
         net_mode        = 0;
         net_next        = 0;
+      end else if (model_late_pending) begin
+        // first waiting cycle: stopped in mode 0 of the started bank, the network elsewhere
+        model_late_pending = 1'b0;
+        model_late         = 1'b1;
+        model_mode         = 0;
+        model_next         = 0;
+        model_skip         = 1;
+        model_skip_next    = 1;
+        net_mode           = late_net;
+        net_next           = late_net;
+        late_waits++;
       end else begin
         if (join_active && !allow_stop) begin
           check_join_cycle();
@@ -974,6 +1017,14 @@ module tb_sched;
         if (model_skip) begin
           skipped_cycles++;
         end
+        if (model_late && model_skip) begin
+          late_waits++;
+          late_refusals++;
+        end else if (model_late) begin
+          model_late    = 1'b0;
+          late_join_now = 1'b1;
+          late_joins++;
+        end
       end
       modes_seen[model_mode] = 1'b1;
       branch_pulses = 0;
@@ -984,8 +1035,17 @@ module tb_sched;
       end
     end
 
-    if (!running && !(tm.boundary && tm.cycle == 0)) begin
+    // a waiting tile is active but not running; running_o rises on tick 1 of its first cycle
+    if (model_late || late_join_now) begin
+      if (running) begin
+        fail("running_o set on a tile waiting after a late start");
+      end
+    end else if (!running && !(tm.boundary && tm.cycle == 0)) begin
       fail("running_o low in a running cycle");
+    end
+    if (waiting !== (model_late || late_join_now) || !active) begin
+      fail($sformatf("waiting_o %0d active_o %0d, expected waiting %0d", waiting, active,
+                     model_late || late_join_now));
     end
     if (bank !== model_bank[0] || mode !== 3'(model_mode)) begin
       fail($sformatf(
@@ -1043,8 +1103,8 @@ module tb_sched;
       idx = fire_index[model_bank][model_mode][t];
       x = tx_list[model_bank][model_mode][idx];
       expect_tx    = x.kind == 0 && !tt_stopped;
-      expect_power = x.kind == 3;
-      expect_slot  = x.kind == 0 && x.port == 19;
+      expect_power = x.kind == 3 && !model_late;
+      expect_slot  = x.kind == 0 && x.port == 19 && !model_late;
     end
     if (inj_cmd.valid !== expect_tx) begin
       fail($sformatf(
@@ -1196,6 +1256,44 @@ module tb_sched;
     while (!tm.running) begin
       @(negedge clk);
     end
+  endtask
+
+  // start a bank whose epoch the tile misses, then let a resync set its time on tick t of cycle c;
+  // the first waiting cycle hears the given case
+  task automatic late_start(input int unsigned b, input longint unsigned c, input int unsigned t,
+                            input join_e first_case);
+    hold_epoch = 1'b1;
+    @(negedge clk);
+    ctl.start = 1'b1;
+    ctl.bank  = b[0];
+    @(negedge clk);
+    ctl.start = 1'b0;
+    model_on = 1'b1;
+    model_bank = b;
+    model_stopped = 1'b0;
+    model_late = 1'b0;
+    commit_armed = 1'b0;
+    allow_stop = 1'b0;
+    join_active = 1'b0;
+    heard_on = 1'b0;
+    if (overrun || ecc_fatal || running || !bank_valid) begin
+      fail("start did not clear status or arm the bank");
+    end
+    repeat (start_lead + 3 * cycle_len[b]) @(negedge clk);
+    if (tm.running || running || waiting || active) begin
+      fail("tile started without its epoch");
+    end
+    hold_epoch         = 1'b0;
+    model_late_pending = 1'b1;
+    late_net           = $urandom_range(0, NumValidModes - 1);
+    join_forced        = 1'b1;
+    join_force_case    = first_case;
+    join_force_ctx     = 8'($urandom());
+    late_cycle         = c;
+    late_tick          = t;
+    late_set           = 1'b1;
+    @(negedge clk);
+    late_set = 1'b0;
   endtask
 
   // commit pulse on a given tick of the given cycle
@@ -1428,6 +1526,17 @@ module tb_sched;
     rx_inflight = 1'b0;
     rx_granted = 1'b0;
     start_lead = StartLead;
+    hold_epoch = 1'b0;
+    late_set = 1'b0;
+    late_cycle = 0;
+    late_tick = 0;
+    model_late = 1'b0;
+    model_late_pending = 1'b0;
+    late_join_now = 1'b0;
+    late_net = 0;
+    late_joins = 0;
+    late_waits = 0;
+    late_refusals = 0;
     ctx_hold = 1'b0;
     ctx_value = '0;
     fault_cases = 0;
@@ -2013,6 +2122,23 @@ module tb_sched;
     run_normal(8);
     rx_load = RxLight;
     $display("tb_sched: dense lists with the RX port loaded: %0d TX fires", tx_fired - n);
+
+    // late start: the tile misses the epoch, a resync sets its time, and it waits stopped in
+    // mode 0, firing nothing, until a decision it hears moves it into the network's mode; the
+    // first waiting cycle hears nothing, a refused copy, a late copy or a good one
+    late_start(model_bank, 6, $urandom_range(1, cycle_len[model_bank] - 1), JoinNone);
+    wait_cycles(12);
+    late_start(model_bank, 3, 0, JoinRefused);
+    wait_cycles(12);
+    late_start(model_bank, 9, cycle_len[model_bank] - 1, JoinLate);
+    wait_cycles(12);
+    late_start(model_bank, 4, $urandom_range(1, cycle_len[model_bank] - 1), JoinEarly);
+    wait_cycles(12);
+    $display("tb_sched: late starts: %0d joins after %0d waiting cycles, %0d of them refused or empty",
+             late_joins, late_waits, late_refusals);
+    if (late_joins != 4 || late_refusals < 3 || model_late) begin
+      fail("late start cases did not all join after their planned waits");
+    end
 
     $display(
         "tb_sched: %0d TX fires (%0d on tick 0), %0d power, %0d on tick 1 behind tick 0, %0d mode switches, %0d long chain walks, %0d commits",
