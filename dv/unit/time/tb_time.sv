@@ -470,6 +470,9 @@ module tb_time;
     if (time_valid[4] || time_q[4].running || time_q[2].running) begin
       fail("late tile started without a resync");
     end
+    // a sync still in flight would be taken by the resync before the testbench expects it
+    while (pending.size() != 0) step();
+    repeat (3) step();
     ctl.resync[Ids[2]] = 1'b1;
     ctl.resync[Ids[4]] = 1'b1;
     step();
@@ -484,10 +487,11 @@ module tb_time;
       if (!time_valid[i] || !time_q[i].running) fail($sformatf("tile %0d not running", Ids[i]));
     end
 
-    // a start-up sync after the resync finds tile 15 disarmed; taken, it would move now
+    // a start-up sync after the resync finds tile 6, still armed before it, disarmed; taken, it
+    // would move now
     late_epoch[4] = 1'b0;
     drop_startup[2] = 1'b0;
-    send_sync(4, 1'b1, time_q[0].now + 64'd500, time_q[0].now + 64'd900, 0);
+    send_sync(2, 1'b1, time_q[0].now + 64'd500, time_q[0].now + 64'd900, 0);
     for (int c = 0; c < 3; c++) run_cycle(no_extra, no_ok, no_ok);
 
     $display("tb_time: %0d checks, cycle lengths %0d and %0d", checks, len0, len1);
