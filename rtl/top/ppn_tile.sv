@@ -65,6 +65,9 @@ module ppn_tile
   ppn_inj_cmd_t inj_cmd;
   logic [TickW-1:0] cycle_last;
   logic running;
+  logic active;
+  logic waiting;
+  logic tt_stopped_shown;
   logic bank;
   logic bank_valid;
   logic [ModeW-1:0] mode;
@@ -257,6 +260,8 @@ module ppn_tile
     .decision_slot_o,
     .cycle_last_o(cycle_last),
     .running_o(running),
+    .active_o(active),
+    .waiting_o(waiting),
     .bank_o(bank),
     .bank_valid_o(bank_valid),
     .mode_o(mode),
@@ -276,7 +281,7 @@ module ppn_tile
     .clk_i,
     .rst_ni,
     .time_i(time_base),
-    .running_i(running),
+    .running_i(active),
     .bank_i(bank),
     .mode_i(mode),
     .tt_stopped_i(tt_stopped),
@@ -306,7 +311,7 @@ module ppn_tile
     .clk_i,
     .rst_ni,
     .time_i(time_base),
-    .running_i(running),
+    .running_i(active),
     .mode_i(mode),
     .tt_stopped_i(tt_stopped),
     .branch_now_i(branch_now),
@@ -365,11 +370,13 @@ module ppn_tile
     end
   end
 
-  // tile status
+  // tile status; a tile waiting to join after a late start is not running, so not shown stopped
+  assign tt_stopped_shown = tt_stopped && !waiting;
+
   assign tile_status = {
     7'd0,
     cut_off,
-    tt_stopped,
+    tt_stopped_shown,
     fail_silent,
     time_valid,
     mode,
@@ -385,7 +392,7 @@ module ppn_tile
     stat_o.mode = mode;
     stat_o.time_valid = time_valid;
     stat_o.fail_silent = fail_silent;
-    stat_o.tt_stopped = tt_stopped;
+    stat_o.tt_stopped = tt_stopped_shown;
     stat_o.cut_off = cut_off;
     stat_o.overrun = overrun;
     stat_o.ecc_fatal = sched_ecc_fatal || guard_ecc_fatal;

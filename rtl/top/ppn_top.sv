@@ -222,9 +222,11 @@ module ppn_top
     .mode_i(net_mode)
   );
 
-  // the manager follows attachment A, or B once A's tile or router is fenced; each attachment always
-  // hears the manager's own copy, so its mode is the network's
-  assign use_b = fence[TileA] || fence[RouterResBase + TileA];
+  // the manager follows attachment A, or B once A's tile or router is fenced or while only B runs
+  // after a late start at A; each attachment always hears the manager's own copy, so its mode is
+  // the network's
+  assign use_b = fence[TileA] || fence[RouterResBase + TileA]
+              || (!tile_stat[TileA].running && tile_stat[TileB].running);
   assign mgr_time = use_b ? tile_time[TileB] : tile_time[TileA];
   assign net_mode = use_b ? tile_stat[TileB].mode : tile_stat[TileA].mode;
   assign net_bank = use_b ? tile_stat[TileB].bank : tile_stat[TileA].bank;
