@@ -7,7 +7,8 @@ in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
 one. Rows M1 to M4 are faults found later. M1 to M3 lie in the diagnosis unit
 and the C model and are not yet fixed in this release, so the README lists
-them among the known issues. M4 lies in the NI and is fixed. A test that fails
+them among the known issues. M4 lies in the NI and M5 in the time base and
+scheduler, and both are fixed. A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -209,3 +210,15 @@ test TEST=fault_sweep``.
        arrival's writes.
      - tb_ni (back-to-back arrivals read with WRAP, INCR and FIXED bursts,
        each read compared with the messages published)
+   * - M5
+     - A tile whose start-up sync was lost, or arrived with an epoch already
+       past, never started. RESYNC set its time, but its walkers started
+       only at cycle 0, so STATUS.RUNNING never rose and every commit was
+       refused until a NoC reset.
+     - high
+     - The first boundary after a resync starts such a tile as a waiting
+       tile, stopped and sending nothing, and it joins through the next
+       usable decision it hears, as a stopped tile rejoins. The network
+       stays starting until it runs (interface specification, Late start).
+     - top-level ``late_sync_start``; tb_time and tb_sched (late start
+       cases)
