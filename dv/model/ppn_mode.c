@@ -24,6 +24,10 @@ static int event_count;
 static loss_t losses[MaxStim];
 static int loss_count;
 
+// tiles that missed the start, and the first cycle in which each can hear a decision
+static int unstarted[StimTiles];
+static int unstarted_from[StimTiles];
+
 // mode sequence results
 static int run_cycles;
 static int net_mode[StimMaxCycles];
@@ -33,6 +37,7 @@ static int tile_mode[StimMaxCycles][StimTiles];
 void ppn_model_stim_clear(void) {
   event_count = 0;
   loss_count = 0;
+  memset(unstarted, 0, sizeof unstarted);
 }
 
 int ppn_model_stim_event(int tile, int value, int cycle, int tick) {
@@ -53,6 +58,13 @@ int ppn_model_stim_loss(int tile, int cycle, int side) {
   losses[loss_count].cycle = cycle;
   losses[loss_count].side = side;
   loss_count++;
+  return 0;
+}
+
+int ppn_model_stim_unstarted(int tile, int cycle) {
+  if (tile < 0 || tile >= StimTiles || cycle < 0) return -1;
+  unstarted[tile] = 1;
+  unstarted_from[tile] = cycle;
   return 0;
 }
 
@@ -129,7 +141,7 @@ int ppn_model_mode_run(int cycles) {
   stim_mode_t modes[StimModes];
   stim_modes(modes);
   int own[StimTiles];
-  for (int t = 0; t < StimTiles; t++) own[t] = 0;
+  for (int t = 0; t < StimTiles; t++) own[t] = unstarted[t] ? -1 : 0;
   int mode = 0;
   for (int c = 0; c < cycles; c++) {
     const stim_mode_t *info = &modes[mode];
@@ -152,7 +164,8 @@ int ppn_model_mode_run(int cycles) {
       }
       uint64_t words[2];
       int copies = 0;
-      for (int side = 0; side < 2; side++) {
+      // a tile without time drops every copy
+      for (int side = 0; side < 2 && (!unstarted[t] || c >= unstarted_from[t]); side++) {
         int attachment = side ? StimMgrB : StimMgrA;
         if (t == attachment || (info->decision_from[side][t] && !stim_lost(t, c, side))) words[copies++] = word;
       }

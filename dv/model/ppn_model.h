@@ -39,6 +39,7 @@ int ppn_model_branch_instant(int mode);
 void ppn_model_stim_clear(void);
 int ppn_model_stim_event(int tile, int value, int cycle, int tick);
 int ppn_model_stim_loss(int tile, int cycle, int side);
+int ppn_model_stim_unstarted(int tile, int cycle);
 
 // mode sequence, message level
 int ppn_model_mode_run(int cycles);

@@ -1117,6 +1117,25 @@ static void run_modes_sequence(void) {
     snprintf(name, sizeof name, "modes sequence: %s", runs[r].name);
     result(name, ok, got);
   }
+
+  // a tile that missed the start is stopped until the first decision it can hear and then takes that decision's
+  // mode; its events stay out of the context until its first running cycle
+  ppn_model_stim_clear();
+  ppn_model_stim_unstarted(7, 4);
+  ppn_model_stim_event(7, 1, 1, 0);
+  ppn_model_stim_event(3, 1, 3, 0);
+  ppn_model_stim_event(3, 0, 4, 0);
+  int ok = ppn_model_mode_run(ModesCycles) == 0;
+  const int net[ModesCycles] = {0, 0, 0, 0, 1, 0, 1, 1, 1, 1, 1, 1};
+  const int late[ModesCycles] = {-1, -1, -1, -1, -1, 0, 1, 1, 1, 1, 1, 1};
+  char got[96] = "";
+  for (int c = 0; c < ModesCycles; c++) {
+    if (ppn_model_mode_of(c) != net[c] || ppn_model_mode_tile(c, 7) != late[c]) ok = 0;
+    for (int t = 0; t < 16; t++)
+      if (t != 7 && ppn_model_mode_tile(c, t) != net[c]) ok = 0;
+    snprintf(got + strlen(got), sizeof got - strlen(got), "%d/%d ", ppn_model_mode_of(c), ppn_model_mode_tile(c, 7));
+  }
+  result("modes sequence: a tile that missed the start joins after the first decision it hears", ok, got);
 }
 
 // the detours that the top-level detour tests expect: named in cycle 3, fenced, detour from cycle 5
