@@ -376,6 +376,11 @@ A tile that misses its decision copies is silent for a cycle, which the
 default diagnosis settings name as a tile fault (the model does the same), so
 the tests that stop a tile on purpose raise DIAG_THRESHOLD to 255.
 
+A tile that missed its start-up sync enters the mode sequence as a tile that
+is stopped from cycle 0 and drops every decision copy before its first waiting
+cycle, which the test derives from the cycle of its resync. The flit-level
+simulation has no such stimulus.
+
 ============================  ======================================================================
 test                          checks
 ============================  ======================================================================
@@ -441,6 +446,25 @@ test                          checks
                               bank run from 30 ticks before the branch instant into the next
                               cycle, and BE traffic runs between the other tiles. The tile runs
                               from ``c + 2`` with no overrun.
+``late_sync_start``           The start-up sync to one tile (neither the time master nor an
+                              attachment) is removed on its eject output. Until the tile runs,
+                              STATUS shows STARTING without RUNNING or ACTIVE_VALID, TILE_RUNNING
+                              lacks its bit, its TILE_STAT shows neither running nor TT stopped,
+                              and time valid only after the resync, and a COMMIT_AT_CYCLE naming
+                              the loaded bank 0 is refused. Every other tile runs its schedule from
+                              cycle 0. RESYNC is written 30 ticks before the end of cycle 3 and
+                              slack is raised for the decision of cycle 5, so the tile takes the
+                              sync of cycle 4, waits in cycle 5 and runs mode 1 with the network
+                              from cycle 6. STATUS.RUNNING must rise within 16 ticks after tick 1
+                              of cycle 6, with COMMIT_DONE, and EPOCH must equal the epoch of the
+                              start-up syncs. With DIAG_THRESHOLD at 255 the tile's suspicion is
+                              charged while it is silent, falls at the evaluation that its first
+                              report (stopped bit set) vouches for and falls further after, and
+                              nothing is named, fenced or logged. No decision is counted lost and
+                              no tile stops.
+``late_sync_delay``           The same with the start-up sync held and replayed on the tile's eject
+                              output in its waiting cycle, after the resync has set its time. The
+                              tile must ignore it and join as in ``late_sync_start``.
 ============================  ======================================================================
 
 Design review coverage

@@ -66,6 +66,10 @@ package ppn_model_dpi_pkg;
     input int cycle,
     input int side
   );
+  import "DPI-C" function int ppn_model_stim_unstarted(
+    input int tile,
+    input int cycle
+  );
 
   // mode sequence
   import "DPI-C" function int ppn_model_mode_run(input int cycles);

@@ -205,6 +205,31 @@ initial begin
   end
 end
 
+// late start: the tile without a start-up sync, its first waiting cycle and the cut on its eject output
+localparam logic [31:0] TileDecisionsLost = 32'h5124;
+
+// ticks after a boundary by which STATUS shows every tile running
+localparam int StatusLag = 16;
+
+int        late_tile;
+int        late_from;
+int        late_action;
+int        late_cut;
+bit        late_busy   [N];
+bit        late_forced [N];
+ppn_flit_t late_value  [N];
+ppn_flit_t late_flits  [$];
+
+initial begin
+  late_tile = -1;
+  late_from = PlanCycles;
+  late_cut = 0;
+  for (int t = 0; t < N; t++) begin
+    late_busy[t] = 0;
+    late_forced[t] = 0;
+  end
+end
+
 // image facts
 
 function automatic string mode_key(tb_image image, int mode);
@@ -830,6 +855,7 @@ function automatic void predict_model(longint upto);
   foreach (model_losses[i])
     if (ppn_model_stim_loss(model_losses[i].tile, int'(model_losses[i].cycle), model_losses[i].side) != 0)
       fail("model refused a copy loss");
+  predict_late();
   if (ppn_model_mode_run(int'(upto) + 2) != 0) begin
     fail($sformatf("model mode sequence failed for %0d cycles", upto + 2));
     return;
@@ -1053,6 +1079,12 @@ function automatic void check_tiles(longint c);
     foreach (probes[p]) begin
       stat_entry_t s = stat_at(t, probes[p]);
       string when = $sformatf("tile %0d cycle %0d tick %0d", t, c, probes[p] - start);
+      // a tile that has not started is neither running nor stopped, and has no bank
+      if (t == late_tile && c <= late_from) begin
+        if (s.running || s.stopped) fail($sformatf("%s: running %0b stopped %0b before the tile started", when, s.running,
+                                                   s.stopped));
+        continue;
+      end
       if (expected >= 0 && (!s.running || s.stopped || s.mode != expected))
         fail($sformatf("%s: running %0b stopped %0b mode %0d, running in mode %0d expected", when, s.running, s.stopped,
                        s.mode, expected));
@@ -2041,4 +2073,266 @@ task automatic test_commit_bank_locked();
   if (value != 0) fail($sformatf("bank 0 window 0 of tile %0d reads 0x%08h after a write of zero", tile, value));
   agree_finish(n + 3);
   agree_health(16'h0000);
+endtask
+
+// late start: the start-up sync to one tile is dropped or held on its eject output
+
+for (genvar t = 0; t < N; t++) begin : gen_late_cut
+  always @(negedge clk_noc) begin
+    ppn_flit_t driven;
+    if (late_forced[t]) release dut.router_out_flit[t][PortLocal];
+    late_forced[t] = 1'b0;
+    if (late_tile == t && late_cut == 0 && rst_noc_n === 1'b1) begin
+      driven = dut.router_out_flit[t][PortLocal];
+      if (driven.valid === 1'b1 && driven.cls == ClassTt && driven.head) begin
+        ppn_head_t head = driven.data;
+        late_busy[t] = head.kind == KindSync && head.startup && int'(head.dst) == t;
+      end
+      if (late_busy[t] && driven.valid === 1'b1) begin
+        if (late_action == EditHold) late_flits.push_back(driven);
+        late_value[t] = driven;
+        late_value[t].valid = 1'b0;
+        force dut.router_out_flit[t][PortLocal] = late_value[t];
+        late_forced[t] = 1'b1;
+        if (driven.tail) begin
+          late_busy[t] = 0;
+          late_cut++;
+        end
+      end
+    end
+  end
+end
+
+// the mode run with the late tile: it hears no decision before its first waiting cycle
+function automatic void predict_late();
+  if (late_tile >= 0 && ppn_model_stim_unstarted(late_tile, late_from) != 0) fail("model refused the late tile");
+endfunction
+
+// start-up syncs on the eject links: one per tile but the master and the late tile, all with one epoch
+function automatic longint startup_epoch(int tile);
+  longint epoch = -1;
+  for (int t = 0; t < N; t++) begin
+    int count = 0;
+    foreach (eject_log[t][i]) begin
+      eject_msg_t msg = eject_log[t][i];
+      if (msg.head.kind != KindSync || !msg.head.startup) continue;
+      count++;
+      if (epoch < 0) epoch = longint'(msg.payload[1]);
+      else if (longint'(msg.payload[1]) != epoch)
+        fail($sformatf("tile %0d: start-up sync with epoch %0d, another had %0d", t, msg.payload[1], epoch));
+    end
+    if (count != (t == Cfg.time_master || t == tile ? 0 : 1))
+      fail($sformatf("tile %0d: %0d start-up syncs on its eject link", t, count));
+  end
+  return epoch;
+endfunction
+
+// the late tile's status and the network's while it has not started
+task automatic late_out(int tile, bit resynced, string phase);
+  logic [31:0] value;
+  apb.read_ok(RegStatus, value);
+  if (value[StatusRunning] || value[StatusActiveValid] || !value[StatusStarting])
+    fail($sformatf("%s: STATUS 0x%08h, STARTING without RUNNING and ACTIVE_VALID expected", phase, value));
+  apb.read_ok(RegTileRunning, value);
+  if (value[15:0] != 16'(~(1 << tile))) fail($sformatf("%s: TILE_RUNNING 0x%04h, every tile but %0d expected", phase,
+                                                      value[15:0], tile));
+  apb.read_ok(RegTileStopped, value);
+  if (value[15:0] != 0) fail($sformatf("%s: TILE_STOPPED 0x%04h", phase, value[15:0]));
+  apb.read_ok(tile_reg(tile, TileStat), value);
+  if (value[TileStatusRunning] || value[TileStatusTtStopped] || value[TileStatusTimeValid] != resynced)
+    fail($sformatf("%s: TILE_STAT of tile %0d 0x%03h, running and TT stopped clear, time valid %0b expected", phase, tile,
+                   value[8:0], resynced));
+endtask
+
+task automatic late_suspicion(int tile, output int value);
+  logic [31:0] word;
+  apb.write_ok(RegDiagSuspSel, tile);
+  apb.read_ok(RegDiagSusp, word);
+  value = int'(word[7:0]);
+endtask
+
+// The tile's sync of cycle 4 is the first published after the resync write late in cycle 3, so cycle 5 is its
+// first waiting cycle and it runs from cycle 6. A slack event makes cycle 5's decision switch the network to
+// mode 1, and clearing it brings the network back to mode 0 with the tile running.
+task automatic late_start(int action);
+  tb_image image;
+  tb_image other;
+  tb_image images[$];
+  int tile;
+  int event_tile;
+  longint commit_now;
+  longint epoch;
+  longint read_edge;
+  longint running_now = -1;
+  longint resync_cycle = 3;
+  longint first_run;
+  int suspicion[3];
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] value;
+  logic [MaxRes-1:0] fenced;
+  bit err;
+
+  arm_watchdog(600000);
+  tile = random_tile(-1, -1);
+  event_tile = random_tile(tile, -1);
+  power_on_reset();
+  agree_load(case_path("IMAGE", "modes.txt"), 0, other);
+  if (other == null) return;
+  agree_load(case_path("IMAGE", "modes.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  write_all_tx(images);
+  apb.write_ok(RegDiagThreshold, 255);
+  arm_watchdog(longint'(14) * image.cycle_len + 300000);
+
+  // start with the tile's start-up sync cut
+  late_tile = tile;
+  late_from = PlanCycles;
+  late_action = action;
+  late_cut = 0;
+  late_flits.delete();
+  assertions_off();
+  apb.write_ok(RegSchedBankSel, 1);
+  apb.read_ok(RegTimeLo, low);
+  read_edge = noc_cycle;
+  apb.read_ok(RegTimeHi, high);
+  commit_now = {high, low};
+  apb.apb_write(RegCommitAtCycle, rnd(1000), err);
+  if (err) begin
+    fail("start of bank 1 refused");
+    return;
+  end
+  scoreboard.calibrate(read_edge, commit_now);
+  commit_now = scoreboard.now_of(noc_cycle);
+  wait_until_now(commit_now + (N - 1) * Cfg.sync_spacing + 100);
+  if (late_cut != 1) fail($sformatf("%0d start-up syncs to tile %0d cut, one expected", late_cut, tile));
+  noc_cycles(2);
+  assertions_on();
+  epoch = startup_epoch(tile);
+  if (epoch < commit_now + Cfg.start_lead || epoch > commit_now + Cfg.start_lead + 16)
+    fail($sformatf("epoch %0d, the start at %0d plus start_lead %0d expected", epoch, commit_now, Cfg.start_lead));
+  last_epoch = epoch;
+  scoreboard.start(epoch, image);
+  agree_watch_start();
+  fork
+    agree_track(0, 11);
+  join_none
+
+  // the network runs without the tile
+  wait_until_now(tick_now(1, 20));
+  late_out(tile, 0, "cycle 1");
+  apb.write_ok(RegIrqStatus, 32'hFFFF_FFFF);
+  apb.write_ok(RegSchedBankSel, 0);
+  apb.apb_write(RegCommitAtCycle, 32'(current_cycle() + 4), err);
+  if (!err) fail("COMMIT_AT_CYCLE accepted while a tile has not started");
+  apb.read_ok(RegStatus, value);
+  if (!value[StatusCommitRefused]) fail($sformatf("STATUS 0x%08h after a refused commit, COMMIT_REFUSED expected", value));
+  apb.write_ok(RegSchedBankSel, 1);
+  wait_until_now(tick_now(resync_cycle, image.cycle_len / 2));
+  late_out(tile, 0, $sformatf("cycle %0d", resync_cycle));
+
+  // the resync, late in the cycle and after its decisions
+  wait_until_now(tick_now(resync_cycle, image.cycle_len - 30));
+  late_from = int'(resync_cycle) + 2;
+  first_run = resync_cycle + 3;
+  apb.write_ok(RegResync, 32'(1 << tile));
+  if (current_cycle() != resync_cycle) fail($sformatf("RESYNC write completed in cycle %0d", current_cycle()));
+  wait_planned(resync_cycle + 1);
+  raise_event(event_tile, CtxSlack, tick_now(resync_cycle + 2, 0) - 80);
+
+  // time set in the next cycle, the tile waiting in the one after
+  wait_until_now(tick_now(first_run - 1, image.cycle_len / 2));
+  late_out(tile, 1, $sformatf("cycle %0d", first_run - 1));
+  apb.read_ok(RegIrqStatus, value);
+  if (value[IrqCommitDone]) fail($sformatf("IRQ_STATUS 0x%08h: COMMIT_DONE before the tile runs", value));
+
+  // a held start-up sync comes back once the tile waits, and must change nothing
+  if (action == EditHold) begin
+    int tail = -1;
+    int mode = plan_mode[first_run-1];
+    int from = int'(scoreboard.now_of(noc_cycle) - tick_now(first_run - 1, 0)) + 30;
+    for (int k = from; k < image.cycle_len - 40 && tail < 0; k++)
+      if (eject_idle(image, mode, tile, k - late_flits.size() - 2, k + 2)) tail = k;
+    if (late_flits.size() != 4 || tail < 0) begin
+      fail($sformatf("%0d flits held, no idle ticks on tile %0d's eject output in cycle %0d", late_flits.size(), tile,
+                     first_run - 1));
+      return;
+    end
+    begin
+      ppn_head_t head = late_flits[0].data;
+      foreach (late_flits[i]) held_flits.push_back(late_flits[i]);
+      assertions_off();
+      edit_on = 1;
+      replay_copy(tile, tick_now(first_run - 1, tail), first_run - 1, int'(head.seq), int'(head.mode));
+    end
+  end
+
+  // RUNNING rises at the boundary into the first_run cycle and not before
+  wait_until_now(tick_now(first_run - 1, image.cycle_len - 55));
+  late_suspicion(tile, suspicion[0]);
+  wait_until_now(tick_now(first_run - 1, image.cycle_len - 30));
+  while (scoreboard.now_of(noc_cycle) < tick_now(first_run, 100) && running_now < 0) begin
+    apb.read_ok(RegStatus, value);
+    if (value[StatusRunning]) running_now = scoreboard.now_of(noc_cycle);
+  end
+  if (running_now < 0) fail($sformatf("STATUS.RUNNING still clear on tick 100 of cycle %0d", first_run));
+  else if (running_now <= tick_now(first_run, 1) || running_now > tick_now(first_run, 1 + StatusLag))
+    fail($sformatf("STATUS.RUNNING set on tick %0d of cycle %0d, from tick 2 to %0d expected",
+                   running_now - tick_now(first_run, 0), first_run, 1 + StatusLag));
+  apb.read_ok(RegStatus, value);
+  if (!value[StatusActiveValid] || value[StatusStarting] || !value[StatusActiveBank])
+    fail($sformatf("STATUS 0x%08h with every tile running", value));
+  apb.read_ok(RegTileRunning, value);
+  if (value[15:0] != 16'hFFFF) fail($sformatf("TILE_RUNNING 0x%04h in cycle %0d", value[15:0], first_run));
+  apb.read_ok(RegIrqStatus, value);
+  if (!value[IrqCommitDone]) fail($sformatf("IRQ_STATUS 0x%08h: no COMMIT_DONE once every tile runs", value));
+  apb.read_ok(RegEpochLo, low);
+  apb.read_ok(RegEpochHi, high);
+  if ({high, low} != epoch) fail($sformatf("EPOCH %0d, the start-up syncs carried %0d", {high, low}, epoch));
+  wait_until_now(tick_now(first_run, image.cycle_len - 30));
+  late_suspicion(tile, suspicion[1]);
+  raise_event(event_tile, 0, tick_now(first_run + 2, 0) - 80);
+  wait_until_now(tick_now(first_run + 3, image.cycle_len - 30));
+  late_suspicion(tile, suspicion[2]);
+  agree_finish(11);
+
+  // the model's prediction and what diagnosis made of the silent tile
+  for (longint c = 0; c < first_run; c++)
+    if (plan_tile[c][tile] != -1) fail($sformatf("model: tile %0d in mode %0d in cycle %0d", tile, plan_tile[c][tile], c));
+  if (plan_mode[first_run] != 1 || plan_tile[first_run][tile] != 1 || plan_mode[first_run+3] != 0)
+    fail($sformatf("model: network %0d, tile %0d in cycle %0d, network %0d in cycle %0d", plan_mode[first_run],
+                   plan_tile[first_run][tile], first_run, plan_mode[first_run+3], first_run + 3));
+  if (suspicion[0] == 0 || suspicion[1] >= suspicion[0] || suspicion[2] >= suspicion[1])
+    fail($sformatf("suspicion of tile %0d %0d, %0d and %0d in cycles %0d to %0d, charged and then falling expected", tile,
+                   suspicion[0], suspicion[1], suspicion[2], first_run - 1, first_run + 3));
+  apb.read_ok(RegDiagNamed, value);
+  if (value[31]) fail($sformatf("DIAG_NAMED 0x%08h at a threshold of 255", value));
+  read_fenced(fenced);
+  if (fenced != 0) fail($sformatf("FENCED 0x%020h", fenced));
+  apb.read_ok(RegFaultLogCount, value);
+  if (value[4:0] != 0) fail($sformatf("FAULT_LOG_COUNT 0x%08h", value));
+  apb.read_ok(tile_reg(tile, TileDecisionsLost), value);
+  if (value != 0) fail($sformatf("tile %0d: DECISIONS_LOST %0d", tile, value));
+  apb.read_ok(RegIrqStatus, value);
+  if (value[IrqDecisionLost] || value[IrqTtStopped])
+    fail($sformatf("IRQ_STATUS 0x%08h: DECISION_LOST or TT_STOPPED raised", value));
+  foreach (stat_log[tile][i])
+    if (stat_log[tile][i].running && stat_log[tile][i].now < tick_now(first_run, 0))
+      fail($sformatf("tile %0d running on tick %0d of cycle %0d", tile,
+                     stat_log[tile][i].now - tick_now(scoreboard.timeline.cycle_at(stat_log[tile][i].now), 0),
+                     scoreboard.timeline.cycle_at(stat_log[tile][i].now)));
+  note($sformatf("tile %0d %s its start-up sync, resynced in cycle %0d, running from cycle %0d; suspicion %0d %0d %0d; %s",
+                 tile, action == EditHold ? "had" : "lost", resync_cycle, first_run, suspicion[0], suspicion[1],
+                 suspicion[2], action == EditHold ? "the held sync replayed while it waited" : "nothing replayed"));
+  agree_health(16'h0000);
+  late_tile = -1;
+endtask
+
+task automatic test_late_sync_start();
+  late_start(EditDrop);
+endtask
+
+task automatic test_late_sync_delay();
+  late_start(EditHold);
 endtask

@@ -976,6 +976,8 @@ int test_matched = 0;
 `TB_TEST(commit_late)
 `TB_TEST(commit_bank_locked)
 `TB_TEST(rejoin_late_copy)
+`TB_TEST(late_sync_start)
+`TB_TEST(late_sync_delay)
 `TB_TEST(pwr_accept)
 `TB_TEST(pwr_deny)
 `TB_TEST(pwr_late_accept)

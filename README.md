@@ -167,10 +167,14 @@ and the layout flow with its port budgets. No power figure is claimed.
   treats the resources charged by a tile that missed both decision copies as
   good. For such a tile the model still predicts that it is named and fenced,
   and the directed agreement tests keep DIAG_THRESHOLD at 255.
-- A tile whose start-up sync arrives after the epoch (a fault on the sync
-  path) never starts its schedule, so STATUS.RUNNING never rises. RESYNC sets
-  its time but cannot start its walkers, which start only at cycle 0. This was
-  found by reading the RTL and has not been simulated.
+- A tile whose start-up sync is lost or arrives after the epoch (a fault on
+  the sync path) never starts its schedule, so STATUS.RUNNING never rises.
+  RESYNC sets its time but cannot start its walkers, which start only at
+  cycle 0. The revised interface specification, whose section Late start is
+  not yet in this tree, has RESYNC start such a tile. The top-level tests
+  `late_sync_start` and `late_sync_delay` check that behaviour and fail on
+  this tree, so they are listed in dv/known_failures.txt until the RTL and the
+  revised specification are merged.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
