@@ -169,12 +169,14 @@ and the layout flow with its port budgets. No power figure is claimed.
   and the directed agreement tests keep DIAG_THRESHOLD at 255.
 - A tile whose start-up sync is lost or arrives after the epoch now starts
   after firmware writes its bit in RESYNC, and joins through the next decision
-  it hears (interface specification, Late start). The top-level test
-  `late_sync_start` is written from the specification apart from the RTL and
-  is not yet in this tree, so the fix has run only in the time base and
-  scheduler unit tests. Until such a tile runs, the network stays starting and
-  refuses commits, and in an image whose running modes all have `agreed`
-  clear it never joins. The C model does not yet know a late-starting tile.
+  it hears (interface specification, Late start). The fix has run only in the
+  time base and scheduler unit tests. The top-level tests `late_sync_start`
+  and `late_sync_delay`, written from the specification apart from the RTL,
+  fail before they reach the fix (listed in dv/known_failures.txt): their
+  testbench does not remove the start-up sync it aims at (it reports 0 syncs
+  cut), so the tile starts normally and every later check fails. Until such a
+  tile runs, the network stays starting and refuses commits, and in an image
+  whose running modes all have `agreed` clear it never joins.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
