@@ -901,6 +901,101 @@ module ppn_formal_mesh
   end
 `endif
 
+`ifdef COVER
+  // traffic seen so far
+  logic [NumTiles-1:0]               tt_sent_q;
+  logic [NumTiles-1:0][NumPorts-1:0] be_crossed_q;
+  logic [NumTiles-1:0][NumPorts-1:0] be_last_q;
+  logic [NumTiles-1:0][NumPorts-1:0] tt_last_q;
+  logic [NumTiles-1:0]               cut_close_q;
+  logic                              open_close_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tt_sent_q    <= '0;
+      be_crossed_q <= '0;
+      be_last_q    <= '0;
+      tt_last_q    <= '0;
+      cut_close_q  <= '0;
+      open_close_q <= 1'b0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (tt_on(guard_flit[tile]) && guard_flit[tile].head) begin
+          tt_sent_q[tile] <= 1'b1;
+        end
+        if (tt_on(guard_flit[tile]) && guard_flit[tile].poison) begin
+          if (cut_last_q[tile]) begin
+            cut_close_q[tile] <= 1'b1;
+          end else begin
+            open_close_q <= 1'b1;
+          end
+        end
+        for (int p = 0; p < NumPorts; p++) begin
+          if (out_flit[tile][p].valid && out_flit[tile][p].cls == ClassBe &&
+              out_flit[tile][p].tail) begin
+            be_crossed_q[tile][p] <= 1'b1;
+          end
+          be_last_q[tile][p] <= out_flit[tile][p].valid && out_flit[tile][p].cls == ClassBe;
+          tt_last_q[tile][p] <= tt_on(out_flit[tile][p]);
+        end
+      end
+    end
+  end
+
+  logic tt_far;
+  logic tt_tail;
+  logic be_credit;
+  logic cut_eject;
+  logic be_then_tt;
+  logic tt_then_be;
+
+  always_comb begin
+    // tile 3 is two hops from tile 0
+    tt_far = tt_sent_q == NumTiles'(1) && tt_on(out_flit[NumTiles-1][PortLocal]) &&
+        out_flit[NumTiles-1][PortLocal].head && !out_flit[NumTiles-1][PortLocal].poison;
+    tt_tail    = 1'b0;
+    be_credit  = 1'b0;
+    cut_eject  = 1'b0;
+    be_then_tt = 1'b0;
+    tt_then_be = 1'b0;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      ppn_flit_t eject;
+      eject = out_flit[tile][PortLocal];
+      tt_tail |= tt_on(eject) && eject.tail && !eject.head && !eject.poison;
+
+      // every poisoned tt tail sent so far closed a cut-off, so the one that ejects did too
+      cut_eject |= tt_on(eject) && eject.poison && cut_close_q != '0 && !open_close_q;
+
+      for (int p = 0; p < NumPorts; p++) begin
+        if (p != int'(PortLocal) && mesh_neighbour(Cfg, tile, p) != NumTiles) begin
+          be_credit |= be_crossed_q[tile][p] && out_count[tile][p] == {NumVc{FullCount}};
+        end
+        be_then_tt |= tt_on(out_flit[tile][p]) && be_last_q[tile][p];
+        tt_then_be |= out_flit[tile][p].valid && out_flit[tile][p].cls == ClassBe &&
+            tt_last_q[tile][p];
+      end
+    end
+  end
+
+  c_tt_far :
+  cover property (@(posedge clk_i) tt_far);
+
+  c_tt_tail :
+  cover property (@(posedge clk_i) tt_tail);
+
+  c_be_credit :
+  cover property (@(posedge clk_i) be_credit);
+
+  c_cut_eject :
+  cover property (@(posedge clk_i) cut_eject);
+
+  c_be_then_tt :
+  cover property (@(posedge clk_i) be_then_tt);
+
+  c_tt_then_be :
+  cover property (@(posedge clk_i) tt_then_be);
+`endif
+
 `ifndef SYNTHESIS
   // the same assumptions and checks for simulation
   /* verilator lint_off SYNCASYNCNET */

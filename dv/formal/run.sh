@@ -11,7 +11,11 @@ depth_of() {
   local name=$1 task=$2 mode depth
   mode=$(awk -v t="$task:" '$1 == t && $2 == "mode" {print $3}' "dv/formal/$name.sby")
   depth=$(awk -v t="$task:" '$1 == t && $2 == "depth" {print $3}' "dv/formal/$name.sby")
-  if [ "$mode" = bmc ]; then echo "depth $depth"; else echo unbounded; fi
+  case $mode in
+    bmc) echo "depth $depth" ;;
+    cover) echo "cover to depth $depth" ;;
+    *) echo unbounded ;;
+  esac
 }
 
 run_one() {
