@@ -589,7 +589,9 @@ Formal
 and prints one line per proof with its name, task and depth, or
 ``unbounded`` for a full proof. A proof that fails, stays undecided or passes
 its time limit (given in each sby file) prints ``FAIL``, as does a missing
-``sby``, and the target then fails.
+``sby``, and the target then fails. ``make formal-cover`` runs the cover task
+of the mesh harness in the same way. It prints ``cover to depth`` with its
+depth, and it fails when any cover statement is not reached within that depth.
 
 Each harness drives its blocks through free inputs, constrains them by
 assumptions and checks them with immediate assertions, the form that Yosys
@@ -619,13 +621,17 @@ proof              engine            depth      time     size
                                                          walk, 4-flit VCs, 1-induction
 ``mesh link``      smtbmc, bitwuzla  unbounded  109      as above
 ``mesh cut``       smtbmc, bitwuzla  unbounded  97       as above
+``mesh cover``     smtbmc, yices     13         232      as ``mesh tt``, cover mode
 =================  ================  =========  =======  ===================================
 
 The times are the processor time of each proof in seconds as sby reports it,
 measured by ``taskset -c 6,7 make formal FORMAL_JOBS=2`` on two cores of the
 8-core development machine at a load average of about 14 from other work.
 The whole run took 351 s and 539 s of processor time, of which the mesh
-proofs took 423 s.
+proofs took 423 s. ``mesh cover`` is not part of ``make formal``. Its time
+was measured by ``taskset -c 2-7 make formal-cover FORMAL_JOBS=1`` at a load
+average of about 10. The run took 199 s, and Yosys spent 145 s of processor
+time building the model.
 
 Guardian
 ~~~~~~~~
@@ -761,6 +767,36 @@ off ever reaches a router output or is held in a router, and that in the cycle
 after a cut-off the guardian sends nothing but a poisoned closing tail with a
 zero data word.
 
+``mesh cover`` shows that the model of the proofs is not vacuous. It builds
+the harness with the define ``COVER`` and the script of the proofs, and runs
+it in sby's cover mode to depth 13. Its assumptions are those of ``mesh
+tt``, which include those of the other two proofs, so a trace that reaches a
+cover statement is legal stimulus for all three. The assertions are built in as
+well, and smtbmc checks them along every cover trace. The cover statements are
+clocked ``cover property`` statements of one expression each, over a few
+registers that record the traffic seen so far:
+
+================  ============================================================  ====
+cover             reached when                                                  step
+================  ============================================================  ====
+``c_tt_far``      a TT head ejects at tile 3, two hops from tile 0, and no      9
+                  guardian but that of tile 0 has passed a TT head
+``c_tt_tail``     a TT tail that is neither a head nor poisoned ejects          8
+``c_be_credit``   a BE tail has left a router on a link between routers, and    12
+                  every credit of that output is back
+``c_cut_eject``   a poisoned TT tail ejects, and every poisoned TT tail the     8
+                  guardians have sent closed a packet after a cut-off
+``c_be_then_tt``  a TT flit leaves a router output in the cycle after a BE      8
+                  flit
+``c_tt_then_be``  a BE flit leaves a router output in the cycle after a TT      7
+                  flit
+================  ============================================================  ====
+
+The step is the first one in which smtbmc reaches the cover, counted from the
+reset cycle (step 0). Depth 13 is the least that reaches all six. A larger
+depth only slows down a failing run, because each step in which no cover is
+reached must be shown unreachable.
+
 The mesh proofs leave out fences between routers, BE worm order and integrity
 across the mesh (proved for one router by ``router worm``), data bits other
 than the mark bit and the route of a head, and the real window walk, whose
@@ -773,10 +809,20 @@ Status
 
 The three mesh proofs run in ``make formal`` and CI, and ``make formal-mesh``
 runs them alone. Each is proved unbounded by 1-induction with bitwuzla within
-the 600 s limit of ``dv/formal/mesh.sby``, and the bounded fallback of depth 34
-is not needed. Most of each proof's time is spent by Yosys reading and
-optimizing the model, and the induction step of ``mesh tt``, the longest,
-takes about a minute.
+the 600 s limit that ``dv/formal/mesh.sby`` gives them, and the bounded
+fallback of depth 34 is not needed. Most of each proof's time is spent by
+Yosys reading and optimizing the model, and the induction step of ``mesh
+tt``, the longest, takes about a minute.
+
+``mesh cover`` runs in neither ``make formal`` nor CI, because it takes about
+four minutes of processor time, and ``make formal-cover`` runs it. Once the
+model was built, smtbmc with yices and ``btor btormc`` each reached all six
+covers in about 80 s, while bitwuzla and boolector took up to four times as
+long for the first covers and were stopped. Yices is used, because smtbmc
+names each cover it reaches and checks the assertions along its traces.
+The task has a limit of 1,200 s of wall-clock time. With the proofs' limit of
+600 s it once timed out at a load average of about 15, because Yosys alone
+took 543 s to build the model.
 
 Without the payload tie-off ``mesh link`` took 37 minutes, the induction step
 of ``mesh cut`` took 757 s, and the induction step of ``mesh tt`` did not
@@ -788,13 +834,31 @@ model. The walk's free outputs must be made free inputs (``setundef -undriven
 and so block every TT flit at the guardians. ``opt -full`` must run with
 ``-keepdc``, because without it Yosys chooses values for undefined bits, and
 in that model the edge outputs of the routers sent flits and the induction
-steps of ``mesh tt`` and ``mesh cut`` failed. The mesh proofs have no cover
-task. Deliberate test bugs, each applied to a copy of the RTL and run by hand
-as bmc with this script, are caught: a router that forwards a TT head
-without its route shift fails ``mesh tt`` in cycle 4, so TT flits do pass in
-the model, a guardian whose cut-off does not silence the tile fails ``mesh
-cut`` in cycle 3, and an output that restores its credit count while the
-downstream VC still holds flits fails ``mesh link`` in cycle 15.
+steps of ``mesh tt`` and ``mesh cut`` failed. Deliberate test bugs, each
+applied to a copy of the RTL and run by hand as bmc with this script, are
+caught: a router that forwards a TT head without its route shift fails ``mesh
+tt`` in cycle 4, so TT flits do pass in the model, a guardian whose cut-off
+does not silence the tile fails ``mesh cut`` in cycle 3, and an output that
+restores its credit count while the downstream VC still holds flits fails
+``mesh link`` in cycle 15.
+
+Two deliberate test changes, each applied to a copy of the harness and run
+through ``dv/formal/run.sh``, show that ``mesh cover`` fails on a model that
+blocks every TT flit at the guardians and on a cover that cannot be reached:
+
+=========================================  =====================================
+change to the copy                         result
+=========================================  =====================================
+assume that no guardian passes a TT flit   ``c_be_credit`` reached in step 12,
+(depth 13)                                 the five TT covers unreached,
+                                           ``FAIL``
+add a cover of a flit on the north output  the six covers reached, the new one
+of tile 0, at the mesh edge (depth 15)     unreached, ``FAIL``
+=========================================  =====================================
+
+At depth 15 the first copy did not fail cleanly. No TT cover was reached up
+to step 13, but the check of step 14 did not finish within a 600 s limit, and
+the task ended in a time-out, which also prints ``FAIL``.
 
 Coverage
 --------
