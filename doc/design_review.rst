@@ -220,5 +220,7 @@ test TEST=fault_sweep``.
        tile, stopped and sending nothing, and it joins through the next
        usable decision it hears, as a stopped tile rejoins. The network
        stays starting until it runs (interface specification, Late start).
-     - top-level ``late_sync_start``; tb_time and tb_sched (late start
-       cases)
+     - tb_time and tb_sched (late start cases). The top-level
+       ``late_sync_start`` and ``late_sync_delay`` fail on their own
+       stimulus, which does not remove the start-up sync (README known
+       issues)

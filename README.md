@@ -47,7 +47,8 @@ Firmware loads and switches schedules through one APB4 port.
 - Injection guardian with its own SECDED-protected copy of the transmit
   windows, cut-off after violations in consecutive cycles.
 - 64-bit global time in every tile, started by a compensated sync broadcast
-  and rechecked every cycle.
+  and rechecked every cycle; a tile that missed its start-up sync is brought
+  in by RESYNC and joins through the next decision it hears.
 - Tile side: AXI4 slave with INCR, FIXED and WRAP bursts behind asynchronous
   FIFOs; TX buffers published whole, RX buffers read atomically.
 - Receive monitor in every tile: each expected message gets one result (good,
@@ -90,6 +91,7 @@ make lint                         # Verilator -Wall and slang on each shipped bu
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
 make formal                       # SymbiYosys proofs of the guardian, one router and a 2x2 mesh (CI runs this)
 make formal-mesh                  # the three 2x2 mesh proofs of make formal alone
+make formal-cover                 # cover task of the 2x2 mesh harness (not in CI)
 make mutants COVERAGE=1           # deliberate one-line faults against each unit's test, eqy proofs of the waived ones;
                                   # COVERAGE as in the last make test, so that its unit binaries are the baselines
 make model                        # Murphi models of agreement and bank commit (not in CI)
@@ -132,7 +134,10 @@ to 25) with the make target given.
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
 | mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 2,497 s | `make mutants COVERAGE=1` |
 | CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 67.5 minutes on eight cores at a load average of 10 to 25 from other work (lint 60 s, elab 89 s, test 1,310 s, coverage 1 s, formal 88 s, mutants 2,497 s), with 10,665 s of processor time; not measured on two cores | `JOBS=8 /usr/bin/time -v bash .ci/run` |
-| layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | 695 cells, 74.3 um2, setup +1,981 ps (WC) and +2,036 ps (BC), hold +11.4 ps (WC) and +3.2 ps (BC), 626 of 626 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (RTL of commit 8dcb3ae; ppn_pwr has not changed since) |
+| layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) |
+| layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) |
+| layout of ppn_recover, as above | as above | PASS: 5,560 cells, 563.6 um2, setup +1,030 ps (WC) and +1,602 ps (BC), hold +15.6 ps (WC) and +6.0 ps (BC), 5,048 of 5,048 nets routed, 0 DRC violations | `make pnr UNIT=ppn_recover` (tree of commit 6b354df) |
+| layout of ppn_guard, as above | as above | FAIL: 6,507 cells, 4,003.9 um2, setup +683 ps (WC) and +1,430 ps (BC), hold -1.3 ps (WC) and -20.5 ps (BC) on the data inputs of the window RAM, 4,456 of 4,456 nets routed, 0 DRC violations | `make pnr UNIT=ppn_guard` (RTL of commit 83be9bd with the constraints of commit 893ab36) |
 | top-level test on netlists | one top-level test passes | `cold_start` fails with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL: none of tile 0's data messages reaches its RX buffer. The scheduler's unit testbench on its netlist points to a race of the platform's flip-flop models in Verilator rather than to the netlist (doc/synthesis.rst, section "Top-level test on netlists"). The rerun with the replacement models has not been made | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (RTL of commit 83be9bd) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
@@ -145,20 +150,24 @@ and the layout flow with its port budgets. No power figure is claimed.
 
 ## Known issues
 
-- The 2x2 mesh proofs have no cover task, so a model that never lets a TT
-  flit through passes them unnoticed. A script that blocked every TT flit at
-  the guardians passed all three, and was caught only because a deliberate
-  test bug on a copy of the router (no route shift) was not. The mesh proofs also never let a start-up sync through a guardian,
-  because the harness keeps the data bits of a TT head above its route at
-  zero.
+- The cover task of the 2x2 mesh harness (`make formal-cover`) reaches its
+  six cover statements within 13 cycles and fails on a model in which no TT
+  flit passes a guardian, but it is not part of `make formal` or CI, because
+  it takes about four minutes of processor time. So CI alone would not catch
+  a proof model that lets no TT flit through. The mesh proofs also never let
+  a start-up sync through a guardian, because the harness keeps the data bits
+  of a TT head above its route at zero.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take over 20 minutes on eight cores.
 - A tile that stays stopped for two cycles in a row sends no report in the
   second, so the omissions of its first stopped cycle are charged, and a
   healthy tile can be named and fenced. A stop on the path of a real fault
   hides that fault's charge for one evaluation. A fix of the diagnosis unit
-  and the model, with six top-level tests, exists but is not in this tree,
-  because the unit test of the diagnosis unit does not yet pass with it.
+  and the model, with nine top-level tests, is not in this tree, because the
+  unit test of the diagnosis unit has not been shown to pass with it: its
+  testbench's new route search made Verilator's front end run for over 25
+  minutes, and no build finished. Seven of its nine new top-level tests passed
+  on that tree, with nine older diagnosis tests.
 - After FENCE_CLEAR, diagnosis at its default settings names the cleared
   resource again from the reports of its fenced cycles, and recovery fences it
   again. The specification says so, but firmware that clears a fence must
@@ -185,12 +194,22 @@ and the layout flow with its port budgets. No power figure is claimed.
   suggests that two cores would not stay within the 90 minutes aimed at, and
   on eight cores it took 67.5 minutes against the 30 aimed at. Both figures
   were taken under heavy other load, so neither is a clean measurement.
-- Layout: of the twelve units only ppn_pwr has been laid out (`make pnr`).
-  A second layout of ppn_time, on its 56 um die, was stopped at 80% of the
-  first detailed-routing iteration with 193 violations after 23 minutes on a
-  loaded machine; the other units have not been started on this RTL. The full-size `make synth` was not rerun on this RTL; a run
-  was stopped after 1 h 45 min in Yosys, because it and the test builds
-  running beside it had exhausted the machine's memory. So no ppn_top
+- Layout (`make pnr`): ppn_pwr, ppn_agree_agent and ppn_recover pass at both
+  corners. ppn_guard fails hold on the data inputs of its window RAM after two
+  attempts (best -1.3 ps at WC and -20.5 ps at BC, doc/synthesis.rst, section
+  Layout): clock-tree synthesis balances the RAM's clock branch with delay
+  buffers against a placement estimate that routing undercuts. ppn_time is
+  listed as missed after two attempts that were stopped in detailed routing
+  (the second at 80% of the first iteration with 193 violations). ppn_sched
+  failed its first attempt in clock-tree synthesis on hold, before the input
+  delays took a register leaf as their reference; ppn_mon's first attempt was
+  stopped by the kernel for lack of memory in detailed routing (9.4 GB) while
+  other work ran. ppn_router, the layout units of ppn_ni, ppn_diag and
+  ppn_regs, and ppn_agree_mgr with the current constraints have not been run.
+  Before the worst-path report was mended, the summary took the worst path of
+  the first path group only, so figures of earlier runs are not used.
+- The full-size `make synth` was not rerun on this RTL: it needs most of the
+  machine's memory, which the test and layout runs needed. So no ppn_top
   netlist of this RTL exists, and neither the top-level test nor the reset
   check has run on the ppn_top netlist.
 - `make netlist-test` failed `cold_start` with five units of tile 0 (power
