@@ -137,6 +137,7 @@ to 25) with the make target given.
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) |
 | layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) |
 | layout of ppn_recover, as above | as above | PASS: 5,560 cells, 563.6 um2, setup +1,030 ps (WC) and +1,602 ps (BC), hold +15.6 ps (WC) and +6.0 ps (BC), 5,048 of 5,048 nets routed, 0 DRC violations | `make pnr UNIT=ppn_recover` (tree of commit 6b354df) |
+| layout of ppn_agree_mgr, as above | as above | PASS: 3,646 cells, 170.4 um2, setup +778 ps (WC) and +979 ps (BC), hold +25.6 ps (WC) and +8.0 ps (BC), 1,609 of 1,609 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_mgr` (tree of commit 6b354df) |
 | layout of ppn_guard, as above | as above | FAIL: 6,507 cells, 4,003.9 um2, setup +683 ps (WC) and +1,430 ps (BC), hold -1.3 ps (WC) and -20.5 ps (BC) on the data inputs of the window RAM, 4,456 of 4,456 nets routed, 0 DRC violations | `make pnr UNIT=ppn_guard` (RTL of commit 83be9bd with the constraints of commit 893ab36) |
 | top-level test on netlists | one top-level test passes | `cold_start` fails with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL: none of tile 0's data messages reaches its RX buffer. The scheduler's unit testbench on its netlist points to a race of the platform's flip-flop models in Verilator rather than to the netlist (doc/synthesis.rst, section "Top-level test on netlists"). The rerun with the replacement models has not been made | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (RTL of commit 83be9bd) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
@@ -194,8 +195,8 @@ and the layout flow with its port budgets. No power figure is claimed.
   suggests that two cores would not stay within the 90 minutes aimed at, and
   on eight cores it took 67.5 minutes against the 30 aimed at. Both figures
   were taken under heavy other load, so neither is a clean measurement.
-- Layout (`make pnr`): ppn_pwr, ppn_agree_agent and ppn_recover pass at both
-  corners. ppn_guard fails hold on the data inputs of its window RAM after two
+- Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr and
+  ppn_recover pass at both corners. ppn_guard fails hold on the data inputs of its window RAM after two
   attempts (best -1.3 ps at WC and -20.5 ps at BC, doc/synthesis.rst, section
   Layout): clock-tree synthesis balances the RAM's clock branch with delay
   buffers against a placement estimate that routing undercuts. ppn_time is
@@ -204,8 +205,8 @@ and the layout flow with its port budgets. No power figure is claimed.
   failed its first attempt in clock-tree synthesis on hold, before the input
   delays took a register leaf as their reference; ppn_mon's first attempt was
   stopped by the kernel for lack of memory in detailed routing (9.4 GB) while
-  other work ran. ppn_router, the layout units of ppn_ni, ppn_diag and
-  ppn_regs, and ppn_agree_mgr with the current constraints have not been run.
+  other work ran. ppn_router and the layout units of ppn_ni, ppn_diag and
+  ppn_regs have not been run.
   Before the worst-path report was mended, the summary took the worst path of
   the first path group only, so figures of earlier runs are not used.
 - The full-size `make synth` was not rerun on this RTL: it needs most of the
