@@ -757,18 +757,20 @@ Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
 whose RTL the run read. The cell count is the flow's final count of standard
 cells, with the buffers, hold cells and clock tree that it adds.
 
-=============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
-unit           RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted  DRC
-=============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
-``ppn_pwr``    8dcb3ae   695    74.3        +1981.2   +11.4    +2035.5   +3.2     0 of 626  0
-``ppn_guard``  83be9bd   6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456 0
-=============  ========  =====  ==========  ========  =======  ========  =======  ========  ===
+===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
+unit                 RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
+===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
+``ppn_pwr``          6b354df   674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
+``ppn_agree_agent``  6b354df   2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
+``ppn_agree_mgr``    6b354df   3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
+``ppn_recover``      6b354df   5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
+``ppn_guard``        83be9bd   6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
+===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
 
-``ppn_pwr`` passes. Its worst setup and hold paths are the recovery and
-removal checks from ``rst_ni``. Its figures were written while
-``syn/pnr_final.tcl`` still took the worst path of the first path group
-only, which was the asynchronous one, and before the input delays took a
-register leaf as their reference, so they are to be measured again.
+``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
+with the input delays on a register leaf and the mended worst-path report.
+The guardian was run on the RTL of 83be9bd with the constraints of 893ab36,
+and the other four on the tree of 6b354df, whose constraints are the same.
 
 ``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
 one at WC. Every failing path runs from ``u_walk.cfg_q`` or
