@@ -14,11 +14,13 @@ the manager's context and feeds the fault log.
 =====================  ==============================================================
 module                 contents
 =====================  ==============================================================
-``ppn_diag``           intake window, evaluation tick of the running bank
+``ppn_diag``           intake window, evaluation tick of the running bank, masks of
+                       lifted fences
 ``ppn_diag_intake``    first-copy filter, event and good-vector intake
 ``ppn_diag_count``     report queue, four path decoders, fence check, per-cycle counts
-``ppn_diag_eval``      evaluation requests, suspicion counters, update walk, ranking,
-                       result queue, readout
+                       and candidate counts
+``ppn_diag_eval``      evaluation requests, candidate vector, suspicion counters, update
+                       walk, ranking, result queue, readout
 ``ppn_recover``        fence vector, refusal rule, fault field, log queue, status
 ``ppn_diag_pkg``       result types and sizes shared by both units and ``ppn_regs``
 =====================  ==============================================================
@@ -36,7 +38,8 @@ port                     dir  meaning
 ``bank_i``               in   running bank, selects ``eval_tick0`` or ``eval_tick1``
 ``cfg_i``                in   ``ppn_mgr_cfg_t``: weight, decay, threshold, margin and the
                               two evaluation ticks
-``fence_i``              in   fence vector from ``ppn_recover``
+``fence_i``              in   fence vector from ``ppn_recover``, a falling bit lifts a
+                              fence
 ``named_o``              out  ``ppn_diag_name_t``: one-tick pulse with the resource and its
                               class (a ``ppn_result_e`` code)
 ``group_o``              out  ``ppn_diag_group_t``: one-tick pulse, count 2 or 3, ids in
@@ -45,9 +48,10 @@ port                     dir  meaning
                               bits; two reports taken on one tick give one pulse with
                               both sets ORed
 ``charged_o``            out  resources with a nonzero count in the evaluated cycle
-``charged_valid_o``      out  pulse when ``charged_o`` is valid, once per evaluation, when
-                              its counts are handed over (2 to 17 ticks after the
-                              evaluation tick, later for the second of two close ones)
+``charged_valid_o``      out  pulse when ``charged_o`` is valid, once per applied
+                              evaluation, when its counts are handed over (2 to 17 ticks
+                              after the evaluation tick, later for the second of two close
+                              ones)
 ``records_o``            out  records taken on the previous tick (sum of the record count
                               fields of the reports taken, 0 to 24)
 ``susp_addr_i``          in   suspicion readout address
@@ -62,15 +66,16 @@ A copy is taken on its arrival tick when the time base is running, the tick is
 below the evaluation tick of the running bank, and no copy of the same source
 tile has been taken since the last boundary. On the boundary tick itself the
 taken flags read as clear. When both attachments deliver on one tick, A's copy
-is checked first, so a copy of the same tile at B on that tick is ignored.
+is checked first, so a copy of the same tile at B on that tick is ignored. A
+tile whose taken flag is clear on the evaluation tick is silent in that cycle.
 
 A taken report's event bits and record count are output on the next tick, and
 its good vector (words 1 and 2) is ORed into the cycle's good vector at once.
 When its stopped bit (word 0 bit 20) is set, the source tile's bit is set in a
 16-bit stopped vector, which is sampled and cleared with the good vector.
 The report's twelve records are written into a four-entry queue together with
-the fence vector of the take tick and a tag naming the evaluation it belongs
-to. At the specified spacing of ten ticks per attachment a report leaves the
+the fence vector of the take tick, with masked resources added (see Lifted
+fences), and a tag naming the evaluation it belongs to. At the specified spacing of ten ticks per attachment a report leaves the
 queue before the next one arrives on its attachment. The spare entries take
 an internal copy that arrives next to a network copy, and the next cycle's
 first reports while the last ones before an evaluation are still being
@@ -92,9 +97,12 @@ the number of remaining paths that contain it, saturating at 255, and records
 the class of the highest-numbered of those records. Records therefore charge
 in take order (A before B on one tick) and in index order within a report,
 and a resource keeps the class of the last record that charged it across
-cycles. Next to the counts, a vector per source tile collects every resource
-that a record of that source charged. These 16 vectors of 80 bits are cleared
-with the counts.
+cycles. A second count per resource adds only the paths of records whose
+source is a candidate (see Held evaluations), against the candidate vector
+set at the previous hand-over. Next to the counts, a vector
+per source tile collects every resource that a record of that source charged,
+and a flag per source tile is set when its vector is not empty. Both counts,
+the 16 vectors of 80 bits and the flags are cleared together.
 
 ==================================================  ==========
 step                                                tick
@@ -114,17 +122,22 @@ Evaluation
 
 The evaluation tick is ``eval_tick1`` when ``bank_i`` is set and
 ``eval_tick0`` otherwise. On that tick the weight, decay, threshold, margin,
-fence vector and good vector are sampled into an evaluation request, together
-with the tick on which its result is due, and the good vector is cleared.
+fence vector with the masked resources, good vector, stopped vector and silent
+tiles are sampled into an evaluation request, together with the tick on which
+its result is due, and the good and stopped vectors are cleared.
 Reports taken from then on belong to the next evaluation. Their queue entries
 wait until every record taken before the evaluation tick has been counted and
-the update walk is free. Then the counts and classes are handed over with the
-request, the counts are cleared, ``charged_valid_o`` pulses and the waiting
-entries are counted. At the hand-over the resources charged by each source in
-the request's stopped vector are ORed into its good vector, so a tile that
-reports a stopped cycle vouches for the paths of its omitted messages however
-its report and the records are ordered. ``charged_o`` still shows every
-resource with a nonzero count.
+the update walk is free. Then the evaluation is either held or applied (see Held evaluations). An
+applied evaluation hands over the counts and classes with the request, the
+counts are cleared, ``charged_valid_o`` pulses and the waiting entries are
+counted. At the hand-over the candidate counts are subtracted from the counts
+when every candidate with a nonempty per-source vector is in the stopped
+vector. Otherwise the counts are handed over unchanged. The resources charged
+by every stopped source whose records were not subtracted are ORed into the
+good vector, so a tile that reports a stopped cycle vouches for the paths of
+its omitted messages however its report and the records are ordered.
+``charged_o`` shows every resource with a nonzero count before the
+subtraction.
 
 Evaluations normally come a cycle (at least 64 ticks) apart. A bank switch
 can move the evaluation tick from late in one cycle to early in the next, so
@@ -172,6 +185,69 @@ on the 51st tick after the first one's evaluation tick and decided by the
 ``E + 96`` for an evaluation on tick ``E``, whatever the number of records.
 The suspicion readout shows the new values from the write-back on, before the
 result is output.
+
+Held evaluations
+----------------
+
+A tile stopped for a missing decision sends its report of the stopped cycle,
+with the stopped bit, only in its first running cycle. Until then the
+omissions of its messages must not be judged. On the hand-over tick ``S`` an
+evaluation is held when some tile of the configured mesh was silent on its
+evaluation tick, has a nonempty per-source vector, and is not in the stopped
+vector. The stopped vector and good vector used here are those of the
+request ORed with the ones carried from held evaluations. The third
+evaluation in a row is applied whatever the vectors show.
+
+The candidate vector is loaded on ``S`` with the request's silent tiles of
+the configured mesh when the evaluation is applied, and has them ORed in when
+it is held. It therefore holds every tile that sent no report in a cycle
+since the last applied evaluation, which includes a tile stopped for that
+whole cycle. Its records in the following cycles are counted twice, in the
+counts and in the candidate counts, so the subtraction at the hand-over takes
+out the omissions of its stopped cycles and leaves the records of every other
+source on the same paths.
+
+A held evaluation does the following on tick ``S``:
+
+* The request is taken off the queue. Its good and stopped vectors are kept
+  for the next evaluation, and its settings, fence vector and due tick are
+  dropped.
+* The counts, candidate counts, classes, per-source vectors and flags are
+  kept, so the records of the next evaluation add to them (saturating at
+  255).
+* No walk is started, so every suspicion stays unchanged and no result is
+  queued. ``named_o`` and ``group_o`` stay low on tick ``E + 96``.
+* ``charged_valid_o`` does not pulse and ``charged_o`` keeps its last value.
+
+The next applied evaluation judges every cycle since the last applied one with
+its own settings and fence vector, and outputs its result on its own tick
+``E + 96``. Its ``charged_o`` shows every resource charged in those cycles,
+so a per-resource counter fed from ``charged_valid_o`` counts the held cycles
+once. The released update walk also lets the second of two close evaluations
+be handed over as soon as its records are counted.
+
+Lifted fences
+-------------
+
+A fence bit that is set on one tick and clear on the next tick ``F`` lifts the
+fence. ``F`` is the second tick after a FENCE_CLEAR request reaches recovery,
+and ``c`` is the cycle that contains ``F``. The resource is masked from ``F`` up
+to and excluding the boundary tick into cycle ``c + 2``, counted on boundaries
+while the time base runs. A fence bit that is lifted again restarts the mask.
+While a resource is masked:
+
+* a report taken has every record whose path contains it dropped, as for a
+  fenced resource
+* an evaluation whose tick falls in the mask skips it in the walk and in the
+  ranking, and does not clear it around a name.
+
+The suspicion reads as zero from tick ``F + 1``, so ``susp_o`` shows zero from
+tick ``F + 2``. The counter itself keeps its old value until the walk of a
+later evaluation or a tick on which no evaluation is pending or walked,
+because an evaluation whose tick came before ``F`` still walks and ranks the
+old value. Such an evaluation acts as if the fence had been lifted after it,
+and it can name the resource on its tick ``E + 96``. A FENCE_CLEAR of a resource that is
+not fenced leaves ``fence_i`` unchanged, so diagnosis sees nothing.
 
 Ports of ppn_recover
 --------------------
@@ -249,16 +325,33 @@ four ticks apart across a bank switch, and a tile stopped for a cycle whose
 ten omitted messages are charged (no report has a good path). With the
 stopped bit in its report, placed after the records and in the next cycle
 before them, nothing is named and every suspicion stays zero. Without the bit
-the same records name or group a resource. The random part runs 120 cycles of 200
-to 320 ticks and 60 short cycles of 64 to 79 ticks with random settings,
-evaluation ticks in both banks, faults on tiles, routers and one or two
-links, noise records, records without a route, late copies, back-to-back
-copies, manual fences set and lifted, and in one cycle of four a report with
-the stopped bit and omissions of its source. It requires at least 20 charged
-resources made good by a stopped source. It requires names,
-groups of two and three, a report held for the next evaluation, an evaluation
-while the previous result is pending, two pending evaluations and a full
-report queue.
+the same records name or group a resource. A tile stopped for two and for
+three cycles (silent, then its report of the stopped cycle) gives one and two
+held evaluations, no result and no suspicion, and the stopped tile's records
+are subtracted. A four-cycle stop is applied on the third evaluation and gives
+a result. A permanent link fault during a two-cycle stop, with records from
+other sources on paths that the stopped tile's omitted messages share, is
+named, and no other resource is named. A faulty link is named and
+fenced, its fence is lifted on tick 20 of a cycle, the records of that cycle
+and the next are dropped and give no result, and it is named and fenced again
+from the records of a later cycle, at the earliest the cycle after.
+A healthy link fenced by hand and lifted, with the omissions of its fenced
+messages reported in both masked cycles, is never named and keeps no
+suspicion. A lift of an unfenced link leaves its suspicion to carry over.
+The records of these cases avoid every other fenced or masked resource, so only
+the link under test drops them.
+
+The random part runs 120 cycles of 200 to 320 ticks and 60 short cycles of 64
+to 79 ticks with random settings, evaluation ticks in both banks, faults on
+tiles, routers and one or two links, noise records, records without a route,
+late copies, back-to-back copies, manual fences set and lifted, and in one
+cycle of four a report with the stopped bit and omissions of its source. Tiles
+whose copies come too late or are not sent are silent, so held evaluations
+occur. It requires at least 20 charged resources made good by a stopped
+source, at least 10 held evaluations and 5 lifted fences. It requires names,
+groups of two and three, a report waiting for the next evaluation's
+hand-over, an evaluation while the previous result is pending, two pending
+evaluations and a full report queue.
 
 ``tb_recover`` (unit test ``recover``) checks the fence vector, fault field,
 interrupts, status and every log entry on its tick against a model: a link

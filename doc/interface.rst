@@ -631,19 +631,45 @@ its records whose route is not zero and whose path contains no fenced resource
 adds one to ``n[r]`` of every resource ``r`` on its path.
 
 A tile whose TT transmission is stopped sends nothing in that cycle, so its
-receivers report every one of its messages as omitted. To keep a healthy tile
-that missed both decision copies from being charged for them, the stopped bit
-of a taken report vouches for its source tile ``t``: every resource to which
-a record with source ``t`` added a count for the same evaluation tick is
-treated as good at that evaluation, as if its bit were set in ``g``. This
-holds whatever order the reports arrive in. The counts ``n`` themselves are
-unchanged. A tile that stays stopped for two cycles in a row sends no report
-in the second one, so the omissions of its first stopped cycle are charged.
+receivers report every one of its messages as omitted. These records must
+neither charge a healthy tile that missed both decision copies nor hide the
+records of other sources on the same paths. Diagnosis therefore keeps a
+second count ``m[r]``, which takes only the records whose source tile is a
+candidate. A candidate is a tile of the configured mesh that was silent (see
+below) on the tick of the last applied evaluation or of a held evaluation
+since. A tile stopped for a whole cycle sent no report in it, so it is a
+candidate for the reports that carry that cycle's results. At an applied
+evaluation, when every candidate with a record among the counts has had a
+report with the stopped bit taken for the evaluation, ``n[r] - m[r]`` takes
+the place of ``n[r]`` below, so only the records of other sources charge a
+resource. The stopped bit of any other taken report vouches for its source
+tile ``t``, and so does every stopped bit when the counts are not reduced:
+every resource to which a record with source ``t`` added a count for the
+evaluation is treated as good at that evaluation, as if its bit were set in
+``g``. Both rules hold whatever order the reports arrive in, and both counts
+saturate at 255.
 
-On the evaluation tick, for every resource that is not fenced, ``s[r]`` rises
+A stopped tile sends its report of the stopped cycle only once it runs again,
+so diagnosis waits for it. A tile is silent in a cycle when none of its report
+copies was taken in that cycle. An evaluation is held when some tile of the
+configured mesh is silent in the evaluation's cycle, records with that tile
+as source have added counts for the evaluation, and no report of that tile
+with the stopped bit has been taken for it. A held evaluation leaves every
+``s[r]`` unchanged and gives no name or group. Its counts ``n`` and ``m``,
+good flags ``g``, stopped tiles and per-source charges are kept, and the next
+cycle's reports add to them, so the next evaluation judges both cycles
+together. At most two evaluations in a row are held, and the third is applied
+whatever the reports say. A tile stopped for up to three cycles in a row is
+therefore never charged for its omitted messages, and a fault whose records
+come from other sources keeps its full charge. A fault that silences a tile (on its
+injection side or its router) is judged one or two evaluations later than
+other faults, on the counts of every cycle since the last applied evaluation.
+
+At an applied evaluation, for every resource that is not fenced, ``s[r]`` rises
 by DIAG_WEIGHT times ``n[r]`` (saturating at 255) if ``n[r]`` is not zero and
 ``g[r]`` is clear, and otherwise falls by DIAG_DECAY (not below zero). Then
-``n`` and ``g`` are cleared. Among the resources that are not fenced, let
+``n`` and ``g`` are cleared. Among the resources that are neither fenced nor
+masked (see FENCE_CLEAR below), let
 ``s1 >= s2 >= s3`` be the three largest suspicions (ties go to the lower id).
 The first is named when ``s1`` is at least DIAG_THRESHOLD and ``s1 - s2`` is
 at least DIAG_MARGIN. Otherwise, if ``s1`` is at least DIAG_THRESHOLD, the
@@ -667,12 +693,17 @@ it differs from the last group logged, and raises the AMBIGUOUS interrupt.
 Firmware can fence and unfence by register. A manual fence follows the same
 attachment rule as a name: it is refused and logged as class 6 when it would
 leave neither attachment working, and a second fence on the attachment that
-is already lost is applied. A FENCE_CLEAR leaves the resource's suspicion at
-its frozen value. The reports that carry the results of the cycle in which a
-fence is cleared are taken in the next cycle, after the clear, so the
-omissions of the messages that the fence stopped in that cycle are charged.
-Diagnosis can therefore name the resource and fence it again at the next
-evaluation.
+is already lost is applied.
+
+A FENCE_CLEAR that lifts a fence in cycle ``c`` sets the resource's suspicion
+to zero and masks it in diagnosis until the boundary into cycle ``c + 2``.
+While it is masked, records whose path contains it are dropped as for a fenced
+resource, its suspicion stays zero and it is not ranked. The reports taken in
+cycles ``c`` and ``c + 1`` carry the results of cycles in which the fence
+still acted, so none of them can name the resource again. Only failures from
+cycle ``c + 1`` on, reported from cycle ``c + 2`` on, charge it, so a healthy
+resource stays in service and a resource that is still faulty is named and
+fenced again. A FENCE_CLEAR of a resource that is not fenced has no effect.
 
 Best-effort traffic
 -------------------

@@ -198,9 +198,10 @@ bits      event         next mode
 Data rounds differ from mode to mode, so a message sent under the wrong mode
 reaches a buffer or tick that the right mode does not have. Data, sync and
 probe routes are XY unless a resource that the mode keeps off is on them, and
-then they take the shortest path that avoids it. A permanent drop on link 1>2 or on router 6 from tick 0 of
-cycle 2 is named in cycle 3 and, with fault event codes 0x10 and 0x20, selects
-mode 4 or 5 from cycle 5.
+then they take the shortest path that avoids it. A permanent drop on link 1>2
+from tick 0 of cycle 2 is named in cycle 3 and, with fault event code 0x10,
+selects mode 4 from cycle 5. A drop on router 6 silences tile 6, so it is
+named in cycle 5 and, with code 0x20, selects mode 5 from cycle 7.
 
 Fault kinds
 -----------
@@ -254,9 +255,13 @@ Fault simulation
 ----------------
 
 ``ppn_model_sim_run`` simulates the loaded image tick by tick from tick 0 of
-cycle 0, with the fault, the events and the lost decision copies set
-beforehand. Cycle lengths do not change during a run (one bank), and no
-firmware action is modelled (no resync, GUARD_CLEAR or manual fence).
+cycle 0, with the fault, the events, the lost copies and the firmware writes
+set beforehand. Cycle lengths do not change during a run (one bank). The
+firmware writes that are modelled are FENCE_SET, FENCE_CLEAR and GUARD_CLEAR,
+each given by the tick on which its APB write completes. A fence request
+reaches recovery one tick later and the fence vector changes on the tick after
+that, and a GUARD_CLEAR clears the cut-off three ticks after the write. A
+resync is not modelled.
 
 =================  ===========================================================
 block              behaviour
@@ -315,7 +320,9 @@ Reports, the manager and the diagnosis follow the interface of these units:
 
 * A report is built on the tile's cut-off tick, the instant of its first
   report entry in the cycle, from the previous cycle's results and the event
-  levels on that tick. A stopped tile sends none.
+  levels on that tick. A stopped tile sends none. The first report of a tile
+  that rejoins has the stopped bit set, no record and an empty good-path
+  vector, because its monitor checked nothing in the stopped cycle.
 * Intake takes the first copy of each tile before the eval tick: an
   attachment's own copy on its cut-off tick, network copies on their publish
   tick. Copies reach the manager on A's port (A's network copies and tile 5's
@@ -326,7 +333,29 @@ Reports, the manager and the diagnosis follow the interface of these units:
   attachments their internal copy. The fault field is the OR of the codes set
   by ``ppn_model_sim_fault_code`` (zero by default) of the fences applied.
 * The charged vector of an evaluation holds every resource whose count is
-  above zero, as in the diagnosis unit testbench.
+  above zero, as in the diagnosis unit testbench. A resource vouched for by a
+  stopped report is still charged, and a held evaluation charges nothing.
+* Diagnosis keeps, for each source tile, the set of resources its records
+  charged since the last applied evaluation, and a flag for each tile whose
+  report with the stopped bit was taken. A tile whose report was not taken at
+  the last applied evaluation, or at a held evaluation since, is a candidate,
+  and a second count takes the records of candidates only. At an applied
+  evaluation, when every candidate with a nonempty set is flagged, the second
+  count is subtracted from the first and the flagged candidates vouch for
+  nothing. Every other flagged tile, or every flagged tile when nothing is
+  subtracted, makes the resources in its set good. An evaluation is held when
+  a tile whose report was not taken in the cycle has a nonempty set and no
+  flag. At most two in a row are held. A held evaluation adds the tiles not
+  taken to the candidates and clears the taken flags of the cycle.
+* A FENCE_CLEAR of a fenced resource zeroes its suspicion and masks it for
+  two cycle boundaries. Records over a masked resource are dropped, and it is
+  neither updated nor ranked. A FENCE_CLEAR of a resource that is not fenced
+  does nothing.
+* The fault log is kept without limit: the named class for an applied name,
+  6 for a refused name or manual fence, 7 for an applied manual fence, and
+  5 for each member of a group whose member set differs from the last group
+  logged. The cycle of an entry is the cycle of the tick on which recovery
+  acts (eval tick plus 97 for a result).
 * A resource named at the evaluation is fenced 97 ticks after the eval tick,
   unless the fence would leave no working attachment (the tile or router of
   the other attachment already fenced). A named resource's class is that of
@@ -357,7 +386,8 @@ and one on a branch instant counts in the next cycle's decision. The context
 of a cycle is the OR of the levels of the running tiles on their cut-off
 ticks, and the next mode is the chain of the network's mode with that
 context. A tile that loses both copies stops for one cycle and rejoins in the
-network's mode. The same stimulus drives ``ppn_model_sim_run``, which
+network's mode. A decision copy removed with ``ppn_model_stim_drop`` counts
+as lost here too. The same stimulus drives ``ppn_model_sim_run``, which
 computes the same modes with the messages simulated.
 
 Predicted fault sweep
@@ -368,18 +398,23 @@ permanent from tick 0 of cycle 2, for twelve cycles, and prints one line per
 fault and this summary. The counts are the model's prediction and say nothing
 of the design, which ``fault_sweep`` measures.
 
-==========  ======  ==================  ===================  =========
-kind        faults  detected in cycle   named exactly in     groups or
-                    of the fault        cycle 3              misses
-==========  ======  ==================  ===================  =========
-drop        80      80                  80                   0
-corrupt     80      80                  80                   0
-delay       80      80                  80                   0
-misroute    80      80                  80                   0
-==========  ======  ==================  ===================  =========
+==========  ======  ==================  =============  =============  =========
+kind        faults  detected in cycle   named exactly  named exactly  groups or
+                    of the fault        in cycle 3     in cycle 5     misses
+==========  ======  ==================  =============  =============  =========
+drop        80      80                  48             32             0
+corrupt     80      80                  48             32             0
+delay       80      80                  48             32             0
+misroute    80      80                  45             35             0
+==========  ======  ==================  =============  =============  =========
 
-Every fault is detected in the cycle it starts, and named at the evaluation
-of the next cycle, whose reports carry the failures. The named class is
+Every fault is detected in the cycle it starts. Most are named at the
+evaluation of the next cycle, whose reports carry the failures. A fault that
+takes both report copies of a tile that is not an attachment (on the tile or
+its router, and a misroute at routers 5 and 10 as well) leaves that tile
+silent while the omissions of its messages are counted, so evaluations 3 and
+4 are held and the fault is named in cycle 5 from the counts of three
+cycles. The named class is
 omission for drops and misroutes and corruption for corruptions. A delay is
 named as delay at 62 sites and as corruption at 18: eleven tiles, where the
 guardian cuts the last message of a window, and seven links, where a shifted
@@ -397,12 +432,12 @@ Known behaviour
 ---------------
 
 A tile that loses both decision copies sends nothing in the next cycle, and
-to the diagnosis of the specification that silence looks like a dead tile:
-every path from it fails and none is good. The model names the tile at the
-following evaluation and fences it, so it stays cut off after it rejoins.
-The directed tests that drop both copies on purpose (for example
-``agree_stale_copy`` and ``rejoin_after_switch``) will see this unless they
-raise DIAG_THRESHOLD.
+every path from it fails. The report it sends when it rejoins has the stopped
+bit set and vouches for those paths, and while it stays stopped the
+evaluations that count its omissions are held, so a healthy tile stopped for
+up to three cycles in a row is never charged. A stop of four cycles or more
+lets the third held evaluation apply, and the tile is then charged like a
+dead one.
 
 A misrouted message keeps its head's destination, so at the tile it reaches
 it takes no expectation, even one with its source and port whose head window
@@ -463,6 +498,8 @@ function                                                   result
 ``int ppn_model_stim_event(tile, value, cycle, tick)``     EVENTS of the tile is ``value`` from that tick
 ``int ppn_model_stim_loss(tile, cycle, side)``             the copy from A (side 0) or B (1) to the tile
                                                            is removed at its eject output in that cycle
+``int ppn_model_stim_drop(tile, cycle, src, port)``        the message of that source and port to the
+                                                           tile is removed at its eject output
 ``int ppn_model_mode_run(int cycles)``                     0 done, -1 no image or bad count
 ``int ppn_model_mode_of(int cycle)``                       network's mode
 ``int ppn_model_mode_context(int cycle)``                  context latched in the cycle
@@ -472,6 +509,9 @@ function                                                   result
 ``int ppn_model_sim_fault(kind, site, cycle, tick, p)``    kind 0 none, 1 drop, 2 corrupt, 3 delay,
                                                            4 misroute; ``p`` 0 for the start tick alone
 ``void ppn_model_sim_epoch(longint epoch)``                epoch of cycle 0 (probe and sync payloads)
+``int ppn_model_sim_action(action, target, cycle, tick)``  firmware write completing on that tick: 0
+                                                           FENCE_CLEAR, 1 FENCE_SET of a resource, 2
+                                                           GUARD_CLEAR of a tile
 ``int ppn_model_sim_tx_word(tile, port, word, longint)``   word of a TX buffer
 ``int ppn_model_sim_diag_config(w, decay, thr, margin)``   DIAG_WEIGHT, DIAG_DECAY, DIAG_THRESHOLD,
                                                            DIAG_MARGIN
@@ -482,7 +522,7 @@ function                                                   result
 ``int ppn_model_sim_eval(int cycle, int field)``           evaluation of the cycle: 0 kind (0 none,
                                                            1 named, 2 group), 1 member count, 2 to 4 ids
                                                            (-1 unused), 5 named class, 6 fence (1
-                                                           applied, 2 refused)
+                                                           applied, 2 refused), 7 held
 ``int ppn_model_sim_results(cycle, tile, result)``         results of each code decided in the cycle
 ``int ppn_model_sim_record(cycle, tile, idx)``             30-bit record ``idx`` of the cycle's results
 ``int ppn_model_sim_record_count(cycle, tile)``            records, 0 to 12
@@ -500,13 +540,18 @@ function                                                   result
 ``int ppn_model_sim_suspicion(int cycle, int res)``        suspicion at the end of the cycle
 ``int ppn_model_sim_fenced(int cycle, int res)``           fenced at the end of the cycle
 ``int ppn_model_sim_charged(int cycle, int res)``          charged at the cycle's evaluation
+``int ppn_model_sim_log_count()``                          fault log entries of the run
+``int ppn_model_sim_log(int idx, int field)``              entry ``idx``: 0 class, 1 resource, 2 cycle
 ``int ppn_model_sim_counter(int which)``                   whole run: 0 TT collisions, 1 route errors
 ``void ppn_model_diag_reset(w, decay, thr, margin)``       clears a stand-alone diagnosis
 ``void ppn_model_diag_word(int idx, longint value)``       stages report word ``idx``
 ``int ppn_model_diag_take(int src)``                       takes the staged report from ``src``, 0 when
                                                            that tile was already taken in this cycle
-``int ppn_model_diag_fence(int res, int fenced)``          sets or clears a fence
+``int ppn_model_diag_fence(int res, int fenced)``          sets or clears a fence, leaving the suspicion
+``int ppn_model_diag_clear(int res)``                      FENCE_CLEAR: 1 when a fence was lifted
+``void ppn_model_diag_boundary()``                         a cycle boundary, which ages the masks
 ``int ppn_model_diag_evaluate()``                          evaluates and returns the kind
+``int ppn_model_diag_held()``                              1 when the last evaluation was held
 ``int ppn_model_diag_out(int field)``                      fields 0 to 5 of the last evaluation
 ``int ppn_model_diag_suspicion(int res)``,                 suspicion and charge of a resource
 ``ppn_model_diag_charged``
@@ -598,7 +643,15 @@ their own:
   for one cycle. One-flit faults of every kind and site at three ticks name,
   stop and cut off nothing. Every permanent fault is run against the targets
   of the requirements (at least 99 % detected within two cycles, at least 90 %
-  named exactly within eight and the rest in groups of at most three).
+  named exactly within eight and the rest in groups of at most three). A tile
+  that loses both decision copies for one, two and three cycles in a row is
+  stopped for as many cycles, the evaluations that count its omissions while
+  it is silent are held, its first report after the stop has the stopped bit,
+  and nothing is charged, named or fenced. A drop on tile 3 holds evaluations
+  3 and 4 and is named in cycle 5. A manual fence of link 4>5 set and cleared
+  on quiet ticks leaves one manual log entry and no charge, and with the link
+  dead the cleared fence is named again at the first evaluation after the
+  mask.
 * ``agree.txt``: eight event and loss patterns with their modes worked out by
   hand (an event on the cut-off tick and one tick after it, an event on a
   branch instant, one and both copies lost, a stopped tile's events, a rejoin
@@ -609,10 +662,19 @@ their own:
   link and that the detour modes keep off their resource, four event patterns
   of the mode sequence (an event on the cut-off tick, one tick after it and on
   the branch instant among them), and the two detours of the flit-level
-  simulation: named as an omission and fenced in cycle 3, every running tile
-  in the detour mode from cycle 5, and from then on no failure result except
-  the two lost report copies of the fenced router's tile.
+  simulation: named as an omission, fenced and logged (link 1>2 in cycle 3,
+  router 6 in cycle 5 after two held evaluations while tile 6 is silent),
+  every running tile in the detour mode from the second cycle after the name,
+  and from then on no failure result except the two lost report copies of
+  the fenced router's tile.
 * The diagnosis on reports packed in the test: rise and decay, the group of
   three lowest ids, exoneration by good paths, naming with its class and the
   clearing of the others, a second copy ignored, fences, route zero, and
-  saturation at 255.
+  saturation at 255. The stopped bit vouches for its source's charged path
+  before and after the records, and not for another source. A silent source
+  holds two evaluations and the third applies three cycles of counts, a
+  stopped report after a held evaluation vouches for the carried charges, a
+  silent tile without records holds nothing, and good flags of a held cycle
+  carry over. A FENCE_CLEAR zeroes the suspicion, drops records over the
+  resource until two boundaries have passed and then lets it be charged
+  again, and a FENCE_CLEAR of an unfenced resource does nothing.

@@ -372,9 +372,16 @@ same prediction. The recovery fault field of a manual fence enters the model
 as event levels of the time master, whose EVENTS these tests never write.
 Lost, held, altered and replayed decision and report copies are made by
 overwriting the destination's eject output (``router_out_flit[t][4]``).
-A tile that misses its decision copies is silent for a cycle, which the
-default diagnosis settings name as a tile fault (the model does the same), so
-the tests that stop a tile on purpose raise DIAG_THRESHOLD to 255.
+Diagnosis runs at its reset settings (weight 1, decay 1, threshold 4,
+margin 2). Each directed test ends by running the model's fault simulation
+on the same events, lost and dropped copies, manual fences, GUARD_CLEAR
+writes and fault, and by comparing DIAG_NAMED, DIAG_GROUP, FENCED and every
+FAULT_LOG entry popped since the start with it after the recovery of the last
+cycle. The stop tests also compare DIAG_SUSP of the stopped tile, its router
+and the faulty link there. The simulation runs one bank, so a commit test
+compares the model's state before the commit with the registers at its end,
+and a change of diagnosis after a commit to another image would show as a
+difference.
 
 ============================  ======================================================================
 test                          checks
@@ -395,17 +402,17 @@ test                          checks
                               code 0x10. As the model's fault simulation gives, the link is named
                               as an omission, fenced and logged in cycle 3, and every tile runs
                               mode 4 from cycle 5. RX buffers of mode 4 are read from cycle 6.
-``detour_router``             The same with router 6 and code 0x20: mode 5 from cycle 5, tile 6
-                              stopped and cut off.
+``detour_router``             The same with router 6 and code 0x20. Tile 6 is silent while its
+                              omissions are counted, so evaluations 3 and 4 are held, the router is
+                              named in cycle 5 and mode 5 runs from cycle 7, with tile 6 stopped
+                              and cut off.
 ``decision_lost_both``        Both decision copies to one tile are lost in cycle ``c``, and slack
                               is raised for the decision of ``c + 1``. The tile is stopped in
                               ``c + 1`` (TILE_STOPPED) and runs mode 1 with the network in
                               ``c + 2``.
 ``decision_differ``           Copy B to one tile has context bit 0 inverted and a CRC that fits.
                               The tile stops for one cycle and rejoins.
-``fence_refused_attachment``  DIAG_THRESHOLD is 255, because diagnosis would otherwise name a
-                              cleared attachment from the reports of its fenced cycles. With router
-                              5 fenced by hand, a fence of tile 5 is applied, and fences of tile 10
+``fence_refused_attachment``  With router 5 fenced by hand, a fence of tile 5 is applied, and fences of tile 10
                               and router 10 are refused, logged as refused fences and raise
                               FENCE_REFUSED. With tile 10 fenced, fences of tile 5 and router 5 are
                               refused likewise, and a fence of router 10 is applied. A refused
@@ -441,6 +448,29 @@ test                          checks
                               bank run from 30 ticks before the branch instant into the next
                               cycle, and BE traffic runs between the other tiles. The tile runs
                               from ``c + 2`` with no overrun.
+``stop_two_cycles``           Both decision copies to a random tile lost in ``c`` and ``c + 1``.
+                              The tile is stopped in ``c + 1`` and ``c + 2``, and its report in
+                              ``c + 3`` has the stopped bit. Nothing is named, grouped, fenced or
+                              logged, as the model gives with evaluation ``c + 2`` held.
+``stop_three_cycles``         The same for three cycles, with evaluations ``c + 2`` and ``c + 3``
+                              held.
+``stop_with_fault``           The two-cycle stop, and a permanent drop from cycle ``c + 1`` on a
+                              random link that no message of the stopped tile uses. At a tile that
+                              the stop alone leaves without failures, a monitor must fail in
+                              ``c + 1`` or ``c + 2`` where the model has failures. The link must be
+                              named exactly within eight cycles of ``c + 1`` in the model, and the
+                              design must match it, with the tile and its router not charged.
+``stop_on_fault_path``        The same with a link that a message of the stopped tile uses, so that
+                              the stopped report vouches for the link at the evaluation that judges
+                              the stopped cycles.
+``stop_at_commit``            ``modes.txt`` in both banks and a commit to bank 0 at ``n``. Both
+                              copies to a tile are lost in ``n - 2``, so it is stopped in ``n - 1``
+                              and runs again in ``n`` from the new bank, where its report has the
+                              stopped bit. Nothing is named, grouped, fenced or logged.
+``stop_two_at_commit``        The same with a stop in ``n - 2`` and ``n - 1``, so the evaluation
+                              of ``n - 1`` is held and the one of ``n`` judges both cycles.
+``stop_over_commit``          The same with a stop in ``n - 1`` and ``n``, so the evaluation of the
+                              switching cycle is held.
 ============================  ======================================================================
 
 Design review coverage
@@ -467,6 +497,12 @@ R4                  ``noc_reset``
 DR1                 ``diag_router_fault``, ``fault_sweep``
 DR2                 ``transient_link``, ``transient_tile``
 R3                  ``fence_late_reports``
+M1                  ``fence_clear_healthy``, ``fence_clear_refault``,
+                    ``fence_refused_attachment``
+M2                  ``stop_two_cycles``, ``stop_three_cycles``, ``stop_with_fault``,
+                    ``stop_on_fault_path``, ``stop_at_commit``, ``stop_two_at_commit``,
+                    ``stop_over_commit``
+M3                  the directed agreement tests, which compare diagnosis with the model
 ==================  ============================================================================
 
 Fault tests
@@ -556,6 +592,21 @@ test                       what it checks
                            and their links keep their FAULT_COUNT and zero suspicion), and for
                            four more cycles nothing else is named, grouped, fenced or logged
                            (R3).
+``fence_clear_healthy``    The link of ``sweep.txt`` whose traffic ends earliest in the cycle is
+                           fenced by hand in cycle 2 and cleared in cycle 4, each write on a tick
+                           after its last message, so that the model can take the tick the write
+                           completes. From cycle 2 to cycle 12, DIAG_NAMED, DIAG_GROUP, FENCED,
+                           FAULT_LOG and the link's DIAG_SUSP after every evaluation must match the
+                           model, the manual fence must be the only log entry, and after the clear
+                           nothing may be named, grouped or fenced and the link's suspicion must
+                           stay zero (M1).
+``fence_clear_refault``    The same link drops every flit from cycle 2. DIAG_RECORDS is nonzero
+                           in cycle 3, and the link is named and fenced as the model gives. Its
+                           fence is cleared two cycles later, in cycle ``c``. The link's
+                           suspicion must be charged again or the link fenced by cycle ``c + 2``
+                           and named exactly and fenced again by cycle ``c + 8``, with the same
+                           registers as in ``fence_clear_healthy`` matching the model after every
+                           evaluation and two log entries, both naming the link (M1).
 =========================  =====================================================================
 
 Formal

@@ -19,10 +19,19 @@ typedef struct {
   int side;
 } loss_t;
 
+typedef struct {
+  int tile;
+  int cycle;
+  int src;
+  int port;
+} drop_t;
+
 static event_t events[MaxStim];
 static int event_count;
 static loss_t losses[MaxStim];
 static int loss_count;
+static drop_t drops[MaxStim];
+static int drop_count;
 
 // mode sequence results
 static int run_cycles;
@@ -33,6 +42,7 @@ static int tile_mode[StimMaxCycles][StimTiles];
 void ppn_model_stim_clear(void) {
   event_count = 0;
   loss_count = 0;
+  drop_count = 0;
 }
 
 int ppn_model_stim_event(int tile, int value, int cycle, int tick) {
@@ -53,6 +63,23 @@ int ppn_model_stim_loss(int tile, int cycle, int side) {
   losses[loss_count].cycle = cycle;
   losses[loss_count].side = side;
   loss_count++;
+  return 0;
+}
+
+int ppn_model_stim_drop(int tile, int cycle, int src, int port) {
+  if (tile < 0 || tile >= StimTiles || cycle < 0 || src < 0 || src >= StimTiles || port < 0 || port > 19) return -1;
+  if (drop_count == MaxStim) return -1;
+  drops[drop_count].tile = tile;
+  drops[drop_count].cycle = cycle;
+  drops[drop_count].src = src;
+  drops[drop_count].port = port;
+  drop_count++;
+  return 0;
+}
+
+int stim_dropped(int tile, int cycle, int src, int port) {
+  for (int k = 0; k < drop_count; k++)
+    if (drops[k].tile == tile && drops[k].cycle == cycle && drops[k].src == src && drops[k].port == port) return 1;
   return 0;
 }
 
@@ -77,7 +104,7 @@ int stim_event_level(int tile, int cycle, int tick) {
 int stim_lost(int tile, int cycle, int side) {
   for (int k = 0; k < loss_count; k++)
     if (losses[k].tile == tile && losses[k].cycle == cycle && losses[k].side == side) return 1;
-  return 0;
+  return stim_dropped(tile, cycle, side ? StimMgrB : StimMgrA, 19);
 }
 
 void stim_modes(stim_mode_t *modes) {

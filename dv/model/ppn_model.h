@@ -39,6 +39,7 @@ int ppn_model_branch_instant(int mode);
 void ppn_model_stim_clear(void);
 int ppn_model_stim_event(int tile, int value, int cycle, int tick);
 int ppn_model_stim_loss(int tile, int cycle, int side);
+int ppn_model_stim_drop(int tile, int cycle, int src, int port);
 
 // mode sequence, message level
 int ppn_model_mode_run(int cycles);
@@ -51,7 +52,10 @@ void ppn_model_diag_reset(int weight, int decay, int threshold, int margin);
 void ppn_model_diag_word(int idx, long long value);
 int ppn_model_diag_take(int src);
 int ppn_model_diag_fence(int res, int fenced);
+int ppn_model_diag_clear(int res);
+void ppn_model_diag_boundary(void);
 int ppn_model_diag_evaluate(void);
+int ppn_model_diag_held(void);
 int ppn_model_diag_out(int field);
 int ppn_model_diag_suspicion(int res);
 int ppn_model_diag_charged(int res);
@@ -60,6 +64,7 @@ int ppn_model_diag_charged(int res);
 void ppn_model_sim_clear(void);
 int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent);
 void ppn_model_sim_epoch(long long epoch);
+int ppn_model_sim_action(int action, int target, int cycle, int tick);
 int ppn_model_sim_tx_word(int tile, int port, int word, long long value);
 int ppn_model_sim_diag_config(int weight, int decay, int threshold, int margin);
 int ppn_model_sim_fault_code(int res, int code);
@@ -82,6 +87,8 @@ int ppn_model_sim_context(int cycle);
 int ppn_model_sim_suspicion(int cycle, int res);
 int ppn_model_sim_fenced(int cycle, int res);
 int ppn_model_sim_charged(int cycle, int res);
+int ppn_model_sim_log_count(void);
+int ppn_model_sim_log(int idx, int field);
 int ppn_model_sim_counter(int which);
 
 #ifdef __cplusplus

@@ -31,6 +31,9 @@ enum {
   PendingSlots = 4,
   DiagEvalTicks = 96,
   ReportRecords = 12,
+  StoppedBit = 20,
+  MaxHeld = 2,
+  MaskBoundaries = 2,
   RecordLsb = 144,
   RecordBits = 30,
   MaxWords = 8,
@@ -64,6 +67,7 @@ typedef struct {
 
 static void set_add(resset_t *set, int res) { set->bits[res >> 6] |= 1ull << (res & 63); }
 static int set_has(const resset_t *set, int res) { return (int)(set->bits[res >> 6] >> (res & 63) & 1); }
+static int set_empty(const resset_t *set) { return !set->bits[0] && !set->bits[1]; }
 
 // mesh geometry, ports 0 north, 1 east, 2 south, 3 west
 static int step(int tile, int dir) {
@@ -164,11 +168,18 @@ typedef struct {
   int margin;
   int s[Resources];
   int n[Resources];
+  int m[Resources];
   int good[Resources];
   int fenced[Resources];
+  int mask[Resources];
   int cls[Resources];
   int charged[Resources];
   int taken[Tiles];
+  int stopped[Tiles];
+  int candidate[Tiles];
+  resset_t charge[Tiles];
+  int held;
+  int was_held;
   int kind;
   int count;
   int ids[3];
@@ -187,47 +198,90 @@ static void diag_init(diag_t *diag, int weight, int decay, int threshold, int ma
 static int diag_take(diag_t *diag, int src, const uint64_t *words) {
   if (diag->taken[src]) return -1;
   diag->taken[src] = 1;
+  if (words[0] >> StoppedBit & 1) diag->stopped[src] = 1;
   for (int r = 0; r < Resources; r++)
     if (r < 64 ? words[1] >> r & 1 : words[2] >> (r - 64) & 1) diag->good[r] = 1;
   for (int i = 0; i < ReportRecords; i++) {
     uint64_t record = get_bits(words, RecordLsb + RecordBits * i, RecordBits);
     uint32_t route = (uint32_t)(record >> 6);
     if (!route) continue;
+    int source = (int)(record >> 2 & 15);
     resset_t path;
-    if (!path_of((int)(record >> 2 & 15), 3u << 24 | route, &path)) continue;
+    if (!path_of(source, 3u << 24 | route, &path)) continue;
     int blocked = 0;
     for (int r = 0; r < Resources; r++)
-      if (set_has(&path, r) && diag->fenced[r]) blocked = 1;
+      if (set_has(&path, r) && (diag->fenced[r] || diag->mask[r])) blocked = 1;
     if (blocked) continue;
     for (int r = 0; r < Resources; r++) {
       if (!set_has(&path, r)) continue;
       if (diag->n[r] < 255) diag->n[r]++;
+      if (diag->candidate[source] && diag->m[r] < 255) diag->m[r]++;
       diag->cls[r] = (int)(record & 3) + 1;
+      set_add(&diag->charge[source], r);
     }
   }
   return (int)(words[0] & 0xFF);
 }
 
+// a silent tile with charges and no stopped report holds the evaluation, at most twice in a row
+static int diag_holds(const diag_t *diag) {
+  if (diag->held >= MaxHeld) return 0;
+  for (int t = 0; t < Tiles; t++)
+    if (!diag->taken[t] && !diag->stopped[t] && !set_empty(&diag->charge[t])) return 1;
+  return 0;
+}
+
 static int diag_evaluate(diag_t *diag) {
+  diag->kind = EvalNone;
+  diag->count = 0;
+  diag->ids[0] = diag->ids[1] = diag->ids[2] = -1;
+  diag->named_class = 0;
+  memset(diag->charged, 0, sizeof diag->charged);
+  diag->was_held = diag_holds(diag);
+  if (diag->was_held) {
+    diag->held++;
+    for (int t = 0; t < Tiles; t++)
+      if (!diag->taken[t]) diag->candidate[t] = 1;
+    memset(diag->taken, 0, sizeof diag->taken);
+    return diag->kind;
+  }
+  diag->held = 0;
+
+  // the candidates' own records are taken out when every candidate with records reported its stop
+  int discount = 1;
+  for (int t = 0; t < Tiles; t++)
+    if (diag->candidate[t] && !diag->stopped[t] && !set_empty(&diag->charge[t])) discount = 0;
+
+  // a stopped report whose records stay in the counts vouches for every resource they charged
+  for (int t = 0; t < Tiles; t++)
+    if (diag->stopped[t] && !(discount && diag->candidate[t]))
+      for (int r = 0; r < Resources; r++)
+        if (set_has(&diag->charge[t], r)) diag->good[r] = 1;
+
   for (int r = 0; r < Resources; r++) {
+    int count = discount ? diag->n[r] - diag->m[r] : diag->n[r];
     diag->charged[r] = diag->n[r] > 0;
-    if (diag->fenced[r]) continue;
-    if (diag->n[r] > 0 && !diag->good[r]) {
-      int s = diag->s[r] + diag->weight * diag->n[r];
+    if (diag->fenced[r] || diag->mask[r]) continue;
+    if (count > 0 && !diag->good[r]) {
+      int s = diag->s[r] + diag->weight * count;
       diag->s[r] = s > 255 ? 255 : s;
     } else {
       int s = diag->s[r] - diag->decay;
       diag->s[r] = s < 0 ? 0 : s;
     }
   }
+  for (int t = 0; t < Tiles; t++) diag->candidate[t] = !diag->taken[t];
   memset(diag->n, 0, sizeof diag->n);
+  memset(diag->m, 0, sizeof diag->m);
   memset(diag->good, 0, sizeof diag->good);
   memset(diag->taken, 0, sizeof diag->taken);
+  memset(diag->stopped, 0, sizeof diag->stopped);
+  memset(diag->charge, 0, sizeof diag->charge);
 
   // three largest, ties to the lower id
   int top[3] = {-1, -1, -1};
   for (int r = 0; r < Resources; r++) {
-    if (diag->fenced[r]) continue;
+    if (diag->fenced[r] || diag->mask[r]) continue;
     for (int k = 0; k < 3; k++) {
       if (top[k] < 0 || diag->s[r] > diag->s[top[k]]) {
         for (int j = 2; j > k; j--) top[j] = top[j - 1];
@@ -236,10 +290,6 @@ static int diag_evaluate(diag_t *diag) {
       }
     }
   }
-  diag->kind = EvalNone;
-  diag->count = 0;
-  diag->ids[0] = diag->ids[1] = diag->ids[2] = -1;
-  diag->named_class = 0;
   if (top[0] < 0 || top[1] < 0) return diag->kind;
   int s1 = diag->s[top[0]];
   int s2 = diag->s[top[1]];
@@ -262,6 +312,20 @@ static int diag_evaluate(diag_t *diag) {
     }
   }
   return diag->kind;
+}
+
+// a lifted fence zeroes the suspicion and masks the resource for two boundaries; returns 0 when it was not fenced
+static int diag_lift(diag_t *diag, int res) {
+  if (!diag->fenced[res]) return 0;
+  diag->fenced[res] = 0;
+  diag->s[res] = 0;
+  diag->mask[res] = MaskBoundaries;
+  return 1;
+}
+
+static void diag_boundary(diag_t *diag) {
+  for (int r = 0; r < Resources; r++)
+    if (diag->mask[r]) diag->mask[r]--;
 }
 
 // a fence that would leave no working attachment is refused
@@ -297,7 +361,16 @@ int ppn_model_diag_fence(int res, int fenced) {
   return 0;
 }
 
+int ppn_model_diag_clear(int res) {
+  if (res < 0 || res >= Resources) return -1;
+  return diag_lift(&direct, res);
+}
+
+void ppn_model_diag_boundary(void) { diag_boundary(&direct); }
+
 int ppn_model_diag_evaluate(void) { return diag_evaluate(&direct); }
+
+int ppn_model_diag_held(void) { return direct.was_held; }
 
 static int diag_field(const diag_t *diag, int field) {
   switch (field) {
@@ -448,6 +521,7 @@ typedef struct {
   int eval_ids[3];
   int eval_class;
   int eval_fence;
+  int eval_held;
 } cycle_t;
 
 typedef struct {
@@ -458,13 +532,34 @@ typedef struct {
   int permanent;
 } fault_t;
 
+// a firmware write: FENCE_CLEAR, FENCE_SET or GUARD_CLEAR, by the tick on which it completes
+enum { ActionFenceClear, ActionFenceSet, ActionGuardClear };
+enum { MaxActions = 64, ActionLag = 2, GuardClearLag = 3 };
+
+typedef struct {
+  int action;
+  int target;
+  int cycle;
+  int tick;
+} action_t;
+
+enum { LogRefused = 6, LogManual = 7, LogGroup = 5, MaxLog = 1024 };
+
+typedef struct {
+  int cls;
+  int res;
+  int cycle;
+} log_entry_t;
+
 static struct {
   fault_t fault;
   int64_t epoch;
   uint64_t tx_words[Tiles][16][MaxWords];
   int weight, decay, threshold, margin;
   int fault_code[Resources];
-} setup = {{FaultNone, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}};
+  int action_count;
+  action_t actions[MaxActions];
+} setup = {{FaultNone, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}};
 
 static table_t tables[Modes];
 static stim_mode_t mode_info[Modes];
@@ -496,6 +591,17 @@ static int64_t fence_tick[MaxPending];
 static int fence_res[MaxPending];
 static int fence_count;
 static int fault_field;
+static log_entry_t log_entries[MaxLog];
+static int log_count;
+static int last_group[4];
+
+static void log_add(int cls, int res, int cycle) {
+  if (log_count == MaxLog) return;
+  log_entries[log_count].cls = cls;
+  log_entries[log_count].res = res;
+  log_entries[log_count].cycle = cycle;
+  log_count++;
+}
 
 void ppn_model_sim_clear(void) {
   memset(&setup, 0, sizeof setup);
@@ -517,6 +623,18 @@ int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent) 
 }
 
 void ppn_model_sim_epoch(long long epoch) { setup.epoch = epoch; }
+
+int ppn_model_sim_action(int action, int target, int cycle, int tick) {
+  if (action < ActionFenceClear || action > ActionGuardClear || target < 0 || cycle < 0 || tick < 0) return -1;
+  if (target >= (action == ActionGuardClear ? Tiles : Resources)) return -1;
+  if (setup.action_count == MaxActions) return -1;
+  action_t *entry = &setup.actions[setup.action_count++];
+  entry->action = action;
+  entry->target = target;
+  entry->cycle = cycle;
+  entry->tick = tick;
+  return 0;
+}
 
 int ppn_model_sim_tx_word(int tile, int port, int word, long long value) {
   if (tile < 0 || tile >= Tiles || port < 0 || port > 15 || word < 0 || word >= MaxWords) return -1;
@@ -677,6 +795,16 @@ static void apply_fences(const int *fenced, int *guard_fence) {
     }
 }
 
+// the fence vector changed: ports, guardians and the fault field follow it
+static void fences_changed(int *guard_fence) {
+  apply_fences(diag.fenced, guard_fence);
+  for (int t = 0; t < Tiles; t++)
+    if (guard_fence[t]) tiles[t].cut = 1;
+  fault_field = 0;
+  for (int r = 0; r < Resources; r++)
+    if (diag.fenced[r]) fault_field |= setup.fault_code[r];
+}
+
 // messages from the NI
 
 static uint64_t head_word(const msg_t *msg, int cycle, int mode) {
@@ -690,6 +818,7 @@ static void build_report(int t, int cycle, int tick, uint64_t *words) {
   const mon_t *mon = &tiles[t].mon[(cycle + 1) & 1];
   memset(words, 0, sizeof(uint64_t) * 8);
   words[0] = (uint64_t)stim_event_level(t, cycle, tick);
+  if (cycle > 0 && cycles_out[cycle - 1].stopped[t]) words[0] |= 1ull << StoppedBit;
   if (mon->cycle != cycle - 1) return;
   int records = mon->failures < ReportRecords ? mon->failures : ReportRecords;
   int overflow = mon->failures - records;
@@ -1191,6 +1320,8 @@ int ppn_model_sim_run(int cycles) {
   fence_count = 0;
   fault_field = 0;
   intake_count = 0;
+  log_count = 0;
+  memset(last_group, 0, sizeof last_group);
 
   fault_site_tile = -1;
   fault_site_router = -1;
@@ -1218,6 +1349,7 @@ int ppn_model_sim_run(int cycles) {
     int active = fault_active(g);
     if (tick == 0) {
       begin_cycle(cycle, net_mode, max_rx);
+      if (cycle > 0) diag_boundary(&diag);
       events_or = 0;
       context = 0;
     }
@@ -1225,13 +1357,32 @@ int ppn_model_sim_run(int cycles) {
     // recovery registers a fence one tick after the result
     while (fence_count && fence_tick[0] == g) {
       diag.fenced[fence_res[0]] = 1;
-      fault_field |= setup.fault_code[fence_res[0]];
-      apply_fences(diag.fenced, guard_fence);
-      for (int t = 0; t < Tiles; t++)
-        if (guard_fence[t]) tiles[t].cut = 1;
+      fences_changed(guard_fence);
       fence_count--;
       memmove(fence_tick, fence_tick + 1, sizeof(int64_t) * (size_t)fence_count);
       memmove(fence_res, fence_res + 1, sizeof(int) * (size_t)fence_count);
+    }
+
+    // firmware writes
+    for (int k = 0; k < setup.action_count; k++) {
+      const action_t *action = &setup.actions[k];
+      int64_t done = (int64_t)action->cycle * cycle_len + action->tick;
+      int res = action->target;
+      if (action->action == ActionGuardClear) {
+        if (g != done + GuardClearLag) continue;
+        tiles[res].cut = guard_fence[res];
+        continue;
+      }
+      if (g != done + ActionLag) continue;
+      if (action->action == ActionFenceClear) {
+        if (diag_lift(&diag, res)) fences_changed(guard_fence);
+      } else if (fence_refused(diag.fenced, res)) {
+        log_add(LogRefused, res, cycle);
+      } else {
+        diag.fenced[res] = 1;
+        log_add(LogManual, res, cycle);
+        fences_changed(guard_fence);
+      }
     }
 
     // manager: context on the first decision slot, internal copies to both attachments
@@ -1287,7 +1438,8 @@ int ppn_model_sim_run(int cycles) {
         if (p == PortLocal && net.valid) {
           int tag_cycle;
           const msg_t *msg = tag_msg(net.tag, &tag_cycle);
-          if (msg && msg->kind == KindDecision && msg->dst == r && stim_lost(r, tag_cycle, msg->src == MgrB))
+          int lost = msg && msg->kind == KindDecision && stim_lost(r, tag_cycle, msg->src == MgrB);
+          if (msg && msg->dst == r && (lost || stim_dropped(r, tag_cycle, msg->src, msg->port)))
             memset(&net, 0, sizeof net);
         }
         out_now[r][p] = net;
@@ -1328,18 +1480,37 @@ int ppn_model_sim_run(int cycles) {
       out->eval_count = diag.count;
       memcpy(out->eval_ids, diag.ids, sizeof diag.ids);
       out->eval_class = diag.named_class;
+      out->eval_held = diag.was_held;
       for (int r = 0; r < Resources; r++) out->charged[r] = diag.charged[r];
       if (kind != EvalNone && local_cycle < 0) local_cycle = cycle;
+      int log_cycle = (int)((g + DiagEvalTicks + 1) / cycle_len);
       if (kind == EvalNamed) {
         if (fence_refused(diag.fenced, diag.ids[0])) {
           out->eval_fence = FenceRefused;
+          log_add(LogRefused, diag.ids[0], log_cycle);
         } else {
           out->eval_fence = FenceApplied;
+          log_add(diag.named_class, diag.ids[0], log_cycle);
           if (fence_count < MaxPending) {
             fence_tick[fence_count] = g + DiagEvalTicks + 1;
             fence_res[fence_count] = diag.ids[0];
             fence_count++;
           }
+        }
+      }
+      if (kind == EvalGroup) {
+        // a group is new when its member set differs, whatever the rank order
+        int group[4] = {diag.count, diag.ids[0], diag.ids[1], diag.ids[2]};
+        for (int i = 1; i < diag.count; i++)
+          for (int k = i + 1; k <= diag.count; k++)
+            if (group[k] < group[i]) {
+              int swap = group[i];
+              group[i] = group[k];
+              group[k] = swap;
+            }
+        if (memcmp(group, last_group, sizeof group)) {
+          for (int k = 0; k < diag.count; k++) log_add(LogGroup, diag.ids[k], log_cycle);
+          memcpy(last_group, group, sizeof group);
         }
       }
     }
@@ -1377,6 +1548,7 @@ int ppn_model_sim_eval(int cycle, int field) {
     case 4: return out->eval_ids[2];
     case 5: return out->eval_class;
     case 6: return out->eval_fence;
+    case 7: return out->eval_held;
     default: return -1;
   }
 }
@@ -1472,6 +1644,18 @@ int ppn_model_sim_charged(int cycle, int res) {
   const cycle_t *out = cycle_at(cycle);
   if (!out || res < 0 || res >= Resources) return -1;
   return out->charged[res];
+}
+
+int ppn_model_sim_log_count(void) { return log_count; }
+
+int ppn_model_sim_log(int idx, int field) {
+  if (idx < 0 || idx >= log_count) return -1;
+  switch (field) {
+    case 0: return log_entries[idx].cls;
+    case 1: return log_entries[idx].res;
+    case 2: return log_entries[idx].cycle;
+    default: return -1;
+  }
 }
 
 int ppn_model_sim_counter(int which) {

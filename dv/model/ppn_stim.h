@@ -21,6 +21,9 @@ int stim_event_level(int tile, int cycle, int tick);
 // the decision copy from attachment side (0 A, 1 B) to a tile is removed in that cycle
 int stim_lost(int tile, int cycle, int side);
 
+// a TT message of a source and port is removed at the tile's eject output in that cycle
+int stim_dropped(int tile, int cycle, int src, int port);
+
 // per-mode facts of the loaded image used by both simulations
 typedef struct {
   int defined;

@@ -825,17 +825,93 @@ static void run_sweep_faults(void) {
              ppn_model_sim_fenced(3, 21) == 1 && ppn_model_sim_eval(4, 0) == 0,
          "diagnosis");
 
-  // a tile silent for one cycle looks like a dead tile to the diagnosis of the specification
+  // tile 7 stopped for one, two and three cycles: held evaluations while it is silent, then its stopped report
+  for (int stops = 1; stops <= 3; stops++) {
+    ppn_model_stim_clear();
+    ppn_model_sim_clear();
+    for (int c = 2; c < 2 + stops; c++) {
+      ppn_model_stim_loss(7, c, 0);
+      ppn_model_stim_loss(7, c, 1);
+    }
+    ppn_model_sim_run(12);
+    const int rejoin = 3 + stops;
+    int stop_ok = 1, quiet = 1, held_ok = 1, report_ok = 1;
+    for (int c = 0; c < 12; c++) {
+      if (ppn_model_sim_tile(c, 7, 1) != (c >= 3 && c < rejoin)) stop_ok = 0;
+      if (ppn_model_sim_eval(c, 0) != 0 || ppn_model_sim_log_count() != 0) quiet = 0;
+      for (int r = 0; r < 80; r++)
+        if (ppn_model_sim_fenced(c, r) || ppn_model_sim_suspicion(c, r)) quiet = 0;
+      for (int t = 0; t < 16; t++)
+        if (ppn_model_sim_tile(c, t, 2)) quiet = 0;
+      // omissions of the first stopped cycle are counted at evaluation 4, and held while tile 7 stays silent
+      if (ppn_model_sim_eval(c, 7) != (c >= 4 && c < rejoin)) held_ok = 0;
+      int sent = ppn_model_sim_report_copy(c, 7, 0) >= 0 || ppn_model_sim_report_copy(c, 7, 1) >= 0;
+      if (sent != !(c >= 3 && c < rejoin)) report_ok = 0;
+    }
+    uint64_t word0 = (uint64_t)ppn_model_sim_report(rejoin, 7, 0);
+    if (!(word0 >> 20 & 1) || (word0 >> 16 & 15) || ppn_model_sim_report(rejoin, 7, 1) ||
+        ppn_model_sim_report(rejoin, 7, 2) || !ppn_model_sim_report_taken(rejoin, 7))
+      report_ok = 0;
+    if ((uint64_t)ppn_model_sim_report(rejoin + 1, 7, 0) >> 20 & 1) report_ok = 0;
+    snprintf(detail, sizeof detail, "stop %d quiet %d held %d report %d (word 0 0x%llx)", stop_ok, quiet, held_ok,
+             report_ok, (unsigned long long)word0);
+    char name[160];
+    snprintf(name, sizeof name,
+             "sweep both decision copies to tile 7 lost %d cycles in a row: stopped, held, stopped bit, never charged",
+             stops);
+    result(name, stop_ok && quiet && held_ok && report_ok, detail);
+  }
+
+  // a drop on tile 3's injection silences it: evaluations 3 and 4 are held and tile 3 is named in cycle 5
   ppn_model_stim_clear();
   ppn_model_sim_clear();
-  ppn_model_stim_loss(7, 2, 0);
-  ppn_model_stim_loss(7, 2, 1);
-  ppn_model_sim_run(5);
-  result("sweep both decision copies to tile 7 lost: stopped one cycle",
-         !ppn_model_sim_tile(2, 7, 1) && ppn_model_sim_tile(3, 7, 1) && !ppn_model_sim_tile(4, 7, 1), "stop");
-  result("sweep tile 7 silent for a cycle is then named and fenced",
-         ppn_model_sim_eval(4, 0) == 1 && ppn_model_sim_eval(4, 2) == 7 && ppn_model_sim_tile(4, 7, 2) == 1,
-         "diagnosis");
+  ppn_model_sim_fault(1, 3, 2, 0, 1);
+  ppn_model_sim_run(8);
+  snprintf(detail, sizeof detail, "held %d %d %d %d, cycle 5 kind %d id %d", ppn_model_sim_eval(2, 7),
+           ppn_model_sim_eval(3, 7), ppn_model_sim_eval(4, 7), ppn_model_sim_eval(5, 7), ppn_model_sim_eval(5, 0),
+           ppn_model_sim_eval(5, 2));
+  result("sweep drop on tile 3: silent, held twice, named and fenced in cycle 5",
+         !ppn_model_sim_eval(2, 7) && ppn_model_sim_eval(3, 7) && ppn_model_sim_eval(4, 7) && !ppn_model_sim_eval(5, 7) &&
+             ppn_model_sim_eval(5, 0) == 1 && ppn_model_sim_eval(5, 2) == 3 && ppn_model_sim_fenced(5, 3),
+         detail);
+
+  // FENCE_SET and FENCE_CLEAR of a healthy link on quiet ticks: logged as manual, nothing charged, nothing named
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_sim_action(1, Link45, 2, 255);
+  ppn_model_sim_action(0, Link45, 4, 255);
+  ppn_model_sim_run(14);
+  int fence_ok = ppn_model_sim_fenced(2, Link45) && ppn_model_sim_fenced(3, Link45) && !ppn_model_sim_fenced(4, Link45);
+  int unnamed = ppn_model_sim_log_count() == 1 && ppn_model_sim_log(0, 0) == 7 && ppn_model_sim_log(0, 1) == Link45 &&
+              ppn_model_sim_log(0, 2) == 2;
+  int failures = 0;
+  for (int c = 0; c < 14; c++) {
+    if (ppn_model_sim_eval(c, 0)) unnamed = 0;
+    for (int r = 0; r < 80; r++)
+      if (ppn_model_sim_suspicion(c, r) || (c > 4 && ppn_model_sim_fenced(c, r))) unnamed = 0;
+    for (int t = 0; t < 16; t++) failures += c >= 5 ? ppn_model_sim_results(c, t, 1) : 0;
+  }
+  snprintf(detail, sizeof detail, "fence %d quiet %d, log %d entries, %d omissions after the clear", fence_ok, unnamed,
+           ppn_model_sim_log_count(), failures);
+  result("sweep manual fence of link 4>5 for two cycles, cleared: no charge, no name, one manual log entry",
+         fence_ok && unnamed && failures == 0, detail);
+
+  // the same clear with the link still dead: omissions from cycle 5 on name it again at evaluation 6
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_sim_fault(1, Link45, 2, 0, 1);
+  ppn_model_sim_action(0, Link45, 4, 255);
+  ppn_model_sim_run(10);
+  int renamed = ppn_model_sim_eval(3, 0) == 1 && ppn_model_sim_eval(3, 2) == Link45 && ppn_model_sim_eval(6, 0) == 1 &&
+                ppn_model_sim_eval(6, 2) == Link45 && ppn_model_sim_fenced(6, Link45) && !ppn_model_sim_fenced(5, Link45);
+  for (int c = 4; c < 6; c++)
+    if (ppn_model_sim_eval(c, 0) || ppn_model_sim_suspicion(c, Link45)) renamed = 0;
+  int log_ok = ppn_model_sim_log_count() == 2 && ppn_model_sim_log(0, 2) == 3 && ppn_model_sim_log(1, 0) == 1 &&
+               ppn_model_sim_log(1, 1) == Link45 && ppn_model_sim_log(1, 2) == 6;
+  snprintf(detail, sizeof detail, "names in 3 %d/%d and 6 %d/%d, log %d entries", ppn_model_sim_eval(3, 0),
+           ppn_model_sim_eval(3, 2), ppn_model_sim_eval(6, 0), ppn_model_sim_eval(6, 2), ppn_model_sim_log_count());
+  result("sweep drop on link 4>5, fence cleared in cycle 4: masked through cycle 5, named and fenced again in cycle 6",
+         renamed && log_ok, detail);
 
   // one-flit faults at ticks of report, probe and decision traffic fence and stop nothing
   const int ticks[] = {20, 120, 180};
@@ -1119,7 +1195,9 @@ static void run_modes_sequence(void) {
   }
 }
 
-// the detours that the top-level detour tests expect: named in cycle 3, fenced, detour from cycle 5
+// The detours that the top-level detour tests expect: a link is named in cycle 3, the cycle after the fault. Router
+// 6 takes both report copies of tile 6, so tile 6 is silent while its omissions are counted, evaluations 3 and 4 are
+// held and router 6 is named in cycle 5. The detour mode runs from the second cycle after the name.
 static void run_modes_detours(void) {
   if (ppn_model_load(case_path("modes.txt"))) return;
   struct {
@@ -1128,34 +1206,41 @@ static void run_modes_detours(void) {
     int code;
     int mode;
     int failures;
+    int named;
   } runs[] = {
-      {"drop on link 1>2", ModesLink, 0x10, 4, 0},
-      {"drop on router 6", 16 + ModesRouter, 0x20, 5, 2},
+      {"drop on link 1>2", ModesLink, 0x10, 4, 0, 3},
+      {"drop on router 6", 16 + ModesRouter, 0x20, 5, 2, 5},
   };
   for (size_t r = 0; r < sizeof runs / sizeof runs[0]; r++) {
+    const int named = runs[r].named;
+    const int detour = named + 2;
     ppn_model_stim_clear();
     ppn_model_sim_clear();
     ppn_model_sim_fault_code(runs[r].site, runs[r].code);
-    int ok = ppn_model_sim_fault(1, runs[r].site, 2, 0, 1) == 0 && ppn_model_sim_run(10) == 0;
+    int ok = ppn_model_sim_fault(1, runs[r].site, 2, 0, 1) == 0 && ppn_model_sim_run(detour + 5) == 0;
     char detail[256];
-    ok = ok && ppn_model_sim_eval(3, 0) == 1 && ppn_model_sim_eval(3, 2) == runs[r].site &&
-         ppn_model_sim_eval(3, 5) == 1 && ppn_model_sim_eval(3, 6) == 1 && ppn_model_sim_fenced(3, runs[r].site);
-    snprintf(detail, sizeof detail, "cycle 3: kind %d id %d class %d fence %d", ppn_model_sim_eval(3, 0),
-             ppn_model_sim_eval(3, 2), ppn_model_sim_eval(3, 5), ppn_model_sim_eval(3, 6));
+    for (int c = 2; c < named; c++)
+      if (ppn_model_sim_eval(c, 0) != 0 || ppn_model_sim_eval(c, 7) != (c > 2)) ok = 0;
+    ok = ok && ppn_model_sim_eval(named, 0) == 1 && ppn_model_sim_eval(named, 2) == runs[r].site &&
+         ppn_model_sim_eval(named, 5) == 1 && ppn_model_sim_eval(named, 6) == 1 &&
+         ppn_model_sim_fenced(named, runs[r].site) && ppn_model_sim_log_count() == 1 &&
+         ppn_model_sim_log(0, 0) == 1 && ppn_model_sim_log(0, 1) == runs[r].site && ppn_model_sim_log(0, 2) == named;
+    snprintf(detail, sizeof detail, "cycle %d: kind %d id %d class %d fence %d", named, ppn_model_sim_eval(named, 0),
+             ppn_model_sim_eval(named, 2), ppn_model_sim_eval(named, 5), ppn_model_sim_eval(named, 6));
     char name[160];
-    snprintf(name, sizeof name, "modes %s: named as an omission and fenced in cycle 3", runs[r].name);
+    snprintf(name, sizeof name, "modes %s: named as an omission, fenced and logged in cycle %d", runs[r].name, named);
     result(name, ok, detail);
 
-    int modes_ok = ppn_model_sim_context(4) == runs[r].code;
+    int modes_ok = ppn_model_sim_context(named + 1) == runs[r].code;
     int failures = 0, stray = 0;
-    for (int c = 0; c < 10; c++) {
-      int want = c < 5 ? 0 : runs[r].mode;
+    for (int c = 0; c < detour + 5; c++) {
+      int want = c < detour ? 0 : runs[r].mode;
       if (ppn_model_sim_mode(c) != want) modes_ok = 0;
       for (int t = 0; t < 16; t++) {
         int stopped = ppn_model_sim_tile(c, t, 1);
-        if (c >= 5 && stopped != (runs[r].mode == 5 && t == ModesRouter)) modes_ok = 0;
-        if (c >= 5 && !stopped && ppn_model_sim_tile(c, t, 0) != runs[r].mode) modes_ok = 0;
-        if (c < 5) continue;
+        if (c >= detour && stopped != (runs[r].mode == 5 && t == ModesRouter)) modes_ok = 0;
+        if (c >= detour && !stopped && ppn_model_sim_tile(c, t, 0) != runs[r].mode) modes_ok = 0;
+        if (c < detour) continue;
         for (int k = 1; k < 5; k++) {
           int count = ppn_model_sim_results(c, t, k);
           failures += count;
@@ -1163,9 +1248,10 @@ static void run_modes_detours(void) {
         }
       }
     }
-    snprintf(detail, sizeof detail, "context %d, %d failures from cycle 5 (%d not at an attachment)",
-             ppn_model_sim_context(4), failures, stray);
-    snprintf(name, sizeof name, "modes %s: every running tile in mode %d from cycle 5", runs[r].name, runs[r].mode);
+    snprintf(detail, sizeof detail, "context %d, %d failures from cycle %d (%d not at an attachment)",
+             ppn_model_sim_context(named + 1), failures, detour, stray);
+    snprintf(name, sizeof name, "modes %s: every running tile in mode %d from cycle %d", runs[r].name, runs[r].mode,
+             detour);
     result(name, modes_ok && failures == 5 * runs[r].failures && stray == 0, detail);
   }
 }
@@ -1180,22 +1266,39 @@ static void diag_report(const uint32_t *records, int count, uint64_t good_lo, ui
   for (int w = 0; w < 8; w++) ppn_model_diag_word(w, (long long)words[w]);
 }
 
+static void diag_stopped_report(void) {
+  ppn_model_diag_word(0, 1ll << 20);
+  for (int w = 1; w < 8; w++) ppn_model_diag_word(w, 0);
+}
+
+// every tile's report taken, empty where the test wrote none, then the evaluation
+static int diag_close(int silent) {
+  diag_report(NULL, 0, 0, 0);
+  for (int t = 0; t < 16; t++)
+    if (t != silent) ppn_model_diag_take(t);
+  return ppn_model_diag_evaluate();
+}
+
+static int diag_all(const int *list, int count, int value) {
+  for (int i = 0; i < count; i++)
+    if (ppn_model_diag_suspicion(list[i]) != value) return 0;
+  return 1;
+}
+
+// path of route 0x31 from tile 4: tile 4, routers 4, 5, 6, links 4>5 and 5>6
+static const int path_a[6] = {4, 20, 21, 22, Link45, Link56};
+
 static void run_diag(void) {
   char detail[256];
-  // path of route 0x31 from tile 4: tile 4, routers 4, 5, 6, links 4>5 and 5>6
-  const int path[6] = {4, 20, 21, 22, Link45, Link56};
   const uint32_t omit = record_of(RouteA, 4, 1);
   ppn_model_diag_reset(1, 1, 4, 2);
   int kinds = 0;
   for (int c = 0; c < 4; c++) {
     diag_report(&omit, 1, 0, 0);
     ppn_model_diag_take(6);
-    kinds = kinds * 4 + ppn_model_diag_evaluate();
+    kinds = kinds * 4 + diag_close(-1);
   }
-  int rising = 1;
-  for (int i = 0; i < 6; i++)
-    if (ppn_model_diag_suspicion(path[i]) != 4) rising = 0;
-  result("diag four cycles of one record: every resource on the path at 4", rising, "suspicion");
+  result("diag four cycles of one record: every resource on the path at 4", diag_all(path_a, 6, 4), "suspicion");
   snprintf(detail, sizeof detail, "kinds %x, group %d %d %d %d", kinds, ppn_model_diag_out(1), ppn_model_diag_out(2),
            ppn_model_diag_out(3), ppn_model_diag_out(4));
   result("diag equal suspicion gives the group of the three lowest ids",
@@ -1206,16 +1309,16 @@ static void run_diag(void) {
   // good paths clear everything but link 4>5, which then leads by two
   uint64_t lo = 0, hi = 0;
   for (int i = 0; i < 6; i++)
-    if (path[i] != Link45) {
-      if (path[i] < 64)
-        lo |= 1ull << path[i];
+    if (path_a[i] != Link45) {
+      if (path_a[i] < 64)
+        lo |= 1ull << path_a[i];
       else
-        hi |= 1ull << (path[i] - 64);
+        hi |= 1ull << (path_a[i] - 64);
     }
   diag_report(&omit, 1, lo, hi);
   ppn_model_diag_take(6);
   int second = ppn_model_diag_take(6);
-  ppn_model_diag_evaluate();
+  diag_close(-1);
   snprintf(detail, sizeof detail, "kind %d id %d class %d, s %d and %d", ppn_model_diag_out(0), ppn_model_diag_out(2),
            ppn_model_diag_out(5), ppn_model_diag_suspicion(Link45), ppn_model_diag_suspicion(4));
   result("diag a second copy of a tile is ignored", second == 0, "taken twice");
@@ -1230,7 +1333,7 @@ static void run_diag(void) {
   uint32_t records[3] = {omit, record_of(0, 9, 4), record_of(RouteB, 1, 2)};
   diag_report(records, 3, 0, 0);
   ppn_model_diag_take(6);
-  ppn_model_diag_evaluate();
+  diag_close(-1);
   snprintf(detail, sizeof detail, "s link %d, router 5 %d, router 1 %d, tile 9 %d", ppn_model_diag_suspicion(Link45),
            ppn_model_diag_suspicion(21), ppn_model_diag_suspicion(17), ppn_model_diag_suspicion(9));
   result("diag fenced link frozen, record over it ignored, route zero ignored, B's path charged",
@@ -1248,13 +1351,155 @@ static void run_diag(void) {
   ppn_model_diag_take(6);
   diag_report(many, 12, 0, 0);
   ppn_model_diag_take(7);
-  ppn_model_diag_evaluate();
+  diag_close(-1);
   int saturated = ppn_model_diag_suspicion(Link45) == 255;
-  ppn_model_diag_evaluate();
+  diag_close(-1);
   snprintf(detail, sizeof detail, "s %d", ppn_model_diag_suspicion(Link45));
   result("diag saturates at 255 and decays by DIAG_DECAY", saturated && ppn_model_diag_suspicion(Link45) == 252 &&
                                                               ppn_model_diag_out(0) == 2,
          detail);
+}
+
+// The stopped bit vouches for its source: the path of tile 4's omitted message is treated as good whether the
+// stopped report comes before or after the records. Without the bit the same records name or group.
+static void run_diag_stopped(void) {
+  char detail[256];
+  const uint32_t omit = record_of(RouteA, 4, 1);
+  const uint32_t other = record_of(RouteB, 1, 1);
+  int kinds = 0;
+  ppn_model_diag_reset(1, 1, 4, 2);
+  for (int c = 0; c < 6; c++) {
+    uint32_t both[2] = {omit, other};
+    if (c & 1) {
+      diag_stopped_report();
+      ppn_model_diag_take(4);
+    }
+    diag_report(both, c < 4 ? 1 : 2, 0, 0);
+    ppn_model_diag_take(6);
+    if (!(c & 1)) {
+      diag_stopped_report();
+      ppn_model_diag_take(4);
+    }
+    kinds = kinds * 4 + diag_close(-1);
+  }
+  snprintf(detail, sizeof detail, "kinds %x, s router 4 %d link 4>5 %d router 1 %d, charged link 4>5 %d", kinds,
+           ppn_model_diag_suspicion(20), ppn_model_diag_suspicion(Link45), ppn_model_diag_suspicion(17),
+           ppn_model_diag_charged(Link45));
+  result("diag stopped bit: the source's charged path stays at zero in either order, another source is charged",
+         kinds == 0 && diag_all(path_a, 6, 0) && ppn_model_diag_suspicion(17) == 2 &&
+             ppn_model_diag_charged(Link45) == 1,
+         detail);
+
+  kinds = 0;
+  ppn_model_diag_reset(1, 1, 4, 2);
+  for (int c = 0; c < 4; c++) {
+    diag_report(&omit, 1, 0, 0);
+    ppn_model_diag_take(6);
+    diag_report(NULL, 0, 0, 0);
+    ppn_model_diag_take(4);
+    kinds = kinds * 4 + diag_close(-1);
+  }
+  snprintf(detail, sizeof detail, "kinds %x", kinds);
+  result("diag without the stopped bit the same records reach the threshold", kinds == 2 && diag_all(path_a, 6, 4),
+         detail);
+}
+
+// A silent tile with charges holds the evaluation twice at most; counts, good flags and stops carry over.
+static void run_diag_held(void) {
+  char detail[256];
+  const uint32_t omit = record_of(RouteA, 4, 1);
+  int held = 0;
+  int kinds = 0;
+  ppn_model_diag_reset(1, 1, 4, 2);
+  for (int c = 0; c < 3; c++) {
+    diag_report(&omit, 1, 0, 0);
+    ppn_model_diag_take(6);
+    kinds = kinds * 4 + diag_close(4);
+    held = held * 2 + ppn_model_diag_held();
+    if (c < 2 && !diag_all(path_a, 6, 0)) held = -1;
+  }
+  snprintf(detail, sizeof detail, "held %x kinds %x, s link 4>5 %d", held, kinds, ppn_model_diag_suspicion(Link45));
+  result("diag silent source: two evaluations held, the third applies the counts of three cycles",
+         held == 6 && kinds == 0 && diag_all(path_a, 6, 3), detail);
+
+  // tile 4 silent through a cycle without records first, so that its omissions count as a candidate's
+  ppn_model_diag_reset(1, 1, 4, 2);
+  diag_close(4);
+  diag_report(&omit, 1, 0, 0);
+  ppn_model_diag_take(6);
+  diag_close(4);
+  held = ppn_model_diag_held();
+  diag_stopped_report();
+  ppn_model_diag_take(4);
+  diag_close(-1);
+  held = held * 2 + ppn_model_diag_held();
+  snprintf(detail, sizeof detail, "held %x, s link 4>5 %d", held, ppn_model_diag_suspicion(Link45));
+  result("diag held evaluation: the stopped report of the next cycle vouches for the carried charges",
+         held == 2 && diag_all(path_a, 6, 0) && ppn_model_diag_charged(Link45) == 1, detail);
+
+  // a silent tile that no record names holds nothing
+  diag_report(&omit, 1, 0, 0);
+  ppn_model_diag_take(6);
+  diag_close(9);
+  held = ppn_model_diag_held();
+  snprintf(detail, sizeof detail, "held %d, s link 4>5 %d", held, ppn_model_diag_suspicion(Link45));
+  result("diag a silent tile without charges holds nothing", held == 0 && diag_all(path_a, 6, 1), detail);
+
+  // good flags of the held cycle exonerate at the applied evaluation
+  ppn_model_diag_reset(1, 1, 4, 2);
+  diag_report(&omit, 1, 1ull << 20, 0);
+  ppn_model_diag_take(6);
+  diag_close(4);
+  held = ppn_model_diag_held();
+  diag_report(&omit, 1, 0, 0);
+  ppn_model_diag_take(6);
+  diag_close(-1);
+  snprintf(detail, sizeof detail, "held %d, s router 4 %d link 4>5 %d", held, ppn_model_diag_suspicion(20),
+           ppn_model_diag_suspicion(Link45));
+  result("diag good flags of a held cycle carry into the applied evaluation",
+         held == 1 && ppn_model_diag_suspicion(20) == 0 && ppn_model_diag_suspicion(Link45) == 2, detail);
+}
+
+// FENCE_CLEAR: suspicion zero, records over the resource dropped and the resource unranked until two boundaries
+static void run_diag_clear(void) {
+  char detail[256];
+  const uint32_t omit = record_of(RouteA, 4, 1);
+  uint32_t many[8];
+  for (int i = 0; i < 8; i++) many[i] = omit;
+  ppn_model_diag_reset(1, 1, 4, 2);
+  int not_fenced = ppn_model_diag_clear(Link45);
+  for (int c = 0; c < 2; c++) {
+    diag_report(many, 8, 0, 0);
+    ppn_model_diag_take(6);
+    diag_close(-1);
+  }
+  ppn_model_diag_fence(Link45, 1);
+  int frozen = ppn_model_diag_suspicion(Link45);
+  int lifted = ppn_model_diag_clear(Link45);
+  int zero = ppn_model_diag_suspicion(Link45);
+  int kinds = 0;
+  int quiet = 1;
+  for (int c = 0; c < 2; c++) {
+    diag_report(many, 8, 0, 0);
+    ppn_model_diag_take(6);
+    kinds = kinds * 4 + diag_close(-1);
+    for (int i = 0; i < 6; i++)
+      if (ppn_model_diag_charged(path_a[i])) quiet = 0;
+    ppn_model_diag_boundary();
+  }
+  snprintf(detail, sizeof detail, "unfenced clear %d, frozen %d, lifted %d, zero %d, kinds %x, quiet %d", not_fenced,
+           frozen, lifted, zero, kinds, quiet);
+  result("diag FENCE_CLEAR zeroes the suspicion and drops records over the resource for two boundaries",
+         not_fenced == 0 && frozen == 16 && lifted == 1 && zero == 0 && quiet && ppn_model_diag_suspicion(Link45) == 0,
+         detail);
+
+  // the rest of the path still leads from before the fence; the link is charged again after the mask
+  diag_report(many, 8, 0, 0);
+  ppn_model_diag_take(6);
+  int kind = diag_close(-1);
+  snprintf(detail, sizeof detail, "kind %d, s link 4>5 %d", kind, ppn_model_diag_suspicion(Link45));
+  result("diag after two boundaries the cleared resource is charged and ranked again",
+         ppn_model_diag_suspicion(Link45) == 8 && ppn_model_diag_charged(Link45) == 1 && kind == 2, detail);
 }
 
 int main(int argc, char **argv) {
@@ -1277,6 +1522,9 @@ int main(int argc, char **argv) {
   run_modes_sequence();
   run_modes_detours();
   run_diag();
+  run_diag_stopped();
+  run_diag_held();
+  run_diag_clear();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -66,6 +66,12 @@ package ppn_model_dpi_pkg;
     input int cycle,
     input int side
   );
+  import "DPI-C" function int ppn_model_stim_drop(
+    input int tile,
+    input int cycle,
+    input int src,
+    input int port
+  );
 
   // mode sequence
   import "DPI-C" function int ppn_model_mode_run(input int cycles);
@@ -92,7 +98,10 @@ package ppn_model_dpi_pkg;
     input int res,
     input int fenced
   );
+  import "DPI-C" function int ppn_model_diag_clear(input int res);
+  import "DPI-C" function void ppn_model_diag_boundary();
   import "DPI-C" function int ppn_model_diag_evaluate();
+  import "DPI-C" function int ppn_model_diag_held();
   import "DPI-C" function int ppn_model_diag_out(input int field);
   import "DPI-C" function int ppn_model_diag_suspicion(input int res);
   import "DPI-C" function int ppn_model_diag_charged(input int res);
@@ -107,6 +116,12 @@ package ppn_model_dpi_pkg;
     input int permanent
   );
   import "DPI-C" function void ppn_model_sim_epoch(input longint epoch);
+  import "DPI-C" function int ppn_model_sim_action(
+    input int action,
+    input int target,
+    input int cycle,
+    input int tick
+  );
   import "DPI-C" function int ppn_model_sim_tx_word(
     input int tile,
     input int port,
@@ -187,6 +202,11 @@ package ppn_model_dpi_pkg;
     input int cycle,
     input int res
   );
+  import "DPI-C" function int ppn_model_sim_log_count();
+  import "DPI-C" function int ppn_model_sim_log(
+    input int idx,
+    input int field
+  );
   import "DPI-C" function int ppn_model_sim_counter(input int which);
 
   // testbench helpers in tb_files.c
@@ -222,6 +242,7 @@ package ppn_model_dpi_pkg;
   localparam int EvalId2 = 4;
   localparam int EvalClass = 5;
   localparam int EvalFence = 6;
+  localparam int EvalHeld = 7;
   localparam int EvalNone = 0;
   localparam int EvalNamed = 1;
   localparam int EvalGroup = 2;
@@ -231,5 +252,15 @@ package ppn_model_dpi_pkg;
   localparam int TileStopped = 1;
   localparam int TileCutOff = 2;
   localparam int TileFailSilent = 3;
+
+  // firmware writes of ppn_model_sim_action
+  localparam int ActionFenceClear = 0;
+  localparam int ActionFenceSet = 1;
+  localparam int ActionGuardClear = 2;
+
+  // ppn_model_sim_log fields
+  localparam int LogClass = 0;
+  localparam int LogRes = 1;
+  localparam int LogCycle = 2;
 
 endpackage

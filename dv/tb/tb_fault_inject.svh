@@ -704,3 +704,70 @@ initial begin
 end
 
 final if (stamp_on) $display("NOTE %s: %s", test_name, fault_site.stamp_summary());
+
+// diagnosis and recovery at the end of a cycle as the last ppn_model_sim_run gives them, in register form
+typedef struct {
+  logic [31:0]        named;
+  logic [31:0]        group;
+  logic [MaxRes-1:0]  fenced;
+  logic [31:0]        log[$];
+} model_diag_t;
+
+function automatic void model_diag_at(int cycle, output model_diag_t expected);
+  expected.named = '0;
+  expected.group = '0;
+  expected.fenced = '0;
+  expected.log.delete();
+  for (int c = 0; c <= cycle; c++) begin
+    int kind = ppn_model_sim_eval(c, EvalKind);
+    if (kind == EvalNamed) begin
+      expected.named = '0;
+      expected.named[31] = 1'b1;
+      expected.named[10:8] = 3'(ppn_model_sim_eval(c, EvalClass));
+      expected.named[6:0] = 7'(ppn_model_sim_eval(c, EvalId0));
+    end else if (kind == EvalGroup) begin
+      int count = ppn_model_sim_eval(c, EvalCount);
+      expected.group = '0;
+      expected.group[31] = 1'b1;
+      expected.group[25:24] = 2'(count);
+      for (int i = 0; i < count && i < 3; i++) expected.group[8*i+:7] = 7'(ppn_model_sim_eval(c, EvalId0 + i));
+    end
+  end
+  for (int r = 0; r < NumResources; r++) expected.fenced[r] = ppn_model_sim_fenced(cycle, r) == 1;
+  for (int i = 0; i < ppn_model_sim_log_count(); i++) begin
+    logic [31:0] entry = '0;
+    if (ppn_model_sim_log(i, LogCycle) > cycle) continue;
+    entry[31] = 1'b1;
+    entry[30:28] = 3'(ppn_model_sim_log(i, LogClass));
+    entry[27:21] = 7'(ppn_model_sim_log(i, LogRes));
+    entry[20:0] = 21'(ppn_model_sim_log(i, LogCycle));
+    expected.log.push_back(entry);
+  end
+endfunction
+
+function automatic string log_entries_text(logic [31:0] entries[$]);
+  string text = "";
+  foreach (entries[i])
+    text = {text, $sformatf("%s%s %s cycle %0d", i ? "; " : "", result_name(int'(entries[i][30:28])),
+                            res_name(int'(entries[i][27:21])), entries[i][20:0])};
+  return text == "" ? "empty" : text;
+endfunction
+
+function automatic bit logs_equal(logic [31:0] a[$], logic [31:0] b[$]);
+  if (a.size() != b.size()) return 0;
+  foreach (a[i]) if (a[i] != b[i]) return 0;
+  return 1;
+endfunction
+
+// the differences between the registers and the model, empty when they agree
+function automatic string model_diag_diff(model_diag_t expected, logic [31:0] named, logic [31:0] group,
+                                          logic [MaxRes-1:0] fenced, logic [31:0] log[$]);
+  string text = "";
+  if (named != expected.named) text = {text, $sformatf(" DIAG_NAMED 0x%08h, model 0x%08h;", named, expected.named)};
+  if (group != expected.group) text = {text, $sformatf(" DIAG_GROUP 0x%08h, model 0x%08h;", group, expected.group)};
+  if (fenced != expected.fenced)
+    text = {text, $sformatf(" FENCED 0x%020h, model 0x%020h;", fenced, expected.fenced)};
+  if (!logs_equal(log, expected.log))
+    text = {text, $sformatf(" FAULT_LOG %s, model %s;", log_entries_text(log), log_entries_text(expected.log))};
+  return text;
+endfunction

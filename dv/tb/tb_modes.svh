@@ -104,6 +104,31 @@ typedef struct {
 
 copy_loss_t model_losses[$];
 
+// other copies removed at an eject output, firmware writes and one permanent fault, as the fault simulation takes them
+typedef struct {
+  int     tile;
+  longint cycle;
+  int     src;
+  int     port;
+} copy_drop_t;
+
+typedef struct {
+  int     action;
+  int     target;
+  longint cycle;
+  int     tick;
+} fw_action_t;
+
+copy_drop_t  model_drops[$];
+fw_action_t  model_actions[$];
+int          model_codes[int];
+int          model_fault_kind;
+int          model_fault_res;
+longint      model_fault_cycle;
+
+// every FAULT_LOG entry popped since the bring-up
+logic [31:0] agree_log[$];
+
 // copies that the test removes, alters or replays
 typedef struct {
   longint cycle;
@@ -353,6 +378,11 @@ task automatic agree_watch_start();
   level_events.delete();
   event_writes.delete();
   model_losses.delete();
+  model_drops.delete();
+  model_actions.delete();
+  model_codes.delete();
+  model_fault_kind = FaultNone;
+  agree_log.delete();
   optional_copies.delete();
   altered_copies.delete();
   extra_copies.delete();
@@ -505,6 +535,14 @@ task automatic edit_copy(int tile, int action, longint cycle, int src, int port)
   if (action == EditAlter) altered_copies.push_back(key);
   else optional_copies.push_back(key);
   if (port == PortNumDecision && action == EditDrop) add_loss(tile, cycle, src == AttachB);
+  else if (action == EditDrop) begin
+    copy_drop_t drop;
+    drop.tile = tile;
+    drop.cycle = cycle;
+    drop.src = src;
+    drop.port = port;
+    model_drops.push_back(drop);
+  end
   if (!edit_on) assertions_off();
   edit_on = 1;
 endtask
@@ -865,6 +903,12 @@ function automatic bit predict_sim(int kind, int res, int code, longint fault_cy
         for (int k = 0; k < image.msgs[mode][i].words; k++)
           void'(ppn_model_sim_tx_word(image.msgs[mode][i].src, image.msgs[mode][i].port, k,
                                       tt_word(image.msgs[mode][i].src, image.msgs[mode][i].port, 0, k)));
+  foreach (model_losses[i])
+    if (ppn_model_stim_loss(model_losses[i].tile, int'(model_losses[i].cycle), model_losses[i].side) != 0)
+      fail("model refused a copy loss");
+  model_fault_kind = kind;
+  model_fault_res = res;
+  model_fault_cycle = fault_cycle;
   status = ppn_model_sim_diag_config(1, 1, 4, 2);
   if (status == 0) status = ppn_model_sim_fault_code(res, code);
   if (status == 0) status = ppn_model_sim_fault(kind, res, int'(fault_cycle), 0, 1);
@@ -1148,7 +1192,10 @@ task automatic pop_fault_log(ref logic [31:0] entries[$]);
   for (int i = 0; i < int'(count[4:0]); i++) begin
     apb.read_ok(RegFaultLog, word);
     if (!word[31]) fail($sformatf("FAULT_LOG read 0x%08h with entries waiting", word));
-    else entries.push_back(word);
+    else begin
+      entries.push_back(word);
+      agree_log.push_back(word);
+    end
   end
 endtask
 
@@ -1178,12 +1225,33 @@ endfunction
 
 // mode_switch: slack, power and fault events at random ticks of the seed, on cut-off ticks and branch instants
 
+// a firmware write as the fault simulation takes it, by the tick on which it completed
+function automatic void add_action(int action, int target, longint done_now);
+  fw_action_t entry;
+  entry.action = action;
+  entry.target = target;
+  entry.cycle = scoreboard.timeline.cycle_at(done_now);
+  entry.tick = int'(done_now - scoreboard.timeline.cycle_start(entry.cycle));
+  model_actions.push_back(entry);
+endfunction
+
+task automatic guard_clear(int tile);
+  apb.write_ok(RegGuardClear, 1 << tile);
+  add_action(ActionGuardClear, tile, scoreboard.now_of(noc_cycle));
+endtask
+
+task automatic fault_event(int res, int code);
+  apb.write_ok(RegFaultEvent + 4 * res, code);
+  model_codes[res] = code;
+endtask
+
 task automatic spare_fence(bit on, longint at_now);
   logic [MaxRes-1:0] fenced;
   logic [31:0] log[$];
   bit err;
   wait_until_now(at_now);
   apb.apb_write(on ? RegFenceSet : RegFenceClear, SpareLink, err);
+  if (!err) add_action(on ? ActionFenceSet : ActionFenceClear, SpareLink, scoreboard.now_of(noc_cycle));
   if (err) fail($sformatf("FENCE_%s of the spare link refused", on ? "SET" : "CLEAR"));
   field_change(scoreboard.now_of(noc_cycle), on ? CtxSpareFault : 0);
   read_fenced(fenced);
@@ -1216,7 +1284,7 @@ task automatic test_mode_switch();
   arm_watchdog(600000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), "", image, other);
   if (image == null) return;
-  apb.write_ok(RegFaultEvent + 4 * SpareLink, CtxSpareFault);
+  fault_event(SpareLink, CtxSpareFault);
   first = current_cycle() + 2;
   last = first + cycles;
   arm_watchdog(longint'(cycles + 8) * image.cycle_len + 300000);
@@ -1356,7 +1424,7 @@ task automatic run_detour(int res, int code, int detour_mode);
   arm_watchdog(600000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), "", image, other);
   if (image == null) return;
-  apb.write_ok(RegFaultEvent + 4 * res, code);
+  fault_event(res, code);
   if (current_cycle() >= DetourFaultCycle) begin
     fail($sformatf("cycle %0d reached before the fault could be armed", current_cycle()));
     return;
@@ -1427,15 +1495,94 @@ endtask
 
 // directed agreement cases on modes.txt
 
-// A tile that misses its decision copies is silent for a cycle, and diagnosis at the default threshold names it
-// (the C model does too), so these tests raise DIAG_THRESHOLD to its maximum.
-task automatic agree_start(output tb_image image, input bit quiet_diag, input int cycles);
+// Diagnosis runs at its reset settings, and each test ends with agree_diag_check.
+task automatic agree_start(output tb_image image, input int cycles);
   tb_image other;
   arm_watchdog(600000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), "", image, other);
   if (image == null) return;
-  if (quiet_diag) apb.write_ok(RegDiagThreshold, 255);
   arm_watchdog(longint'(cycles + 6) * image.cycle_len + 300000);
+endtask
+
+// the model's fault simulation of the stimulus given so far, one bank
+function automatic bit agree_sim(tb_image image, int cycles);
+  int status = 0;
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_sim_epoch(last_epoch);
+  for (int mode = 0; mode < NumModes; mode++)
+    foreach (image.msgs[mode][i])
+      if (tb_image::is_buffered(image.msgs[mode][i]))
+        for (int k = 0; k < image.msgs[mode][i].words; k++)
+          void'(ppn_model_sim_tx_word(image.msgs[mode][i].src, image.msgs[mode][i].port, k,
+                                      tt_word(image.msgs[mode][i].src, image.msgs[mode][i].port, 0, k)));
+  // the fault field comes from the simulated fences and their codes, not from the field stand-in
+  foreach (level_events[i])
+    if (!level_events[i].field)
+      status |= ppn_model_stim_event(level_events[i].tile, level_events[i].value, int'(level_events[i].cycle),
+                                     level_events[i].tick);
+  foreach (model_losses[i])
+    status |= ppn_model_stim_loss(model_losses[i].tile, int'(model_losses[i].cycle), model_losses[i].side);
+  foreach (model_drops[i])
+    status |= ppn_model_stim_drop(model_drops[i].tile, int'(model_drops[i].cycle), model_drops[i].src,
+                                  model_drops[i].port);
+  foreach (model_actions[i])
+    status |= ppn_model_sim_action(model_actions[i].action, model_actions[i].target, int'(model_actions[i].cycle),
+                                   model_actions[i].tick);
+  foreach (model_codes[r]) status |= ppn_model_sim_fault_code(r, model_codes[r]);
+  if (model_fault_kind != FaultNone)
+    status |= ppn_model_sim_fault(model_fault_kind, model_fault_res, int'(model_fault_cycle), 0, 1);
+  if (status == 0) status = ppn_model_sim_run(cycles);
+  if (status != 0) fail($sformatf("the model's fault simulation refused the stimulus (%0d)", status));
+  return status == 0;
+endfunction
+
+// resources whose DIAG_SUSP agree_diag_check also compares, when it reads in cycle last
+int diag_watch[$];
+
+// DIAG_NAMED, DIAG_GROUP, FENCED and every FAULT_LOG entry after the recovery of cycle last, against the model.
+// The registers are read in cycle last, or later when the model cannot run the cycles in between.
+task automatic agree_diag_check(tb_image image, longint last, output model_diag_t expected, input longint read = -1);
+  logic [31:0] named;
+  logic [31:0] group;
+  logic [MaxRes-1:0] fenced;
+  logic [31:0] log[$];
+  string diff;
+  longint from;
+  longint upto;
+  if (read < last) read = last;
+  from = tick_now(read, ppn_model_eval_tick() + DiagEvalTicks + 8);
+  upto = tick_now(read + 1, ppn_model_eval_tick());
+  if (!agree_sim(image, int'(last) + 2)) return;
+  model_diag_at(int'(last), expected);
+  if (scoreboard.now_of(noc_cycle) >= upto) begin
+    fail($sformatf("the diagnosis of cycle %0d is read too late", last));
+    return;
+  end
+  wait_until_now(from);
+  apb.read_ok(RegDiagNamed, named);
+  apb.read_ok(RegDiagGroup, group);
+  read_fenced(fenced);
+  pop_fault_log(log);
+  if (read == last)
+    foreach (diag_watch[i]) begin
+      int value;
+      faults.read_suspicion(diag_watch[i], value);
+      if (value != ppn_model_sim_suspicion(int'(last), diag_watch[i]))
+        diff = {diff, $sformatf(" DIAG_SUSP of %s %0d, model %0d;", res_name(diag_watch[i]), value,
+                                ppn_model_sim_suspicion(int'(last), diag_watch[i]))};
+    end
+  if (scoreboard.now_of(noc_cycle) >= upto) fail($sformatf("the diagnosis of cycle %0d was read too late", last));
+  diff = {diff, model_diag_diff(expected, named, group, fenced, agree_log)};
+  if (diff != "") fail($sformatf("cycle %0d: design and model (through cycle %0d) differ:%s", read, last, diff));
+  else
+    note($sformatf("through cycle %0d the model and the design agree: DIAG_NAMED 0x%08h, DIAG_GROUP 0x%08h, FENCED 0x%020h, log %s",
+                   last, named, group, fenced, log_entries_text(agree_log)));
+endtask
+
+task automatic agree_diag_end(tb_image image, longint last, longint read = -1);
+  model_diag_t expected;
+  agree_diag_check(image, last, expected, read);
 endtask
 
 task automatic agree_finish(longint last);
@@ -1458,7 +1605,7 @@ task automatic test_decision_lost_both();
   longint c;
   logic [31:0] value;
 
-  agree_start(image, 1, 12);
+  agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
   event_tile = random_tile(tile, -1);
@@ -1477,6 +1624,7 @@ task automatic test_decision_lost_both();
   if (!value[IrqDecisionLost] || !value[IrqTtStopped])
     fail($sformatf("IRQ_STATUS 0x%08h after a lost decision, DECISION_LOST and TT_STOPPED expected", value));
   agree_finish(c + 5);
+  agree_diag_end(image, c + 5);
   if (plan_tile[c+1][tile] != -1 || plan_tile[c+2][tile] != 1 || plan_mode[c+2] != 1)
     fail($sformatf("model: tile %0d in cycles %0d to %0d: %0d %0d %0d, network %0d %0d %0d", tile, c, c + 2,
                    plan_tile[c][tile], plan_tile[c+1][tile], plan_tile[c+2][tile], plan_mode[c], plan_mode[c+1],
@@ -1493,7 +1641,7 @@ task automatic test_decision_differ();
   int tile;
   longint c;
 
-  agree_start(image, 1, 12);
+  agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
   c = current_cycle() + 2;
@@ -1504,6 +1652,7 @@ task automatic test_decision_differ();
   add_loss(tile, c, 0);
   add_loss(tile, c, 1);
   agree_finish(c + 4);
+  agree_diag_end(image, c + 4);
   if (plan_tile[c+1][tile] != -1 || plan_tile[c+2][tile] != 0) fail("model: the tile does not stop for one cycle");
   note($sformatf("copy B to tile %0d altered in cycle %0d; tiles by cycle: %s / %s", tile, c, plan_text(c + 1),
                  plan_text(c + 2)));
@@ -1516,6 +1665,7 @@ endtask
 task automatic fence_write(int res, bit set, output bit err, output longint done_now);
   apb.apb_write(set ? RegFenceSet : RegFenceClear, res, err);
   done_now = scoreboard.now_of(noc_cycle);
+  if (!err) add_action(set ? ActionFenceSet : ActionFenceClear, res, done_now);
 endtask
 
 task automatic refused_fence(int res, logic [MaxRes-1:0] fenced_before);
@@ -1569,9 +1719,9 @@ task automatic test_fence_refused_attachment();
   int router_a = RouterResBase + AttachA;
   int router_b = RouterResBase + AttachB;
 
-  // Reports of the fenced cycles still arrive after a FENCE_CLEAR, and at the default threshold diagnosis names
-  // the cleared resource from them and fences it again, so naming is kept out of this test.
-  agree_start(image, 1, 16);
+  // Reports of the fenced cycles still arrive after a FENCE_CLEAR. The cleared resources are masked while they are
+  // taken, so nothing may be named again.
+  agree_start(image, 16);
   if (image == null) return;
   c = current_cycle() + 2;
   fork
@@ -1588,7 +1738,7 @@ task automatic test_fence_refused_attachment();
   refused_fence(router_b, (80'b1 << router_a) | (80'b1 << AttachA));
   applied_fence(router_a, 0, c + 3, 240);
   applied_fence(AttachA, 0, c + 3, 240);
-  apb.write_ok(RegGuardClear, 1 << AttachA);
+  guard_clear(AttachA);
 
   // attachment B's tile fenced: A's tile and router may not be, B's router may
   mark_lost(AttachB, c + 5, c + 7);
@@ -1602,8 +1752,8 @@ task automatic test_fence_refused_attachment();
   refused_fence(router_a, (80'b1 << AttachB) | (80'b1 << router_b));
   applied_fence(AttachB, 0, c + 7, 240);
   applied_fence(router_b, 0, c + 7, 240);
-  apb.write_ok(RegGuardClear, 1 << AttachB);
-  wait_until_now(tick_now(c + 10, 10));
+  guard_clear(AttachB);
+  agree_diag_end(image, c + 9);
   agree_health(16'h0000);
 endtask
 
@@ -1617,7 +1767,7 @@ task automatic test_agree_stale_copy();
   longint c;
   int tail;
 
-  agree_start(image, 1, 12);
+  agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
   event_tile = random_tile(tile, -1);
@@ -1645,6 +1795,7 @@ task automatic test_agree_stale_copy();
   wait_until_now(tick_now(c + 1, 0));
   replay_copy(tile, tick_now(c + 1, tail), c + 1, int'(c % 256), plan_mode[c]);
   agree_finish(c + 5);
+  agree_diag_end(image, c + 5);
   if (plan_mode[c+1] != 1 || plan_mode[c+2] != 0 || plan_tile[c+1][tile] != -1 || plan_tile[c+2][tile] != -1 ||
       plan_tile[c+3][tile] != plan_mode[c+3])
     fail($sformatf("model: network %0d %0d %0d, tile %0d %0d %0d %0d", plan_mode[c+1], plan_mode[c+2], plan_mode[c+3],
@@ -1664,7 +1815,7 @@ task automatic test_report_cutoff();
   int first_dst = 0;
   longint c;
 
-  agree_start(image, 0, 10);
+  agree_start(image, 10);
   if (image == null) return;
   // the tile with the widest gap between its two copies in mode 0
   for (int t = 0; t < N; t++) begin
@@ -1702,6 +1853,7 @@ task automatic test_report_cutoff();
     fail($sformatf("the EVENTS write took ticks %0d to %0d, outside the gap between the copies",
                    event_writes[$].lo - tick_now(c, 0), event_writes[$].hi - tick_now(c, 0)));
   agree_finish(c + 4);
+  agree_diag_end(image, c + 4);
   if (plan_context[c] != 0 || plan_mode[c+1] != 0 || plan_mode[c+2] != 1)
     fail($sformatf("model: context of cycle %0d 0x%02h, modes %0d %0d", c, plan_context[c], plan_mode[c+1],
                    plan_mode[c+2]));
@@ -1715,7 +1867,7 @@ task automatic test_rejoin_after_switch();
   int event_tile;
   longint c;
 
-  agree_start(image, 1, 10);
+  agree_start(image, 10);
   if (image == null) return;
   tile = random_tile(-1, -1);
   event_tile = random_tile(tile, -1);
@@ -1727,6 +1879,7 @@ task automatic test_rejoin_after_switch();
   wait_planned(c - 1);
   raise_event(event_tile, CtxSlack, tick_now(c, 0) - 80);
   agree_finish(c + 4);
+  agree_diag_end(image, c + 4);
   if (plan_mode[c+1] != 1 || plan_tile[c+1][tile] != -1 || plan_tile[c+2][tile] != 1)
     fail($sformatf("model: network %0d, tile %0d %0d", plan_mode[c+1], plan_tile[c+1][tile], plan_tile[c+2][tile]));
   agree_health(16'h0000);
@@ -1743,7 +1896,7 @@ task automatic test_rejoin_late_copy();
   int held_tail = -1;
   logic [31:0] value;
 
-  agree_start(image, 1, 10);
+  agree_start(image, 10);
   if (image == null) return;
   tile = random_tile(-1, -1);
   c = current_cycle() + 2;
@@ -1785,6 +1938,7 @@ task automatic test_rejoin_late_copy();
   wait_until_now(tick_now(c + 1, branch - 30));
   while (scoreboard.now_of(noc_cycle) < tick_now(c + 2, 20)) apb.read_ok(entry_reg(tile, 8 + rnd(64), rnd(3)), value);
   agree_finish(c + 4);
+  agree_diag_end(image, c + 4);
   be.drain(20000);
   if (plan_tile[c+1][tile] != -1 || plan_tile[c+2][tile] != plan_mode[c+2])
     fail($sformatf("model: tile %0d in cycles %0d and %0d: %0d %0d", tile, c + 1, c + 2, plan_tile[c+1][tile],
@@ -1801,7 +1955,6 @@ task automatic commit_start(output tb_image image, output tb_image other, input 
   agree_bring_up(case_path("IMAGE", "modes.txt"), case_path("IMAGE_B", "agree.txt"), image, other);
   if (image == null) return;
   predict_source = PredictSv;
-  apb.write_ok(RegDiagThreshold, 255);
   arm_watchdog(longint'(cycles) * other.cycle_len + 400000);
 endtask
 
@@ -1850,6 +2003,7 @@ task automatic test_stopped_bank_switch();
   end
   if (!seen_change) fail($sformatf("ACTIVE_BANK did not change in the first half of cycle %0d", n));
   agree_finish(n + 3);
+  agree_diag_end(image, n - 1, n + 3);
   if (plan_tile[n][tile] != -1 || plan_tile[n+1][tile] != 0) fail("the stop does not fall on cycle n");
   agree_health(16'h0000);
 endtask
@@ -1907,6 +2061,7 @@ task automatic test_commit_late();
   end
   plan_commit(n, other, 0);
   agree_finish(n + 4);
+  agree_diag_end(image, n - 1, n + 4);
   if (plan_mode[n-1] != 0 || plan_mode[n] != 1)
     fail($sformatf("the old bank's chain gives modes %0d and %0d for cycles %0d and %0d, 0 and 1 expected",
                    plan_mode[n-1], plan_mode[n], n - 1, n));
@@ -2040,5 +2195,422 @@ task automatic test_commit_bank_locked();
   apb.read_ok(window_reg(tile, 0), value);
   if (value != 0) fail($sformatf("bank 0 window 0 of tile %0d reads 0x%08h after a write of zero", tile, value));
   agree_finish(n + 3);
+  agree_diag_end(image, n - 1, n + 3);
   agree_health(16'h0000);
+endtask
+
+// fence, stop and fault cases at the default diagnosis settings, each compared with the model's fault simulation
+
+// stimulus lists of the model, for a test that did not start through agree_bring_up
+function automatic void model_stim_reset();
+  level_events.delete();
+  model_losses.delete();
+  model_drops.delete();
+  model_actions.delete();
+  model_codes.delete();
+  model_fault_kind = FaultNone;
+endfunction
+
+// last tick, plus the eject lag, on which a mode-0 message of the image crosses the resource; -1 when none does
+function automatic int last_use(tb_image image, int res);
+  int last = -1;
+  foreach (image.msgs[0][i]) begin
+    ppn_head_t head = ppn_model_head(0, i, 0);
+    logic [MaxRes-1:0] path = route_resources(image.msgs[0][i].src, head.route);
+    if (path[res] && image.msgs[0][i].delivery + 4 > last) last = image.msgs[0][i].delivery + 4;
+  end
+  return last;
+endfunction
+
+// the link whose mode-0 traffic ends earliest in the cycle, so that a fence can change on a quiet tick
+function automatic int quiet_link(tb_image image, output int quiet_from);
+  int best = -1;
+  quiet_from = image.cycle_len;
+  for (int res = LinkResBase; res < NumResources; res++) begin
+    int last = last_use(image, res);
+    if (last >= 0 && last < quiet_from && res != SpareLink) begin
+      best = res;
+      quiet_from = last;
+    end
+  end
+  return best;
+endfunction
+
+// a FENCE_SET or FENCE_CLEAR that must complete, and take effect, between a resource's last use and the boundary
+task automatic quiet_fence(int res, bit set, longint cycle, int from_tick, int cycle_len);
+  bit err;
+  longint done_now;
+  wait_until_now(tick_now(cycle, from_tick));
+  fence_write(res, set, err, done_now);
+  if (err) fail($sformatf("FENCE_%s of %s refused", set ? "SET" : "CLEAR", res_name(res)));
+  if (done_now + 2 >= tick_now(cycle, cycle_len))
+    fail($sformatf("FENCE_%s of %s completed on tick %0d of cycle %0d, too late for a quiet fence", set ? "SET" : "CLEAR",
+                   res_name(res), done_now - tick_now(cycle, 0), cycle));
+  else
+    note($sformatf("FENCE_%s of %s completed on tick %0d of cycle %0d", set ? "SET" : "CLEAR", res_name(res),
+                   done_now - tick_now(cycle, 0), cycle));
+endtask
+
+// what the registers showed after the recovery of a cycle, and how much of the log had been popped by then
+typedef struct {
+  longint     cycle;
+  diag_view_t view;
+  int         log_size;
+  int         susp_res;
+  int         susp;
+} diag_poll_t;
+
+task automatic poll_diag(longint cycle, ref diag_poll_t polls[$], input int susp_res = -1);
+  diag_poll_t poll;
+  wait_until_now(faults.poll_time(cycle));
+  faults.diag_read(poll.view);
+  poll.cycle = cycle;
+  poll.log_size = faults.log_entries.size();
+  poll.susp_res = susp_res;
+  poll.susp = -1;
+  if (susp_res >= 0) faults.read_suspicion(susp_res, poll.susp);
+  if (scoreboard.now_of(noc_cycle) >= tick_now(cycle + 1, ppn_model_eval_tick()))
+    fail($sformatf("the registers of cycle %0d were read after the next evaluation", cycle));
+  polls.push_back(poll);
+endtask
+
+// every poll against the model's state at the end of its cycle
+function automatic void compare_polls(diag_poll_t polls[$]);
+  foreach (polls[i]) begin
+    model_diag_t expected;
+    logic [31:0] log[$];
+    string diff;
+    model_diag_at(int'(polls[i].cycle), expected);
+    for (int k = 0; k < polls[i].log_size; k++) log.push_back(faults.log_entries[k]);
+    diff = model_diag_diff(expected, polls[i].view.named, polls[i].view.group, polls[i].view.fenced, log);
+    if (polls[i].susp_res >= 0 && polls[i].susp != ppn_model_sim_suspicion(int'(polls[i].cycle), polls[i].susp_res))
+      diff = {diff, $sformatf(" DIAG_SUSP of %s %0d, model %0d;", res_name(polls[i].susp_res), polls[i].susp,
+                              ppn_model_sim_suspicion(int'(polls[i].cycle), polls[i].susp_res))};
+    if (diff != "") fail($sformatf("cycle %0d: design and model differ:%s", polls[i].cycle, diff));
+  end
+endfunction
+
+function automatic bit sweep_sim(tb_image image, longint cycles);
+  // agree_sim takes the stimulus lists; the sweep image has no events or lost copies
+  return agree_sim(image, int'(cycles));
+endfunction
+
+// fence_clear_healthy: a healthy link fenced by hand for two cycles and cleared; nothing is named or fenced after
+task automatic test_fence_clear_healthy();
+  tb_image image;
+  diag_poll_t polls[$];
+  int link;
+  int quiet_from;
+  longint set_cycle = 2;
+  longint clear_cycle = 4;
+  longint last = clear_cycle + 8;
+
+  arm_watchdog(400000);
+  faults.fault_bring_up(case_path("IMAGE", "sweep.txt"), 1, image);
+  if (image == null) return;
+  arm_watchdog(longint'(last + 4) * image.cycle_len + 100000);
+  model_stim_reset();
+  link = quiet_link(image, quiet_from);
+  note($sformatf("%s carries no message after tick %0d of the %0d-tick cycle", res_name(link), quiet_from,
+                 image.cycle_len));
+  if (current_cycle() >= set_cycle) begin
+    fail($sformatf("cycle %0d reached before the fence", current_cycle()));
+    return;
+  end
+
+  for (longint c = set_cycle; c <= last; c++) begin
+    if (c == set_cycle) quiet_fence(link, 1, c, quiet_from + 1, image.cycle_len);
+    if (c == clear_cycle) quiet_fence(link, 0, c, quiet_from + 1, image.cycle_len);
+    poll_diag(c, polls, link);
+  end
+  if (!sweep_sim(image, last + 2)) return;
+  compare_polls(polls);
+
+  // the manual fence is the one entry, and the eight cycles after the clear are quiet
+  if (faults.log_entries.size() != 1 || !faults.log_has(LogClassManual, link))
+    fail($sformatf("FAULT_LOG %s, the manual fence of %s alone expected", faults.log_text(), res_name(link)));
+  foreach (polls[i]) begin
+    if (polls[i].cycle < clear_cycle) continue;
+    if (polls[i].view.named[31] || polls[i].view.group[31] || polls[i].view.fenced != 0 || polls[i].susp != 0)
+      fail($sformatf("cycle %0d: DIAG_NAMED 0x%08h, DIAG_GROUP 0x%08h, FENCED 0x%020h, suspicion %0d after the clear",
+                     polls[i].cycle, polls[i].view.named, polls[i].view.group, polls[i].view.fenced, polls[i].susp));
+  end
+  faults.check_running("after the clear", 16'h0000);
+endtask
+
+// fence_clear_refault: a dead link is named and fenced, its fence cleared, and it is charged, named and fenced
+// again within the sweep's bounds counted from the clear
+task automatic test_fence_clear_refault();
+  tb_image image;
+  diag_poll_t polls[$];
+  int link;
+  int quiet_from;
+  int first_name = -1;
+  int second_name = -1;
+  longint charged = -1;
+  longint fault_cycle = 2;
+  longint clear_cycle;
+  longint last;
+  logic [31:0] records;
+
+  arm_watchdog(400000);
+  faults.fault_bring_up(case_path("IMAGE", "sweep.txt"), 1, image);
+  if (image == null) return;
+  model_stim_reset();
+  link = quiet_link(image, quiet_from);
+  model_fault_kind = FaultDrop;
+  model_fault_res = link;
+  model_fault_cycle = fault_cycle;
+
+  // the first name from the model, and the clear two cycles after it
+  if (!sweep_sim(image, fault_cycle + 10)) return;
+  for (int c = int'(fault_cycle); c < fault_cycle + 10 && first_name < 0; c++)
+    if (ppn_model_sim_eval(c, EvalKind) == EvalNamed) first_name = c;
+  if (first_name < 0 || ppn_model_sim_eval(first_name, EvalId0) != link) begin
+    fail($sformatf("the model does not name %s after its drop (cycle %0d)", res_name(link), first_name));
+    return;
+  end
+  clear_cycle = first_name + 2;
+  last = clear_cycle + LocalTarget;
+  arm_watchdog(longint'(last + 4) * image.cycle_len + 100000);
+  note($sformatf("model: %s named in cycle %0d; cleared on a quiet tick after %0d of cycle %0d", res_name(link),
+                 first_name, quiet_from, clear_cycle));
+
+  wait_until_now(tick_now(fault_cycle, 0) - 4);
+  fault_inject(FaultDrop, link, edge_of_now(tick_now(fault_cycle, 0)));
+  for (longint c = fault_cycle; c <= last; c++) begin
+    if (c == clear_cycle) quiet_fence(link, 0, c, quiet_from + 1, image.cycle_len);
+    poll_diag(c, polls, link);
+  end
+  fault_release();
+  if (!sweep_sim(image, last + 2)) return;
+  compare_polls(polls);
+
+  // detected within two cycles of the fault, and again of the clear; named and fenced again within eight
+  records = polls[1].view.records;
+  if (records == 0) fail($sformatf("DIAG_RECORDS 0 in cycle %0d, the second cycle of the fault", fault_cycle + 1));
+  foreach (polls[i]) begin
+    if (polls[i].cycle < clear_cycle || charged >= 0) continue;
+    if (polls[i].susp != 0 || polls[i].view.fenced[link]) charged = polls[i].cycle;
+  end
+  if (charged < 0 || charged > clear_cycle + DetectTarget)
+    fail($sformatf("%s charged again in cycle %0d, within %0d cycles of the clear in %0d expected", res_name(link),
+                   charged, DetectTarget, clear_cycle));
+  for (int c = int'(clear_cycle) + 1; c <= last && second_name < 0; c++)
+    if (ppn_model_sim_eval(c, EvalKind) == EvalNamed && ppn_model_sim_eval(c, EvalId0) == link) second_name = c;
+  if (second_name < 0 || second_name > clear_cycle + LocalTarget)
+    fail($sformatf("the model names %s again in cycle %0d, within %0d cycles of the clear in %0d expected",
+                   res_name(link), second_name, LocalTarget, clear_cycle));
+  foreach (polls[i])
+    if (polls[i].cycle == last && !polls[i].view.fenced[link])
+      fail($sformatf("%s not fenced again by cycle %0d (FENCED 0x%020h)", res_name(link), last, polls[i].view.fenced));
+  if (faults.log_entries.size() != 2 || faults.log_entries[0][27:21] != 7'(link) || faults.log_entries[1][27:21] != 7'(link))
+    fail($sformatf("FAULT_LOG %s, two names of %s expected", faults.log_text(), res_name(link)));
+  note($sformatf("%s named in cycles %0d and %0d, charged again in cycle %0d, log %s", res_name(link), first_name,
+                 second_name, charged, faults.log_text()));
+endtask
+
+// a healthy tile that hears no decision for a number of cycles in a row is never charged
+task automatic stop_run(int stops);
+  tb_image image;
+  model_diag_t expected;
+  int tile;
+  longint c;
+  longint last;
+  string held = "";
+
+  agree_start(image, stops + 8);
+  if (image == null) return;
+  tile = random_tile(-1, -1);
+  c = current_cycle() + 2;
+  last = c + stops + 3;
+  fork
+    agree_track(c - 1, last);
+  join_none
+  for (int k = 0; k < stops; k++) lose_decision(tile, c + k);
+  agree_finish(last);
+  for (int k = 1; k <= stops; k++)
+    if (plan_tile[c+k][tile] != -1) fail($sformatf("model: tile %0d runs in cycle %0d", tile, c + k));
+  if (plan_tile[c+stops+1][tile] < 0) fail($sformatf("model: tile %0d does not rejoin in cycle %0d", tile, c + stops + 1));
+  diag_watch.push_back(tile);
+  diag_watch.push_back(RouterResBase + tile);
+  agree_diag_check(image, last, expected);
+  diag_watch.delete();
+  for (longint k = c; k <= last; k++) held = {held, $sformatf("%0d", ppn_model_sim_eval(int'(k), EvalHeld))};
+  if (expected.named[31] || expected.group[31] || expected.fenced != 0 || expected.log.size() != 0)
+    fail($sformatf("the model charges tile %0d's stop: %s", tile, log_entries_text(expected.log)));
+  note($sformatf("tile %0d stopped in cycles %0d to %0d; held evaluations from cycle %0d: %s", tile, c + 1, c + stops, c,
+                 held));
+  agree_health(16'h0000);
+endtask
+
+task automatic test_stop_two_cycles();
+  stop_run(2);
+endtask
+
+task automatic test_stop_three_cycles();
+  stop_run(3);
+endtask
+
+// failures at each tile in cycles first to last of the last model run
+function automatic void model_failures(longint first, longint last, output int failures[N]);
+  for (int t = 0; t < N; t++) begin
+    failures[t] = 0;
+    for (longint c = first; c <= last; c++)
+      for (int code = ResultOmission; code <= ResultMisroute; code++) failures[t] += ppn_model_sim_results(int'(c), t, code);
+  end
+endfunction
+
+// A tile stopped in cycles c + 1 and c + 2 while a link dies from c + 1, either a link that none of the tile's
+// messages uses (its stopped report vouches for none of the link's records) or one that some of them use (the
+// stop hides the link's charge for one evaluation). The link must be detected and named exactly within the
+// sweep's bounds counted from c + 1, as the model gives.
+task automatic stop_fault_run(bit on_path);
+  tb_image image;
+  model_diag_t expected;
+  logic [MaxRes-1:0] own = '0;
+  int links[$];
+  int quiet[N];
+  int failures[N];
+  int witnesses[$];
+  longint pulses[N];
+  int tile;
+  int link;
+  int named = -1;
+  int detected = 0;
+  longint c;
+  longint last;
+
+  agree_start(image, 16);
+  if (image == null) return;
+  tile = random_tile(-1, -1);
+  c = current_cycle() + 2;
+  last = c + LocalTarget + 2;
+
+  foreach (image.msgs[0][i]) if (image.msgs[0][i].src == tile) own |= msg_path(image, image.msgs[0][i]);
+  for (int res = LinkResBase; res < NumResources; res++)
+    if (own[res] == on_path && res != SpareLink && last_use(image, res) >= 0) links.push_back(res);
+  if (links.size() == 0) begin
+    fail($sformatf("no used link %s a message of tile %0d", on_path ? "carries" : "is free of", tile));
+    return;
+  end
+  link = links[rnd(links.size())];
+  lose_decision(tile, c);
+  lose_decision(tile, c + 1);
+
+  // tiles without a failure in cycles c to c + 2 while the stop runs alone, which fail once the link dies
+  if (!agree_sim(image, int'(last) + 2)) return;
+  model_failures(c, c + 2, quiet);
+  if (!predict_sim(FaultDrop, link, 0, c + 1, int'(last) + 2, image)) return;
+  model_failures(c + 1, c + DetectTarget, failures);
+  for (int t = 0; t < N; t++) if (quiet[t] == 0 && failures[t] > 0) witnesses.push_back(t);
+  if (witnesses.size() == 0) fail($sformatf("model: no failure of %s apart from the stop in cycles %0d and %0d",
+                                            res_name(link), c + 1, c + DetectTarget));
+  for (int k = int'(c) + 1; k <= last && named < 0; k++) if (ppn_model_sim_eval(k, EvalKind) == EvalNamed) named = k;
+  if (named < 0 || ppn_model_sim_eval(named, EvalId0) != link || named > c + LocalTarget)
+    fail($sformatf("the model names %0d in cycle %0d; %s within %0d cycles of cycle %0d expected",
+                   ppn_model_sim_eval(named, EvalId0), named, res_name(link), LocalTarget, c + 1));
+  note($sformatf("tile %0d stopped in cycles %0d and %0d, %s (%s its paths) dead from cycle %0d; model: named in cycle %0d, failures at %0d tiles that the stop alone leaves clear",
+                 tile, c + 1, c + 2, res_name(link), on_path ? "on" : "off", c + 1, named, witnesses.size()));
+
+  fork
+    agree_track(current_cycle(), last);
+  join_none
+  wait_until_now(tick_now(c + 1, 0) - 4);
+  fault_inject(FaultDrop, link, edge_of_now(tick_now(c + 1, 0)));
+  faults.fail_watch_start();
+  wait_until_now(tick_now(c + 1 + DetectTarget, 0));
+  pulses = fail_pulses;
+  foreach (witnesses[i]) if (pulses[witnesses[i]] > 0) detected++;
+  if (detected == 0)
+    fail($sformatf("no monitor failure in cycles %0d and %0d at the %0d tiles where the model has them", c + 1,
+                   c + DetectTarget, witnesses.size()));
+  agree_finish(last);
+  fault_release();
+  diag_watch.push_back(link);
+  diag_watch.push_back(tile);
+  diag_watch.push_back(RouterResBase + tile);
+  agree_diag_check(image, last, expected);
+  diag_watch.delete();
+  if (expected.fenced != (80'b1 << link)) fail($sformatf("the model fences 0x%020h", expected.fenced));
+  if (ppn_model_sim_suspicion(int'(last), tile) != 0 || ppn_model_sim_suspicion(int'(last), RouterResBase + tile) != 0)
+    fail($sformatf("the model charges tile %0d or its router", tile));
+  agree_health(16'h0000);
+endtask
+
+task automatic test_stop_with_fault();
+  stop_fault_run(0);
+endtask
+
+task automatic test_stop_on_fault_path();
+  stop_fault_run(1);
+endtask
+
+// A tile stopped for a number of cycles that rejoins in cycle n + after, around a commit to bank 0 at n. Both banks
+// hold modes.txt, so the model's one-bank simulation covers the whole run. Nothing may be named, grouped,
+// fenced or logged, and neither the tile nor its router charged.
+task automatic stop_commit_run(int stops, int after);
+  tb_image image;
+  tb_image other;
+  model_diag_t expected;
+  int tile;
+  longint n;
+  longint first;
+  longint last;
+  string held = "";
+  logic [31:0] value;
+  bit err;
+
+  arm_watchdog(800000);
+  agree_bring_up(case_path("IMAGE", "modes.txt"), case_path("IMAGE", "modes.txt"), image, other);
+  if (image == null) return;
+  tile = random_tile(-1, -1);
+  n = current_cycle() + 3 + stops;
+  first = n + after - stops;
+  last = n + after + 3;
+  arm_watchdog(longint'(last - current_cycle() + 6) * image.cycle_len + 400000);
+  fork
+    agree_track(first - 2, last);
+  join_none
+  for (longint k = first - 1; k < first - 1 + stops; k++) lose_decision(tile, k);
+  wait_until_now(tick_now(n - 3, image.cycle_len / 2));
+  apb.write_ok(RegSchedBankSel, 0);
+  apb.apb_write(RegCommitAtCycle, 32'(n), err);
+  if (err) begin
+    fail($sformatf("COMMIT_AT_CYCLE %0d refused in cycle %0d", n, n - 3));
+    return;
+  end
+  plan_commit(n, other, 0);
+  agree_finish(last);
+  for (longint k = first; k < first + stops; k++)
+    if (plan_tile[k][tile] != -1) fail($sformatf("model: tile %0d runs in cycle %0d", tile, k));
+  if (plan_tile[first+stops][tile] < 0) fail($sformatf("model: tile %0d does not rejoin in cycle %0d", tile, first + stops));
+  apb.read_ok(RegStatus, value);
+  if (value[StatusActiveBank] || value[StatusCommitPending])
+    fail($sformatf("STATUS 0x%08h after the commit to bank 0", value));
+  diag_watch.push_back(tile);
+  diag_watch.push_back(RouterResBase + tile);
+  agree_diag_check(image, last, expected);
+  diag_watch.delete();
+  for (longint k = first - 1; k <= last; k++) held = {held, $sformatf("%0d", ppn_model_sim_eval(int'(k), EvalHeld))};
+  if (expected.named[31] || expected.group[31] || expected.fenced != 0 || expected.log.size() != 0)
+    fail($sformatf("the model charges the stop around the commit: %s", log_entries_text(expected.log)));
+  note($sformatf("tile %0d stopped in cycles %0d to %0d, bank 0 from cycle %0d; held evaluations from cycle %0d: %s", tile,
+                 first, first + stops - 1, n, first - 1, held));
+  agree_health(16'h0000);
+endtask
+
+// stop_at_commit: a tile stopped in n - 1 runs again in n, the first cycle of the committed bank
+task automatic test_stop_at_commit();
+  stop_commit_run(1, 0);
+endtask
+
+// stop_two_at_commit: stopped in n - 2 and n - 1, so the evaluation of n - 1 is held and n judges both cycles
+task automatic test_stop_two_at_commit();
+  stop_commit_run(2, 0);
+endtask
+
+// stop_over_commit: stopped in n - 1 and n, so the evaluation held is the one of the switching cycle
+task automatic test_stop_over_commit();
+  stop_commit_run(2, 1);
 endtask

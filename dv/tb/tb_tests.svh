@@ -989,6 +989,15 @@ int test_matched = 0;
 `TB_TEST(scrub)
 `TB_TEST(ecc_walk_fatal)
 `TB_TEST(rx_back_to_back)
+`TB_TEST(fence_clear_healthy)
+`TB_TEST(fence_clear_refault)
+`TB_TEST(stop_two_cycles)
+`TB_TEST(stop_three_cycles)
+`TB_TEST(stop_with_fault)
+`TB_TEST(stop_at_commit)
+`TB_TEST(stop_on_fault_path)
+`TB_TEST(stop_two_at_commit)
+`TB_TEST(stop_over_commit)
 
 `undef TB_TEST
 

@@ -36,6 +36,41 @@ module ppn_diag
   assign boundary = time_i.running && time_i.boundary;
   assign eval = time_i.running && time_i.tick == eval_tick;
 
+  // a lifted fence masks its resource until the second boundary after the fall
+  localparam int unsigned MaskW = 2;
+  localparam logic [MaskW-1:0] MaskCycles = MaskW'(2);
+
+  logic [MaxRes-1:0] fence_prev_q;
+  logic [MaxRes-1:0][MaskW-1:0] mask_q;
+  logic [MaxRes-1:0] lifted;
+  logic [MaxRes-1:0] masked;
+  logic [MaxRes-1:0] blocked;
+
+  always_comb begin
+    for (int r = 0; r < MaxRes; r++) begin
+      lifted[r] = fence_prev_q[r] && !fence_i[r];
+      masked[r] = lifted[r] || mask_q[r] == MaskCycles || (mask_q[r] != '0 && !boundary);
+    end
+  end
+
+  assign blocked = fence_i | masked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_prev_q <= '0;
+      mask_q       <= '0;
+    end else begin
+      fence_prev_q <= fence_i;
+      for (int r = 0; r < MaxRes; r++) begin
+        if (lifted[r]) begin
+          mask_q[r] <= MaskCycles;
+        end else if (boundary && mask_q[r] != '0) begin
+          mask_q[r] <= mask_q[r] - 1'b1;
+        end
+      end
+    end
+  end
+
   logic push_a;
   logic push_b;
   ppn_diag_entry_t entry_a;
@@ -43,10 +78,15 @@ module ppn_diag
   logic [QueueFreeW-1:0] free;
   logic [MaxRes-1:0] good;
   logic [MaxTiles-1:0] stopped;
+  logic [MaxTiles-1:0] silent;
   logic [MaxTiles-1:0][MaxRes-1:0] source;
+  logic [MaxTiles-1:0] source_any;
   logic snap;
+  logic hold;
   logic ready;
+  logic [MaxTiles-1:0] cand;
   logic [MaxRes-1:0][SuspW-1:0] count;
+  logic [MaxRes-1:0][SuspW-1:0] count_cand;
   logic [MaxRes-1:0][1:0] cls;
 
   ppn_diag_intake u_intake (
@@ -57,7 +97,7 @@ module ppn_diag
       .open_i    (open),
       .boundary_i(boundary),
       .eval_i    (eval),
-      .fence_i   (fence_i),
+      .fence_i   (blocked),
       .free_i    (free),
       .push_a_o  (push_a),
       .push_b_o  (push_b),
@@ -65,6 +105,7 @@ module ppn_diag
       .entry_b_o (entry_b),
       .good_o    (good),
       .stopped_o (stopped),
+      .silent_o  (silent),
       .events_o  (report_events_o),
       .records_o (records_o)
   );
@@ -81,10 +122,14 @@ module ppn_diag
       .free_o   (free),
       .eval_i   (eval),
       .ready_i  (ready),
+      .hold_i   (hold),
+      .cand_i   (cand),
       .snap_o   (snap),
       .count_o  (count),
+      .count_cand_o(count_cand),
       .cls_o    (cls),
-      .source_o (source)
+      .source_o (source),
+      .source_any_o(source_any)
   );
 
   ppn_diag_eval #(
@@ -96,12 +141,18 @@ module ppn_diag
       .eval_i         (eval),
       .good_i         (good),
       .stopped_i      (stopped),
-      .fence_i        (fence_i),
+      .silent_i       (silent),
+      .fence_i        (blocked),
+      .lifted_i       (lifted),
       .snap_i         (snap),
+      .hold_o         (hold),
       .ready_o        (ready),
+      .cand_o         (cand),
       .count_i        (count),
+      .count_cand_i   (count_cand),
       .cls_i          (cls),
       .source_i       (source),
+      .source_any_i   (source_any),
       .susp_addr_i    (susp_addr_i),
       .susp_o         (susp_o),
       .named_o        (named_o),
@@ -117,6 +168,23 @@ module ppn_diag
       !$isunknown({report_a_i.valid, report_b_i.valid, time_i.running}));
   a_charged_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) charged_valid_o |=> !charged_valid_o);
+
+  // a mask lasts from the fall to the second boundary after it
+  logic [MaxRes-1:0] mask_over;
+
+  always_comb begin
+    for (int r = 0; r < MaxRes; r++) begin
+      mask_over[r] = mask_q[r] > MaskCycles;
+    end
+  end
+
+  a_mask_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_over == '0);
+  a_mask_from_fall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lifted & ~masked) == '0);
+  a_mask_to_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      boundary || ($past(masked) & ~masked) == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -13,10 +13,14 @@ module ppn_diag_count
     output logic            [  QueueFreeW-1:0] free_o,
     input  logic                               eval_i,
     input  logic                               ready_i,
+    input  logic                               hold_i,
+    input  logic            [    MaxTiles-1:0] cand_i,
     output logic                               snap_o,
     output logic            [MaxRes-1:0][SuspW-1:0] count_o,
+    output logic            [MaxRes-1:0][SuspW-1:0] count_cand_o,
     output logic            [MaxRes-1:0][     1:0] cls_o,
-    output logic            [MaxTiles-1:0][MaxRes-1:0] source_o
+    output logic            [MaxTiles-1:0][MaxRes-1:0] source_o,
+    output logic            [MaxTiles-1:0]     source_any_o
 );
 
   localparam int unsigned IndexW = $clog2(QueueDepth);
@@ -48,6 +52,7 @@ module ppn_diag_count
   logic avail;
   logic issue;
   logic pop;
+  logic clear;
 
   assign used   = wr_q - rd_q;
   assign free_o = QueueFreeW'(QueueDepth) - QueueFreeW'(used);
@@ -171,30 +176,41 @@ module ppn_diag_count
     end
   end
 
-  // per-resource counts and the class of the latest record that charged each
+  // per-resource counts and the class of the latest record that charged each. The second count
+  // adds only the records of candidate sources, so that a stopped candidate's charges can be taken
+  // back at the hand-over.
   logic [MaxRes-1:0][SuspW-1:0] count_q;
+  logic [MaxRes-1:0][SuspW-1:0] count_cand_q;
   logic [MaxRes-1:0][1:0] cls_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      cls_q   <= '0;
+      count_q      <= '0;
+      count_cand_q <= '0;
+      cls_q        <= '0;
     end else begin
       for (int r = 0; r < MaxRes; r++) begin
         logic [IncW-1:0] inc;
+        logic [IncW-1:0] inc_cand;
         logic [SuspW:0] sum;
+        logic [SuspW:0] sum_cand;
         inc = '0;
+        inc_cand = '0;
         for (int l = 0; l < Lanes; l++) begin
           inc = inc + IncW'(charge_q[l][r]);
+          inc_cand = inc_cand + IncW'(charge_q[l][r] && cand_i[charge_src_q[l]]);
           if (charge_q[l][r]) begin
             cls_q[r] <= charge_cls_q[l];
           end
         end
         sum = {1'b0, count_q[r]} + (SuspW + 1)'(inc);
-        if (snap_o) begin
-          count_q[r] <= '0;
+        sum_cand = {1'b0, count_cand_q[r]} + (SuspW + 1)'(inc_cand);
+        if (clear) begin
+          count_q[r]      <= '0;
+          count_cand_q[r] <= '0;
         end else begin
-          count_q[r] <= sum[SuspW] ? CountMax : sum[SuspW-1:0];
+          count_q[r]      <= sum[SuspW] ? CountMax : sum[SuspW-1:0];
+          count_cand_q[r] <= sum_cand[SuspW] ? CountMax : sum_cand[SuspW-1:0];
         end
       end
     end
@@ -220,6 +236,9 @@ module ppn_diag_count
     end
   end
 
+  // a held evaluation keeps the counts, so the next one adds to them
+  assign clear = snap_o && !hold_i;
+
   // resources charged by each source tile, for the sources that report a stopped cycle
   logic [MaxTiles-1:0][MaxRes-1:0] source_q;
   logic [MaxTiles-1:0][MaxRes-1:0] source_next;
@@ -234,16 +253,33 @@ module ppn_diag_count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       source_q <= '0;
-    end else if (snap_o) begin
+    end else if (clear) begin
       source_q <= '0;
     end else begin
       source_q <= source_next;
     end
   end
 
-  assign count_o  = count_q;
-  assign cls_o    = cls_q;
-  assign source_o = source_q;
+  // sources with a charge, registered for the hold decision at the hand-over
+  logic [MaxTiles-1:0] source_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_any_q <= '0;
+    end else if (clear) begin
+      source_any_q <= '0;
+    end else begin
+      for (int t = 0; t < MaxTiles; t++) begin
+        source_any_q[t] <= source_next[t] != '0;
+      end
+    end
+  end
+
+  assign count_o      = count_q;
+  assign count_cand_o = count_cand_q;
+  assign cls_o        = cls_q;
+  assign source_o     = source_q;
+  assign source_any_o = source_any_q;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
@@ -274,6 +310,31 @@ module ppn_diag_count
 
   a_source_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) source_any == counted);
+
+  logic [MaxTiles-1:0] source_seen;
+
+  always_comb begin
+    for (int t = 0; t < MaxTiles; t++) begin
+      source_seen[t] = source_q[t] != '0;
+    end
+  end
+
+  a_source_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) source_any_q == source_seen);
+
+  logic [MaxRes-1:0] cand_over;
+
+  always_comb begin
+    for (int r = 0; r < MaxRes; r++) begin
+      cand_over[r] = count_cand_q[r] > count_q[r];
+    end
+  end
+
+  a_cand_within_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_over == '0);
+
+  a_hold_at_snap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> snap_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

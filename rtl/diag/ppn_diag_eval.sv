@@ -13,12 +13,18 @@ module ppn_diag_eval
     input  logic                                 eval_i,
     input  logic            [MaxRes-1:0]         good_i,
     input  logic            [MaxTiles-1:0]       stopped_i,
+    input  logic            [MaxTiles-1:0]       silent_i,
     input  logic            [MaxRes-1:0]         fence_i,
+    input  logic            [MaxRes-1:0]         lifted_i,
     input  logic                                 snap_i,
+    output logic                                 hold_o,
     output logic                                 ready_o,
+    output logic            [MaxTiles-1:0]       cand_o,
     input  logic            [MaxRes-1:0][SuspW-1:0] count_i,
+    input  logic            [MaxRes-1:0][SuspW-1:0] count_cand_i,
     input  logic            [MaxRes-1:0][     1:0] cls_i,
     input  logic            [MaxTiles-1:0][MaxRes-1:0] source_i,
+    input  logic            [MaxTiles-1:0]       source_any_i,
     input  logic            [ResIdW-1:0]         susp_addr_i,
     output logic            [ SuspW-1:0]         susp_o,
     output ppn_diag_name_t                       named_o,
@@ -40,6 +46,8 @@ module ppn_diag_eval
   localparam int unsigned WeightW = 4;
   localparam int unsigned ProdW = SuspW + WeightW;
   localparam logic [SuspW-1:0] SuspMax = '1;
+  localparam int unsigned HeldW = 2;
+  localparam logic [HeldW-1:0] HeldMax = HeldW'(2);
 
   typedef struct packed {
     logic              valid;
@@ -75,6 +83,7 @@ module ppn_diag_eval
     logic [SuspW-1:0]   margin;
     logic [MaxRes-1:0]  good;
     logic [MaxTiles-1:0] stopped;
+    logic [MaxTiles-1:0] silent;
     logic [MaxRes-1:0]  fence;
     logic [AgeW-1:0]    due;
   } request_t;
@@ -115,6 +124,8 @@ module ppn_diag_eval
   logic charged_valid_q;
 
   logic [MaxRes-1:0][SuspW-1:0] susp_q;
+  logic [MaxRes-1:0] zero_q;
+  logic settle;
   logic [SuspW-1:0] susp_read_q;
 
   logic walk_q;
@@ -133,6 +144,7 @@ module ppn_diag_eval
   logic [Lanes-1:0][SuspW-1:0] w1_count_q;
   logic [Lanes-1:0] w1_rise_q;
   logic [Lanes-1:0] w1_skip_q;
+  logic [Lanes-1:0] w1_zero_q;
 
   logic w2_valid_q;
   logic [RowW-1:0] w2_row_q;
@@ -140,6 +152,7 @@ module ppn_diag_eval
   logic [Lanes-1:0][ProdW-1:0] w2_prod_q;
   logic [Lanes-1:0] w2_rise_q;
   logic [Lanes-1:0] w2_skip_q;
+  logic [Lanes-1:0] w2_zero_q;
 
   logic w3_valid_q;
   logic w3_last_q;
@@ -210,20 +223,97 @@ module ppn_diag_eval
           margin: cfg_i.margin,
           good: good_i,
           stopped: stopped_i,
+          silent: silent_i,
           fence: fence_i,
           due: now_q + OutWait
       };
     end
   end
 
-  // a source that reports a stopped cycle vouches for every resource its records charged
+  // good vector and stopped sources of held evaluations, added to the next one
+  logic [MaxRes-1:0] carry_good_q;
+  logic [MaxTiles-1:0] carry_stopped_q;
+  logic [HeldW-1:0] held_q;
+  logic [MaxRes-1:0] good_all;
+  logic [MaxTiles-1:0] stopped_all;
+  logic [MaxTiles-1:0] waiting;
+  logic apply;
+
+  assign good_all = request.good | carry_good_q;
+  assign stopped_all = request.stopped | carry_stopped_q;
+
+  // held while a silent tile has charges and has not reported a stopped cycle
+  assign waiting = request.silent & Present[MaxTiles-1:0] & source_any_i & ~stopped_all;
+  assign hold_o = snap_i && waiting != '0 && held_q != HeldMax;
+  assign apply = snap_i && !hold_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_good_q    <= '0;
+      carry_stopped_q <= '0;
+      held_q          <= '0;
+    end else if (hold_o) begin
+      carry_good_q    <= good_all;
+      carry_stopped_q <= stopped_all;
+      held_q          <= held_q + 1'b1;
+    end else if (apply) begin
+      carry_good_q    <= '0;
+      carry_stopped_q <= '0;
+      held_q          <= '0;
+    end
+  end
+
+  // candidates: tiles silent on the last evaluation tick, or on a held one since the last applied
+  logic [MaxTiles-1:0] cand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+    end else if (hold_o) begin
+      cand_q <= cand_q | (request.silent & Present[MaxTiles-1:0]);
+    end else if (apply) begin
+      cand_q <= request.silent & Present[MaxTiles-1:0];
+    end
+  end
+
+  // the candidates' records are taken out of the counts only when every candidate with a charge
+  // has reported a stopped cycle. Any stopped source whose records stay in vouches for what they
+  // charged.
+  logic discount;
+  logic [MaxTiles-1:0] vouch_src;
   logic [MaxRes-1:0] vouched;
+
+  assign discount = (cand_q & source_any_i & ~stopped_all) == '0;
+  assign vouch_src = discount ? stopped_all & ~cand_q : stopped_all;
 
   always_comb begin
     vouched = '0;
     for (int t = 0; t < MaxTiles; t++) begin
-      if (request.stopped[t]) begin
+      if (vouch_src[t]) begin
         vouched = vouched | source_i[t];
+      end
+    end
+  end
+
+  // fences lifted after each pending evaluation's tick, and after the walked one's
+  logic [EvalDepth-1:0][MaxRes-1:0] late_request_q;
+  logic [MaxRes-1:0] late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_request_q <= '0;
+      late_q         <= '0;
+    end else begin
+      for (int e = 0; e < EvalDepth; e++) begin
+        late_request_q[e] <= late_request_q[e] | lifted_i;
+      end
+      if (eval_i) begin
+        late_request_q[request_wr_q[SlotPtrW-2:0]] <= '0;
+      end
+      if (apply) begin
+        late_q <= late_request_q[request_rd_q[SlotPtrW-2:0]] | lifted_i;
+      end else begin
+        late_q <= late_q | lifted_i;
       end
     end
   end
@@ -273,16 +363,18 @@ module ppn_diag_eval
       result_wr_q <= result_wr_q + SlotPtrW'(decide_q);
       result_rd_q <= result_rd_q + SlotPtrW'(result_out);
 
-      charged_valid_q <= snap_i;
-      if (snap_i) begin
+      charged_valid_q <= apply;
+      if (apply) begin
         weight_q    <= request.weight;
         decay_q     <= request.decay;
         threshold_q <= request.threshold;
         margin_q    <= request.margin;
-        good_q      <= request.good | vouched;
+        good_q      <= good_all | vouched;
         fence_q     <= request.fence;
         due_q       <= request.due;
-        count_q     <= count_i;
+        for (int r = 0; r < MaxRes; r++) begin
+          count_q[r] <= discount ? count_i[r] - count_cand_i[r] : count_i[r];
+        end
         cls_q       <= cls_i;
         for (int r = 0; r < MaxRes; r++) begin
           charged_q[r] <= count_i[r] != '0;
@@ -335,12 +427,14 @@ module ppn_diag_eval
       w1_count_q <= '0;
       w1_rise_q  <= '0;
       w1_skip_q  <= '0;
+      w1_zero_q  <= '0;
       w2_valid_q <= 1'b0;
       w2_row_q   <= '0;
       w2_susp_q  <= '0;
       w2_prod_q  <= '0;
       w2_rise_q  <= '0;
       w2_skip_q  <= '0;
+      w2_zero_q  <= '0;
       w3_valid_q <= 1'b0;
       w3_last_q  <= 1'b0;
       w3_cand_q  <= '0;
@@ -351,10 +445,11 @@ module ppn_diag_eval
       for (int l = 0; l < Lanes; l++) begin
         int unsigned r;
         r = Lanes * int'(row_q) + l;
-        w1_susp_q[l]  <= susp_q[r];
+        w1_susp_q[l]  <= (zero_q[r] && !late_q[r]) ? '0 : susp_q[r];
         w1_count_q[l] <= count_q[r];
         w1_rise_q[l]  <= count_q[r] != '0 && !good_q[r];
         w1_skip_q[l]  <= fence_q[r] || !Present[r];
+        w1_zero_q[l]  <= zero_q[r] && !late_q[r];
       end
 
       w2_valid_q <= w1_valid_q;
@@ -362,6 +457,7 @@ module ppn_diag_eval
       w2_susp_q  <= w1_susp_q;
       w2_rise_q  <= w1_rise_q;
       w2_skip_q  <= w1_skip_q;
+      w2_zero_q  <= w1_zero_q;
       for (int l = 0; l < Lanes; l++) begin
         w2_prod_q[l] <= ProdW'(weight_q) * ProdW'(w1_count_q[l]);
       end
@@ -374,7 +470,7 @@ module ppn_diag_eval
         w3_cand_q[l].id    <= ResIdW'(Lanes * int'(w2_row_q) + l);
       end
 
-      if (snap_i) begin
+      if (apply) begin
         rank_q <= '0;
       end else if (w3_valid_q) begin
         for (int l = 0; l < Lanes; l++) begin
@@ -386,16 +482,29 @@ module ppn_diag_eval
     end
   end
 
+  // a lifted fence zeroes the suspicion at once for the readout, but an evaluation from before
+  // the lift still walks the old value, so the zero reaches the counter only through a later
+  // walk or once no evaluation is pending
+  assign settle = ready_o && request_wr_q == request_rd_q;
+
   // suspicion: written back by the walk, cleared around a named resource
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       susp_q      <= '0;
+      zero_q      <= '0;
       susp_read_q <= '0;
     end else begin
       if (w2_valid_q) begin
         for (int l = 0; l < Lanes; l++) begin
+          int unsigned r;
+          r = Lanes * int'(w2_row_q) + l;
           if (!w2_skip_q[l]) begin
-            susp_q[Lanes*int'(w2_row_q)+l] <= susp_new[l];
+            susp_q[r] <= susp_new[l];
+          end else if (w2_zero_q[l]) begin
+            susp_q[r] <= '0;
+          end
+          if (w2_zero_q[l] && !late_q[r]) begin
+            zero_q[r] <= 1'b0;
           end
         end
       end
@@ -406,12 +515,30 @@ module ppn_diag_eval
           end
         end
       end
-      susp_read_q <= (int'(susp_addr_i) < MaxRes) ? susp_q[susp_addr_i] : '0;
+      if (settle) begin
+        for (int r = 0; r < MaxRes; r++) begin
+          if (zero_q[r]) begin
+            susp_q[r] <= '0;
+            zero_q[r] <= 1'b0;
+          end
+        end
+      end
+      for (int r = 0; r < MaxRes; r++) begin
+        if (lifted_i[r]) begin
+          zero_q[r] <= 1'b1;
+        end
+      end
+      if (int'(susp_addr_i) < MaxRes && !zero_q[susp_addr_i]) begin
+        susp_read_q <= susp_q[susp_addr_i];
+      end else begin
+        susp_read_q <= '0;
+      end
     end
   end
 
   assign ready_o = !(walk_q || w1_valid_q || w2_valid_q || w3_valid_q || merge_q || decide_q
       || clear_q);
+  assign cand_o          = cand_q;
   assign susp_o          = susp_read_q;
   assign named_o         = named_q;
   assign group_o         = group_q;
@@ -436,6 +563,25 @@ module ppn_diag_eval
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(named_o.valid && group_o.valid));
   a_walk_stages :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(w3_valid_q && merge_q));
+  a_held_at_most_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= HeldMax);
+  a_third_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q == HeldMax && snap_i |-> apply);
+  a_held_no_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |=> !walk_q && !charged_valid_q);
+  a_masked_not_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_q && name_now |-> !fence_q[top[0].id]);
+
+  logic [Lanes-1:0] cand_blocked;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      cand_blocked[l] = w3_cand_q[l].valid && fence_q[w3_cand_q[l].id];
+    end
+  end
+
+  a_masked_not_ranked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w3_valid_q |-> cand_blocked == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

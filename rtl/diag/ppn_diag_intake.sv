@@ -17,6 +17,7 @@ module ppn_diag_intake
     output ppn_diag_entry_t                     entry_b_o,
     output logic             [    MaxRes-1:0]   good_o,
     output logic             [  MaxTiles-1:0]   stopped_o,
+    output logic             [  MaxTiles-1:0]   silent_o,
     output ppn_diag_events_t                    events_o,
     output logic             [RecordCountW-1:0] records_o
 );
@@ -127,6 +128,7 @@ module ppn_diag_intake
   assign push_b_o  = take_b;
   assign good_o    = good_q;
   assign stopped_o = stopped_q;
+  assign silent_o  = ~taken_now;
   assign events_o  = events_q;
   assign records_o = records_q;
 

@@ -104,6 +104,11 @@ module tb_diag;
   bit m_taken[Tiles];
   bit m_stopped[Tiles];
   resvec_t m_source[Tiles];
+  int unsigned m_count_cand[NumRes];
+  bit m_cand[Tiles];
+  int unsigned m_mask[NumRes];
+  int unsigned m_held;
+  resvec_t fence_prev;
   result_t exp_results[$];
   charge_t exp_charges[$];
   bit exp_events_valid;
@@ -123,6 +128,13 @@ module tb_diag;
   int unsigned dup_copies;
   int unsigned records_ignored;
   int unsigned vouches;
+  int unsigned discounts;
+  int unsigned held_evals;
+  int unsigned third_applied;
+  int unsigned lifts;
+  int unsigned held_before_random;
+  int unsigned lifts_before_random;
+  int unsigned discounts_before_random;
 
   // stand-in for recovery: fence a name on the tick after it appears
   bit auto_fence;
@@ -140,15 +152,19 @@ module tb_diag;
   delivery_t plan[$];
   int unsigned next_free[2];
 
+  // a fence lifted by hand on a given tick of the next cycle
+  int lift_res;
+  int unsigned lift_tick;
+
   // corners of the pipeline the random streams must reach, read from inside the design
-  longint unsigned held_ticks;
+  longint unsigned wait_ticks;
   longint unsigned overlap_evals;
   longint unsigned queued_evals;
   int unsigned queue_peak;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_count.avail && !u_dut.u_count.issue) held_ticks++;
+      if (u_dut.u_count.avail && !u_dut.u_count.issue) wait_ticks++;
       if (u_dut.eval && u_dut.u_eval.result_wr_q != u_dut.u_eval.result_rd_q) overlap_evals++;
       if (u_dut.u_eval.request_wr_q - u_dut.u_eval.request_rd_q == 2'd2) queued_evals++;
       if (int'(u_dut.u_count.used) > queue_peak) queue_peak = int'(u_dut.u_count.used);
@@ -357,6 +373,16 @@ module tb_diag;
         || (r >= 32 && r < 32 + 2 * ((MeshX - 1) * MeshY + (MeshY - 1) * MeshX));
   endfunction
 
+  // fenced or masked after a lift: records through it are dropped and it is not ranked
+  function automatic resvec_t blocked();
+    resvec_t vec;
+    vec = fence_q;
+    for (int r = 0; r < NumRes; r++) begin
+      if (m_mask[r] != 0) vec[r] = 1'b1;
+    end
+    return vec;
+  endfunction
+
   // intake of one copy on its arrival tick
   task automatic model_take(input report_t rep, input int unsigned att, input bit open);
     if (!open) begin
@@ -382,7 +408,7 @@ module tb_diag;
       route = rep.rec[i][29:6];
       if (route == '0) continue;
       path = path_of(rep.rec[i][5:2], route);
-      if ((path & fence_q) != '0) begin
+      if ((path & blocked()) != '0) begin
         records_ignored++;
         continue;
       end
@@ -390,6 +416,7 @@ module tb_diag;
       for (int r = 0; r < NumRes; r++) begin
         if (path[r]) begin
           if (m_count[r] < 255) m_count[r]++;
+          if (m_cand[rep.rec[i][5:2]] && m_count_cand[r] < 255) m_count_cand[r]++;
           m_cls[r] = rep.rec[i][1:0];
         end
       end
@@ -404,23 +431,56 @@ module tb_diag;
     int unsigned top[$];
     result_t res;
     charge_t chg;
+    resvec_t skip;
+    bit waiting;
+    bit discount;
+    bit vouch_src[Tiles];
+    int unsigned count[NumRes];
     chg.eval_period = period;
     chg.charged = '0;
+    skip = blocked();
+    last_eval = period;
+    have_eval = 1'b1;
 
-    // a source that reported a stopped cycle vouches for what its records charged
+    // held while a silent tile has charges and no stopped report; the third in a row is applied
+    waiting = 1'b0;
     for (int t = 0; t < Tiles; t++) begin
-      if (!m_stopped[t]) continue;
+      if (!m_taken[t] && m_source[t] != '0 && !m_stopped[t]) waiting = 1'b1;
+    end
+    if (waiting && m_held < 2) begin
+      m_held++;
+      held_evals++;
+      for (int t = 0; t < Tiles; t++) if (!m_taken[t]) m_cand[t] = 1'b1;
+      return;
+    end
+    if (waiting) third_applied++;
+    m_held = 0;
+
+    // the records of sources silent on the last evaluation tick are taken back when every such
+    // source with a charge reported a stopped cycle; any other stopped source vouches for what
+    // its records charged
+    discount = 1'b1;
+    for (int t = 0; t < Tiles; t++) begin
+      if (m_cand[t] && m_source[t] != '0 && !m_stopped[t]) discount = 1'b0;
+    end
+    for (int t = 0; t < Tiles; t++) vouch_src[t] = m_stopped[t] && !(discount && m_cand[t]);
+    for (int r = 0; r < NumRes; r++) begin
+      count[r] = discount ? m_count[r] - m_count_cand[r] : m_count[r];
+      if (count[r] != m_count[r] && !m_good[r]) discounts++;
+    end
+    for (int t = 0; t < Tiles; t++) begin
+      if (!vouch_src[t]) continue;
       for (int r = 0; r < NumRes; r++) begin
-        if (m_source[t][r] && m_count[r] > 0 && !m_good[r]) vouches++;
+        if (m_source[t][r] && count[r] > 0 && !m_good[r]) vouches++;
         if (m_source[t][r]) m_good[r] = 1'b1;
       end
     end
 
     for (int r = 0; r < NumRes; r++) begin
       chg.charged[r] = m_count[r] > 0;
-      if (fence_q[r] || !present(r)) continue;
-      if (m_count[r] > 0 && !m_good[r]) begin
-        m_susp[r] = m_susp[r] + mgr.weight * m_count[r];
+      if (skip[r] || !present(r)) continue;
+      if (count[r] > 0 && !m_good[r]) begin
+        m_susp[r] = m_susp[r] + mgr.weight * count[r];
         if (m_susp[r] > 255) m_susp[r] = 255;
       end else begin
         m_susp[r] = (m_susp[r] > mgr.decay) ? m_susp[r] - mgr.decay : 0;
@@ -434,7 +494,7 @@ module tb_diag;
       best = -1;
       for (int r = 0; r < NumRes; r++) begin
         bit used;
-        if (fence_q[r] || !present(r)) continue;
+        if (skip[r] || !present(r)) continue;
         used = 1'b0;
         foreach (top[i]) if (top[i] == r) used = 1'b1;
         if (used) continue;
@@ -453,7 +513,7 @@ module tb_diag;
         names_seen++;
         last_named = top[0];
         for (int r = 0; r < NumRes; r++) begin
-          if (r != top[0] && !fence_q[r]) m_susp[r] = 0;
+          if (r != top[0] && !skip[r]) m_susp[r] = 0;
         end
       end else begin
         res.group = 1'b1;
@@ -472,14 +532,14 @@ module tb_diag;
     if (res.named || res.group) exp_results.push_back(res);
     for (int r = 0; r < NumRes; r++) begin
       m_count[r] = 0;
+      m_count_cand[r] = 0;
       m_good[r] = 1'b0;
     end
     for (int t = 0; t < Tiles; t++) begin
       m_stopped[t] = 1'b0;
       m_source[t] = '0;
+      m_cand[t] = !m_taken[t];
     end
-    last_eval = period;
-    have_eval = 1'b1;
   endtask
 
   // outputs registered from the previous tick's inputs
@@ -581,7 +641,18 @@ module tb_diag;
     eval_tick = bank ? mgr.eval_tick1 : mgr.eval_tick0;
     if (running && tick == 0) begin
       foreach (m_taken[t]) m_taken[t] = 1'b0;
+      foreach (m_mask[r]) if (m_mask[r] != 0) m_mask[r]--;
     end
+
+    // a lifted fence zeroes the suspicion and masks the resource to the second boundary after
+    for (int r = 0; r < NumRes; r++) begin
+      if (fence_prev[r] && !fence_q[r]) begin
+        m_mask[r] = 2;
+        m_susp[r] = 0;
+        lifts++;
+      end
+    end
+    fence_prev = fence_q;
     open = running && tick < eval_tick;
     eval = running && tick == eval_tick;
     if (valid_a) model_take(rep_a, 0, open);
@@ -626,6 +697,10 @@ module tb_diag;
       vb = 1'b0;
       ra = none;
       rb = none;
+      if (lift_res >= 0 && t == int'(lift_tick)) begin
+        fence_q[lift_res] = 1'b0;
+        lift_res = -1;
+      end
       for (int i = plan.size() - 1; i >= 0; i--) begin
         if (plan[i].tick == t) begin
           if (plan[i].att == 0) begin
@@ -680,7 +755,8 @@ module tb_diag;
   task automatic fault_cycle(input int unsigned len, input resvec_t suspects, input int unsigned
                              failures, input int unsigned cls, input int src_fixed,
                              input int end_tile = -1, input int unsigned first = 1,
-                             input resvec_t record_want = NoRes, input int unsigned good = 4);
+                             input resvec_t record_want = NoRes, input int unsigned good = 4,
+                             input resvec_t record_avoid = NoRes);
     report_t reps[Tiles];
     for (int t = 0; t < Tiles; t++) begin
       reps[t] = blank_report(t);
@@ -689,8 +765,8 @@ module tb_diag;
     for (int i = 0; i < failures; i++) begin
       bit [29:0] rec;
       int unsigned t;
-      rec = record_through((record_want != NoRes) ? record_want : suspects, NoRes, cls, src_fixed,
-                           end_tile);
+      rec = record_through((record_want != NoRes) ? record_want : suspects, record_avoid, cls,
+                           src_fixed, end_tile);
       t = $urandom % Tiles;
       add_record(reps[t], rec);
     end
@@ -962,7 +1038,7 @@ module tb_diag;
     for (int i = 0; i < 10; i++) begin
       int unsigned receiver;
       do receiver = $urandom % Tiles; while (receiver == quiet);
-      add_record(reps[receiver], record_through(NoRes, NoRes, 0, quiet));
+      add_record(reps[receiver], record_through(NoRes, blocked(), 0, quiet));
     end
     order.shuffle();
     if (flag_first) void'(place(reps[quiet], 0, 5, 0));
@@ -976,26 +1052,308 @@ module tb_diag;
     int unsigned names_before;
     int unsigned groups_before;
     int unsigned vouches_before;
+    int unsigned discounts_before;
     phase = "stopped tile";
     set_defaults();
     expect_quiet_decay();
-    do quiet = $urandom % Tiles; while (fence_q[quiet] || fence_q[16+quiet]);
+    quiet = pick_tile();
     names_before = names_seen;
     groups_before = groups_seen;
     vouches_before = vouches;
+    discounts_before = discounts;
     stopped_cycle(quiet, 1'b1, 1'b0);
     stopped_cycle(quiet, 1'b1, 1'b1);
     expect_quiet(2, 300);
     if (names_seen != names_before || groups_seen != groups_before) begin
       fail("a tile that reported its stopped cycle was named");
     end
-    if (vouches == vouches_before) fail("nothing was vouched for");
+    if (vouches == vouches_before && discounts == discounts_before) begin
+      fail("nothing was vouched for or taken back");
+    end
     check_zero_suspicion();
     stopped_cycle(quiet, 1'b0, 1'b0);
     stopped_cycle(quiet, 1'b0, 1'b0);
     for (int c = 0; c < 2; c++) fault_cycle(300, NoRes, 0, 0, -1);
     if (names_seen == names_before && groups_seen == groups_before) begin
       fail("the omissions of an unflagged tile named nothing");
+    end
+    expect_quiet_decay();
+  endtask
+
+  // one cycle around a stopped tile: the others report omissions of its messages of the cycle
+  // before, and it sends nothing while stopped and then its report of the stopped cycle. Records
+  // of a link fault avoid the stopped tile. No report has a good path.
+  task automatic stop_cycle(input int unsigned quiet, input bit silent, input int unsigned omitted,
+                            input resvec_t fault = NoRes, input int unsigned failures = 0);
+    report_t reps[Tiles];
+    int unsigned order[$];
+    resvec_t avoid;
+    avoid = blocked();
+    avoid[quiet] = 1'b1;
+    avoid[16+quiet] = 1'b1;
+    for (int t = 0; t < Tiles; t++) begin
+      reps[t] = blank_report(t);
+      if (t != quiet || !silent) order.push_back(t);
+    end
+    reps[quiet].stopped = 1'b1;
+    for (int i = 0; i < omitted; i++) begin
+      int unsigned receiver;
+      do receiver = $urandom % Tiles; while (receiver == quiet);
+      add_record(reps[receiver], record_through(NoRes, blocked(), 0, quiet));
+    end
+    for (int i = 0; i < failures; i++) begin
+      int unsigned receiver;
+      do receiver = $urandom % Tiles; while (receiver == quiet);
+      add_record(reps[receiver], record_through(fault, avoid, 1, -1));
+    end
+    order.shuffle();
+    foreach (order[i]) void'(place(reps[order[i]], i % 2, 5, $urandom % 3));
+    run_cycle(300);
+  endtask
+
+  // a tile whose messages can leave through an unfenced link and router
+  function automatic int unsigned pick_tile();
+    int unsigned tile;
+    bit open;
+    resvec_t closed;
+    closed = blocked();
+    do begin
+      int unsigned x;
+      int unsigned y;
+      tile = $urandom % Tiles;
+      x = tile % MeshX;
+      y = tile / MeshX;
+      open = 1'b0;
+      for (int dir = 0; dir < 4; dir++) begin
+        int unsigned nx;
+        int unsigned ny;
+        if (on_mesh_step(x, y, dir, nx, ny) && !closed[link_id(x, y, dir)]
+            && !closed[router_id(nx, ny)]) begin
+          open = 1'b1;
+        end
+      end
+    end while (closed[tile] || closed[16+tile] || !open);
+    return tile;
+  endfunction
+
+  // a link whose routers are open, so records can cross it around earlier fences
+  function automatic int unsigned pick_link();
+    int unsigned link;
+    resvec_t closed;
+    bit open;
+    closed = blocked();
+    do begin
+      int unsigned x;
+      int unsigned y;
+      int unsigned dir;
+      int unsigned nx;
+      int unsigned ny;
+      x = $urandom % MeshX;
+      y = $urandom % MeshY;
+      do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+      link = link_id(x, y, dir);
+      open = !closed[link] && !closed[router_id(x, y)] && !closed[router_id(nx, ny)];
+    end while (!open);
+    return link;
+  endfunction
+
+  // resources that records of the lift cases must not cross, other than the suspects
+  function automatic resvec_t closed_except(resvec_t suspects);
+    return blocked() & ~suspects;
+  endfunction
+
+  // directed: a tile stopped for two, three and four cycles in a row; the evaluations wait for its
+  // report of the stopped cycle, at most two in a row
+  task automatic stop_run(input int unsigned quiet, input int unsigned cycles, input bit flagged);
+    stop_cycle(quiet, 1'b1, 0);
+    for (int c = 1; c < cycles; c++) stop_cycle(quiet, 1'b1, 10);
+    if (flagged) stop_cycle(quiet, 1'b0, 10);
+  endtask
+
+  task automatic test_stop_runs();
+    int unsigned quiet;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned held_before;
+    int unsigned third_before;
+    int unsigned discounts_before;
+    set_defaults();
+    for (int cycles = 2; cycles <= 3; cycles++) begin
+      phase = $sformatf("stop of %0d cycles", cycles);
+      expect_quiet_decay();
+      quiet = pick_tile();
+      names_before = names_seen;
+      groups_before = groups_seen;
+      held_before = held_evals;
+      discounts_before = discounts;
+      stop_run(quiet, cycles, 1'b1);
+      expect_quiet(2, 300);
+      if (held_evals != held_before + cycles - 1) begin
+        fail($sformatf("%0d held evaluations, expected %0d", held_evals - held_before, cycles - 1));
+      end
+      if (names_seen != names_before || groups_seen != groups_before) begin
+        fail("a tile stopped for a few cycles was named");
+      end
+      if (discounts == discounts_before) fail("no charge of the stopped tile was taken back");
+      check_zero_suspicion();
+    end
+
+    phase = "stop of four cycles";
+    expect_quiet_decay();
+    quiet = pick_tile();
+    names_before = names_seen;
+    groups_before = groups_seen;
+    held_before = held_evals;
+    third_before = third_applied;
+    stop_run(quiet, 4, 1'b1);
+    // the tile and its router tie on every omission, so their group is reported again while it decays
+    for (int c = 0; c < 2; c++) fault_cycle(300, NoRes, 0, 0, -1);
+    if (held_evals != held_before + 2 || third_applied != third_before + 1) begin
+      fail("the third evaluation of a long stop was not applied");
+    end
+    if (names_seen == names_before && groups_seen == groups_before) begin
+      fail("the omissions of a four-cycle stop named nothing");
+    end
+    expect_quiet_decay();
+  endtask
+
+  // directed: a permanent link fault during a two-cycle stop is judged on both cycles and named
+  task automatic test_stop_with_fault();
+    int unsigned quiet;
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned held_before;
+    resvec_t suspects;
+    phase = "stop with a link fault";
+    set_defaults();
+    expect_quiet_decay();
+    quiet = pick_tile();
+    // a link that does not touch the stopped tile's router
+    begin
+      bit far;
+      do begin
+        int unsigned x;
+        int unsigned y;
+        int unsigned dir;
+        int unsigned nx;
+        int unsigned ny;
+        x = $urandom % MeshX;
+        y = $urandom % MeshY;
+        do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+        link = link_id(x, y, dir);
+        far = y * MeshX + x != quiet && ny * MeshX + nx != quiet && !fence_q[link]
+            && !fence_q[y * MeshX + x] && !fence_q[router_id(x, y)] && !fence_q[router_id(nx, ny)];
+      end while (!far);
+    end
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    held_before = held_evals;
+    stop_cycle(quiet, 1'b1, 0, suspects, 3);
+    stop_cycle(quiet, 1'b1, 10, suspects, 3);
+    stop_cycle(quiet, 1'b0, 10, suspects, 3);
+    if (held_evals != held_before + 1) fail("no held evaluation during the stop");
+    for (int c = 0; c < 6 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 3, 1, -1, -1, 1, NoRes, 8);
+    end
+    fault_cycle(300, NoRes, 0, 0, -1);
+    if (names_seen != names_before + 1 || last_named != link) fail("the faulty link was not named");
+    if (fence_q[quiet] || fence_q[16+quiet]) fail("the stopped tile was fenced");
+    expect_quiet_decay();
+  endtask
+
+  // directed: a faulty link named and fenced, its fence lifted on tick 20 of cycle c; records
+  // taken in cycles c and c + 1 are dropped, and it is named again from those of c + 2
+  task automatic test_lift_faulty();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned ignored_before;
+    resvec_t suspects;
+    phase = "faulty link lifted";
+    set_defaults();
+    expect_quiet_decay();
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    for (int c = 0; c < 8 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (!fence_q[link] || last_named != link) fail("faulty link not fenced");
+    if (m_susp[link] == 0) fail("the fenced link kept no suspicion");
+
+    names_before = names_seen;
+    groups_before = groups_seen;
+    ignored_before = records_ignored;
+    lift_res = int'(link);
+    lift_tick = 20;
+    fault_cycle(300, suspects, 6, 2, -1, -1, 30, NoRes, 8, closed_except(suspects));
+    if (fence_q[link] || m_susp[link] != 0) fail("lift did not zero the suspicion");
+    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (m_susp[link] != 0) fail("masked link charged");
+    if (names_seen != names_before || groups_seen != groups_before) begin
+      fail("a result from records taken while masked");
+    end
+    if (records_ignored < ignored_before + 12) fail("records through the masked link not dropped");
+
+    // the mask ends on the boundary into c + 2, so that cycle's evaluation can name it
+    for (int c = 0; c < 5 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named again");
+    fault_cycle(300, NoRes, 0, 0, -1);
+    if (!fence_q[link]) fail("faulty link not fenced again");
+  endtask
+
+  // directed: a healthy link fenced by hand, whose omissions reach diagnosis until cycle c + 1,
+  // is lifted in cycle c and never named; a lift of an unfenced link changes nothing
+  task automatic test_lift_healthy();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned lifts_before;
+    int unsigned susp_before;
+    int unsigned ignored_before;
+    resvec_t suspects;
+    phase = "healthy link lifted";
+    set_defaults();
+    expect_quiet_decay();
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    groups_before = groups_seen;
+    lifts_before = lifts;
+    fence_q[link] = 1'b1;
+    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    lift_res = int'(link);
+    lift_tick = 5;
+    fault_cycle(300, suspects, 6, 0, -1, -1, 10, NoRes, 8, closed_except(suspects));
+    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    expect_quiet(3, 300);
+    if (lifts != lifts_before + 1) fail("fence not lifted");
+    if (names_seen != names_before || groups_seen != groups_before) begin
+      fail("a healthy link was named after its fence was lifted");
+    end
+    if (m_susp[link] != 0) fail("healthy link kept a suspicion");
+
+    phase = "lift of an unfenced link";
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    fault_cycle(300, suspects, 2, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    susp_before = m_susp[link];
+    lifts_before = lifts;
+    ignored_before = records_ignored;
+    lift_res = int'(link);
+    lift_tick = 20;
+    fault_cycle(300, suspects, 1, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (lifts != lifts_before) fail("an unfenced link was lifted");
+    if (records_ignored != ignored_before) fail("a record through the unfenced link was dropped");
+    if (susp_before == 0 || m_susp[link] <= susp_before - mgr.decay) begin
+      fail("the suspicion of an unfenced link did not carry over");
     end
     expect_quiet_decay();
   endtask
@@ -1152,7 +1510,7 @@ module tb_diag;
     late_copies = 0;
     dup_copies = 0;
     records_ignored = 0;
-    held_ticks = 0;
+    wait_ticks = 0;
     overlap_evals = 0;
     queued_evals = 0;
     queue_peak = 0;
@@ -1172,12 +1530,23 @@ module tb_diag;
       m_good[r] = 1'b0;
       m_cls[r] = 0;
     end
+    foreach (m_mask[r]) m_mask[r] = 0;
+    foreach (m_count_cand[r]) m_count_cand[r] = 0;
+    m_held = 0;
+    fence_prev = '0;
+    held_evals = 0;
+    third_applied = 0;
+    lifts = 0;
+    lift_res = -1;
+    lift_tick = 0;
     foreach (m_taken[t]) begin
       m_taken[t] = 1'b0;
       m_stopped[t] = 1'b0;
       m_source[t] = '0;
+      m_cand[t] = 1'b0;
     end
     vouches = 0;
+    discounts = 0;
     next_free[0] = 0;
     next_free[1] = 0;
     set_defaults();
@@ -1211,8 +1580,15 @@ module tb_diag;
     test_handover();
     test_close_evals();
     test_stopped_tile();
+    test_stop_runs();
+    test_stop_with_fault();
+    test_lift_faulty();
+    test_lift_healthy();
 
     phase = "random";
+    held_before_random = held_evals;
+    lifts_before_random = lifts;
+    discounts_before_random = discounts;
     test_random(120, 1'b0);
     phase = "random short cycles";
     test_random(60, 1'b1);
@@ -1220,18 +1596,25 @@ module tb_diag;
     if (exp_results.size() != 0 || exp_charges.size() != 0) fail("results still expected");
     if (names_seen < 3 || groups_seen < 3 || group3_seen < 1) fail("random streams too quiet");
     if (vouches < 20) fail("too few charged resources vouched for by a stopped source");
-    if (held_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
-      fail($sformatf("pipeline corners not reached: %0d held, %0d overlapping, %0d queued, queue peak %0d",
-                     held_ticks, overlap_evals, queued_evals, queue_peak));
+    if (held_evals - held_before_random < 10 || lifts - lifts_before_random < 5) begin
+      fail($sformatf("random streams: %0d held evaluations, %0d lifted fences",
+                     held_evals - held_before_random, lifts - lifts_before_random));
+    end
+    if (wait_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
+      fail($sformatf("pipeline corners not reached: %0d waiting, %0d overlapping, %0d queued, queue peak %0d",
+                     wait_ticks, overlap_evals, queued_evals, queue_peak));
     end
 
     $display("tb_diag: %0d checks, %0d readouts, %0d names, %0d groups (%0d of three)", checks,
              scans, names_seen, groups_seen, group3_seen);
     $display("tb_diag: %0d duplicates, %0d late copies, %0d records ignored at a fence", dup_copies,
              late_copies, records_ignored);
-    $display("tb_diag: %0d charged resources vouched for by a stopped source", vouches);
-    $display("tb_diag: %0d ticks with a report held for the next cycle, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
-             held_ticks, overlap_evals, queued_evals, queue_peak);
+    $display("tb_diag: %0d charged resources vouched for by a stopped source, %0d with charges of a stopped source taken back (%0d in the random streams)",
+             vouches, discounts, discounts - discounts_before_random);
+    $display("tb_diag: %0d held evaluations (%0d in the random streams), %0d applied as the third, %0d lifted fences",
+             held_evals, held_evals - held_before_random, third_applied, lifts);
+    $display("tb_diag: %0d ticks with a report waiting for a hand-over, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
+             wait_ticks, overlap_evals, queued_evals, queue_peak);
     $display("PASS tb_diag");
     $finish;
   end
