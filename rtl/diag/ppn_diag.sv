@@ -15,6 +15,7 @@ module ppn_diag
     input  logic                                bank_i,
     input  ppn_mgr_cfg_t                        cfg_i,
     input  logic             [      MaxRes-1:0] fence_i,
+    input  logic                                fenced_i,
     output ppn_diag_name_t                      named_o,
     output ppn_diag_group_t                     group_o,
     output ppn_diag_events_t                    report_events_o,
@@ -46,9 +47,18 @@ module ppn_diag
   logic [MaxRes-1:0] masked;
   logic [MaxRes-1:0] blocked;
 
+  // recovery applies a name and then a FENCE_CLEAR of it on one tick, so that fence never
+  // shows on fence_i; the fenced pulse on the next tick says the name was not refused
+  logic meet_q;
+  logic [ResIdW-1:0] meet_res_q;
+  logic meet;
+
+  assign meet = meet_q && fenced_i;
+
   always_comb begin
     for (int r = 0; r < MaxRes; r++) begin
       lifted[r] = fence_prev_q[r] && !fence_i[r];
+      if (meet && int'(meet_res_q) == r) lifted[r] = 1'b1;
       masked[r] = lifted[r] || mask_q[r] == MaskCycles || (mask_q[r] != '0 && !boundary);
     end
   end
@@ -59,8 +69,12 @@ module ppn_diag
     if (!rst_ni) begin
       fence_prev_q <= '0;
       mask_q       <= '0;
+      meet_q       <= 1'b0;
+      meet_res_q   <= '0;
     end else begin
       fence_prev_q <= fence_i;
+      meet_q       <= named_o.valid && cfg_i.fence_clear && cfg_i.fence_id == named_o.resource;
+      meet_res_q   <= named_o.resource;
       for (int r = 0; r < MaxRes; r++) begin
         if (lifted[r]) begin
           mask_q[r] <= MaskCycles;

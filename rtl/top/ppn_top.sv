@@ -240,6 +240,7 @@ module ppn_top
     .bank_i(net_bank),
     .cfg_i(mgr_cfg),
     .fence_i(fence),
+    .fenced_i(fenced),
     .named_o(named),
     .group_o(group),
     .report_events_o(report_events),
