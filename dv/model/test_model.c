@@ -913,6 +913,30 @@ static void run_sweep_faults(void) {
   result("sweep drop on link 4>5, fence cleared in cycle 4: masked through cycle 5, named and fenced again in cycle 6",
          renamed && log_ok, detail);
 
+  // a FENCE_CLEAR that completes two ticks before the name's fence would rise meets the name: the
+  // fence is never seen, the link is masked for two boundaries and named again only from later omissions
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_sim_fault(1, Link45, 2, 0, 1);
+  int len = ppn_model_cycle_len();
+  long long meet = 3LL * len + ppn_model_eval_tick() + 96 + 1 - 2;
+  int lift_cycle = (int)((meet + 2) / len);
+  ppn_model_sim_action(0, Link45, (int)(meet / len), (int)(meet % len));
+  ppn_model_sim_run(12);
+  int met = ppn_model_sim_eval(3, 0) == 1 && ppn_model_sim_eval(3, 2) == Link45;
+  int again = -1;
+  for (int c = 3; c < 12; c++) {
+    if (c <= lift_cycle + 1 && ppn_model_sim_fenced(c, Link45)) met = 0;
+    if (c > 3 && c <= lift_cycle + 1 && (ppn_model_sim_eval(c, 0) || ppn_model_sim_suspicion(c, Link45))) met = 0;
+    if (c > lift_cycle + 1 && again < 0 && ppn_model_sim_eval(c, 0) == 1 && ppn_model_sim_eval(c, 2) == Link45) again = c;
+  }
+  int refenced = again > 0 && again < 11 && (ppn_model_sim_fenced(again, Link45) || ppn_model_sim_fenced(again + 1, Link45));
+  int met_log = ppn_model_sim_log_count() == 2 && ppn_model_sim_log(0, 1) == Link45 && ppn_model_sim_log(1, 1) == Link45;
+  snprintf(detail, sizeof detail, "lift in cycle %d, named again at evaluation %d, log %d entries", lift_cycle, again,
+           ppn_model_sim_log_count());
+  result("sweep drop on link 4>5, FENCE_CLEAR meets its name: never fenced, masked two boundaries, named again later",
+         met && refenced && met_log, detail);
+
   // one-flit faults at ticks of report, probe and decision traffic fence and stop nothing
   const int ticks[] = {20, 120, 180};
   int quiet = 1, hits = 0;
