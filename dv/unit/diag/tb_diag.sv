@@ -58,6 +58,7 @@ module tb_diag;
   logic bank_next;
   ppn_mgr_cfg_t mgr_next;
   logic [MaxRes-1:0] fence;
+  logic fenced_in;
   ppn_diag_name_t named;
   ppn_diag_group_t group;
   ppn_diag_events_t events;
@@ -78,6 +79,7 @@ module tb_diag;
       .bank_i         (bank),
       .cfg_i          (mgr),
       .fence_i        (fence),
+      .fenced_i       (fenced_in),
       .named_o        (named),
       .group_o        (group),
       .report_events_o(events),
@@ -141,6 +143,12 @@ module tb_diag;
   resvec_t fence_q;
   resvec_t fence_due;
   bit fence_due_valid;
+  int unsigned fence_due_res;
+
+  // a FENCE_CLEAR of the next name on the tick the name reaches the stand-in
+  bit clear_on_name;
+  bit clear_due;
+  int unsigned meets;
 
   // suspicion readout
   int unsigned scan_addr;
@@ -310,14 +318,139 @@ module tb_diag;
     return route;
   endfunction
 
-  // a record whose path contains every resource of want and none of avoid
+  // exhaustive route search over (router, heading, hops, wanted resources seen); reach[] marks
+  // the states from which a legal ending exists, and a route is drawn among them at random
+  localparam int unsigned WantMax = 4;
+  localparam int unsigned SearchStates = Tiles * 4 * 13 * (1 << WantMax);
+
+  function automatic int unsigned state_of(int unsigned pos, int unsigned heading,
+                                           int unsigned hops, int unsigned seen);
+    return ((pos * 4 + heading) * 13 + hops) * (1 << WantMax) + seen;
+  endfunction
+
+  function automatic int unsigned want_bits(int unsigned wants[$], int unsigned r);
+    int unsigned bits;
+    bits = 0;
+    foreach (wants[k]) if (wants[k] == r) bits |= 1 << k;
+    return bits;
+  endfunction
+
+  function automatic bit route_search(resvec_t want, resvec_t avoid, int src_fixed, int end_tile,
+                                      bit draw, output bit [29:0] rec);
+    bit reach[SearchStates];
+    int unsigned wants[$];
+    int unsigned full;
+    int unsigned starts[$];
+    int unsigned pick;
+    int unsigned src;
+    int unsigned x;
+    int unsigned y;
+    int unsigned heading;
+    int unsigned seen;
+    bit [23:0] route;
+    rec = '0;
+    for (int r = 0; r < NumRes; r++) if (want[r]) wants.push_back(r);
+    if (wants.size() > WantMax) fail($sformatf("route search for more than %0d resources", WantMax));
+    full = (1 << wants.size()) - 1;
+
+    // backwards from the last hop
+    for (int hops = 12; hops >= 1; hops--) begin
+      for (int pos = 0; pos < Tiles; pos++) begin
+        for (int h = 0; h < 4; h++) begin
+          for (int m = 0; m <= int'(full); m++) begin
+            bit ok;
+            ok = (end_tile < 0 || pos == end_tile) && m == int'(full);
+            for (int t = 0; t < 3 && hops < 12 && !ok; t++) begin
+              int unsigned nh;
+              int unsigned nx;
+              int unsigned ny;
+              nh = (t == 0) ? h : (t == 1) ? (h + 3) % 4 : (h + 1) % 4;
+              if (!on_mesh_step(pos % MeshX, pos / MeshX, nh, nx, ny)) continue;
+              if (avoid[link_id(pos % MeshX, pos / MeshX, nh)] || avoid[router_id(nx, ny)]) continue;
+              ok = reach[state_of(ny * MeshX + nx, nh, hops + 1,
+                                  m | want_bits(wants, link_id(pos % MeshX, pos / MeshX, nh))
+                                  | want_bits(wants, router_id(nx, ny)))];
+            end
+            reach[state_of(pos, h, hops, m)] = ok;
+          end
+        end
+      end
+    end
+
+    // first hops that can be completed, as source * 4 + heading
+    for (int t = 0; t < Tiles; t++) begin
+      if (src_fixed >= 0 && t != src_fixed) continue;
+      if (avoid[t] || avoid[16+t]) continue;
+      for (int d = 0; d < 4; d++) begin
+        int unsigned nx;
+        int unsigned ny;
+        int unsigned m;
+        if (!on_mesh_step(t % MeshX, t / MeshX, d, nx, ny)) continue;
+        if (avoid[link_id(t % MeshX, t / MeshX, d)] || avoid[router_id(nx, ny)]) continue;
+        m = want_bits(wants, t) | want_bits(wants, 16 + t)
+            | want_bits(wants, link_id(t % MeshX, t / MeshX, d)) | want_bits(wants, router_id(nx, ny));
+        if (reach[state_of(ny * MeshX + nx, d, 1, m)]) starts.push_back(t * 4 + d);
+      end
+    end
+    if (starts.size() == 0) return 1'b0;
+    if (!draw) return 1'b1;
+
+    pick = $urandom % starts.size();
+    pick = starts[pick];
+    src = pick / 4;
+    heading = pick % 4;
+    route = '0;
+    route[1:0] = 2'(heading);
+    void'(on_mesh_step(src % MeshX, src / MeshX, heading, x, y));
+    seen = want_bits(wants, src) | want_bits(wants, 16 + src)
+        | want_bits(wants, link_id(src % MeshX, src / MeshX, heading))
+        | want_bits(wants, router_id(x, y));
+    for (int hops = 1; hops < 12; hops++) begin
+      int unsigned codes[$];
+      int unsigned code;
+      int unsigned nh;
+      int unsigned nx;
+      int unsigned ny;
+      if ((end_tile < 0 || int'(y * MeshX + x) == end_tile) && seen == full) codes.push_back(3);
+      for (int t = 0; t < 3; t++) begin
+        nh = (t == 0) ? heading : (t == 1) ? (heading + 3) % 4 : (heading + 1) % 4;
+        if (!on_mesh_step(x, y, nh, nx, ny)) continue;
+        if (avoid[link_id(x, y, nh)] || avoid[router_id(nx, ny)]) continue;
+        if (reach[state_of(ny * MeshX + nx, nh, hops + 1,
+                           seen | want_bits(wants, link_id(x, y, nh))
+                           | want_bits(wants, router_id(nx, ny)))]) begin
+          codes.push_back(t);
+        end
+      end
+      pick = $urandom % codes.size();
+      code = codes[pick];
+      route[2*hops+:2] = 2'(code);
+      if (code == 3) break;
+      nh = (code == 0) ? heading : (code == 1) ? (heading + 3) % 4 : (heading + 1) % 4;
+      seen |= want_bits(wants, link_id(x, y, nh));
+      void'(on_mesh_step(x, y, nh, x, y));
+      seen |= want_bits(wants, router_id(x, y));
+      heading = nh;
+    end
+    rec = {route, 4'(src), 2'b00};
+    return 1'b1;
+  endfunction
+
+  function automatic bit route_possible(resvec_t want, resvec_t avoid, int src_fixed,
+                                        int end_tile = -1);
+    bit [29:0] rec;
+    return route_search(want, avoid, src_fixed, end_tile, 1'b0, rec);
+  endfunction
+
+  // a record whose path contains every resource of want and none of avoid: random routes first,
+  // then the exhaustive search, which fails only when no such route exists
   function automatic bit [29:0] record_through(resvec_t want, resvec_t avoid, int unsigned cls,
                                                int src_fixed, int end_tile = -1);
     bit [29:0] rec;
     bit found;
     found = 1'b0;
     rec = '0;
-    for (int attempt = 0; attempt < 20000 && !found; attempt++) begin
+    for (int attempt = 0; attempt < 2000 && !found; attempt++) begin
       int unsigned src;
       int unsigned last;
       bit [23:0] route;
@@ -333,7 +466,17 @@ module tb_diag;
         found = 1'b1;
       end
     end
-    if (!found) fail($sformatf("no route found for a record: want %h avoid %h", want, avoid));
+    if (!found) begin
+      int unsigned last;
+      resvec_t path;
+      if (!route_search(want, avoid, src_fixed, end_tile, 1'b1, rec)) begin
+        fail($sformatf("no route exists for a record: want %h avoid %h", want, avoid));
+      end
+      path = path_end(rec[5:2], rec[29:6], last);
+      if ((path & want) != want || (path & avoid) != NoRes || (end_tile >= 0 && int'(last) != end_tile))
+        fail("route search drew a route that does not fit");
+      rec[1:0] = 2'(cls);
+    end
     return rec;
   endfunction
 
@@ -602,18 +745,35 @@ module tb_diag;
                       input bit valid_a, input report_t rep_b, input bit valid_b);
     bit open;
     bit eval;
+    bit clear_now;
+    int met;
     int unsigned eval_tick;
     @(negedge clk);
     period++;
     check_outputs();
 
+    // the name is applied first and a FENCE_CLEAR of it on the same tick second
+    clear_now = 1'b0;
+    met = -1;
+    fenced_in = 1'b0;
     if (auto_fence && named.valid === 1'b1) begin
       fence_due = fence_q;
       fence_due[named.resource] = 1'b1;
       fence_due_valid = 1'b1;
+      fence_due_res = named.resource;
+      clear_now = clear_on_name;
+      clear_due = clear_on_name;
+      clear_on_name = 1'b0;
     end else if (fence_due_valid) begin
       fence_q = fence_due;
       fence_due_valid = 1'b0;
+      fenced_in = 1'b1;
+      if (clear_due) begin
+        fence_q[fence_due_res] = 1'b0;
+        met = int'(fence_due_res);
+        meets++;
+        clear_due = 1'b0;
+      end
     end
 
     time_in = '0;
@@ -626,6 +786,10 @@ module tb_diag;
     report_b = valid_b ? message_of(rep_b) : '0;
     fence = fence_q;
     mgr = mgr_next;
+    if (clear_now) begin
+      mgr.fence_clear = 1'b1;
+      mgr.fence_id = ResIdW'(fence_due_res);
+    end
     bank = bank_next;
 
     // readout of the previous tick is compared when no evaluation was under way
@@ -644,9 +808,10 @@ module tb_diag;
       foreach (m_mask[r]) if (m_mask[r] != 0) m_mask[r]--;
     end
 
-    // a lifted fence zeroes the suspicion and masks the resource to the second boundary after
+    // a lifted fence zeroes the suspicion and masks the resource to the second boundary after,
+    // and so does a name that its FENCE_CLEAR met
     for (int r = 0; r < NumRes; r++) begin
-      if (fence_prev[r] && !fence_q[r]) begin
+      if ((fence_prev[r] && !fence_q[r]) || r == met) begin
         m_mask[r] = 2;
         m_susp[r] = 0;
         lifts++;
@@ -1111,37 +1276,26 @@ module tb_diag;
     run_cycle(300);
   endtask
 
-  // a tile whose messages can leave through an unfenced link and router
+  // a tile with a route around every fenced and masked resource
   function automatic int unsigned pick_tile();
     int unsigned tile;
-    bit open;
-    resvec_t closed;
-    closed = blocked();
+    int unsigned tries;
+    tries = 0;
     do begin
-      int unsigned x;
-      int unsigned y;
       tile = $urandom % Tiles;
-      x = tile % MeshX;
-      y = tile / MeshX;
-      open = 1'b0;
-      for (int dir = 0; dir < 4; dir++) begin
-        int unsigned nx;
-        int unsigned ny;
-        if (on_mesh_step(x, y, dir, nx, ny) && !closed[link_id(x, y, dir)]
-            && !closed[router_id(nx, ny)]) begin
-          open = 1'b1;
-        end
-      end
-    end while (closed[tile] || closed[16+tile] || !open);
+      if (++tries > 1000) fail("no tile has a route around the fences");
+    end while (!route_possible(NoRes, blocked(), int'(tile)));
     return tile;
   endfunction
 
-  // a link whose routers are open, so records can cross it around earlier fences
+  // a link that records can cross around every other fenced and masked resource
   function automatic int unsigned pick_link();
     int unsigned link;
+    int unsigned tries;
     resvec_t closed;
-    bit open;
+    resvec_t want;
     closed = blocked();
+    tries = 0;
     do begin
       int unsigned x;
       int unsigned y;
@@ -1152,8 +1306,10 @@ module tb_diag;
       y = $urandom % MeshY;
       do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
       link = link_id(x, y, dir);
-      open = !closed[link] && !closed[router_id(x, y)] && !closed[router_id(nx, ny)];
-    end while (!open);
+      want = '0;
+      want[link] = 1'b1;
+      if (++tries > 1000) fail("no link has a route around the fences");
+    end while (closed[link] || !route_possible(want, closed, -1));
     return link;
   endfunction
 
@@ -1224,6 +1380,7 @@ module tb_diag;
     int unsigned names_before;
     int unsigned held_before;
     resvec_t suspects;
+    resvec_t avoid;
     phase = "stop with a link fault";
     set_defaults();
     expect_quiet_decay();
@@ -1241,12 +1398,16 @@ module tb_diag;
         y = $urandom % MeshY;
         do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
         link = link_id(x, y, dir);
+        suspects = '0;
+        suspects[link] = 1'b1;
+        avoid = blocked();
+        avoid[quiet] = 1'b1;
+        avoid[16+quiet] = 1'b1;
         far = y * MeshX + x != quiet && ny * MeshX + nx != quiet && !fence_q[link]
-            && !fence_q[y * MeshX + x] && !fence_q[router_id(x, y)] && !fence_q[router_id(nx, ny)];
+            && !fence_q[y * MeshX + x] && !fence_q[router_id(x, y)] && !fence_q[router_id(nx, ny)]
+            && route_possible(suspects, avoid, -1);
       end while (!far);
     end
-    suspects = '0;
-    suspects[link] = 1'b1;
     names_before = names_seen;
     held_before = held_evals;
     stop_cycle(quiet, 1'b1, 0, suspects, 3);
@@ -1358,6 +1519,48 @@ module tb_diag;
     expect_quiet_decay();
   endtask
 
+  // directed: a FENCE_CLEAR of a faulty link on the tick its name reaches recovery; the fence never
+  // shows, the link is zeroed and masked as for a lifted fence, and only later failures name it
+  task automatic test_clear_meets_name();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned lifts_before;
+    int unsigned meets_before;
+    resvec_t suspects;
+    phase = "clear meets a name";
+    set_defaults();
+    expect_quiet_decay();
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    lifts_before = lifts;
+    meets_before = meets;
+    clear_on_name = 1'b1;
+    for (int c = 0; c < 8 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named");
+    if (m_susp[link] == 0) fail("the named link kept no suspicion");
+
+    // the name leaves on tick 26; failures of this cycle are reported after it
+    names_before = names_seen;
+    fault_cycle(300, suspects, 6, 2, -1, -1, 40, NoRes, 8, closed_except(suspects));
+    if (meets != meets_before + 1 || lifts != lifts_before + 1) fail("the clear did not meet the name");
+    if (fence_q[link] || m_susp[link] != 0 || m_mask[link] == 0) begin
+      fail("a name met by its clear was not lifted");
+    end
+    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (names_seen != names_before || m_susp[link] != 0) fail("a result from old or masked records");
+
+    for (int c = 0; c < 5 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named again");
+    fault_cycle(300, NoRes, 0, 0, -1);
+    if (!fence_q[link]) fail("faulty link not fenced again");
+  endtask
+
   // random streams against the model
   task automatic test_random(input int unsigned cycles, input bit short_cycles);
     resvec_t suspects;
@@ -1367,6 +1570,12 @@ module tb_diag;
     int unsigned pick;
     int unsigned pick2;
     int src_fixed;
+    int stop_tile;
+    int unsigned stop_len;
+    int unsigned stop_at;
+    stop_tile = -1;
+    stop_len = 0;
+    stop_at = 0;
     episode_left = 0;
     suspects = '0;
     failures = 0;
@@ -1440,6 +1649,21 @@ module tb_diag;
           add_record(reps[pick], record_through(one, NoRes, cls, src_fixed));
         end
       end
+      // a tile stopped for two or three cycles: silent while stopped, then its report with the
+      // stopped bit, and omissions of its messages from the cycle after its first stopped one
+      if (stop_tile < 0 && $urandom % 5 == 0) begin
+        for (int i = 0; i < 20 && stop_tile < 0; i++) begin
+          pick = $urandom % Tiles;
+          if (route_possible(NoRes, blocked(), int'(pick))) stop_tile = int'(pick);
+        end
+        stop_len = 2 + $urandom % 2;
+        stop_at = 0;
+      end
+      if (stop_tile >= 0 && stop_at == stop_len) begin
+        reps[stop_tile].stopped = 1'b1;
+        reps[stop_tile].good = '0;
+      end
+
       // a tile that was stopped: its own report says so, and some of its messages were omitted
       if ($urandom % 4 == 0) begin
         int unsigned quiet;
@@ -1462,6 +1686,7 @@ module tb_diag;
 
       if (short_cycles) begin
         // a few tiles only; a local copy can follow a network copy by one tick
+        if (stop_tile >= 0 && stop_at == stop_len) void'(place(reps[stop_tile], $urandom % 2, 0, 0));
         for (int i = 0; i < 4; i++) begin
           int unsigned t;
           int unsigned att;
@@ -1482,11 +1707,61 @@ module tb_diag;
         end
       end
 
-      // manual fences come and go
+      if (stop_tile >= 0) begin
+        int unsigned eval_tick;
+        int unsigned senders[$];
+        int unsigned omitted;
+        eval_tick = bank_next ? mgr_next.eval_tick1 : mgr_next.eval_tick0;
+        // nothing from the stopped tile
+        if (stop_at < stop_len) begin
+          for (int i = plan.size() - 1; i >= 0; i--) begin
+            if (int'(plan[i].rep.src) == stop_tile) plan.delete(i);
+          end
+        end
+        // omissions ride on copies taken before the evaluation, routed around fences and masks
+        foreach (plan[i]) begin
+          if (plan[i].tick < eval_tick && int'(plan[i].rep.src) != stop_tile) begin
+            senders.push_back(plan[i].rep.src);
+          end
+        end
+        omitted = 2 + $urandom % 6;
+        if (stop_at > 0 && senders.size() != 0 && route_possible(NoRes, blocked(), stop_tile)) begin
+          for (int k = 0; k < int'(omitted); k++) begin
+            bit [29:0] rec;
+            int unsigned sender;
+            pick = $urandom % senders.size();
+            sender = senders[pick];
+            rec = record_through(NoRes, blocked(), 0, stop_tile);
+            foreach (plan[i]) begin
+              if (plan[i].rep.src == sender) begin
+                report_t rep;
+                rep = plan[i].rep;
+                add_record(rep, rec);
+                plan[i].rep = rep;
+              end
+            end
+          end
+        end
+        if (stop_at == stop_len) stop_tile = -1;
+        else stop_at++;
+      end
+
+      // manual fences come and go; a lift mostly takes a fenced resource, on a random tick, and
+      // now and then a FENCE_CLEAR meets the name it clears
       pick = $urandom % NumRes;
-      pick2 = $urandom % NumRes;
       if ($urandom % 10 == 0) fence_q[pick] = 1'b1;
-      if ($urandom % 6 == 0) fence_q[pick2] = 1'b0;
+      if ($urandom % 4 == 0) begin
+        int unsigned fenced[$];
+        for (int r = 0; r < NumRes; r++) if (fence_q[r]) fenced.push_back(r);
+        pick2 = $urandom % NumRes;
+        if (fenced.size() != 0 && $urandom % 4 != 0) begin
+          pick = $urandom % fenced.size();
+          pick2 = fenced[pick];
+        end
+        lift_res = int'(pick2);
+        lift_tick = $urandom % len;
+      end
+      if ($urandom % 12 == 0) clear_on_name = 1'b1;
       run_cycle(len);
     end
   endtask
@@ -1518,6 +1793,11 @@ module tb_diag;
     fence_q = '0;
     fence_due = '0;
     fence_due_valid = 1'b0;
+    fence_due_res = 0;
+    fenced_in = 1'b0;
+    clear_on_name = 1'b0;
+    clear_due = 1'b0;
+    meets = 0;
     scan_addr = 0;
     scan_check = 1'b0;
     scans = 0;
@@ -1584,6 +1864,7 @@ module tb_diag;
     test_stop_with_fault();
     test_lift_faulty();
     test_lift_healthy();
+    test_clear_meets_name();
 
     phase = "random";
     held_before_random = held_evals;
@@ -1611,8 +1892,9 @@ module tb_diag;
              late_copies, records_ignored);
     $display("tb_diag: %0d charged resources vouched for by a stopped source, %0d with charges of a stopped source taken back (%0d in the random streams)",
              vouches, discounts, discounts - discounts_before_random);
-    $display("tb_diag: %0d held evaluations (%0d in the random streams), %0d applied as the third, %0d lifted fences",
-             held_evals, held_evals - held_before_random, third_applied, lifts);
+    $display("tb_diag: %0d held evaluations (%0d in the random streams), %0d applied as the third, %0d lifted fences (%0d in the random streams), %0d names met by their clear",
+             held_evals, held_evals - held_before_random, third_applied, lifts,
+             lifts - lifts_before_random, meets);
     $display("tb_diag: %0d ticks with a report waiting for a hand-over, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
              wait_ticks, overlap_evals, queued_evals, queue_peak);
     $display("PASS tb_diag");
