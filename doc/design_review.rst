@@ -5,9 +5,10 @@ The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
-one. Rows M1 to M4 are faults found later. M1 to M3 lie in the diagnosis unit
-and the C model and are not yet fixed in this release, so the README lists
-them among the known issues. M4 lies in the NI and is fixed. A test that fails
+one. Rows M1 to M6 are faults found later. M1 to M3, M5 and M6 lie in the
+diagnosis unit and the C model, and M4 lies in the NI. M6 was found by reading
+the RTL against the C model. The ``tb_diag`` cases named for them have not yet
+been run with the current testbench (see the README's known issues). A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -172,31 +173,35 @@ test TEST=fault_sweep``.
        omissions of messages that the fence had stopped. Diagnosis named and
        fenced the cleared resource again although it was healthy.
      - high
-     - Open. The planned fix: a FENCE_CLEAR that lifts a fence in cycle
-       ``c`` zeroes the suspicion and masks the resource until the boundary
-       into ``c + 2``, so only failures from ``c + 1`` on can name it again.
-     - none yet; ``fence_refused_attachment`` covers the clear of a refused
-       fence only
+     - A FENCE_CLEAR that lifts a fence in cycle ``c`` zeroes the suspicion
+       and masks the resource until the boundary into ``c + 2``, so only
+       failures from ``c + 1`` on can name it again.
+     - tb_diag (faulty link lifted, healthy link lifted, lifts in the random
+       streams); top-level ``fence_clear_healthy``, ``fence_clear_refault``;
+       model test (FENCE_CLEAR cases)
    * - M2
      - A healthy tile that missed the decision in two cycles in a row sent
        no report in its second stopped cycle, so the omissions of its first
        stopped cycle were evaluated without its stopped bit, and diagnosis
-       named and fenced the tile. A stop on the path of a real fault hid that
-       fault's charge for one evaluation.
+       named and fenced the tile.
      - high
-     - Open. The planned fix: an evaluation is held while a tile whose
-       records were counted is silent and no stopped report of it was
-       taken, and a stopped tile's own records are taken out of the counts
-       so that a fault on its paths keeps the charge from other sources.
-     - none yet
+     - An evaluation is held while a tile whose records were counted is
+       silent and no stopped report of it was taken, at most twice in a row,
+       and the records of a stopped candidate are subtracted from the counts
+       instead of vouching for their paths.
+     - tb_diag (stops of two, three and four cycles, stops in the random
+       streams); top-level ``stop_two_cycles``, ``stop_three_cycles``,
+       ``stop_at_commit``, ``stop_two_at_commit``, ``stop_over_commit``
    * - M3
      - The C model ignored the stopped bit of a report, so it named every
        tile that lost both decision copies. The agreement tests ran with
        DIAG_THRESHOLD at 255 to match it and never compared diagnosis.
      - medium
-     - Open. The directed agreement tests run with DIAG_THRESHOLD at 255
-       until the model has the stopped bit.
-     - none yet
+     - The model takes the stopped bit, holds evaluations and subtracts a
+       stopped candidate's records as the RTL does, and the directed
+       agreement tests run at the default DIAG_THRESHOLD of 4.
+     - model test (stopped bit and held evaluation cases); top-level
+       ``decision_lost_both``, ``decision_differ``
    * - M4
      - A WRAP read of an RX buffer that starts above its wrap boundary reads
        the low words last. When the buffer's copy stops being the published
@@ -209,3 +214,26 @@ test TEST=fault_sweep``.
        arrival's writes.
      - tb_ni (back-to-back arrivals read with WRAP, INCR and FIXED bursts,
        each read compared with the messages published)
+   * - M5
+     - A stop on the path of a real fault hid that fault's charge for one
+       evaluation, because the stopped tile's report vouched for every path
+       its omitted messages shared with the faulty resource.
+     - high
+     - A stopped candidate's own records are subtracted instead of vouching,
+       so the records of other sources on the same paths keep their charge.
+       The fault is still detected within two schedule cycles and named
+       exactly within eight.
+     - tb_diag (stop with a link fault). The top-level ``stop_with_fault``
+       and ``stop_on_fault_path`` agree with the model on diagnosis but fail
+       their own premise check (see the README's known issues).
+   * - M6
+     - A name and a FENCE_CLEAR of the same resource on one tick left the
+       fence clear without a falling bit, so diagnosis kept the suspicion
+       that named it and could name and fence the resource again from that
+       evidence.
+     - medium
+     - Diagnosis registers its name together with the clear request and,
+       when recovery's fenced pulse follows, lifts the resource as for a
+       falling fence bit.
+     - tb_diag (clear meets a name, clears that meet names in the random
+       streams)

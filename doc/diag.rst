@@ -40,6 +40,8 @@ port                     dir  meaning
                               two evaluation ticks
 ``fence_i``              in   fence vector from ``ppn_recover``, a falling bit lifts a
                               fence
+``fenced_i``             in   ``fenced_o`` of ``ppn_recover``, set on the tick after a name
+                              that recovery applied
 ``named_o``              out  ``ppn_diag_name_t``: one-tick pulse with the resource and its
                               class (a ``ppn_result_e`` code)
 ``group_o``              out  ``ppn_diag_group_t``: one-tick pulse, count 2 or 3, ids in
@@ -249,6 +251,15 @@ old value. Such an evaluation acts as if the fence had been lifted after it,
 and it can name the resource on its tick ``E + 96``. A FENCE_CLEAR of a resource that is
 not fenced leaves ``fence_i`` unchanged, so diagnosis sees nothing.
 
+A FENCE_CLEAR that reaches recovery on the tick ``E + 96`` of a name of the
+same resource takes off the new fence at once, so ``fence_i`` never shows it.
+This meeting still lifts the fence. Diagnosis registers its own name together
+with the clear request on ``cfg_i``, and when ``fenced_i`` is set on the next
+tick (the name was not refused) that tick is ``F = E + 97``. The resource is
+then zeroed and masked exactly as for a falling fence bit, so the evidence that
+named it cannot name it again. A name that recovery refused leaves
+``fenced_i`` low, and the clear then has no effect.
+
 Ports of ppn_recover
 --------------------
 
@@ -338,17 +349,28 @@ from the records of a later cycle, at the earliest the cycle after.
 A healthy link fenced by hand and lifted, with the omissions of its fenced
 messages reported in both masked cycles, is never named and keeps no
 suspicion. A lift of an unfenced link leaves its suspicion to carry over.
-The records of these cases avoid every other fenced or masked resource, so only
-the link under test drops them.
+A faulty link whose name meets a FENCE_CLEAR is never fenced, reads zero,
+drops the records of that cycle and the next, and is named and fenced again
+from later failures. The records of these cases avoid every other fenced or
+masked resource, so only the link under test drops them. The testbench
+chooses its links and stopped tiles only where such a route exists, found by
+an exhaustive search over routes of up to twelve hops, and the same search
+draws a record when random routes miss.
 
 The random part runs 120 cycles of 200 to 320 ticks and 60 short cycles of 64
 to 79 ticks with random settings, evaluation ticks in both banks, faults on
 tiles, routers and one or two links, noise records, records without a route,
-late copies, back-to-back copies, manual fences set and lifted, and in one
-cycle of four a report with the stopped bit and omissions of its source. Tiles
-whose copies come too late or are not sent are silent, so held evaluations
-occur. It requires at least 20 charged resources made good by a stopped
-source, at least 10 held evaluations and 5 lifted fences. It requires names,
+late copies, back-to-back copies, manual fences set, and in one cycle of four
+a report with the stopped bit and omissions of its source. A lift comes in one
+cycle of four on a random tick, and three times in four it takes a resource
+that is fenced. In one cycle of twelve a FENCE_CLEAR meets the next name.
+Stops of two or three cycles start in one idle cycle of five. The stopped tile
+sends nothing until its report with the stopped bit, and from its second
+stopped cycle on the copies of other tiles taken before the evaluation carry
+omissions of its messages, routed around the fenced and masked resources, so
+held evaluations occur. Tiles whose copies come too late or are not sent are
+silent as well. It requires at least 20 charged resources made good by a
+stopped source, at least 10 held evaluations and 5 lifted fences. It requires names,
 groups of two and three, a report waiting for the next evaluation's
 hand-over, an evaluation while the previous result is pending, two pending
 evaluations and a full report queue.

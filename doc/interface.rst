@@ -704,6 +704,9 @@ still acted, so none of them can name the resource again. Only failures from
 cycle ``c + 1`` on, reported from cycle ``c + 2`` on, charge it, so a healthy
 resource stays in service and a resource that is still faulty is named and
 fenced again. A FENCE_CLEAR of a resource that is not fenced has no effect.
+A FENCE_CLEAR that meets a name of its resource (see the table of simultaneous
+events) lifts the fence that the name sets on that tick, so the resource is
+zeroed and masked from that tick as above.
 
 Best-effort traffic
 -------------------
@@ -1061,7 +1064,11 @@ FENCE_SET and FENCE_CLEAR                          They never meet, because APB 
 name from diagnosis and a FENCE_SET or             The name is applied first and the register request
 FENCE_CLEAR on one tick                            second. A FENCE_CLEAR of the named resource lifts
                                                    the new fence at once, and the name is still logged
-                                                   and still sets IRQ_STATUS.FENCED.
+                                                   and still sets IRQ_STATUS.FENCED. Diagnosis counts
+                                                   this as a lifted fence, so the suspicion is zeroed
+                                                   and the resource masked until the boundary into
+                                                   cycle ``c + 2``. A refused name is not fenced, so
+                                                   its clear has no effect.
 =================================================  ====================================================
 
 Schedule text

@@ -503,6 +503,8 @@ M2                  ``stop_two_cycles``, ``stop_three_cycles``, ``stop_with_faul
                     ``stop_on_fault_path``, ``stop_at_commit``, ``stop_two_at_commit``,
                     ``stop_over_commit``
 M3                  the directed agreement tests, which compare diagnosis with the model
+M5                  ``stop_with_fault``, ``stop_on_fault_path``
+M6                  ``tb_diag`` (clear meets a name); model test (FENCE_CLEAR meets its name)
 ==================  ============================================================================
 
 Fault tests

@@ -153,20 +153,27 @@ and the layout flow with its port budgets. No power figure is claimed.
   worm properties without bound at the shipped 4-flit VCs.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take over 20 minutes on eight cores.
-- A tile that stays stopped for two cycles in a row sends no report in the
-  second, so the omissions of its first stopped cycle are charged, and a
-  healthy tile can be named and fenced. A stop on the path of a real fault
-  hides that fault's charge for one evaluation. A fix of the diagnosis unit
-  and the model, with six top-level tests, exists but is not in this tree,
-  because the unit test of the diagnosis unit does not yet pass with it.
-- After FENCE_CLEAR, diagnosis at its default settings names the cleared
-  resource again from the reports of its fenced cycles, and recovery fences it
-  again. The specification says so, but firmware that clears a fence must
-  expect it.
-- The C model does not yet know the report's stopped bit, by which diagnosis
-  treats the resources charged by a tile that missed both decision copies as
-  good. For such a tile the model still predicts that it is named and fenced,
-  and the directed agreement tests keep DIAG_THRESHOLD at 255.
+- The unit test of the diagnosis unit (`tb_diag`) has not been shown to pass
+  in this tree. Its last run, before the current testbench, met its functional
+  checks but not its demand of 10 held evaluations and 5 lifted fences in the
+  random streams (seeds 1, 2, 4 and 5), and its route picker asked for a route
+  that does not exist (seed 3). The testbench now stops tiles and lifts fenced
+  resources in the random streams and picks only endpoints with a route, but
+  its build did not finish in time to run it.
+- The top-level tests `stopped_bank_switch`, `rejoin_after_switch`,
+  `rejoin_late_copy`, `diag_router_fault`, `transient_tile`, `transient_link`,
+  `fence_late_reports`, `fault_master_tile` and `report_cutoff` have not been
+  run against the diagnosis unit of this tree.
+- The top-level tests `stop_with_fault` and `stop_on_fault_path` fail (listed
+  in `dv/known_failures.txt`). Diagnosis and the C model agree in both, and the
+  model names the dead link in the first cycle after the stop, within the fault
+  sweep's bounds. What fails is the test's own premise check. It looks for a
+  tile that has no failure while the stop runs alone and fails once the link
+  dies, and at seed 1 the model gives no such tile, so the monitor check that
+  follows has nothing to look at, and detection within two cycles under a stop
+  is not shown at top level. The check has to compare failure counts per
+  tile rather than their presence. It has not been changed, because a
+  top-level build takes over 16 minutes on the loaded machine.
 - A tile whose start-up sync arrives after the epoch (a fault on the sync
   path) never starts its schedule, so STATUS.RUNNING never rises. RESYNC sets
   its time but cannot start its walkers, which start only at cycle 0. This was
