@@ -335,8 +335,11 @@ module tb_diag;
     return bits;
   endfunction
 
+  // kept out of line, because a copy at every caller stalls Verilator's front end; no_inline_task
+  // needs a function that touches no module variable, so the callers report failures
   function automatic bit route_search(resvec_t want, resvec_t avoid, int src_fixed, int end_tile,
                                       bit draw, output bit [29:0] rec);
+    /*verilator no_inline_task*/
     bit reach[SearchStates];
     int unsigned wants[$];
     int unsigned full;
@@ -350,7 +353,6 @@ module tb_diag;
     bit [23:0] route;
     rec = '0;
     for (int r = 0; r < NumRes; r++) if (want[r]) wants.push_back(r);
-    if (wants.size() > WantMax) fail($sformatf("route search for more than %0d resources", WantMax));
     full = (1 << wants.size()) - 1;
 
     // backwards from the last hop
@@ -436,47 +438,59 @@ module tb_diag;
     return 1'b1;
   endfunction
 
+  function automatic void check_want(resvec_t want);
+    if ($countones(want) > WantMax) fail($sformatf("route search for more than %0d resources", WantMax));
+  endfunction
+
   function automatic bit route_possible(resvec_t want, resvec_t avoid, int src_fixed,
                                         int end_tile = -1);
     bit [29:0] rec;
+    check_want(want);
     return route_search(want, avoid, src_fixed, end_tile, 1'b0, rec);
   endfunction
 
   // a record whose path contains every resource of want and none of avoid: random routes first,
-  // then the exhaustive search, which fails only when no such route exists
-  function automatic bit [29:0] record_through(resvec_t want, resvec_t avoid, int unsigned cls,
-                                               int src_fixed, int end_tile = -1);
-    bit [29:0] rec;
-    bit found;
-    found = 1'b0;
+  // then the exhaustive search; 0 when no such route exists, 2 when the search drew a misfit,
+  // 3 when the search was needed for more resources than it tracks
+  // out of line for the same reason as route_search
+  function automatic int unsigned route_through(resvec_t want, resvec_t avoid, int src_fixed,
+                                                int end_tile, output bit [29:0] rec);
+    /*verilator no_inline_task*/
+    int unsigned last;
+    resvec_t path;
     rec = '0;
-    for (int attempt = 0; attempt < 2000 && !found; attempt++) begin
+    for (int attempt = 0; attempt < 2000; attempt++) begin
       int unsigned src;
-      int unsigned last;
       bit [23:0] route;
-      resvec_t path;
-      bit fits;
       src = (src_fixed >= 0) ? src_fixed : $urandom % Tiles;
       route = random_route(src);
       path = path_end(src, route, last);
-      fits = (end_tile < 0 || int'(last) == end_tile) && (path & want) == want
-          && (path & avoid) == NoRes;
-      if (fits) begin
-        rec = {route, 4'(src), 2'(cls)};
-        found = 1'b1;
+      if ((end_tile < 0 || int'(last) == end_tile) && (path & want) == want
+          && (path & avoid) == NoRes) begin
+        rec = {route, 4'(src), 2'b00};
+        return 1;
       end
     end
-    if (!found) begin
-      int unsigned last;
-      resvec_t path;
-      if (!route_search(want, avoid, src_fixed, end_tile, 1'b1, rec)) begin
-        fail($sformatf("no route exists for a record: want %h avoid %h", want, avoid));
-      end
-      path = path_end(rec[5:2], rec[29:6], last);
-      if ((path & want) != want || (path & avoid) != NoRes || (end_tile >= 0 && int'(last) != end_tile))
-        fail("route search drew a route that does not fit");
-      rec[1:0] = 2'(cls);
-    end
+
+    if ($countones(want) > WantMax) return 3;
+    if (!route_search(want, avoid, src_fixed, end_tile, 1'b1, rec)) return 0;
+    path = path_end(rec[5:2], rec[29:6], last);
+    if ((path & want) != want || (path & avoid) != NoRes || (end_tile >= 0 && int'(last) != end_tile))
+      return 2;
+    return 1;
+  endfunction
+
+  // kept small because it is inlined at every caller
+  function automatic bit [29:0] record_through(resvec_t want, resvec_t avoid, int unsigned cls,
+                                               int src_fixed, int end_tile = -1);
+    bit [29:0] rec;
+    case (route_through(want, avoid, src_fixed, end_tile, rec))
+      0: fail($sformatf("no route exists for a record: want %h avoid %h", want, avoid));
+      2: fail("route search drew a route that does not fit");
+      3: fail($sformatf("route search for more than %0d resources", WantMax));
+      default: ;
+    endcase
+    rec[1:0] = 2'(cls);
     return rec;
   endfunction
 
