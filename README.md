@@ -153,13 +153,11 @@ and the layout flow with its port budgets. No power figure is claimed.
   worm properties without bound at the shipped 4-flit VCs.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take over 20 minutes on eight cores.
-- The unit test of the diagnosis unit (`tb_diag`) has not been shown to pass
-  in this tree. Its last run, before the current testbench, met its functional
-  checks but not its demand of 10 held evaluations and 5 lifted fences in the
-  random streams (seeds 1, 2, 4 and 5), and its route picker asked for a route
-  that does not exist (seed 3). The testbench now stops tiles and lifts fenced
-  resources in the random streams and picks only endpoints with a route, but
-  its build did not finish in time to run it.
+- The unit test of the diagnosis unit (`tb_diag`) has been run at seeds 1 to 5
+  only, and passes at each of them, including its demand of 10 held
+  evaluations and 5 lifted fences in the random streams. Its build
+  (`make unit-build-diag JOBS=2`) takes about 8 minutes, most of it in the C++
+  compiler.
 - The top-level tests `stopped_bank_switch`, `rejoin_after_switch`,
   `rejoin_late_copy`, `diag_router_fault`, `transient_tile`, `transient_link`,
   `fence_late_reports`, `fault_master_tile` and `report_cutoff` have not been
