@@ -58,6 +58,7 @@ module tb_diag;
   logic bank_next;
   ppn_mgr_cfg_t mgr_next;
   logic [MaxRes-1:0] fence;
+  logic fenced_in;
   ppn_diag_name_t named;
   ppn_diag_group_t group;
   ppn_diag_events_t events;
@@ -78,6 +79,7 @@ module tb_diag;
       .bank_i         (bank),
       .cfg_i          (mgr),
       .fence_i        (fence),
+      .fenced_i       (fenced_in),
       .named_o        (named),
       .group_o        (group),
       .report_events_o(events),
@@ -104,6 +106,11 @@ module tb_diag;
   bit m_taken[Tiles];
   bit m_stopped[Tiles];
   resvec_t m_source[Tiles];
+  int unsigned m_count_cand[NumRes];
+  bit m_cand[Tiles];
+  int unsigned m_mask[NumRes];
+  int unsigned m_held;
+  resvec_t fence_prev;
   result_t exp_results[$];
   charge_t exp_charges[$];
   bit exp_events_valid;
@@ -123,12 +130,25 @@ module tb_diag;
   int unsigned dup_copies;
   int unsigned records_ignored;
   int unsigned vouches;
+  int unsigned discounts;
+  int unsigned held_evals;
+  int unsigned third_applied;
+  int unsigned lifts;
+  int unsigned held_before_random;
+  int unsigned lifts_before_random;
+  int unsigned discounts_before_random;
 
   // stand-in for recovery: fence a name on the tick after it appears
   bit auto_fence;
   resvec_t fence_q;
   resvec_t fence_due;
   bit fence_due_valid;
+  int unsigned fence_due_res;
+
+  // a FENCE_CLEAR of the next name on the tick the name reaches the stand-in
+  bit clear_on_name;
+  bit clear_due;
+  int unsigned meets;
 
   // suspicion readout
   int unsigned scan_addr;
@@ -140,15 +160,19 @@ module tb_diag;
   delivery_t plan[$];
   int unsigned next_free[2];
 
+  // a fence lifted by hand on a given tick of the next cycle
+  int lift_res;
+  int unsigned lift_tick;
+
   // corners of the pipeline the random streams must reach, read from inside the design
-  longint unsigned held_ticks;
+  longint unsigned wait_ticks;
   longint unsigned overlap_evals;
   longint unsigned queued_evals;
   int unsigned queue_peak;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_count.avail && !u_dut.u_count.issue) held_ticks++;
+      if (u_dut.u_count.avail && !u_dut.u_count.issue) wait_ticks++;
       if (u_dut.eval && u_dut.u_eval.result_wr_q != u_dut.u_eval.result_rd_q) overlap_evals++;
       if (u_dut.u_eval.request_wr_q - u_dut.u_eval.request_rd_q == 2'd2) queued_evals++;
       if (int'(u_dut.u_count.used) > queue_peak) queue_peak = int'(u_dut.u_count.used);
@@ -294,30 +318,179 @@ module tb_diag;
     return route;
   endfunction
 
-  // a record whose path contains every resource of want and none of avoid
-  function automatic bit [29:0] record_through(resvec_t want, resvec_t avoid, int unsigned cls,
-                                               int src_fixed, int end_tile = -1);
-    bit [29:0] rec;
-    bit found;
-    found = 1'b0;
+  // exhaustive route search over (router, heading, hops, wanted resources seen); reach[] marks
+  // the states from which a legal ending exists, and a route is drawn among them at random
+  localparam int unsigned WantMax = 4;
+  localparam int unsigned SearchStates = Tiles * 4 * 13 * (1 << WantMax);
+
+  function automatic int unsigned state_of(int unsigned pos, int unsigned heading,
+                                           int unsigned hops, int unsigned seen);
+    return ((pos * 4 + heading) * 13 + hops) * (1 << WantMax) + seen;
+  endfunction
+
+  function automatic int unsigned want_bits(int unsigned wants[$], int unsigned r);
+    int unsigned bits;
+    bits = 0;
+    foreach (wants[k]) if (wants[k] == r) bits |= 1 << k;
+    return bits;
+  endfunction
+
+  // kept out of line, because a copy at every caller stalls Verilator's front end; no_inline_task
+  // needs a function that touches no module variable, so the callers report failures
+  function automatic bit route_search(resvec_t want, resvec_t avoid, int src_fixed, int end_tile,
+                                      bit draw, output bit [29:0] rec);
+    /*verilator no_inline_task*/
+    bit reach[SearchStates];
+    int unsigned wants[$];
+    int unsigned full;
+    int unsigned starts[$];
+    int unsigned pick;
+    int unsigned src;
+    int unsigned x;
+    int unsigned y;
+    int unsigned heading;
+    int unsigned seen;
+    bit [23:0] route;
     rec = '0;
-    for (int attempt = 0; attempt < 20000 && !found; attempt++) begin
+    for (int r = 0; r < NumRes; r++) if (want[r]) wants.push_back(r);
+    full = (1 << wants.size()) - 1;
+
+    // backwards from the last hop
+    for (int hops = 12; hops >= 1; hops--) begin
+      for (int pos = 0; pos < Tiles; pos++) begin
+        for (int h = 0; h < 4; h++) begin
+          for (int m = 0; m <= int'(full); m++) begin
+            bit ok;
+            ok = (end_tile < 0 || pos == end_tile) && m == int'(full);
+            for (int t = 0; t < 3 && hops < 12 && !ok; t++) begin
+              int unsigned nh;
+              int unsigned nx;
+              int unsigned ny;
+              nh = (t == 0) ? h : (t == 1) ? (h + 3) % 4 : (h + 1) % 4;
+              if (!on_mesh_step(pos % MeshX, pos / MeshX, nh, nx, ny)) continue;
+              if (avoid[link_id(pos % MeshX, pos / MeshX, nh)] || avoid[router_id(nx, ny)]) continue;
+              ok = reach[state_of(ny * MeshX + nx, nh, hops + 1,
+                                  m | want_bits(wants, link_id(pos % MeshX, pos / MeshX, nh))
+                                  | want_bits(wants, router_id(nx, ny)))];
+            end
+            reach[state_of(pos, h, hops, m)] = ok;
+          end
+        end
+      end
+    end
+
+    // first hops that can be completed, as source * 4 + heading
+    for (int t = 0; t < Tiles; t++) begin
+      if (src_fixed >= 0 && t != src_fixed) continue;
+      if (avoid[t] || avoid[16+t]) continue;
+      for (int d = 0; d < 4; d++) begin
+        int unsigned nx;
+        int unsigned ny;
+        int unsigned m;
+        if (!on_mesh_step(t % MeshX, t / MeshX, d, nx, ny)) continue;
+        if (avoid[link_id(t % MeshX, t / MeshX, d)] || avoid[router_id(nx, ny)]) continue;
+        m = want_bits(wants, t) | want_bits(wants, 16 + t)
+            | want_bits(wants, link_id(t % MeshX, t / MeshX, d)) | want_bits(wants, router_id(nx, ny));
+        if (reach[state_of(ny * MeshX + nx, d, 1, m)]) starts.push_back(t * 4 + d);
+      end
+    end
+    if (starts.size() == 0) return 1'b0;
+    if (!draw) return 1'b1;
+
+    pick = $urandom % starts.size();
+    pick = starts[pick];
+    src = pick / 4;
+    heading = pick % 4;
+    route = '0;
+    route[1:0] = 2'(heading);
+    void'(on_mesh_step(src % MeshX, src / MeshX, heading, x, y));
+    seen = want_bits(wants, src) | want_bits(wants, 16 + src)
+        | want_bits(wants, link_id(src % MeshX, src / MeshX, heading))
+        | want_bits(wants, router_id(x, y));
+    for (int hops = 1; hops < 12; hops++) begin
+      int unsigned codes[$];
+      int unsigned code;
+      int unsigned nh;
+      int unsigned nx;
+      int unsigned ny;
+      if ((end_tile < 0 || int'(y * MeshX + x) == end_tile) && seen == full) codes.push_back(3);
+      for (int t = 0; t < 3; t++) begin
+        nh = (t == 0) ? heading : (t == 1) ? (heading + 3) % 4 : (heading + 1) % 4;
+        if (!on_mesh_step(x, y, nh, nx, ny)) continue;
+        if (avoid[link_id(x, y, nh)] || avoid[router_id(nx, ny)]) continue;
+        if (reach[state_of(ny * MeshX + nx, nh, hops + 1,
+                           seen | want_bits(wants, link_id(x, y, nh))
+                           | want_bits(wants, router_id(nx, ny)))]) begin
+          codes.push_back(t);
+        end
+      end
+      pick = $urandom % codes.size();
+      code = codes[pick];
+      route[2*hops+:2] = 2'(code);
+      if (code == 3) break;
+      nh = (code == 0) ? heading : (code == 1) ? (heading + 3) % 4 : (heading + 1) % 4;
+      seen |= want_bits(wants, link_id(x, y, nh));
+      void'(on_mesh_step(x, y, nh, x, y));
+      seen |= want_bits(wants, router_id(x, y));
+      heading = nh;
+    end
+    rec = {route, 4'(src), 2'b00};
+    return 1'b1;
+  endfunction
+
+  function automatic void check_want(resvec_t want);
+    if ($countones(want) > WantMax) fail($sformatf("route search for more than %0d resources", WantMax));
+  endfunction
+
+  function automatic bit route_possible(resvec_t want, resvec_t avoid, int src_fixed,
+                                        int end_tile = -1);
+    bit [29:0] rec;
+    check_want(want);
+    return route_search(want, avoid, src_fixed, end_tile, 1'b0, rec);
+  endfunction
+
+  // a record whose path contains every resource of want and none of avoid: random routes first,
+  // then the exhaustive search; 0 when no such route exists, 2 when the search drew a misfit,
+  // 3 when the search was needed for more resources than it tracks
+  // out of line for the same reason as route_search
+  function automatic int unsigned route_through(resvec_t want, resvec_t avoid, int src_fixed,
+                                                int end_tile, output bit [29:0] rec);
+    /*verilator no_inline_task*/
+    int unsigned last;
+    resvec_t path;
+    rec = '0;
+    for (int attempt = 0; attempt < 2000; attempt++) begin
       int unsigned src;
-      int unsigned last;
       bit [23:0] route;
-      resvec_t path;
-      bit fits;
       src = (src_fixed >= 0) ? src_fixed : $urandom % Tiles;
       route = random_route(src);
       path = path_end(src, route, last);
-      fits = (end_tile < 0 || int'(last) == end_tile) && (path & want) == want
-          && (path & avoid) == NoRes;
-      if (fits) begin
-        rec = {route, 4'(src), 2'(cls)};
-        found = 1'b1;
+      if ((end_tile < 0 || int'(last) == end_tile) && (path & want) == want
+          && (path & avoid) == NoRes) begin
+        rec = {route, 4'(src), 2'b00};
+        return 1;
       end
     end
-    if (!found) fail($sformatf("no route found for a record: want %h avoid %h", want, avoid));
+
+    if ($countones(want) > WantMax) return 3;
+    if (!route_search(want, avoid, src_fixed, end_tile, 1'b1, rec)) return 0;
+    path = path_end(rec[5:2], rec[29:6], last);
+    if ((path & want) != want || (path & avoid) != NoRes || (end_tile >= 0 && int'(last) != end_tile))
+      return 2;
+    return 1;
+  endfunction
+
+  // kept small because it is inlined at every caller
+  function automatic bit [29:0] record_through(resvec_t want, resvec_t avoid, int unsigned cls,
+                                               int src_fixed, int end_tile = -1);
+    bit [29:0] rec;
+    case (route_through(want, avoid, src_fixed, end_tile, rec))
+      0: fail($sformatf("no route exists for a record: want %h avoid %h", want, avoid));
+      2: fail("route search drew a route that does not fit");
+      3: fail($sformatf("route search for more than %0d resources", WantMax));
+      default: ;
+    endcase
+    rec[1:0] = 2'(cls);
     return rec;
   endfunction
 
@@ -357,6 +530,16 @@ module tb_diag;
         || (r >= 32 && r < 32 + 2 * ((MeshX - 1) * MeshY + (MeshY - 1) * MeshX));
   endfunction
 
+  // fenced or masked after a lift: records through it are dropped and it is not ranked
+  function automatic resvec_t blocked();
+    resvec_t vec;
+    vec = fence_q;
+    for (int r = 0; r < NumRes; r++) begin
+      if (m_mask[r] != 0) vec[r] = 1'b1;
+    end
+    return vec;
+  endfunction
+
   // intake of one copy on its arrival tick
   task automatic model_take(input report_t rep, input int unsigned att, input bit open);
     if (!open) begin
@@ -382,7 +565,7 @@ module tb_diag;
       route = rep.rec[i][29:6];
       if (route == '0) continue;
       path = path_of(rep.rec[i][5:2], route);
-      if ((path & fence_q) != '0) begin
+      if ((path & blocked()) != '0) begin
         records_ignored++;
         continue;
       end
@@ -390,6 +573,7 @@ module tb_diag;
       for (int r = 0; r < NumRes; r++) begin
         if (path[r]) begin
           if (m_count[r] < 255) m_count[r]++;
+          if (m_cand[rep.rec[i][5:2]] && m_count_cand[r] < 255) m_count_cand[r]++;
           m_cls[r] = rep.rec[i][1:0];
         end
       end
@@ -404,23 +588,56 @@ module tb_diag;
     int unsigned top[$];
     result_t res;
     charge_t chg;
+    resvec_t skip;
+    bit waiting;
+    bit discount;
+    bit vouch_src[Tiles];
+    int unsigned count[NumRes];
     chg.eval_period = period;
     chg.charged = '0;
+    skip = blocked();
+    last_eval = period;
+    have_eval = 1'b1;
 
-    // a source that reported a stopped cycle vouches for what its records charged
+    // held while a silent tile has charges and no stopped report; the third in a row is applied
+    waiting = 1'b0;
     for (int t = 0; t < Tiles; t++) begin
-      if (!m_stopped[t]) continue;
+      if (!m_taken[t] && m_source[t] != '0 && !m_stopped[t]) waiting = 1'b1;
+    end
+    if (waiting && m_held < 2) begin
+      m_held++;
+      held_evals++;
+      for (int t = 0; t < Tiles; t++) if (!m_taken[t]) m_cand[t] = 1'b1;
+      return;
+    end
+    if (waiting) third_applied++;
+    m_held = 0;
+
+    // the records of sources silent on the last evaluation tick are taken back when every such
+    // source with a charge reported a stopped cycle; any other stopped source vouches for what
+    // its records charged
+    discount = 1'b1;
+    for (int t = 0; t < Tiles; t++) begin
+      if (m_cand[t] && m_source[t] != '0 && !m_stopped[t]) discount = 1'b0;
+    end
+    for (int t = 0; t < Tiles; t++) vouch_src[t] = m_stopped[t] && !(discount && m_cand[t]);
+    for (int r = 0; r < NumRes; r++) begin
+      count[r] = discount ? m_count[r] - m_count_cand[r] : m_count[r];
+      if (count[r] != m_count[r] && !m_good[r]) discounts++;
+    end
+    for (int t = 0; t < Tiles; t++) begin
+      if (!vouch_src[t]) continue;
       for (int r = 0; r < NumRes; r++) begin
-        if (m_source[t][r] && m_count[r] > 0 && !m_good[r]) vouches++;
+        if (m_source[t][r] && count[r] > 0 && !m_good[r]) vouches++;
         if (m_source[t][r]) m_good[r] = 1'b1;
       end
     end
 
     for (int r = 0; r < NumRes; r++) begin
       chg.charged[r] = m_count[r] > 0;
-      if (fence_q[r] || !present(r)) continue;
-      if (m_count[r] > 0 && !m_good[r]) begin
-        m_susp[r] = m_susp[r] + mgr.weight * m_count[r];
+      if (skip[r] || !present(r)) continue;
+      if (count[r] > 0 && !m_good[r]) begin
+        m_susp[r] = m_susp[r] + mgr.weight * count[r];
         if (m_susp[r] > 255) m_susp[r] = 255;
       end else begin
         m_susp[r] = (m_susp[r] > mgr.decay) ? m_susp[r] - mgr.decay : 0;
@@ -434,7 +651,7 @@ module tb_diag;
       best = -1;
       for (int r = 0; r < NumRes; r++) begin
         bit used;
-        if (fence_q[r] || !present(r)) continue;
+        if (skip[r] || !present(r)) continue;
         used = 1'b0;
         foreach (top[i]) if (top[i] == r) used = 1'b1;
         if (used) continue;
@@ -453,7 +670,7 @@ module tb_diag;
         names_seen++;
         last_named = top[0];
         for (int r = 0; r < NumRes; r++) begin
-          if (r != top[0] && !fence_q[r]) m_susp[r] = 0;
+          if (r != top[0] && !skip[r]) m_susp[r] = 0;
         end
       end else begin
         res.group = 1'b1;
@@ -472,14 +689,14 @@ module tb_diag;
     if (res.named || res.group) exp_results.push_back(res);
     for (int r = 0; r < NumRes; r++) begin
       m_count[r] = 0;
+      m_count_cand[r] = 0;
       m_good[r] = 1'b0;
     end
     for (int t = 0; t < Tiles; t++) begin
       m_stopped[t] = 1'b0;
       m_source[t] = '0;
+      m_cand[t] = !m_taken[t];
     end
-    last_eval = period;
-    have_eval = 1'b1;
   endtask
 
   // outputs registered from the previous tick's inputs
@@ -542,18 +759,35 @@ module tb_diag;
                       input bit valid_a, input report_t rep_b, input bit valid_b);
     bit open;
     bit eval;
+    bit clear_now;
+    int met;
     int unsigned eval_tick;
     @(negedge clk);
     period++;
     check_outputs();
 
+    // the name is applied first and a FENCE_CLEAR of it on the same tick second
+    clear_now = 1'b0;
+    met = -1;
+    fenced_in = 1'b0;
     if (auto_fence && named.valid === 1'b1) begin
       fence_due = fence_q;
       fence_due[named.resource] = 1'b1;
       fence_due_valid = 1'b1;
+      fence_due_res = named.resource;
+      clear_now = clear_on_name;
+      clear_due = clear_on_name;
+      clear_on_name = 1'b0;
     end else if (fence_due_valid) begin
       fence_q = fence_due;
       fence_due_valid = 1'b0;
+      fenced_in = 1'b1;
+      if (clear_due) begin
+        fence_q[fence_due_res] = 1'b0;
+        met = int'(fence_due_res);
+        meets++;
+        clear_due = 1'b0;
+      end
     end
 
     time_in = '0;
@@ -566,6 +800,10 @@ module tb_diag;
     report_b = valid_b ? message_of(rep_b) : '0;
     fence = fence_q;
     mgr = mgr_next;
+    if (clear_now) begin
+      mgr.fence_clear = 1'b1;
+      mgr.fence_id = ResIdW'(fence_due_res);
+    end
     bank = bank_next;
 
     // readout of the previous tick is compared when no evaluation was under way
@@ -581,7 +819,19 @@ module tb_diag;
     eval_tick = bank ? mgr.eval_tick1 : mgr.eval_tick0;
     if (running && tick == 0) begin
       foreach (m_taken[t]) m_taken[t] = 1'b0;
+      foreach (m_mask[r]) if (m_mask[r] != 0) m_mask[r]--;
     end
+
+    // a lifted fence zeroes the suspicion and masks the resource to the second boundary after,
+    // and so does a name that its FENCE_CLEAR met
+    for (int r = 0; r < NumRes; r++) begin
+      if ((fence_prev[r] && !fence_q[r]) || r == met) begin
+        m_mask[r] = 2;
+        m_susp[r] = 0;
+        lifts++;
+      end
+    end
+    fence_prev = fence_q;
     open = running && tick < eval_tick;
     eval = running && tick == eval_tick;
     if (valid_a) model_take(rep_a, 0, open);
@@ -626,6 +876,10 @@ module tb_diag;
       vb = 1'b0;
       ra = none;
       rb = none;
+      if (lift_res >= 0 && t == int'(lift_tick)) begin
+        fence_q[lift_res] = 1'b0;
+        lift_res = -1;
+      end
       for (int i = plan.size() - 1; i >= 0; i--) begin
         if (plan[i].tick == t) begin
           if (plan[i].att == 0) begin
@@ -680,7 +934,8 @@ module tb_diag;
   task automatic fault_cycle(input int unsigned len, input resvec_t suspects, input int unsigned
                              failures, input int unsigned cls, input int src_fixed,
                              input int end_tile = -1, input int unsigned first = 1,
-                             input resvec_t record_want = NoRes, input int unsigned good = 4);
+                             input resvec_t record_want = NoRes, input int unsigned good = 4,
+                             input resvec_t record_avoid = NoRes);
     report_t reps[Tiles];
     for (int t = 0; t < Tiles; t++) begin
       reps[t] = blank_report(t);
@@ -689,8 +944,8 @@ module tb_diag;
     for (int i = 0; i < failures; i++) begin
       bit [29:0] rec;
       int unsigned t;
-      rec = record_through((record_want != NoRes) ? record_want : suspects, NoRes, cls, src_fixed,
-                           end_tile);
+      rec = record_through((record_want != NoRes) ? record_want : suspects, record_avoid, cls,
+                           src_fixed, end_tile);
       t = $urandom % Tiles;
       add_record(reps[t], rec);
     end
@@ -962,7 +1217,7 @@ module tb_diag;
     for (int i = 0; i < 10; i++) begin
       int unsigned receiver;
       do receiver = $urandom % Tiles; while (receiver == quiet);
-      add_record(reps[receiver], record_through(NoRes, NoRes, 0, quiet));
+      add_record(reps[receiver], record_through(NoRes, blocked(), 0, quiet));
     end
     order.shuffle();
     if (flag_first) void'(place(reps[quiet], 0, 5, 0));
@@ -976,20 +1231,24 @@ module tb_diag;
     int unsigned names_before;
     int unsigned groups_before;
     int unsigned vouches_before;
+    int unsigned discounts_before;
     phase = "stopped tile";
     set_defaults();
     expect_quiet_decay();
-    do quiet = $urandom % Tiles; while (fence_q[quiet] || fence_q[16+quiet]);
+    quiet = pick_tile();
     names_before = names_seen;
     groups_before = groups_seen;
     vouches_before = vouches;
+    discounts_before = discounts;
     stopped_cycle(quiet, 1'b1, 1'b0);
     stopped_cycle(quiet, 1'b1, 1'b1);
     expect_quiet(2, 300);
     if (names_seen != names_before || groups_seen != groups_before) begin
       fail("a tile that reported its stopped cycle was named");
     end
-    if (vouches == vouches_before) fail("nothing was vouched for");
+    if (vouches == vouches_before && discounts == discounts_before) begin
+      fail("nothing was vouched for or taken back");
+    end
     check_zero_suspicion();
     stopped_cycle(quiet, 1'b0, 1'b0);
     stopped_cycle(quiet, 1'b0, 1'b0);
@@ -998,6 +1257,322 @@ module tb_diag;
       fail("the omissions of an unflagged tile named nothing");
     end
     expect_quiet_decay();
+  endtask
+
+  // one cycle around a stopped tile: the others report omissions of its messages of the cycle
+  // before, and it sends nothing while stopped and then its report of the stopped cycle. Records
+  // of a link fault avoid the stopped tile. No report has a good path.
+  task automatic stop_cycle(input int unsigned quiet, input bit silent, input int unsigned omitted,
+                            input resvec_t fault = NoRes, input int unsigned failures = 0);
+    report_t reps[Tiles];
+    int unsigned order[$];
+    resvec_t avoid;
+    avoid = blocked();
+    avoid[quiet] = 1'b1;
+    avoid[16+quiet] = 1'b1;
+    for (int t = 0; t < Tiles; t++) begin
+      reps[t] = blank_report(t);
+      if (t != quiet || !silent) order.push_back(t);
+    end
+    reps[quiet].stopped = 1'b1;
+    for (int i = 0; i < omitted; i++) begin
+      int unsigned receiver;
+      do receiver = $urandom % Tiles; while (receiver == quiet);
+      add_record(reps[receiver], record_through(NoRes, blocked(), 0, quiet));
+    end
+    for (int i = 0; i < failures; i++) begin
+      int unsigned receiver;
+      do receiver = $urandom % Tiles; while (receiver == quiet);
+      add_record(reps[receiver], record_through(fault, avoid, 1, -1));
+    end
+    order.shuffle();
+    foreach (order[i]) void'(place(reps[order[i]], i % 2, 5, $urandom % 3));
+    run_cycle(300);
+  endtask
+
+  // a tile with a route around every fenced and masked resource
+  function automatic int unsigned pick_tile();
+    int unsigned tile;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      tile = $urandom % Tiles;
+      if (++tries > 1000) fail("no tile has a route around the fences");
+    end while (!route_possible(NoRes, blocked(), int'(tile)));
+    return tile;
+  endfunction
+
+  // a link that records can cross around every other fenced and masked resource
+  function automatic int unsigned pick_link();
+    int unsigned link;
+    int unsigned tries;
+    resvec_t closed;
+    resvec_t want;
+    closed = blocked();
+    tries = 0;
+    do begin
+      int unsigned x;
+      int unsigned y;
+      int unsigned dir;
+      int unsigned nx;
+      int unsigned ny;
+      x = $urandom % MeshX;
+      y = $urandom % MeshY;
+      do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+      link = link_id(x, y, dir);
+      want = '0;
+      want[link] = 1'b1;
+      if (++tries > 1000) fail("no link has a route around the fences");
+    end while (closed[link] || !route_possible(want, closed, -1));
+    return link;
+  endfunction
+
+  // resources that records of the lift cases must not cross, other than the suspects
+  function automatic resvec_t closed_except(resvec_t suspects);
+    return blocked() & ~suspects;
+  endfunction
+
+  // directed: a tile stopped for two, three and four cycles in a row; the evaluations wait for its
+  // report of the stopped cycle, at most two in a row
+  task automatic stop_run(input int unsigned quiet, input int unsigned cycles, input bit flagged);
+    stop_cycle(quiet, 1'b1, 0);
+    for (int c = 1; c < cycles; c++) stop_cycle(quiet, 1'b1, 10);
+    if (flagged) stop_cycle(quiet, 1'b0, 10);
+  endtask
+
+  task automatic test_stop_runs();
+    int unsigned quiet;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned held_before;
+    int unsigned third_before;
+    int unsigned discounts_before;
+    set_defaults();
+    for (int cycles = 2; cycles <= 3; cycles++) begin
+      phase = $sformatf("stop of %0d cycles", cycles);
+      expect_quiet_decay();
+      quiet = pick_tile();
+      names_before = names_seen;
+      groups_before = groups_seen;
+      held_before = held_evals;
+      discounts_before = discounts;
+      stop_run(quiet, cycles, 1'b1);
+      expect_quiet(2, 300);
+      if (held_evals != held_before + cycles - 1) begin
+        fail($sformatf("%0d held evaluations, expected %0d", held_evals - held_before, cycles - 1));
+      end
+      if (names_seen != names_before || groups_seen != groups_before) begin
+        fail("a tile stopped for a few cycles was named");
+      end
+      if (discounts == discounts_before) fail("no charge of the stopped tile was taken back");
+      check_zero_suspicion();
+    end
+
+    phase = "stop of four cycles";
+    expect_quiet_decay();
+    quiet = pick_tile();
+    names_before = names_seen;
+    groups_before = groups_seen;
+    held_before = held_evals;
+    third_before = third_applied;
+    stop_run(quiet, 4, 1'b1);
+    // the tile and its router tie on every omission, so their group is reported again while it decays
+    for (int c = 0; c < 2; c++) fault_cycle(300, NoRes, 0, 0, -1);
+    if (held_evals != held_before + 2 || third_applied != third_before + 1) begin
+      fail("the third evaluation of a long stop was not applied");
+    end
+    if (names_seen == names_before && groups_seen == groups_before) begin
+      fail("the omissions of a four-cycle stop named nothing");
+    end
+    expect_quiet_decay();
+  endtask
+
+  // directed: a permanent link fault during a two-cycle stop is judged on both cycles and named
+  task automatic test_stop_with_fault();
+    int unsigned quiet;
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned held_before;
+    resvec_t suspects;
+    resvec_t avoid;
+    phase = "stop with a link fault";
+    set_defaults();
+    expect_quiet_decay();
+    quiet = pick_tile();
+    // a link that does not touch the stopped tile's router
+    begin
+      bit far;
+      do begin
+        int unsigned x;
+        int unsigned y;
+        int unsigned dir;
+        int unsigned nx;
+        int unsigned ny;
+        x = $urandom % MeshX;
+        y = $urandom % MeshY;
+        do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+        link = link_id(x, y, dir);
+        suspects = '0;
+        suspects[link] = 1'b1;
+        avoid = blocked();
+        avoid[quiet] = 1'b1;
+        avoid[16+quiet] = 1'b1;
+        far = y * MeshX + x != quiet && ny * MeshX + nx != quiet && !fence_q[link]
+            && !fence_q[y * MeshX + x] && !fence_q[router_id(x, y)] && !fence_q[router_id(nx, ny)]
+            && route_possible(suspects, avoid, -1);
+      end while (!far);
+    end
+    names_before = names_seen;
+    held_before = held_evals;
+    stop_cycle(quiet, 1'b1, 0, suspects, 3);
+    stop_cycle(quiet, 1'b1, 10, suspects, 3);
+    stop_cycle(quiet, 1'b0, 10, suspects, 3);
+    if (held_evals != held_before + 1) fail("no held evaluation during the stop");
+    for (int c = 0; c < 6 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 3, 1, -1, -1, 1, NoRes, 8);
+    end
+    fault_cycle(300, NoRes, 0, 0, -1);
+    if (names_seen != names_before + 1 || last_named != link) fail("the faulty link was not named");
+    if (fence_q[quiet] || fence_q[16+quiet]) fail("the stopped tile was fenced");
+    expect_quiet_decay();
+  endtask
+
+  // directed: a faulty link named and fenced, its fence lifted on tick 20 of cycle c; records
+  // taken in cycles c and c + 1 are dropped, and it is named again from those of c + 2
+  task automatic test_lift_faulty();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned ignored_before;
+    resvec_t suspects;
+    phase = "faulty link lifted";
+    set_defaults();
+    expect_quiet_decay();
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    for (int c = 0; c < 8 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (!fence_q[link] || last_named != link) fail("faulty link not fenced");
+    if (m_susp[link] == 0) fail("the fenced link kept no suspicion");
+
+    names_before = names_seen;
+    groups_before = groups_seen;
+    ignored_before = records_ignored;
+    lift_res = int'(link);
+    lift_tick = 20;
+    fault_cycle(300, suspects, 6, 2, -1, -1, 30, NoRes, 8, closed_except(suspects));
+    if (fence_q[link] || m_susp[link] != 0) fail("lift did not zero the suspicion");
+    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (m_susp[link] != 0) fail("masked link charged");
+    if (names_seen != names_before || groups_seen != groups_before) begin
+      fail("a result from records taken while masked");
+    end
+    if (records_ignored < ignored_before + 12) fail("records through the masked link not dropped");
+
+    // the mask ends on the boundary into c + 2, so that cycle's evaluation can name it
+    for (int c = 0; c < 5 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named again");
+    fault_cycle(300, NoRes, 0, 0, -1);
+    if (!fence_q[link]) fail("faulty link not fenced again");
+  endtask
+
+  // directed: a healthy link fenced by hand, whose omissions reach diagnosis until cycle c + 1,
+  // is lifted in cycle c and never named; a lift of an unfenced link changes nothing
+  task automatic test_lift_healthy();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned groups_before;
+    int unsigned lifts_before;
+    int unsigned susp_before;
+    int unsigned ignored_before;
+    resvec_t suspects;
+    phase = "healthy link lifted";
+    set_defaults();
+    expect_quiet_decay();
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    groups_before = groups_seen;
+    lifts_before = lifts;
+    fence_q[link] = 1'b1;
+    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    lift_res = int'(link);
+    lift_tick = 5;
+    fault_cycle(300, suspects, 6, 0, -1, -1, 10, NoRes, 8, closed_except(suspects));
+    fault_cycle(300, suspects, 6, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    expect_quiet(3, 300);
+    if (lifts != lifts_before + 1) fail("fence not lifted");
+    if (names_seen != names_before || groups_seen != groups_before) begin
+      fail("a healthy link was named after its fence was lifted");
+    end
+    if (m_susp[link] != 0) fail("healthy link kept a suspicion");
+
+    phase = "lift of an unfenced link";
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    fault_cycle(300, suspects, 2, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    susp_before = m_susp[link];
+    lifts_before = lifts;
+    ignored_before = records_ignored;
+    lift_res = int'(link);
+    lift_tick = 20;
+    fault_cycle(300, suspects, 1, 0, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (lifts != lifts_before) fail("an unfenced link was lifted");
+    if (records_ignored != ignored_before) fail("a record through the unfenced link was dropped");
+    if (susp_before == 0 || m_susp[link] <= susp_before - mgr.decay) begin
+      fail("the suspicion of an unfenced link did not carry over");
+    end
+    expect_quiet_decay();
+  endtask
+
+  // directed: a FENCE_CLEAR of a faulty link on the tick its name reaches recovery; the fence never
+  // shows, the link is zeroed and masked as for a lifted fence, and only later failures name it
+  task automatic test_clear_meets_name();
+    int unsigned link;
+    int unsigned names_before;
+    int unsigned lifts_before;
+    int unsigned meets_before;
+    resvec_t suspects;
+    phase = "clear meets a name";
+    set_defaults();
+    expect_quiet_decay();
+    link = pick_link();
+    suspects = '0;
+    suspects[link] = 1'b1;
+    names_before = names_seen;
+    lifts_before = lifts;
+    meets_before = meets;
+    clear_on_name = 1'b1;
+    for (int c = 0; c < 8 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 4, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named");
+    if (m_susp[link] == 0) fail("the named link kept no suspicion");
+
+    // the name leaves on tick 26; failures of this cycle are reported after it
+    names_before = names_seen;
+    fault_cycle(300, suspects, 6, 2, -1, -1, 40, NoRes, 8, closed_except(suspects));
+    if (meets != meets_before + 1 || lifts != lifts_before + 1) fail("the clear did not meet the name");
+    if (fence_q[link] || m_susp[link] != 0 || m_mask[link] == 0) begin
+      fail("a name met by its clear was not lifted");
+    end
+    fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    if (names_seen != names_before || m_susp[link] != 0) fail("a result from old or masked records");
+
+    for (int c = 0; c < 5 && names_seen == names_before; c++) begin
+      fault_cycle(300, suspects, 6, 2, -1, -1, 1, NoRes, 8, closed_except(suspects));
+    end
+    if (names_seen != names_before + 1 || last_named != link) fail("faulty link not named again");
+    fault_cycle(300, NoRes, 0, 0, -1);
+    if (!fence_q[link]) fail("faulty link not fenced again");
   endtask
 
   // random streams against the model
@@ -1009,6 +1584,12 @@ module tb_diag;
     int unsigned pick;
     int unsigned pick2;
     int src_fixed;
+    int stop_tile;
+    int unsigned stop_len;
+    int unsigned stop_at;
+    stop_tile = -1;
+    stop_len = 0;
+    stop_at = 0;
     episode_left = 0;
     suspects = '0;
     failures = 0;
@@ -1082,6 +1663,21 @@ module tb_diag;
           add_record(reps[pick], record_through(one, NoRes, cls, src_fixed));
         end
       end
+      // a tile stopped for two or three cycles: silent while stopped, then its report with the
+      // stopped bit, and omissions of its messages from the cycle after its first stopped one
+      if (stop_tile < 0 && $urandom % 5 == 0) begin
+        for (int i = 0; i < 20 && stop_tile < 0; i++) begin
+          pick = $urandom % Tiles;
+          if (route_possible(NoRes, blocked(), int'(pick))) stop_tile = int'(pick);
+        end
+        stop_len = 2 + $urandom % 2;
+        stop_at = 0;
+      end
+      if (stop_tile >= 0 && stop_at == stop_len) begin
+        reps[stop_tile].stopped = 1'b1;
+        reps[stop_tile].good = '0;
+      end
+
       // a tile that was stopped: its own report says so, and some of its messages were omitted
       if ($urandom % 4 == 0) begin
         int unsigned quiet;
@@ -1104,6 +1700,7 @@ module tb_diag;
 
       if (short_cycles) begin
         // a few tiles only; a local copy can follow a network copy by one tick
+        if (stop_tile >= 0 && stop_at == stop_len) void'(place(reps[stop_tile], $urandom % 2, 0, 0));
         for (int i = 0; i < 4; i++) begin
           int unsigned t;
           int unsigned att;
@@ -1124,11 +1721,61 @@ module tb_diag;
         end
       end
 
-      // manual fences come and go
+      if (stop_tile >= 0) begin
+        int unsigned eval_tick;
+        int unsigned senders[$];
+        int unsigned omitted;
+        eval_tick = bank_next ? mgr_next.eval_tick1 : mgr_next.eval_tick0;
+        // nothing from the stopped tile
+        if (stop_at < stop_len) begin
+          for (int i = plan.size() - 1; i >= 0; i--) begin
+            if (int'(plan[i].rep.src) == stop_tile) plan.delete(i);
+          end
+        end
+        // omissions ride on copies taken before the evaluation, routed around fences and masks
+        foreach (plan[i]) begin
+          if (plan[i].tick < eval_tick && int'(plan[i].rep.src) != stop_tile) begin
+            senders.push_back(plan[i].rep.src);
+          end
+        end
+        omitted = 2 + $urandom % 6;
+        if (stop_at > 0 && senders.size() != 0 && route_possible(NoRes, blocked(), stop_tile)) begin
+          for (int k = 0; k < int'(omitted); k++) begin
+            bit [29:0] rec;
+            int unsigned sender;
+            pick = $urandom % senders.size();
+            sender = senders[pick];
+            rec = record_through(NoRes, blocked(), 0, stop_tile);
+            foreach (plan[i]) begin
+              if (plan[i].rep.src == sender) begin
+                report_t rep;
+                rep = plan[i].rep;
+                add_record(rep, rec);
+                plan[i].rep = rep;
+              end
+            end
+          end
+        end
+        if (stop_at == stop_len) stop_tile = -1;
+        else stop_at++;
+      end
+
+      // manual fences come and go; a lift mostly takes a fenced resource, on a random tick, and
+      // now and then a FENCE_CLEAR meets the name it clears
       pick = $urandom % NumRes;
-      pick2 = $urandom % NumRes;
       if ($urandom % 10 == 0) fence_q[pick] = 1'b1;
-      if ($urandom % 6 == 0) fence_q[pick2] = 1'b0;
+      if ($urandom % 4 == 0) begin
+        int unsigned fenced[$];
+        for (int r = 0; r < NumRes; r++) if (fence_q[r]) fenced.push_back(r);
+        pick2 = $urandom % NumRes;
+        if (fenced.size() != 0 && $urandom % 4 != 0) begin
+          pick = $urandom % fenced.size();
+          pick2 = fenced[pick];
+        end
+        lift_res = int'(pick2);
+        lift_tick = $urandom % len;
+      end
+      if ($urandom % 12 == 0) clear_on_name = 1'b1;
       run_cycle(len);
     end
   endtask
@@ -1152,7 +1799,7 @@ module tb_diag;
     late_copies = 0;
     dup_copies = 0;
     records_ignored = 0;
-    held_ticks = 0;
+    wait_ticks = 0;
     overlap_evals = 0;
     queued_evals = 0;
     queue_peak = 0;
@@ -1160,6 +1807,11 @@ module tb_diag;
     fence_q = '0;
     fence_due = '0;
     fence_due_valid = 1'b0;
+    fence_due_res = 0;
+    fenced_in = 1'b0;
+    clear_on_name = 1'b0;
+    clear_due = 1'b0;
+    meets = 0;
     scan_addr = 0;
     scan_check = 1'b0;
     scans = 0;
@@ -1172,12 +1824,23 @@ module tb_diag;
       m_good[r] = 1'b0;
       m_cls[r] = 0;
     end
+    foreach (m_mask[r]) m_mask[r] = 0;
+    foreach (m_count_cand[r]) m_count_cand[r] = 0;
+    m_held = 0;
+    fence_prev = '0;
+    held_evals = 0;
+    third_applied = 0;
+    lifts = 0;
+    lift_res = -1;
+    lift_tick = 0;
     foreach (m_taken[t]) begin
       m_taken[t] = 1'b0;
       m_stopped[t] = 1'b0;
       m_source[t] = '0;
+      m_cand[t] = 1'b0;
     end
     vouches = 0;
+    discounts = 0;
     next_free[0] = 0;
     next_free[1] = 0;
     set_defaults();
@@ -1211,8 +1874,16 @@ module tb_diag;
     test_handover();
     test_close_evals();
     test_stopped_tile();
+    test_stop_runs();
+    test_stop_with_fault();
+    test_lift_faulty();
+    test_lift_healthy();
+    test_clear_meets_name();
 
     phase = "random";
+    held_before_random = held_evals;
+    lifts_before_random = lifts;
+    discounts_before_random = discounts;
     test_random(120, 1'b0);
     phase = "random short cycles";
     test_random(60, 1'b1);
@@ -1220,18 +1891,26 @@ module tb_diag;
     if (exp_results.size() != 0 || exp_charges.size() != 0) fail("results still expected");
     if (names_seen < 3 || groups_seen < 3 || group3_seen < 1) fail("random streams too quiet");
     if (vouches < 20) fail("too few charged resources vouched for by a stopped source");
-    if (held_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
-      fail($sformatf("pipeline corners not reached: %0d held, %0d overlapping, %0d queued, queue peak %0d",
-                     held_ticks, overlap_evals, queued_evals, queue_peak));
+    if (held_evals - held_before_random < 10 || lifts - lifts_before_random < 5) begin
+      fail($sformatf("random streams: %0d held evaluations, %0d lifted fences",
+                     held_evals - held_before_random, lifts - lifts_before_random));
+    end
+    if (wait_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
+      fail($sformatf("pipeline corners not reached: %0d waiting, %0d overlapping, %0d queued, queue peak %0d",
+                     wait_ticks, overlap_evals, queued_evals, queue_peak));
     end
 
     $display("tb_diag: %0d checks, %0d readouts, %0d names, %0d groups (%0d of three)", checks,
              scans, names_seen, groups_seen, group3_seen);
     $display("tb_diag: %0d duplicates, %0d late copies, %0d records ignored at a fence", dup_copies,
              late_copies, records_ignored);
-    $display("tb_diag: %0d charged resources vouched for by a stopped source", vouches);
-    $display("tb_diag: %0d ticks with a report held for the next cycle, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
-             held_ticks, overlap_evals, queued_evals, queue_peak);
+    $display("tb_diag: %0d charged resources vouched for by a stopped source, %0d with charges of a stopped source taken back (%0d in the random streams)",
+             vouches, discounts, discounts - discounts_before_random);
+    $display("tb_diag: %0d held evaluations (%0d in the random streams), %0d applied as the third, %0d lifted fences (%0d in the random streams), %0d names met by their clear",
+             held_evals, held_evals - held_before_random, third_applied, lifts,
+             lifts - lifts_before_random, meets);
+    $display("tb_diag: %0d ticks with a report waiting for a hand-over, %0d evaluations over a pending result, %0d ticks with two evaluations queued, queue peak %0d",
+             wait_ticks, overlap_evals, queued_evals, queue_peak);
     $display("PASS tb_diag");
     $finish;
   end
