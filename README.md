@@ -160,23 +160,19 @@ and the layout flow with its port budgets. No power figure is claimed.
   of a TT head above its route at zero.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take over 20 minutes on eight cores.
-- A tile that stays stopped for two cycles in a row sends no report in the
-  second, so the omissions of its first stopped cycle are charged, and a
-  healthy tile can be named and fenced. A stop on the path of a real fault
-  hides that fault's charge for one evaluation. A fix of the diagnosis unit
-  and the model, with nine top-level tests, is not in this tree, because the
-  unit test of the diagnosis unit has not been shown to pass with it: its
-  testbench's new route search made Verilator's front end run for over 25
-  minutes, and no build finished. Seven of its nine new top-level tests passed
-  on that tree, with nine older diagnosis tests.
-- After FENCE_CLEAR, diagnosis at its default settings names the cleared
-  resource again from the reports of its fenced cycles, and recovery fences it
-  again. The specification says so, but firmware that clears a fence must
-  expect it.
-- The C model does not yet know the report's stopped bit, by which diagnosis
-  treats the resources charged by a tile that missed both decision copies as
-  good. For such a tile the model still predicts that it is named and fenced,
-  and the directed agreement tests keep DIAG_THRESHOLD at 255.
+- The top-level tests `stop_with_fault` and `stop_on_fault_path` fail (listed
+  in dv/known_failures.txt). Diagnosis and the C model agree in both, and the
+  model names the dead link in the first cycle after the stop, within the fault
+  sweep's bounds. What fails is the test's own premise check. It looks for a
+  tile that has no failure while the stop runs alone and fails once the link
+  dies, and at seed 1 the model gives no such tile, so the monitor check that
+  follows has nothing to look at, and detection within two cycles under a stop
+  is not shown at top level. The check has to compare failure counts per tile
+  rather than their presence.
+- The unit test of the diagnosis unit (`tb_diag`) has run at seeds 1 to 5
+  only. Its route search and record picker must stay out-of-line functions
+  that touch no module variable, because Verilator copies an inlined function
+  into every caller and the front end then runs for over 25 minutes.
 - A tile whose start-up sync is lost or arrives after the epoch now starts
   after firmware writes its bit in RESYNC, and joins through the next decision
   it hears (interface specification, Late start). The fix has run only in the
