@@ -127,13 +127,13 @@ to 25) with the make target given.
 | jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,131 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` |
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
-| mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` (on the tree of commit bd18045, not rerun on this tree; `mode_switch` at seed 1 passes in `make test`) |
+| mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
 | fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, none ambiguous or missed, every run agreeing with the model; 1,411 s in eight shards side by side, instrumented, beside other load | `make test TEST=fault_sweep COVERAGE=1` (seed 1) |
-| top-level, unit and model tests | every test passes | 43 top-level tests, 16 unit tests and the model test pass, none known to fail | `make test COVERAGE=1` (seed 1) |
-| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.6% of lines and 97.8% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
+| top-level, unit and model tests | every test passes | 50 top-level tests, 16 unit tests and the model test pass; 4 new top-level tests fail and are listed below and in dv/known_failures.txt | `make test COVERAGE=1` (seed 1) |
+| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 94.9% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
-| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 2,497 s | `make mutants COVERAGE=1` |
-| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 67.5 minutes on eight cores at a load average of 10 to 25 from other work (lint 60 s, elab 89 s, test 1,310 s, coverage 1 s, formal 88 s, mutants 2,497 s), with 10,665 s of processor time; not measured on two cores | `JOBS=8 /usr/bin/time -v bash .ci/run` |
+| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 498 s on two cores in the CI run below. The diagnosis rows M26 and M27 were run again after the diagnosis merge and are killed | `make mutants COVERAGE=1`; `dv/mutants/run.sh diag` |
+| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 54.0 minutes on two cores with 5,885 s of processor time (lint 57 s, elab 73 s, test 2,382 s, coverage 0 s, formal 227 s, mutants 498 s), with other work on the machine's other six cores, on commit fb05d6a, the tree before the diagnosis merge; the merge adds nine top-level tests and a new diagnosis unit test, not measured in a whole run; eight cores not measured on this tree | `JOBS=2 taskset -c 0,1 bash .ci/run` |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) |
 | layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) |
 | layout of ppn_recover, as above | as above | PASS: 5,560 cells, 563.6 um2, setup +1,030 ps (WC) and +1,602 ps (BC), hold +15.6 ps (WC) and +6.0 ps (BC), 5,048 of 5,048 nets routed, 0 DRC violations | `make pnr UNIT=ppn_recover` (tree of commit 6b354df) |
@@ -186,11 +186,12 @@ and the layout flow with its port budgets. No power figure is claimed.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
-- CI time: `.ci/run` has not been measured on two cores. Its 10,665 s of
-  processor time on the loaded 8-core machine, half of which is 89 minutes,
-  suggests that two cores would not stay within the 90 minutes aimed at, and
-  on eight cores it took 67.5 minutes against the 30 aimed at. Both figures
-  were taken under heavy other load, so neither is a clean measurement.
+- CI time was measured on two cores on the tree before the diagnosis merge
+  (54.0 minutes), not on this tree, and not on eight cores since the tests,
+  mesh proofs and build changes of this tree. The merge adds nine top-level
+  tests, whose runs took about 650 s together in `make test COVERAGE=1` on
+  this tree, and a diagnosis unit test that built in 544 s there, against
+  661 s for the old one in the measured run.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr and
   ppn_recover pass at both corners. ppn_guard fails hold on the data inputs of its window RAM after two
   attempts (best -1.3 ps at WC and -20.5 ps at BC, doc/synthesis.rst, section
