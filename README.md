@@ -117,9 +117,9 @@ whose cells are given in doc/synthesis.rst, section "Cells and area per unit":
 
 ## Measured results
 
-Unless a row names another tree, the figures come from the tree of this
-README's commit, run on an 8-core machine under other load (load average 15
-to 25) with the make target given.
+Unless a row names another tree, the figures come from the RTL and tests of
+this README's commit, run on a shared 8-core machine beside other work, with
+the make target given.
 
 | figure | specification | measured | make target |
 |---|---|---|---|
