@@ -128,7 +128,7 @@ the make target given.
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly after two cycles, none ambiguous or missed, every run agreeing with the model; 1,711 s in eight shards, four side by side, beside other work | `make test TEST=fault_sweep SEED=1` (on commit fb05d6a, the tree before the diagnosis merge) |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly, links after two cycles and tiles and routers after at most four, none ambiguous or missed, every run agreeing with the model; 722 s in eight shards side by side | `make test TEST=fault_sweep SEED=1` |
 | top-level, unit and model tests | every test passes | 50 top-level tests, 16 unit tests and the model test pass; 4 new top-level tests fail and are listed below and in dv/known_failures.txt | `make test COVERAGE=1` (seed 1) |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 94.9% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
@@ -159,9 +159,7 @@ and the layout flow with its port budgets. No power figure is claimed.
   a start-up sync through a guardian, because the harness keeps the data bits
   of a TT head above its route at zero.
 - fault_sweep is marked long and left out of CI's `make test`, because its
-  320 runs take over 20 minutes on eight cores. Its figures are from the tree
-  before the diagnosis merge; the rerun on this tree had not finished when it
-  landed.
+  320 runs take about 12 minutes on eight cores.
 - The top-level tests `stop_with_fault` and `stop_on_fault_path` fail (listed
   in dv/known_failures.txt). Diagnosis and the C model agree in both, and the
   model names the dead link in the first cycle after the stop, within the fault
