@@ -193,8 +193,8 @@ and the layout flow with its port budgets. No power figure is claimed.
   this tree, and a diagnosis unit test that built in 544 s there, against
   661 s for the old one in the measured run.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr and
-  ppn_recover pass at both corners. ppn_guard fails hold on the data inputs of its window RAM after two
-  attempts (best -1.3 ps at WC and -20.5 ps at BC, doc/synthesis.rst, section
+  ppn_recover pass at both corners. ppn_guard fails hold on the data inputs
+  of its window RAM after two attempts (best -1.3 ps at WC and -20.5 ps at BC, doc/synthesis.rst, section
   Layout): clock-tree synthesis balances the RAM's clock branch with delay
   buffers against a placement estimate that routing undercuts. ppn_time is
   listed as missed after two attempts that were stopped in detailed routing
@@ -222,8 +222,9 @@ and the layout flow with its port budgets. No power figure is claimed.
   with these seven units from netlists has passed. The router, NI, monitor,
   diagnosis and register netlists have not been through the test, and
   tt_latency has not run on this set.
-- ppn_diag_count, a layout unit of ppn_diag, has 56,956 cells, over the
-  40,000 at which a unit is split. Its only submodules are four path
+- ppn_diag_count, a layout unit of ppn_diag, had 56,956 cells before the
+  diagnosis rework (RTL of 83be9bd), over the 40,000 at which a unit is
+  split, and the rework has not been synthesized. Its only submodules are four path
   decoders, and without them it still has 41,716 cells, so a split needs its
   report queue or counters moved into modules of their own in the RTL.
 - ppn_regs and ppn_regs_mgr are synthesized alone with RecordsW at its
