@@ -33,7 +33,7 @@ field                   default    meaning
 ``be_recv_flits``       32         BE receive queue depth, flits
 ``afifo_depth``         16         entries of each clock-crossing FIFO
 ``guard_cut_cycles``    2          reset value of GUARD_LIMIT
-``be_stall_limit``      1024       reset value of BE_STALL_LIMIT, cycles
+``be_stall_limit``      1024       reset value of BE_STALL_LIMIT, ticks
 ``sync_spacing``        40         ticks between start-up sync messages
 ``start_lead``          1024       ticks from start to the epoch
 ======================  =========  ==========================================
@@ -80,9 +80,14 @@ No port accepts a transfer while the logic behind it is in reset. An AXI or
 APB access that starts in the first cycle after a reset ends is served
 normally. On a tile port its READY signals can stay low for up to five tile
 clock cycles plus three NoC cycles after the release while both ends of the
-crossing leave reset.
+crossing leave reset. PREADY stays low while ``rst_noc_n`` is asserted. An APB
+access that the reset cuts off has no response, and if the master holds it
+through the reset, it is served again from its start after the release.
+``irq_noc`` is low during a NoC reset and ``irq_tile[t]`` during either reset
+of tile ``t``, and both stay low after it until firmware sets IRQ_ENABLE.
+
 SRAM contents are not cleared by a reset, but they are not trusted after a NoC
-reset either: a NoC reset that asserts while a RAM write is in flight can
+reset either. A NoC reset that asserts while a RAM write is in flight can
 leave a correctly encoded word in a wrong row, which SECDED cannot see.
 Firmware therefore reloads every bank it will start after a NoC reset, and the
 block refuses to start a bank that has not been written since the reset.
@@ -117,8 +122,30 @@ port               dir  type                    clock      meaning
 ``perf_ack``       in   logic [N-1:0]           async      performance acknowledge
 =================  ===  ======================  =========  ====================================
 
-The default AXI structs carry a 4-bit ID and a 16-bit address. The
-Q-channel and performance-level pins of tile ``t`` belong to its power
+The default structs have these members. A replacement type must have the
+same member names, and its ID and address may be wider.
+
+=================  ===========================================================
+struct             members
+=================  ===========================================================
+``ppn_axi_req_t``  ``aw_valid``, ``aw``, ``w_valid``, ``w_data`` (64),
+                   ``w_strb`` (8), ``w_last``, ``b_ready``, ``ar_valid``,
+                   ``ar``, ``r_ready``
+``ppn_axi_ax_t``   ``id`` (4), ``addr`` (16), ``len`` (8), ``size`` (3),
+                   ``burst`` (2), the type of ``aw`` and ``ar``
+``ppn_axi_rsp_t``  ``aw_ready``, ``w_ready``, ``b_valid``, ``b_id``,
+                   ``b_resp``, ``ar_ready``, ``r_valid``, ``r_id``,
+                   ``r_data``, ``r_resp``, ``r_last``
+``ppn_apb_req_t``  ``psel``, ``penable``, ``pwrite``, ``paddr`` (32),
+                   ``pprot`` (3), ``pwdata`` (32), ``pstrb`` (4)
+``ppn_apb_rsp_t``  ``pready``, ``prdata`` (32), ``pslverr``
+=================  ===========================================================
+
+The AXI4 port has no lock, cache, protection, QoS, region or user signals,
+and PPROT is ignored. ``irq_tile[t]`` is made on ``clk_noc`` and passes a
+two-flop synchronizer on ``aclk[t]``.
+
+The Q-channel and performance-level pins of tile ``t`` belong to its power
 controller, which is specified in the power controller document (sections
 Q-channel, Performance level, Timeouts and Reset). Out of reset ``qreqn`` is
 high and ``perf_req`` low, and each input passes a two-flop synchronizer. A
@@ -201,14 +228,14 @@ then every payload word, each word as eight bytes in little-endian order.
 Routers
 ~~~~~~~
 
-Router ports are 0 north, 1 east, 2 south, 3 west and 4 local. A TT flit
-spends exactly two cycles in a router and has absolute priority at every
-output. Two TT flits that want one output in one cycle collide. The lower port
-number wins, the other packet is dropped up to its tail, and the router's
-collision counter and event are raised. A TT packet whose next flit is missing
-in the following cycle is closed at that input as truncated: nothing more of
-it is forwarded, and the output it held is released after forwarding a
-poisoned tail.
+Router ports are 0 north, 1 east, 2 south, 3 west and 4 local. A TT flit spends
+exactly two cycles in a router and has absolute priority at every output. Two
+TT flits that want one output in one cycle collide. The lower port number wins,
+the other packet is dropped up to its tail, and the collision is counted in
+COLLISIONS of the router's tile, at most once per tick. A TT packet whose next
+flit is missing in the following cycle is closed at that input as truncated:
+nothing more of it is forwarded, and the output it held is released after
+forwarding a poisoned tail.
 
 BE packets use wormhole switching with two VCs of ``vc_depth`` flits per input.
 The VC is chosen by the sender and kept end to end. Output arbitration among
@@ -514,54 +541,63 @@ start sends the start-up sync and every tile runs cycle 0 of bank ``b`` from
 mode 0's roots at the epoch. STATUS.ACTIVE_BANK and RUNNING change when every
 tile has started.
 
-While running, only the inactive bank, its GUARD_ROOT entries and its
-CYCLE_LEN are writable. A write into the active bank, including its GUARD_ROOT
-and CYCLE_LEN, ends with PSLVERR and changes nothing. A write of
-COMMIT_AT_CYCLE ``n`` names bank SCHED_BANK_SEL. It is accepted only if that
-bank is not the active one, is loaded on every tile and has a legal
+While the network is starting or running, only the inactive bank, its
+GUARD_ROOT entries, its CYCLE_LEN and its EVAL_TICK are writable, and so are
+the BE routes, which are not banked. A write into the active bank, including
+its GUARD_ROOT, CYCLE_LEN and EVAL_TICK, ends with PSLVERR and changes nothing.
+Reads of either bank stay open.
+
+A write of COMMIT_AT_CYCLE ``n`` names bank SCHED_BANK_SEL. It is accepted only
+if that bank is not the active one, is loaded on every tile and has a legal
 CYCLE_LEN, no commit is pending, and the cycle count is at most ``n - 2`` on
-the tick the write completes; otherwise it ends with PSLVERR and sets
+the tick the write completes. Otherwise it ends with PSLVERR and sets
 STATUS.COMMIT_REFUSED, which stays set until the next accepted commit. The
 written value is the low word of the target cycle, and the commit is accepted
 when the signed 32-bit difference ``n - 2 - cycle`` is not negative. A write
-while the network is starting is refused. An accepted commit sets
-STATUS.COMMIT_PENDING. It reaches every tile ``CtlLatency`` (3) ticks later,
-so at the latest in tick 2 of cycle ``n - 1``, which is before that cycle's
-branch instant. At the boundary into cycle ``n`` the old bank's branch chain
-has chosen the mode, and every tile starts the new bank at that mode's roots.
-A commit that coincides with a pending mode switch thus honors the switch.
-STATUS.ACTIVE_BANK changes and COMMIT_PENDING clears when every running
-tile has switched. A tile whose TT transmission is stopped, or that is cut off
-or fail-silent, still switches banks on the cycle count, so it acknowledges
-too. From the acceptance of a commit until ACTIVE_BANK changes, writes into
-either bank end with PSLVERR, because a tile may already have fetched the new
-bank's roots. A NoC reset clears a pending commit.
+while the network is starting is refused.
+
+An accepted commit sets STATUS.COMMIT_PENDING. It reaches every tile
+``CtlLatency`` (3) ticks later, so at the latest in tick 2 of cycle ``n - 1``,
+which is before that cycle's branch instant. At the boundary into cycle ``n``
+the old bank's branch chain has chosen the mode, and every tile starts the new
+bank at that mode's roots. A commit that coincides with a pending mode switch
+thus honors the switch. STATUS.ACTIVE_BANK changes and COMMIT_PENDING clears
+when every tile has switched. A tile whose TT transmission is stopped, or that
+is cut off or fail-silent, still switches banks on the cycle count, so it
+acknowledges too. From the acceptance of a commit until ACTIVE_BANK changes,
+writes into either bank end with PSLVERR, because a tile may already have
+fetched the new bank's roots. A NoC reset clears a pending commit.
 
 Guardian
 --------
 
 The guardian sits between the NI and the router's local input and delays
-every flit by one cycle. Outside cycle 0 and later (before start, on a tile
-that has not started, or on a stopped or fail-silent tile) it passes nothing
-except the time master's start-up syncs. While running it passes a TT flit only inside a window of the
-current mode and blocks every other TT flit, counts it and raises a guard
-event. A blocked flit closes its packet: flits of the same packet are blocked
-too, and if the head had passed, a poisoned tail is sent in place of the first
-blocked flit. Violations in GUARD_LIMIT consecutive cycles, a fence, or an
-uncorrectable window cut the tile off: no TT or BE flit passes, an open BE
-worm is closed with a poisoned tail, and the cut-off lasts until firmware
-writes the tile's bit in GUARD_CLEAR. BE flits pass whenever the tile is
-running and not cut off.
+every flit by one cycle. Before cycle 0, and on a tile that has not started,
+it passes nothing except the time master's start-up syncs. While the tile
+runs it passes a TT flit only inside a window of the current mode, and it
+blocks every other TT flit and counts it in GUARD_VIOLATIONS. A blocked flit
+closes its packet: flits of the same packet are blocked too, and if the head
+had passed, a poisoned tail is sent in place of the first blocked flit. BE
+flits pass while the tile runs and is neither cut off nor fail-silent, and a
+tile whose TT transmission is stopped still runs. Violations in GUARD_LIMIT
+consecutive cycles, a fence, or an uncorrectable window cut the tile off: no
+TT or BE flit passes, an open BE worm is closed with a poisoned tail, and the
+cut-off lasts until firmware writes the tile's bit in GUARD_CLEAR. A
+fail-silent tile passes no flit either, without a cut-off.
 
 Every TT flit blocked while the tile is neither cut off nor fail-silent is
 counted, before start and the rest of a closed packet included. Only cycles
 with a violation while running count toward GUARD_LIMIT, and a limit of zero
 acts as one. The cut-off is set on the tick after its cause, and a cause on
-the tick of a clear wins. A poisoned tail carries zero data. The guardian
-closes a BE worm by marking the NI's next flit on that VC as a poisoned tail,
-and it returns the credits of the BE flits it blocks. A read of an
-uncorrectable window ends with an error, and a read that finds a single-bit
-error counts it and writes the word back, as the scheduler does.
+the tick of a clear wins. A GUARD_CLEAR also restarts the count of
+consecutive violation cycles. A fence of the tile or of its router is a cause
+on every tick it holds, so GUARD_CLEAR has no effect until the fence is
+lifted, and a lifted fence leaves the tile cut off until the next
+GUARD_CLEAR. A poisoned tail carries zero data. The guardian closes a BE worm
+by marking the NI's next flit on that VC as a poisoned tail, and it returns
+the credits of the BE flits it blocks. A read of an uncorrectable window ends
+with an error, and a read that finds a single-bit error counts it and writes
+the word back, as the scheduler does.
 
 Monitor and fault classes
 -------------------------
@@ -769,6 +805,9 @@ still acted, so none of them can name the resource again. Only failures from
 cycle ``c + 1`` on, reported from cycle ``c + 2`` on, charge it, so a healthy
 resource stays in service and a resource that is still faulty is named and
 fenced again. A FENCE_CLEAR of a resource that is not fenced has no effect.
+When the fence of a router is lifted, its neighbours' ports open at once.
+The guardian of a tile whose own or router fence is lifted stays cut off
+until firmware writes GUARD_CLEAR (Guardian).
 A FENCE_CLEAR that meets a name of its resource (see the table of simultaneous
 events) lifts the fence that the name sets on that tick, so the resource is
 zeroed and masked from that tick as above.
@@ -779,35 +818,43 @@ Best-effort traffic
 A BE packet has the message format with kind 5. Its route comes from the
 sender's BE route table for its destination. The NI injects a packet only when
 it is complete in the send queue, on the VC the sender chose. The receiver
-puts it in the receive queue and raises IRQ_STATUS.BE_RX. A packet that finds
-the receive queue full waits in the network for at most BE_STALL_LIMIT
-cycles, after which arriving BE packets are dropped, counted and credited
-until the queue has room. BE packets for a tile in reset are dropped the same
-way.
+puts it in the receive queue and raises IRQ_STATUS.BE_RX. A head that finds
+no room in the receive queue for its whole packet waits at the ejector, and
+the packet waits in the network behind it. A head that has waited more than
+BE_STALL_LIMIT ticks is dropped with its packet, and so is every later BE
+head that finds no room, until one finds room. BE packets for a tile whose
+tile side is in reset are dropped the same way. Dropped packets are credited.
 
 Tile AXI port
 -------------
 
 Every tile port is an AXI4 slave with 64-bit data. Every beat must be 64 bits
-(``AxSIZE`` 3) at an aligned address with all byte strobes set, and bursts are
-INCR, WRAP (2, 4, 8 or 16 beats) or FIXED. An access that breaks a rule below
-ends with SLVERR and has no effect. A burst whose start address is in no region
-ends with DECERR: 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1181 to 0x11FF and
-everything above 0x1228. An unaligned start address inside a region ends with
-SLVERR. Words 10 to 15 of an RX buffer's slot are outside the buffer and end
-with SLVERR. Registers take single-beat accesses only, and a write to a
-read-only register ends with SLVERR. Up to eight writes and eight reads can be
-outstanding. A tile's NI is idle when every AW and AR accepted on its port has
-had its B or last R handshake and the NoC side has taken every write beat and
-read command from the crossing. The power controller sees this level on
+(``AxSIZE`` 3) at an aligned address with all byte strobes set, WLAST must be
+set on the last beat and on no other, and bursts are INCR, WRAP (2, 4, 8 or 16
+beats) or FIXED. An access that breaks a rule below ends with SLVERR and has
+no effect. A burst whose start address is in no region ends with DECERR:
+0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1181 to 0x11FF and everything above
+0x1228. An unaligned start address inside a region ends with SLVERR. Words 10
+to 15 of an RX buffer's slot are outside the buffer and end with SLVERR.
+Registers take single-beat accesses only, and a write to a read-only register
+ends with SLVERR. Unused register bits are ignored on write and read as zero.
+A read that ends with an error returns it on every beat with zero data, and a
+write that ends with an error still takes all its beats.
+
+Up to eight writes and eight reads can be outstanding. Write data is accepted
+only for a burst whose AW has been accepted, and the next AW only after the
+last W beat of the previous burst. Writes are carried out in the order their
+AW was accepted and reads in AR order. The order between a read and a write
+is free, and responses keep AXI ID ordering.
+
+A tile's NI is idle when every AW and AR accepted on its port has had its B
+or last R handshake and the NoC side has taken every write beat and read
+command from the crossing. The power controller sees this level on
 ``clk_noc`` at most three NoC cycles after the last handshake, and requests
 quiescence only while it is high. After a NoC reset every access accepted
 before it ends with SLVERR, even a write that was carried out before its
 response was lost. A write response already shown on the B channel when the
-reset hits keeps its value, as AXI requires. Unused register bits are ignored
-on write and read as zero. Writes are carried out in the order their AW was
-accepted and reads in AR order. The order between a read and a write is free,
-and responses keep AXI ID ordering.
+reset hits keeps its value, as AXI requires.
 
 ==================  ==================  ====================================================
 offset              region              access
@@ -830,13 +877,14 @@ TX buffers
 
 A write burst to a TX buffer must begin at its word 0 and stay inside the
 buffer (one to eight beats). The words written become the buffer's next copy,
-published when the burst's last beat has been written, and B is returned
-after publication. Words a burst did not write are undefined in the new copy.
-The injector always sends the last published copy, and a message that has
-started is sent whole from one copy. Reads of a TX buffer return the last
-published copy. Until its first publication after a NoC reset a TX buffer
-holds undefined data, and the injector sends that data if the schedule fires
-the buffer.
+published when the burst's last beat has been written, and B is returned after
+publication. Words a burst did not write are undefined in the new copy. The
+injector always sends the last published copy, and a message that has started
+is sent whole from one copy. Reads of a TX buffer return the last published
+copy. A FIXED write burst writes every beat into word 0, and a FIXED read of a
+TX or RX buffer returns its start word on every beat. Until its first
+publication after a NoC reset a TX buffer holds undefined data, and the
+injector sends that data if the schedule fires the buffer.
 
 RX buffers
 ~~~~~~~~~~
@@ -855,43 +903,79 @@ BE queues
 ~~~~~~~~~
 
 A write burst to BE_TX carries one packet: beat 0 is a descriptor (destination
-in bits 3:0, VC in bit 4, payload words in bits 11:8) and beats 1 to ``words``
-the payload. The burst must have exactly ``words + 1`` beats, and a descriptor
-with zero or more than eight words, or a destination that is the own tile or
-outside the mesh, ends with SLVERR. AW is held until the send queue has room
-for a packet of the largest size and the previous BE_TX burst has had its
-response. A read of BE_TX must be a single beat and returns zero. A read burst
-at BE_RX returns the oldest packet, descriptor first (``valid`` in bit 31,
-source in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in bit 12) and
-then its payload, beats past the packet return zero, and the packet is removed
-at the burst's end. The burst is INCR of up to 16 beats or FIXED of any length.
-The packet a BE_RX burst returns is fixed when the burst starts: a burst that
-starts on an empty queue returns zeros and removes nothing, even if a packet
-arrives meanwhile. A BE_RX read cut off by a tile reset may already have
-removed its packet. Packets keep their order within a VC, and the two VCs may
-overtake each other. A packet with a bad CRC, a poisoned flit, a wrong length
-or another destination is discarded at the ejector, so the poisoned bit of a
-descriptor is always zero.
+in bits 3:0, VC in bit 4, payload words in bits 11:8, other bits ignored) and
+beats 1 to ``words`` the payload. The burst must have exactly ``words + 1``
+beats, and a descriptor with zero or more than eight words, or a destination
+that is the own tile or outside the mesh, ends with SLVERR. AW is held until
+the send queue has room for a packet of the largest size and the previous
+BE_TX burst has had its response. A single-beat read anywhere from 0x1000 to
+0x107F returns zero, and a longer read there ends with SLVERR. A write there
+at any address but 0x1000 ends with SLVERR, and so does any access from
+0x1108 to 0x117F.
+
+A read burst at BE_RX returns the oldest packet, descriptor first (``valid``
+in bit 31, source in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in
+bit 12) and then its payload, beats past the packet return zero, and the
+packet is removed at the burst's end. The burst is INCR of up to 16 beats or
+FIXED of any length. The packet a BE_RX burst returns is fixed when the burst
+starts: a burst that starts on an empty queue returns zeros and removes
+nothing, even if a packet arrives meanwhile. A BE_RX read cut off by a tile
+reset may already have removed its packet.
+
+Packets keep their order within a VC, and the two VCs may overtake each
+other. A packet with a bad CRC, a poisoned flit, a wrong length or another
+destination is discarded at the ejector, so the poisoned bit of a descriptor
+is always zero.
+
+BE_DROPS counts the BE flits that find a full VC at the tile's router, and at
+its ejector the flits of packets dropped by a stall or a tile reset, flits
+past a packet's length and the rest of a packet after a poisoned payload
+flit. It does not count flits that a router discards toward a fenced output
+or off the mesh, nor a packet that the ejector has queued and discards at its
+tail (bad CRC, too few words, poisoned tail or another destination).
 
 Interrupts
 ~~~~~~~~~~
 
-IRQ_STATUS bits: 0 BE_RX (the receive queue is not empty, level), 1 RX_NEW (a
-message was published into an RX buffer), 2 TT_STOPPED, 3 TIME_LOST. Bits 1 to
-3 are sticky until written with one. RX_NEW is set only by publications into
-RX buffers, not by syncs or internal messages, and a status bit already high
-when a reset ends does not count as a rise. ``irq_tile`` is set when any bit is set
-in both IRQ_STATUS and IRQ_ENABLE. TT_STOPPED is set when TILE_STATUS bit 7
-rises and TIME_LOST when bit 6 rises. EVENTS, IRQ_ENABLE and the sticky bits
-are cleared by either reset. TILE_STATUS bits: 0 running, 1 active bank, 4:2 mode, 5 time
-valid, 6 fail-silent, 7 TT stopped, 8 cut off.
+===  ===============  ==========================================================
+bit  name             set by
+===  ===============  ==========================================================
+0    BE_RX            the receive queue is not empty (a level)
+1    RX_NEW           a message was published into an RX buffer
+2    TT_STOPPED       TILE_STATUS bit 7 rose
+3    TIME_LOST        TILE_STATUS bit 6 rose
+===  ===============  ==========================================================
+
+Bits 1 to 3 are sticky until written with one, and an event on the tick the
+write reaches the NoC side leaves the bit set. BE_RX follows the queue and
+ignores writes. RX_NEW is set only by publications into RX buffers, not by
+syncs or internal messages, and a status bit already high when a reset ends
+does not count as a rise. ``irq_tile`` is set when any bit is set in both
+IRQ_STATUS and IRQ_ENABLE. EVENTS, IRQ_ENABLE and the sticky bits are cleared
+by either reset.
+
+=====  ==============================================
+bits   TILE_STATUS field
+=====  ==============================================
+0      running
+1      active bank
+4:2    mode
+5      time valid
+6      fail-silent
+7      TT stopped
+8      cut off
+=====  ==============================================
 
 APB registers
 -------------
 
-The APB port is APB4 with 32-bit data and full-word accesses; ``PSTRB`` other
-than ``0xF`` on a write ends with PSLVERR. An address in no register ends with
-PSLVERR. Reads of write-only registers return zero. Global registers:
+The APB port is APB4 with 32-bit data and word accesses. A write with
+``PSTRB`` other than ``0xF``, and an access at an address that is not word
+aligned or in no register, ends with PSLVERR and has no effect. Reads of
+write-only registers return zero. Accesses complete without wait states,
+except those that go to a tile over the config bus (SCHED_ENTRY reads and
+writes at +8, WINDOW, BE_ROUTE and GUARD_ROOT), which hold PREADY low until
+the tile answers. Global registers:
 
 =======  ==================  ====  =========================================================
 offset   name                type  contents
@@ -902,7 +986,8 @@ offset   name                type  contents
 0x00C    STATUS              RO    RUNNING (0), ACTIVE_VALID (1), ACTIVE_BANK (2),
                                    COMMIT_PENDING (3), COMMIT_REFUSED (4), STARTING (5),
                                    LOADED0 (8), LOADED1 (9)
-0x010    SCHED_BANK_SEL      RW    bank the tile windows, GUARD_ROOT and commits address
+0x010    SCHED_BANK_SEL      RW    bank (0) that the tile windows, GUARD_ROOT and commits
+                                   address
 0x014    CYCLE_LEN0          RW    bank 0 cycle length in ticks (20:0), 64 to 2^20
 0x018    CYCLE_LEN1          RW    bank 1 cycle length
 0x01C    COMMIT_AT_CYCLE     RW    write: commit or start; read: the written value of the
@@ -925,7 +1010,7 @@ offset   name                type  contents
 0x054    TILE_STOPPED        RO    bit per tile, TT transmission stopped
 0x058    TILE_CUTOFF         RO    bit per tile
 0x05C    TILE_FAILSILENT     RO    bit per tile
-0x060    BE_STALL_LIMIT      RW    cycles (15:0)
+0x060    BE_STALL_LIMIT      RW    ticks a BE head may wait at a full receive queue (15:0)
 0x064    EPOCH_LO            RO    epoch of the running network, bits 31:0
 0x068    EPOCH_HI            RO    epoch bits 63:32
 0x070    EVAL_TICK0          RW    bank 0 diagnosis evaluation tick (19:0)
@@ -948,7 +1033,8 @@ offset   name                type  contents
 0x0B8    FENCED2             RO    fence vector bits 79:64
 0x0C0    CONTEXT             RO    the manager's latched context (7:0), the network's
                                    mode (10:8)
-0x0C4    PWR_TIMEOUT         RW    power handshake timeout in cycles (15:0), reset 256
+0x0C4    PWR_TIMEOUT         RW    power handshake timeout in ticks (15:0), zero disables
+                                   it, reset 256
 0x0C8    SCRUB_CTRL          RW    ENABLE (0), INTERVAL in ticks (31:16)
 0x0CC    SCRUB_CORRECTED     CW    words corrected by scrub reads (15:0)
 0x0D0    SCRUB_FATAL         CW    uncorrectable words found by scrub reads (15:0)
@@ -966,14 +1052,15 @@ reset to zero unless the table gives another value, and GUARD_LIMIT and
 BE_STALL_LIMIT reset to ``guard_cut_cycles`` and ``be_stall_limit``.
 
 ACTIVE_VALID always equals RUNNING, and ACTIVE_BANK reads zero while RUNNING is
-clear. The cycle, tick and time registers show the lowest-numbered tile whose
-time is valid, as of the tick on which the read completes. EPOCH is the time
-master's ``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and is
-checked only at a start or commit. A write to a read-only register ends with
-PSLVERR. The two staged words of SCHED_ENTRY are shared by every tile and
-entry, and a write at +C ends with PSLVERR. A bank becomes loaded on an
-error-free entry or window write; GUARD_ROOT and BE_ROUTE writes do not load
-it. Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
+clear. LOADED\ ``b`` is set while bank ``b`` is loaded on every tile. The
+cycle, tick and time registers show the lowest-numbered tile whose time is
+valid, as of the tick on which the read completes. EPOCH is the time master's
+``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and is checked
+only at a start or commit. A write to a read-only register ends with PSLVERR.
+The two staged words of SCHED_ENTRY are shared by every tile and entry, and a
+write at +C ends with PSLVERR. A bank becomes loaded on an error-free entry
+write at +8 or window write. GUARD_ROOT and BE_ROUTE writes do not load it.
+Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
 BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write. PWR_TIMEOUT
 reaches the power controllers, and the diagnosis settings and EVAL_TICK reach
 diagnosis, on the tick after the write completes.
@@ -1075,7 +1162,7 @@ offset            name               contents
 0x5100            TILE_STAT          TILE_STATUS bits as on the AXI side
 0x5104            GUARD_VIOLATIONS   count of blocked TT flits
 0x5108            BE_DROPS           count of BE flits dropped at this tile's router
-                                     and ejector, every flit counted
+                                     and ejector (BE queues)
 0x510C            COLLISIONS         count of TT collisions at this tile's router
 0x5110            ECC_CORRECTED      count of corrected entries and windows
 0x5114            MON_FAILS          count of failure results of the tile's monitor
@@ -1090,11 +1177,13 @@ A read of an entry returns the corrected data, and a read of an uncorrectable
 entry ends with PSLVERR. A read at +C returns the stored check bits and never
 ends with an error. Both entry and window accesses wait (PREADY low) while the
 walkers use the RAM. BE routes are not banked. A BE_ROUTE write is refused with
-PSLVERR if the route leaves the mesh, has more than twelve hops, breaks
-west-first or does not end at tile ``d``; the entry for the tile's own id
-accepts only zero. The counters from GUARD_VIOLATIONS to DECISIONS_LOST are 16
-bits wide, saturate and clear on a write of any value, and an event on the tick
-of a clear counts as one. TILE_STAT and PWR_STATE are read-only.
+PSLVERR, and changes nothing, if the route leaves the mesh, has no eject among
+codes 1 to 12, has a code other than zero after its eject, breaks west-first,
+does not end at tile ``d`` or has a bit above 25 set. The entries for the
+tile's own id and for ids beyond the mesh accept only zero. The counters from
+GUARD_VIOLATIONS to DECISIONS_LOST are 16 bits wide, saturate and clear on a
+write of any value, and an event on the tick of a clear counts as one.
+TILE_STAT and PWR_STATE are read-only.
 
 Ordering where requests meet
 ----------------------------
@@ -1104,7 +1193,8 @@ case                                               outcome
 =================================================  ====================================================
 injector and AXI access on the TX RAM              The injector goes first. The AXI access waits and
                                                    nothing is lost.
-TX publish while that buffer is being sent         The message in flight stays whole from its copy.
+TX publish and a message of that buffer            A message is sent whole from the copy last
+                                                   published before its fire tick.
 two AXI writes to one TX buffer                    In AW order. The later burst's copy is published
                                                    last.
 AXI read and write to one TX buffer                Order free. The read returns the copy published
@@ -1112,11 +1202,18 @@ AXI read and write to one TX buffer                Order free. The read returns 
 RX arrival while a read burst runs on the buffer   The burst returns the copy it started on.
 two messages for one RX buffer                     Each is published on its own publish tick, and the
                                                    later publication wins.
+BE_RX read and an arriving BE packet               The burst returns the packet at the head of the
+                                                   queue when it starts, or zeros from an empty
+                                                   queue, and removes only that packet.
+two BE_RX reads                                    In AR order, each with the next packet.
 two TT flits for one router output                 The lower input port wins. The loser is dropped to
                                                    its tail and counted.
 TT and BE flit for one output                      TT goes first and BE waits.
 BE flits for one output                            Round robin, otherwise order free.
 walker and APB on the bank RAM                     The walker goes first and PREADY stays low.
+scrub read and APB access on the config bus        APB goes first. The scrub waits for a waiting APB
+                                                   access, and an APB access waits for the answer to
+                                                   a scrub read already sent.
 scrub write-back and APB write on one entry        The APB write wins and the write-back is dropped.
 COMMIT_AT_CYCLE while a commit is pending          Refused.
 FAULT_LOG read and a new log entry on one tick     Both take effect. The read returns the entry that
@@ -1124,10 +1221,14 @@ FAULT_LOG read and a new log entry on one tick     Both take effect. The read re
                                                    the new entry, and a read of an empty log returns
                                                    zero while the new entry stays.
 counter read and a counted event on one tick       The read returns the count before the event.
+counter clear and a counted event on one tick      The event is the first count after the clear.
+IRQ_STATUS write of one and an event of that bit   The bit stays set, on the APB and the tile port.
+GUARD_CLEAR and a cut-off cause on one tick        The cause wins and the tile stays cut off.
+both report copies of a tile on one tick           Attachment A's copy is taken.
 FENCE_SET and FENCE_CLEAR                          They never meet, because APB accesses complete at
                                                    least two ticks apart.
-name from diagnosis and a FENCE_SET or             The name is applied first and the register request
-FENCE_CLEAR on one tick                            second. A FENCE_CLEAR of the named resource lifts
+a name and FENCE_SET or FENCE_CLEAR on one tick    The name is applied first and the register request
+                                                   second. A FENCE_CLEAR of the named resource lifts
                                                    the new fence at once, and the name is still logged
                                                    and still sets IRQ_STATUS.FENCED. Diagnosis counts
                                                    this as a lifted fence, so the suspicion is zeroed
