@@ -29,8 +29,10 @@ test TEST=fault_sweep``.
      - The manager is attached at tiles 5 and 10, which share no router. One
        report copy and one decision copy go through each, and the last
        working attachment is never fenced.
-     - top-level ``diag_router_fault`` (router 5, then router 10); the
-       ``fault_sweep`` rows for tiles and routers 5 and 10 (long)
+     - top-level ``diag_router_fault`` (router 5, then router 10) and
+       ``fence_refused_attachment`` (a fence of the second attachment
+       refused and logged); the ``fault_sweep`` rows for tiles and routers 5
+       and 10 (long)
    * - DR2
      - A one-cycle delay transient pushes a CRC tail past its window, the
        guardian cuts the tile off for good and diagnosis fences it.
@@ -155,7 +157,9 @@ test TEST=fault_sweep``.
      - Source rule 4: the branch instant is at least ``max(32, 16 + 4n)``
        ticks before the cycle end for a chain of ``n`` entries, which is the
        walker's stated budget.
-     - model test ``bad_rule4``; tb_sched (chain at the limit)
+     - model test ``bad_rule4``; tb_sched (a long chain at the limit in its
+       random images); top-level ``rejoin_late_copy`` (a seven-entry chain
+       at the limit)
    * - R6
      - A commit accepted on the last tick of cycle n - 2 reaches the tiles
        after the boundary into n - 1, where they latch it, so no tile
@@ -212,7 +216,9 @@ test TEST=fault_sweep``.
        their beats are due, so every RAM read stays ahead of the next
        arrival's writes.
      - tb_ni (back-to-back arrivals read with WRAP, INCR and FIXED bursts,
-       each read compared with the messages published)
+       each read compared with the messages published); top-level
+       ``axi_mixed`` (WRAP and FIXED reads of RX buffers beside TT and BE
+       traffic)
    * - M5
      - A stop on the path of a real fault hid that fault's charge for one
        evaluation, because the stopped tile's report vouched for every path
