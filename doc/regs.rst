@@ -44,7 +44,8 @@ port                     dir  meaning
 ``mgr_cfg_o``            out  ``ppn_mgr_cfg_t``: weight, decay, threshold, margin, both
                               evaluation ticks, and the manual fence pulses with their id
 ``event_table_o``        out  FAULT_EVENT, ``[MaxRes][CtxW]``, to ``ppn_recover``
-``records_i``            in   failure records taken by diagnosis this tick (4 bits)
+``records_i``            in   failure records taken by diagnosis this tick (``RecordsW``
+                              bits, 4 by default and 5 in ``ppn_top``)
 ``named_valid_i``        in   diagnosis names a resource, with ``named_res_i`` and
                               ``named_cls_i`` (monitor result code)
 ``group_valid_i``        in   diagnosis reports an ambiguity group, with
@@ -145,8 +146,8 @@ becomes running once every tile reports ``running`` and ``bank_valid`` with
 the started bank. RUNNING and ACTIVE_VALID are set together, and ACTIVE_BANK
 reads zero until then. Only a NoC reset returns the block to stopped.
 
-A bank is protected (writes into its entries, windows, GUARD_ROOT entries and
-CYCLE_LEN end with PSLVERR) while it is the active bank of a starting or
+A bank is protected (writes into its entries, windows, GUARD_ROOT entries,
+CYCLE_LEN and EVAL_TICK end with PSLVERR) while it is the active bank of a starting or
 running network, and while it is the target of a pending commit. BE routes are
 never protected. Reads are never refused for protection.
 
