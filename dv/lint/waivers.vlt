@@ -1,7 +1,8 @@
 `verilator_config
 // the package holds constants and helpers for every unit; a build of one unit uses a few
 lint_off -rule UNUSEDPARAM -file "*rtl/common/ppn_pkg.sv"
-// helpers take the whole configuration struct and read only the mesh fields
+// helpers take the whole configuration struct and read only the mesh fields, and route_shift
+// drops the turn code it has consumed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/ppn_pkg.sv" -match "*function variable*"
 // assertions read resets in disable iff, which Verilator counts as a synchronous use; logic uses them asynchronously only
 lint_off -rule SYNCASYNCNET
