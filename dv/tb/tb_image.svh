@@ -67,10 +67,4 @@ class tb_image;
       end
     end
   endfunction
-
-  function automatic int message_total();
-    int total = 0;
-    for (int mode = 0; mode < NumModes; mode++) total += msgs[mode].size();
-    return total;
-  endfunction
 endclass

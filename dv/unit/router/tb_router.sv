@@ -609,10 +609,6 @@ module tb_router;
     end
   endtask
 
-  function automatic void set_pop(int percent);
-    for (int o = 0; o < NumPorts; o++) pop_pct[o] = percent;
-  endfunction
-
   // phases
   task automatic phase_random(int cycles);
     int c0, d0, e0;
