@@ -87,6 +87,9 @@ make test COVERAGE=1              # every unit, model and top-level test but the
 make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (CI runs this)
 make test                         # the same tests without instrumentation
 make test TEST=tt_latency SEED=1  # one test
+make tb-build                     # the top-level testbench alone
+make tb-run TEST=cold_start SEED=1  # one top-level test on that build, without the runner
+make unit-build-sched             # one unit test binary, build/unit/sched/Vtb_sched
 make lint                         # Verilator -Wall and slang on each shipped build
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net
 make formal                       # SymbiYosys proofs of the guardian, one router and a 2x2 mesh (CI runs this)
@@ -95,12 +98,18 @@ make formal-cover                 # cover task of the 2x2 mesh harness (not in C
 make mutants COVERAGE=1           # deliberate one-line faults against each unit's test, eqy proofs of the waived ones;
                                   # COVERAGE as in the last make test, so that its unit binaries are the baselines
 make model                        # Murphi models of agreement and bank commit (not in CI)
+make model-test                   # the C model's self-test alone (part of make test)
+make model-cases                  # rewrites the generated cases of dv/tests/cases from the model
+make model-sweep                  # the model's own prediction of the fault sweep (not in CI)
+make model-transients             # one-flit faults of every kind and site in the model, about 4 minutes (not in CI)
 make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 1.5 h)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
 make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both corners (not in CI)
 make pnr-summary                  # one line per unit from the layouts made so far
 make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
 make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent"  # cold_start with tile 0's units from their netlists
+make clean                        # removes the build folder
+make                              # make lint, make elab and make test
 ```
 
 `make test` leaves out the tests marked `long` in dv/tb/tests.txt; today that
