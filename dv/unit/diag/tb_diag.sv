@@ -238,6 +238,23 @@ module tb_diag;
     return 1'b1;
   endfunction
 
+  // random links, out of line like route_search
+  function automatic int unsigned random_link_from(int unsigned x, int unsigned y,
+                                                   output int unsigned nx, output int unsigned ny);
+    /*verilator no_inline_task*/
+    int unsigned dir;
+    do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
+    return link_id(x, y, dir);
+  endfunction
+
+  function automatic int unsigned random_link(output int unsigned x, output int unsigned y,
+                                              output int unsigned nx, output int unsigned ny);
+    /*verilator no_inline_task*/
+    x = $urandom % MeshX;
+    y = $urandom % MeshY;
+    return random_link_from(x, y, nx, ny);
+  endfunction
+
   // resources of a record's path: code 0 absolute, then turns, eject after code 11 at the latest
   function automatic resvec_t path_of(int unsigned src, bit [23:0] route);
     int unsigned last;
@@ -1036,7 +1053,6 @@ module tb_diag;
     resvec_t want;
     int unsigned x;
     int unsigned y;
-    int unsigned dir;
     int unsigned nx;
     int unsigned ny;
     int unsigned link;
@@ -1046,8 +1062,7 @@ module tb_diag;
       tile = $urandom % Tiles;
       x = tile % MeshX;
       y = tile / MeshX;
-      do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
-      link = link_id(x, y, dir);
+      link = random_link_from(x, y, nx, ny);
     end while (fence_q[tile] || fence_q[16+tile] || fence_q[link] || fence_q[router_id(nx, ny)]);
     suspects = '0;
     suspects[link] = 1'b1;
@@ -1313,13 +1328,9 @@ module tb_diag;
     do begin
       int unsigned x;
       int unsigned y;
-      int unsigned dir;
       int unsigned nx;
       int unsigned ny;
-      x = $urandom % MeshX;
-      y = $urandom % MeshY;
-      do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
-      link = link_id(x, y, dir);
+      link = random_link(x, y, nx, ny);
       want = '0;
       want[link] = 1'b1;
       if (++tries > 1000) fail("no link has a route around the fences");
@@ -1405,13 +1416,9 @@ module tb_diag;
       do begin
         int unsigned x;
         int unsigned y;
-        int unsigned dir;
         int unsigned nx;
         int unsigned ny;
-        x = $urandom % MeshX;
-        y = $urandom % MeshY;
-        do dir = $urandom % 4; while (!on_mesh_step(x, y, dir, nx, ny));
-        link = link_id(x, y, dir);
+        link = random_link(x, y, nx, ny);
         suspects = '0;
         suspects[link] = 1'b1;
         avoid = blocked();
