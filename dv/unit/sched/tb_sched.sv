@@ -1237,7 +1237,7 @@ module tb_sched;
     end
   endtask
 
-  task automatic start_bank(input int unsigned b, input bit stop_allowed);
+  task automatic issue_start(input int unsigned b, input bit stop_allowed);
     @(negedge clk);
     ctl.start = 1'b1;
     ctl.bank  = b[0];
@@ -1253,6 +1253,10 @@ module tb_sched;
     if (overrun || ecc_fatal || running || !bank_valid) begin
       fail("start did not clear status or arm the bank");
     end
+  endtask
+
+  task automatic start_bank(input int unsigned b, input bit stop_allowed);
+    issue_start(b, stop_allowed);
     while (!tm.running) begin
       @(negedge clk);
     end
@@ -1263,22 +1267,8 @@ module tb_sched;
   task automatic late_start(input int unsigned b, input longint unsigned c, input int unsigned t,
                             input join_e first_case);
     hold_epoch = 1'b1;
-    @(negedge clk);
-    ctl.start = 1'b1;
-    ctl.bank  = b[0];
-    @(negedge clk);
-    ctl.start = 1'b0;
-    model_on = 1'b1;
-    model_bank = b;
-    model_stopped = 1'b0;
+    issue_start(b, 1'b0);
     model_late = 1'b0;
-    commit_armed = 1'b0;
-    allow_stop = 1'b0;
-    join_active = 1'b0;
-    heard_on = 1'b0;
-    if (overrun || ecc_fatal || running || !bank_valid) begin
-      fail("start did not clear status or arm the bank");
-    end
     repeat (start_lead + 3 * cycle_len[b]) @(negedge clk);
     if (tm.running || running || waiting || active) begin
       fail("tile started without its epoch");
