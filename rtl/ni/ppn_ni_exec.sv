@@ -98,10 +98,7 @@ module ppn_ni_exec #(
 
   // read run state
   logic                        run_q;
-  // the burst length above 15 beats matters only to the beat counter
-  /* verilator lint_off UNUSEDSIGNAL */
   ppn_ni_rcmd_t                run_cmd_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [         7:0] run_beat_q;
   logic         [WordIdxW-1:0] run_word_q;
   logic                        run_copy_q;
