@@ -179,9 +179,6 @@ module ppn_afifo #(
   assign r_gray_step = rptr_gray_q ^ rptr_gray_last;
   assign r_stall = rvalid_o & ~rready_i;
 
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
-
   // checked from the edge after reset is seen, since a reset held low from time zero
   // reaches the flops only at their first clock edge in simulation
   assert property (@(posedge wclk_i) !w_rst_n |=> !wready_o);
@@ -203,7 +200,6 @@ module ppn_afifo #(
   assert property (@(posedge rclk_i) disable iff (!r_rst_n) r_stall |=> rvalid_o);
   assert property (@(posedge rclk_i) disable iff (!r_rst_n) r_stall |=> $stable(rdata_o));
   assert property (@(posedge wclk_i) disable iff (!w_rst_n) wvalid_i |-> !$isunknown(wdata_i));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

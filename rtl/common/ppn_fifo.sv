@@ -76,8 +76,6 @@ module ppn_fifo #(
   default clocking @(posedge clk_i);
   endclocking
 
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_ni);
 
   assert property (32'(count_q) <= Depth);
@@ -87,7 +85,6 @@ module ppn_fifo #(
   assert property (32'(wptr_q) < Depth && 32'(rptr_q) < Depth);
   assert property (stall |=> rvalid_o && $stable(rdata_o));
   assert property (wvalid_i |-> !$isunknown(wdata_i));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

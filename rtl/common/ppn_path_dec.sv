@@ -144,12 +144,10 @@ module ppn_path_dec
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_path_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_o));
   a_path_has_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> path_o != '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -46,12 +46,9 @@ module ppn_sync #(
     end
   end
 
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   assert property (!rst_ni |=> q_o == ResetValue);
   assert property (disable iff (!rst_ni)
                    history_q == HistoryW'(Stages) && $changed(q_o) |-> q_o == $past(d_i, Stages));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

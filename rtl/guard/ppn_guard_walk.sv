@@ -317,8 +317,6 @@ module ppn_guard_walk
   assign cfg_rsp_o = rsp_q;
 
 `ifndef SYNTHESIS
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(walk_read_q && cfg_read_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_hit && cfg_q.valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_read_q |-> !cfg_q.valid);
@@ -329,7 +327,6 @@ module ppn_guard_walk
                    window_open_o |-> cur_q.start <= time_i.tick &&
                                      {1'b0, time_i.tick} - {1'b0, cur_q.start} <
                                      cur_q.finish - {1'b0, cur_q.start});
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

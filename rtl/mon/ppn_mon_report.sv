@@ -185,7 +185,6 @@ module ppn_mon_report
   assign fail_o               = fail_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    acc_q.count <= CountW'(ReportRecords) && rep_q.count <= CountW'(ReportRecords));
@@ -203,7 +202,6 @@ module ppn_mon_report
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {report_o, report_local_o.valid, fail_o}
   ));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -324,7 +324,6 @@ module ppn_mon_table
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_arm_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_i && check_i |-> !valid_q[wr_q]);
   a_arrival_room :
@@ -350,7 +349,6 @@ module ppn_mon_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {rx_class_o, timed_ok_o, decided.valid, result_o.valid, free_now_o, free_next_o}
   ));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

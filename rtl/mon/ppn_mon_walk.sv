@@ -157,7 +157,6 @@ module ppn_mon_walk
   assign busy_o = want_q || (pend_q && !drop_q);
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_gnt_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_gnt_i |-> rx_req_o);
   a_one_read :
@@ -175,7 +174,6 @@ module ppn_mon_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {rx_req_o, arm_o, overrun_o, busy_o}
   ));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -286,8 +286,6 @@ module ppn_regs_commit
   assign ctl_o = ctl_q[CtlStages-1];
 
 `ifndef SYNTHESIS
-  // the reset also disables the assertions
-  /* verilator lint_off SYNCASYNCNET */
   logic [NumTiles-1:0] tile_bank;
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
@@ -334,7 +332,6 @@ module ppn_regs_commit
                    && behind_q == (commit_cycle_i < cycle_o[31:0]));
   a_pending_only_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> state_q == NetRunning);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

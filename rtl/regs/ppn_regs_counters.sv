@@ -151,8 +151,6 @@ module ppn_regs_counters
   end
 
 `ifndef SYNTHESIS
-  // the reset also disables the assertions
-  /* verilator lint_off SYNCASYNCNET */
   a_clear_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !$isunknown(
       {clear_tile_i, clear_index_i}
@@ -162,7 +160,6 @@ module ppn_regs_counters
                    clear_i |-> 32'(clear_index_i) < NumTileCounters);
   a_absent_tiles_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (running_o & ~TileMask) == '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -95,8 +95,6 @@ module ppn_regs_fault_log
   assign dropped_o = dropped_q;
 
 `ifndef SYNTHESIS
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FullCount);
   a_pointers_agree :
@@ -108,7 +106,6 @@ module ppn_regs_fault_log
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_i.valid |-> !$isunknown(log_i));
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> full);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

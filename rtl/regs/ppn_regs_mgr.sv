@@ -236,8 +236,6 @@ module ppn_regs_mgr
   end
 
 `ifndef SYNTHESIS
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   a_fence_pulses_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fence_set_q && fence_clear_q));
   a_fence_id_in_range :
@@ -250,7 +248,6 @@ module ppn_regs_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {named_valid_i, group_valid_i, charged_valid_i, records_i}
   ));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

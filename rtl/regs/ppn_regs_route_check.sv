@@ -170,15 +170,12 @@ module ppn_regs_route_check
                               last.walk.x == last.dst_x && last.walk.y == last.dst_y;
 
 `ifndef SYNTHESIS
-  // the reset also disables the assertions
-  /* verilator lint_off SYNCASYNCNET */
   a_known_inputs :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
       {src_i, dst_i, route_i}
   ));
   a_fixed_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##NumStages valid_o);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

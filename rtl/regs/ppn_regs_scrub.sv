@@ -165,8 +165,6 @@ module ppn_regs_scrub
   end
 
 `ifndef SYNTHESIS
-  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> !busy_q);
   a_only_free_bus :
@@ -175,7 +173,6 @@ module ppn_regs_scrub
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pos_q.tile) < NumTiles);
   a_walk_on_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !issue_o |=> $stable(pos_q));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -462,7 +462,6 @@ module ppn_sched_branch
   assign agreed_o = agreed_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> req_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> !pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
@@ -481,7 +480,6 @@ module ppn_sched_branch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    waiting_i && decide_d && !join_q && !sample && state_q != BrNextWait
                    |-> decide_skip_d);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -250,7 +250,6 @@ module ppn_sched_ctl
     end
   end
 
-  /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_valid_q |->
                    cycle_start == cycle_start_ahead_q && running_q == running_ahead_q
                    && mode_o == mode_ahead_q);
@@ -285,7 +284,6 @@ module ppn_sched_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_begin |-> !running_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_valid_q |->
                    late_ahead_q == (cycle_start ? late_next : late_q));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -346,7 +346,6 @@ module ppn_sched_ram
     end
   end
 
-  /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({walk_any, cfg_gnt, wb_gnt}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(walk_gnt));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_gnt & ~walk_req_i) == '0);
@@ -357,7 +356,6 @@ module ppn_sched_ram
   for (genvar i = 0; i < Walkers; i++) begin : g_starve
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[i]) < Walkers);
   end
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

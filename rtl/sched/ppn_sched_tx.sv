@@ -262,7 +262,6 @@ module ppn_sched_tx
     end
   end
 
-  /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ahead_fired_q |-> time_i.tick == ahead_instant_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -278,7 +277,6 @@ module ppn_sched_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({zero_fire_q, due, past}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(list_start_i && defer_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !list_next_q);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
