@@ -37,7 +37,9 @@ rtl/agree/ppn_agree_agent.sv
 rtl/agree/ppn_agree_mgr.sv
 rtl/diag/ppn_diag_pkg.sv
 rtl/diag/ppn_diag_intake.sv
-rtl/diag/ppn_diag_count.sv
+rtl/diag/ppn_diag_queue.sv
+rtl/diag/ppn_diag_charge.sv
+rtl/diag/ppn_diag_counters.sv
 rtl/diag/ppn_diag_eval.sv
 rtl/diag/ppn_diag.sv
 rtl/recover/ppn_recover.sv

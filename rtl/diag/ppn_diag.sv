@@ -102,6 +102,17 @@ module ppn_diag
   logic [MaxRes-1:0][SuspW-1:0] count;
   logic [MaxRes-1:0][SuspW-1:0] count_cand;
   logic [MaxRes-1:0][1:0] cls;
+  logic [Lanes-1:0] lane_valid;
+  ppn_record_t [Lanes-1:0] lane;
+  logic [MaxRes-1:0] lane_fence;
+  logic [Lanes-1:0][MaxRes-1:0] charge;
+  logic [Lanes-1:0][1:0] charge_cls;
+  logic [Lanes-1:0][TileIdW-1:0] charge_src;
+  logic [CountSlices-1:0][MaxTiles-1:0] slice_any;
+
+  if (MaxRes % CountSlices != 0) begin : g_slice_check
+    $error("ppn_diag needs the resources in equal counter slices");
+  end
 
   ppn_diag_intake u_intake (
       .clk_i     (clk_i),
@@ -124,27 +135,71 @@ module ppn_diag
       .records_o (records_o)
   );
 
-  ppn_diag_count #(
-      .Cfg(Cfg)
-  ) u_count (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .push_a_i (push_a),
-      .push_b_i (push_b),
-      .entry_a_i(entry_a),
-      .entry_b_i(entry_b),
-      .free_o   (free),
-      .eval_i   (eval),
-      .ready_i  (ready),
-      .hold_i   (hold),
-      .cand_i   (cand),
-      .snap_o   (snap),
-      .count_o  (count),
-      .count_cand_o(count_cand),
-      .cls_o    (cls),
-      .source_o (source),
-      .source_any_o(source_any)
+  ppn_diag_queue u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_a_i    (push_a),
+      .push_b_i    (push_b),
+      .entry_a_i   (entry_a),
+      .entry_b_i   (entry_b),
+      .free_o      (free),
+      .eval_i      (eval),
+      .ready_i     (ready),
+      .snap_o      (snap),
+      .lane_valid_o(lane_valid),
+      .lane_o      (lane),
+      .fence_o     (lane_fence)
   );
+
+  ppn_diag_charge #(
+      .Cfg(Cfg)
+  ) u_charge (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lane_valid_i(lane_valid),
+      .lane_i      (lane),
+      .fence_i     (lane_fence),
+      .charge_o    (charge),
+      .cls_o       (charge_cls),
+      .src_o       (charge_src)
+  );
+
+  // counters in slices of the resource ids
+  for (genvar s = 0; s < CountSlices; s++) begin : g_slice
+    logic [Lanes-1:0][SliceRes-1:0] slice_charge;
+    logic [MaxTiles-1:0][SliceRes-1:0] slice_source;
+
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      assign slice_charge[l] = charge[l][SliceRes*s+:SliceRes];
+    end
+
+    ppn_diag_counters u_counters (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .charge_i    (slice_charge),
+        .charge_cls_i(charge_cls),
+        .charge_src_i(charge_src),
+        .cand_i      (cand),
+        .snap_i      (snap),
+        .hold_i      (hold),
+        .count_o     (count[SliceRes*s+:SliceRes]),
+        .count_cand_o(count_cand[SliceRes*s+:SliceRes]),
+        .cls_o       (cls[SliceRes*s+:SliceRes]),
+        .source_o    (slice_source),
+        .source_any_o(slice_any[s])
+    );
+
+    for (genvar t = 0; t < MaxTiles; t++) begin : g_source
+      assign source[t][SliceRes*s+:SliceRes] = slice_source[t];
+    end
+  end
+
+  always_comb begin
+    source_any = '0;
+    for (int s = 0; s < CountSlices; s++) begin
+      source_any = source_any | slice_any[s];
+    end
+  end
 
   ppn_diag_eval #(
       .Cfg(Cfg)
@@ -178,8 +233,9 @@ module ppn_diag
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   a_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({report_a_i.valid, report_b_i.valid, time_i.running}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {report_a_i.valid, report_b_i.valid, time_i.running}
+  ));
   a_charged_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) charged_valid_o |=> !charged_valid_o);
 
@@ -197,8 +253,9 @@ module ppn_diag
   a_mask_from_fall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lifted & ~masked) == '0);
   a_mask_to_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      boundary || ($past(masked) & ~masked) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) boundary || ($past(
+      masked
+  ) & ~masked) == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -13,6 +13,13 @@ package ppn_diag_pkg;
   localparam int unsigned RecordGroups = ReportRecords / Lanes;
   localparam int unsigned WalkRows = MaxRes / Lanes;
 
+  // ticks from the lane registers to the charge registers
+  localparam int unsigned ChargeLatency = PathDecLatency + 1;
+
+  // per-resource counters in equal slices of the resource ids
+  localparam int unsigned CountSlices = 2;
+  localparam int unsigned SliceRes = MaxRes / CountSlices;
+
   // taken reports waiting for their records to be counted
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueFreeW = $clog2(QueueDepth + 1);
@@ -57,8 +64,7 @@ package ppn_diag_pkg;
     logic [MaxRes-1:0] present;
     present = '0;
     for (int unsigned r = 0; r < MaxRes; r++) begin
-      present[r] = r < num_tiles(cfg)
-          || (r >= RouterResBase && r < RouterResBase + num_tiles(cfg))
+      present[r] = r < num_tiles(cfg) || (r >= RouterResBase && r < RouterResBase + num_tiles(cfg))
           || (r >= LinkResBase && r < LinkResBase + num_links(cfg));
     end
     return present;

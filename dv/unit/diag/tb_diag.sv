@@ -172,10 +172,10 @@ module tb_diag;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_count.avail && !u_dut.u_count.issue) wait_ticks++;
+      if (u_dut.u_queue.avail && !u_dut.u_queue.issue) wait_ticks++;
       if (u_dut.eval && u_dut.u_eval.result_wr_q != u_dut.u_eval.result_rd_q) overlap_evals++;
       if (u_dut.u_eval.request_wr_q - u_dut.u_eval.request_rd_q == 2'd2) queued_evals++;
-      if (int'(u_dut.u_count.used) > queue_peak) queue_peak = int'(u_dut.u_count.used);
+      if (int'(u_dut.u_queue.used) > queue_peak) queue_peak = int'(u_dut.u_queue.used);
     end
   end
 
