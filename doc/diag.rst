@@ -17,8 +17,10 @@ module                 contents
 ``ppn_diag``           intake window, evaluation tick of the running bank, masks of
                        lifted fences
 ``ppn_diag_intake``    first-copy filter, event and good-vector intake
-``ppn_diag_count``     report queue, four path decoders, fence check, per-cycle counts
-                       and candidate counts
+``ppn_diag_queue``     report queue, lane registers, hand-over of the counts
+``ppn_diag_charge``    four path decoders, fence check
+``ppn_diag_counters``  per-cycle counts, candidate counts, classes and per-source
+                       vectors of 40 resources, twice (ids 0 to 39 and 40 to 79)
 ``ppn_diag_eval``      evaluation requests, candidate vector, suspicion counters, update
                        walk, ranking, result queue, readout
 ``ppn_recover``        fence vector, refusal rule, fault field, log queue, status
@@ -104,7 +106,10 @@ source is a candidate (see Held evaluations), against the candidate vector
 set at the previous hand-over. Next to the counts, a vector
 per source tile collects every resource that a record of that source charged,
 and a flag per source tile is set when its vector is not empty. Both counts,
-the 16 vectors of 80 bits and the flags are cleared together.
+the 16 vectors of 80 bits and the flags are cleared together, on the tick
+after an applied hand-over. Nothing is charged on that tick, and the next
+hand-over waits for the update walk, so the late clear loses no record and
+is not seen at the ports.
 
 ==================================================  ==========
 step                                                tick

@@ -503,7 +503,9 @@ layout unit               control outputs checked
                           of the five message outputs, the queue strobes, ``be_drop_o``
 ``ppn_diag_intake``       ``push_a_o``, ``push_b_o``, ``good_o``, ``stopped_o``,
                           ``events_o.valid``, ``records_o``
-``ppn_diag_count``        ``free_o``, ``snap_o``
+``ppn_diag_queue``        ``free_o``, ``snap_o``, ``lane_valid_o``
+``ppn_diag_charge``       ``charge_o``
+``ppn_diag_counters``     ``source_any_o``
 ``ppn_diag_eval``         ``ready_o``, the valids of ``named_o`` and ``group_o``,
                           ``charged_o``, ``charged_valid_o``
 ``ppn_regs_mgr``          ``mgr_cfg_o.fence_set`` and ``fence_clear``
@@ -546,7 +548,10 @@ the twelve units                            PASS     0 of 105
 the sixteen layout units                    PASS     0 of 93
 ==========================================  =======  ===============================
 
-No RTL change was needed. ``ppn_top`` has not been checked, because no
+No RTL change was needed. The layout units that the split of ``ppn_diag``
+added (``ppn_diag_queue``, ``ppn_diag_charge`` and ``ppn_diag_counters``) were
+checked alone on the RTL of commit 302a1e2 with ``make netlist-check
+UNIT=<unit>``, and pass with 0 of 5 control fields left X. ``ppn_top`` has not been checked, because no
 netlist of it exists for this RTL.
 
 Top-level test on netlists
@@ -669,7 +674,9 @@ did not finish: Yosys was stopped by the kernel for lack of memory on a
 shared machine. The tables therefore list the flat synthesis of each unit
 alone, by ``make pnr UNIT=<unit> PNR_TARGET=synth``, with the platform's RVT
 cells of the slow corner. Area includes the fake macros. Every figure was
-measured on the RTL of commit 83be9bd.
+measured on the RTL of commit 83be9bd, except those of ``ppn_diag_queue``,
+``ppn_diag_charge`` and ``ppn_diag_counters``, which were measured on the RTL
+of commit 302a1e2.
 
 ===================  =================  ======  ==========  ========================  ==================================================
 unit                 function           cells   area (um2)  macros                    make target
@@ -706,7 +713,7 @@ unit's file list. Every submodule below takes its default parameters in
 tile 0, so the standalone netlist is the one the unit instantiates, except
 that ``ppn_regs_mgr`` has the ``RecordsW`` of 4 noted above.
 ``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
-queue.
+queue, and ``ppn_diag_counters`` twice, for resource ids 0 to 39 and 40 to 79.
 
 ========================  ============  =========  ======  ==========  ========================  =======================================================
 layout unit               unit          instances  cells   area (um2)  macros                    make target
@@ -719,7 +726,9 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ``ppn_ni_inject``         ``ppn_ni``    1          5,411   631.6                                 ``make pnr UNIT=ppn_ni_inject PNR_TARGET=synth``
 ``ppn_ni_eject``          ``ppn_ni``    1          9,052   1,201.7                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
 ``ppn_diag_intake``       ``ppn_diag``  1          1,576   165.0                                 ``make pnr UNIT=ppn_diag_intake PNR_TARGET=synth``
-``ppn_diag_count``        ``ppn_diag``  1          56,956  6,893.7                               ``make pnr UNIT=ppn_diag_count PNR_TARGET=synth``
+``ppn_diag_queue``        ``ppn_diag``  1          12,246  1,638.4                               ``make pnr UNIT=ppn_diag_queue PNR_TARGET=synth``
+``ppn_diag_charge``       ``ppn_diag``  1          16,307  2,017.8                               ``make pnr UNIT=ppn_diag_charge PNR_TARGET=synth``
+``ppn_diag_counters``     ``ppn_diag``  2          17,951  2,148.3                               ``make pnr UNIT=ppn_diag_counters PNR_TARGET=synth``
 ``ppn_diag_eval``         ``ppn_diag``  1          18,348  2,448.3                               ``make pnr UNIT=ppn_diag_eval PNR_TARGET=synth``
 ``ppn_regs_mgr``          ``ppn_regs``  1          13,307  1,811.2                               ``make pnr UNIT=ppn_regs_mgr PNR_TARGET=synth``
 ``ppn_regs_counters``     ``ppn_regs``  1          17,298  2,382.6                               ``make pnr UNIT=ppn_regs_counters PNR_TARGET=synth``
@@ -729,19 +738,31 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ``ppn_regs_route_check``  ``ppn_regs``  1          1,215   149.6                                 ``make pnr UNIT=ppn_regs_route_check PNR_TARGET=synth``
 ========================  ============  =========  ======  ==========  ========================  =======================================================
 
-Every layout unit of ``ppn_ni`` and ``ppn_regs`` is under 40,000 cells.
-``ppn_diag_count`` is not. It holds the report queue, the per-resource
-counts, the per-source charge vectors and four instances of
-``ppn_path_dec`` (3,784 cells alone, ``make pnr UNIT=ppn_path_dec
-PNR_TARGET=synth``), and the path decoders are its only submodules.
-A trial synthesis with ``ppn_path_dec`` as a black box (the flow's
-``SYNTH_BLACKBOXES``) still gave 41,716 cells, and OpenSTA could not read its
-netlist, whose black-box instances carry their parameters, so the setting is
-not in the configuration. A split of ``ppn_diag`` that
-stays under 40,000 cells therefore needs a change to the RTL that moves the
-report queue or the counts and charge vectors of ``ppn_diag_count`` into
-modules of their own. It has not been made, so ``ppn_diag`` has no layout
-split yet.
+Every layout unit is under 40,000 cells. On the RTL of commit 83be9bd,
+``ppn_diag`` had a single counting unit, ``ppn_diag_count``, of 56,956 cells.
+It is now divided into three modules:
+
+=====================  ============================================================
+module                 contents
+=====================  ============================================================
+``ppn_diag_queue``     report queue, selection of four records per tick, lane
+                       registers, hand-over of the counts
+``ppn_diag_charge``    four instances of ``ppn_path_dec``, the side data that travels
+                       with them, fence check, charge registers
+``ppn_diag_counters``  counts, candidate counts, classes, per-source vectors and
+                       flags of 40 resources, instantiated for ids 0 to 39 and 40 to 79
+=====================  ============================================================
+
+The lane outputs of ``ppn_diag_queue`` and every output of
+``ppn_diag_charge`` and ``ppn_diag_counters`` come from registers. The
+queue's ``free_o`` and ``snap_o`` are combinational, as they were before the
+split. ``snap_o`` and the hold decision of ``ppn_diag_eval`` reach the
+counters only through their clear register, because a clear in the same tick
+would carry a path through three layout units into 2,592 registers. The
+counters therefore clear one tick after an applied hand-over, which does not
+change the ports of ``ppn_diag`` (Diagnosis and recovery, section Record
+counting). The glue in ``ppn_diag`` ORs the per-source flags of the two
+counter slices.
 
 The layout units do not add up to their unit. Synthesized alone, a
 submodule keeps every output and cannot share logic with its neighbours, and
@@ -817,9 +838,7 @@ Known limits
 - ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` exceed 40,000 cells and are laid
   out at their submodules. The logic that sits in the unit's own module, such
   as the clock-crossing FIFOs and synchronizers of ``ppn_ni``, is in none of
-  these layouts. ``ppn_diag_count`` is itself past 40,000 cells, so
-  ``ppn_diag`` has no split within the limit until its RTL is divided
-  further.
+  these layouts.
 - A submodule is laid out with its default parameters. ``ppn_ni_eject`` then
   has ``CollectReports`` at 0, and the ejector of a manager attachment, which
   collects reports, is larger.

@@ -22,7 +22,7 @@ PNR_UNITS ?= ppn_router ppn_ni ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_ag
 	ppn_diag ppn_recover ppn_agree_mgr ppn_regs
 # the layout units of ppn_ni, ppn_diag and ppn_regs, which are too large to lay out whole
 PNR_SUBUNITS ?= ppn_ni_axi ppn_ni_txbuf ppn_ni_rxbuf ppn_ni_beq ppn_ni_exec ppn_ni_inject ppn_ni_eject \
-	ppn_diag_intake ppn_diag_count ppn_diag_eval \
+	ppn_diag_intake ppn_diag_queue ppn_diag_charge ppn_diag_counters ppn_diag_eval \
 	ppn_regs_mgr ppn_regs_counters ppn_regs_fault_log ppn_regs_commit ppn_regs_scrub ppn_regs_route_check
 pnr-summary:
 	@python3 syn/pnr_summary.py --work $(BUILD)/pnr $(PNR_UNITS)
