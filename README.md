@@ -132,7 +132,7 @@ the make target given.
 | top-level, unit and model tests | every test passes | 50 top-level tests, 16 unit tests and the model test pass; 4 new top-level tests fail and are listed below and in dv/known_failures.txt | `make test COVERAGE=1` (seed 1) |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 94.9% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
-| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 498 s on two cores in the CI run below. The diagnosis rows M26 and M27 were run again after the diagnosis merge and are killed | `make mutants COVERAGE=1`; `dv/mutants/run.sh diag` |
+| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 498 s on two cores in the CI run below. The diagnosis rows M26 and M27 were run again after the diagnosis merge and after the split of its record counting, and are killed | `make mutants COVERAGE=1`; `dv/mutants/run.sh diag` |
 | CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 54.0 minutes on two cores with 5,885 s of processor time (lint 57 s, elab 73 s, test 2,382 s, coverage 0 s, formal 227 s, mutants 498 s), with other work on the machine's other six cores, on commit fb05d6a, the tree before the diagnosis merge; the merge adds nine top-level tests and a new diagnosis unit test, not measured in a whole run; eight cores not measured on this tree | `JOBS=2 taskset -c 0,1 bash .ci/run` |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) |
 | layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) |
