@@ -548,11 +548,12 @@ the twelve units                            PASS     0 of 105
 the sixteen layout units                    PASS     0 of 93
 ==========================================  =======  ===============================
 
-No RTL change was needed. The layout units that the split of ``ppn_diag``
-added (``ppn_diag_queue``, ``ppn_diag_charge`` and ``ppn_diag_counters``) were
-checked alone on the RTL of commit 302a1e2 with ``make netlist-check
-UNIT=<unit>``, and pass with 0 of 5 control fields left X. ``ppn_top`` has not been checked, because no
-netlist of it exists for this RTL.
+No RTL change was needed. ``ppn_top`` has not been checked, because no
+netlist of it exists for this RTL. The layout units that the split of
+``ppn_diag`` added (``ppn_diag_queue``, ``ppn_diag_charge`` and
+``ppn_diag_counters``) were checked one at a time on the RTL of commit
+302a1e2 with ``make netlist-check UNIT=<unit>``, and pass with 0 of 5 control
+fields left X.
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -738,20 +739,20 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ``ppn_regs_route_check``  ``ppn_regs``  1          1,215   149.6                                 ``make pnr UNIT=ppn_regs_route_check PNR_TARGET=synth``
 ========================  ============  =========  ======  ==========  ========================  =======================================================
 
-Every layout unit is under 40,000 cells. On the RTL of commit 83be9bd,
-``ppn_diag`` had a single counting unit, ``ppn_diag_count``, of 56,956 cells.
-It is now divided into three modules:
+Every layout unit in the table is under 40,000 cells. On the RTL of commit
+83be9bd, ``ppn_diag`` had a single counting unit, ``ppn_diag_count``, of
+56,956 cells. It is now divided into three modules:
 
-=====================  ============================================================
+=====================  ================================================================
 module                 contents
-=====================  ============================================================
+=====================  ================================================================
 ``ppn_diag_queue``     report queue, selection of four records per tick, lane
                        registers, hand-over of the counts
 ``ppn_diag_charge``    four instances of ``ppn_path_dec``, the side data that travels
                        with them, fence check, charge registers
 ``ppn_diag_counters``  counts, candidate counts, classes, per-source vectors and
                        flags of 40 resources, instantiated for ids 0 to 39 and 40 to 79
-=====================  ============================================================
+=====================  ================================================================
 
 The lane outputs of ``ppn_diag_queue`` and every output of
 ``ppn_diag_charge`` and ``ppn_diag_counters`` come from registers. The
