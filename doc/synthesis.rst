@@ -675,9 +675,8 @@ did not finish: Yosys was stopped by the kernel for lack of memory on a
 shared machine. The tables therefore list the flat synthesis of each unit
 alone, by ``make pnr UNIT=<unit> PNR_TARGET=synth``, with the platform's RVT
 cells of the slow corner. Area includes the fake macros. Every figure was
-measured on the RTL of commit 83be9bd, except those of ``ppn_diag_queue``,
-``ppn_diag_charge`` and ``ppn_diag_counters``, which were measured on the RTL
-of commit 302a1e2.
+measured on the RTL of commit 83be9bd, except those of the layout units of
+``ppn_diag``, which were measured on the RTL of commit 302a1e2.
 
 ===================  =================  ======  ==========  ========================  ==================================================
 unit                 function           cells   area (um2)  macros                    make target
@@ -726,11 +725,11 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ``ppn_ni_exec``           ``ppn_ni``    1          10,796  1,466.7                               ``make pnr UNIT=ppn_ni_exec PNR_TARGET=synth``
 ``ppn_ni_inject``         ``ppn_ni``    1          5,411   631.6                                 ``make pnr UNIT=ppn_ni_inject PNR_TARGET=synth``
 ``ppn_ni_eject``          ``ppn_ni``    1          9,052   1,201.7                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
-``ppn_diag_intake``       ``ppn_diag``  1          1,576   165.0                                 ``make pnr UNIT=ppn_diag_intake PNR_TARGET=synth``
+``ppn_diag_intake``       ``ppn_diag``  1          1,625   168.0                                 ``make pnr UNIT=ppn_diag_intake PNR_TARGET=synth``
 ``ppn_diag_queue``        ``ppn_diag``  1          12,246  1,638.4                               ``make pnr UNIT=ppn_diag_queue PNR_TARGET=synth``
 ``ppn_diag_charge``       ``ppn_diag``  1          16,307  2,017.8                               ``make pnr UNIT=ppn_diag_charge PNR_TARGET=synth``
 ``ppn_diag_counters``     ``ppn_diag``  2          17,951  2,148.3                               ``make pnr UNIT=ppn_diag_counters PNR_TARGET=synth``
-``ppn_diag_eval``         ``ppn_diag``  1          18,348  2,448.3                               ``make pnr UNIT=ppn_diag_eval PNR_TARGET=synth``
+``ppn_diag_eval``         ``ppn_diag``  1          23,376  3,123.2                               ``make pnr UNIT=ppn_diag_eval PNR_TARGET=synth``
 ``ppn_regs_mgr``          ``ppn_regs``  1          13,307  1,811.2                               ``make pnr UNIT=ppn_regs_mgr PNR_TARGET=synth``
 ``ppn_regs_counters``     ``ppn_regs``  1          17,298  2,382.6                               ``make pnr UNIT=ppn_regs_counters PNR_TARGET=synth``
 ``ppn_regs_fault_log``    ``ppn_regs``  1          2,570   406.7                                 ``make pnr UNIT=ppn_regs_fault_log PNR_TARGET=synth``

@@ -113,7 +113,7 @@ whose cells are given in doc/synthesis.rst, section "Cells and area per unit":
 |---|---|---|
 | ppn_ni | 77,622 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject |
 | ppn_regs | 42,973 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
-| ppn_diag | 73,893 | ppn_diag_intake, ppn_diag_queue (12,246), ppn_diag_charge (16,307), ppn_diag_counters (17,951, twice), ppn_diag_eval |
+| ppn_diag | 73,893 | ppn_diag_intake (1,625), ppn_diag_queue (12,246), ppn_diag_charge (16,307), ppn_diag_counters (17,951, twice), ppn_diag_eval (23,376) |
 
 ## Measured results
 
@@ -222,11 +222,9 @@ and the layout flow with its port budgets. No power figure is claimed.
   with these seven units from netlists has passed. The router, NI, monitor,
   diagnosis and register netlists have not been through the test, and
   tt_latency has not run on this set.
-- The layout units of ppn_diag that hold the record counting (ppn_diag_queue,
-  ppn_diag_charge and ppn_diag_counters) were synthesized on the RTL of
-  302a1e2, but ppn_diag_intake, ppn_diag_eval and ppn_diag as a whole were
-  not synthesized again after the diagnosis rework, so their cells are those
-  of 83be9bd.
+- The layout units of ppn_diag were synthesized on the RTL of 302a1e2, but
+  ppn_diag as a whole was not synthesized again after the diagnosis rework,
+  so its 73,893 cells are those of 83be9bd.
 - ppn_regs and ppn_regs_mgr are synthesized alone with RecordsW at its
   default of 4, while ppn_top sets 5, so their netlists have a records port
   one bit narrower than in the block.
