@@ -88,7 +88,6 @@ module ppn_diag_charge
   assign src_o    = src_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_lanes_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(lane_valid_i));
 
@@ -113,7 +112,6 @@ module ppn_diag_charge
 
   a_charge_unfenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) charge_fenced == '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -116,7 +116,6 @@ module ppn_diag_counters
   assign source_any_o = source_any_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_hold_at_snap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> snap_i);
   a_snap_empty :
@@ -162,7 +161,6 @@ module ppn_diag_counters
 
   a_cand_within_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cand_over == '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -546,7 +546,6 @@ module ppn_diag_eval
   assign charged_valid_o = charged_valid_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_request_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eval_i |-> (request_wr_q - request_rd_q) < SlotPtrW'(EvalDepth));
@@ -582,7 +581,6 @@ module ppn_diag_eval
 
   a_masked_not_ranked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w3_valid_q |-> cand_blocked == '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

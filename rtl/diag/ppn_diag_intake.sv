@@ -133,7 +133,6 @@ module ppn_diag_intake
   assign records_o = records_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_take_before_eval :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_a || take_b) |-> !eval_i);
   a_one_copy_per_tile :
@@ -141,7 +140,6 @@ module ppn_diag_intake
       (take_a && take_b) |-> report_a_i.src != report_b_i.src);
   a_events_only_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !events_o.valid |-> events_o.events == '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -130,7 +130,6 @@ module ppn_diag_queue
   assign fence_o      = fence_q;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (QueuePtrW'(push_a_i) + QueuePtrW'(push_b_i)) <= QueuePtrW'(free_o));
@@ -139,7 +138,6 @@ module ppn_diag_queue
   a_evals_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eval_i |-> pending_q < PendingW'(EvalDepth));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
