@@ -49,6 +49,15 @@ DIE_SIDE_ppn_agree_agent = 124
 DIE_SIDE_ppn_agree_mgr   = 130
 DIE_SIDE_ppn_recover     = 96
 DIE_SIDE_ppn_mon         = 142
+DIE_SIDE_ppn_ni_axi      = 42
+DIE_SIDE_ppn_ni_exec     = 96
+DIE_SIDE_ppn_ni_inject   = 154
+DIE_SIDE_ppn_ni_eject    = 156
+DIE_SIDE_ppn_regs_mgr    = 104
+DIE_SIDE_ppn_regs_commit = 314
+DIE_SIDE_ppn_regs_scrub  = 24
+DIE_SIDE_ppn_diag_intake = 220
+DIE_SIDE_ppn_diag_eval   = 332
 DIE_SIZE_ppn_guard       = 90 200
 DIE_SIZE_ppn_sched       = 110 200
 ifneq ($(DIE_SIDE_$(UNIT)),)
