@@ -71,5 +71,11 @@ else
 endif
 export PLACE_DENSITY = 0.60
 
+# Hold repair after clock-tree synthesis and global routing works on estimated wires,
+# and the routed parasitics at BC take up to about 20 ps more from a short path
+# (ppn_guard, ppn_ni_axi). Repair therefore aims 20 ps above zero, while the final
+# check stays at zero.
+export HOLD_SLACK_MARGIN = 20
+
 # slack per corner and the unrouted net count, for syn/pnr_summary.py
 export POST_FINAL_REPORT_TCL = $(PPN_ROOT)/syn/pnr_final.tcl
