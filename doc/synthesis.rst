@@ -366,7 +366,26 @@ unit                   port bits  die (um)
 ``ppn_mon``            1,385      142 x 142
 ``ppn_guard``          459        90 x 200
 ``ppn_sched``          772        110 x 200
+``ppn_ni_axi``         410        42 x 42
+``ppn_ni_exec``        923        96 x 96
+``ppn_ni_inject``      1,489      154 x 154
+``ppn_ni_eject``       1,503      156 x 156
+``ppn_regs_mgr``       1,006      104 x 104
+``ppn_regs_commit``    3,062      314 x 314
+``ppn_regs_scrub``     208        24 x 24
+``ppn_diag_intake``    2,134      220 x 220
+``ppn_diag_eval``      3,234      332 x 332
 =====================  =========  ===============
+
+The port bits of the layout units are counted on their RTL as elaborated by
+``read_slang``. Every other layout unit has a core for 40% utilization.
+
+Hold repair after clock-tree synthesis and after global routing works on
+estimated wires, and the routed parasitics can take a few picoseconds more
+from a short path. ``ppn_ni_axi`` met hold after global routing and then
+failed removal at BC by 0.7 ps in the final report. The configuration
+therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps, so that both repairs aim above
+zero. The final check is still made at zero slack.
 
 A unit passes when all of the following hold in the flow's reports:
 
@@ -757,20 +776,27 @@ Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
 whose RTL the run read. The cell count is the flow's final count of standard
 cells, with the buffers, hold cells and clock tree that it adds.
 
-===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
-unit                 RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
-===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
-``ppn_pwr``          6b354df   674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
-``ppn_agree_agent``  6b354df   2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
-``ppn_agree_mgr``    6b354df   3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
-``ppn_recover``      6b354df   5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
-``ppn_guard``        83be9bd   6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
-===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
+===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+unit                 RTL      cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
+===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+``ppn_pwr``          6b354df  674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
+``ppn_agree_agent``  6b354df  2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
+``ppn_agree_mgr``    6b354df  3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
+``ppn_recover``      6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
+``ppn_guard``        83be9bd  6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
+``ppn_ni_axi``       3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
+===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
 with the input delays on a register leaf and the mended worst-path report.
 The guardian was run on the RTL of 83be9bd with the constraints of 893ab36,
 and the other four on the tree of 6b354df, whose constraints are the same.
+
+The layout units were run from the tree of the commit in the RTL column, whose
+RTL is that of 9f038de. ``ppn_ni_axi`` passes with the hold margin of the
+configuration. Its first run, without it, failed the removal check at BC by
+0.7 ps from ``aresetn_i`` to ``cur_len_q[7]``, with 2,395 cells and every
+other figure met.
 
 ``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
 one at WC. Every failing path runs from ``u_walk.cfg_q`` or
