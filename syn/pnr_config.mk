@@ -41,9 +41,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan. Most units have far more port bits than their cell area can line, so
 # those get a square die with about 0.4 um of edge per port bit, which leaves the
-# router room to reach the pins. The schedule and guard RAMs are 166.6 um tall, so
-# those units get a die that fits them on end. Every other unit is sized from its
-# cell area.
+# router room to reach the pins. The schedule and guard RAMs are 166.6 um tall and
+# the TX buffer RAM is 42 um tall, so those units get a die that fits them on end.
+# Every other unit is sized from its cell area.
 DIE_SIDE_ppn_time        = 56
 DIE_SIDE_ppn_agree_agent = 124
 DIE_SIDE_ppn_agree_mgr   = 130
@@ -60,6 +60,7 @@ DIE_SIDE_ppn_diag_intake = 220
 DIE_SIDE_ppn_diag_eval   = 332
 DIE_SIZE_ppn_guard       = 90 200
 DIE_SIZE_ppn_sched       = 110 200
+DIE_SIZE_ppn_ni_txbuf    = 44 54
 ifneq ($(DIE_SIDE_$(UNIT)),)
   DIE_SIZE_$(UNIT) = $(DIE_SIDE_$(UNIT)) $(DIE_SIDE_$(UNIT))
 endif
