@@ -78,5 +78,12 @@ export PLACE_DENSITY = 0.60
 # check stays at zero.
 export HOLD_SLACK_MARGIN = 20
 
+# Every data and address pin of the TX buffer RAM needs hold buffers for the macro's
+# 50 ps hold time, and with the margin the repair in ppn_ni_txbuf reaches the
+# resizer's buffer limit, which stops the flow. That unit repairs to zero instead.
+ifeq ($(UNIT),ppn_ni_txbuf)
+  export HOLD_SLACK_MARGIN = 0
+endif
+
 # slack per corner and the unrouted net count, for syn/pnr_summary.py
 export POST_FINAL_REPORT_TCL = $(PPN_ROOT)/syn/pnr_final.tcl
