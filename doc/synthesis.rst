@@ -353,7 +353,9 @@ placement density is 0.60, and the die is sized by one of three rules:
   on a 25 um die, took over 15 minutes in its first router iteration).
 - The schedule and guard RAMs (``fakeram7_2048x39``) are 166.6 um tall, so
   ``ppn_guard`` has a die of 90 x 200 um and ``ppn_sched`` one of
-  110 x 200 um.
+  110 x 200 um. The TX buffer RAM (``fakeram_256x64``) is 42 um tall, and
+  with its halo it did not fit the 43 um core that 40% utilization gave
+  ``ppn_ni_txbuf``, so that unit has a die of 44 x 54 um.
 - Every other unit has a core sized for 40% utilization.
 
 =====================  =========  ===============
@@ -385,7 +387,9 @@ estimated wires, and the routed parasitics can take a few picoseconds more
 from a short path. ``ppn_ni_axi`` met hold after global routing and then
 failed removal at BC by 0.7 ps in the final report. The configuration
 therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps, so that both repairs aim above
-zero. The final check is still made at zero slack.
+zero. The final check is still made at zero slack. ``ppn_ni_txbuf`` repairs
+to zero, because with the margin its hold repair reaches the resizer's buffer
+limit, which stops the flow (see Layout results).
 
 A unit passes when all of the following hold in the flow's reports:
 
@@ -785,6 +789,7 @@ unit                 RTL      cells  area (um2)  setup WC  hold WC  setup BC  ho
 ``ppn_recover``      6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
 ``ppn_guard``        83be9bd  6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
 ``ppn_ni_axi``       3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
+``ppn_ni_txbuf``     1179113  1012   791.9       +915.7    +7.2     +1063.7   -14.8    0 of 783   0
 ===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
@@ -797,6 +802,18 @@ RTL is that of 9f038de. ``ppn_ni_axi`` passes with the hold margin of the
 configuration. Its first run, without it, failed the removal check at BC by
 0.7 ps from ``aresetn_i`` to ``cur_len_q[7]``, with 2,395 cells and every
 other figure met.
+
+``ppn_ni_txbuf`` fails hold at BC on the chip enable of its RAM
+(``fakeram_256x64``) after two attempts, with the same cause as
+``ppn_guard``. In the first, the hold repair after clock-tree synthesis had
+to add hold buffers on every data and address pin of the RAM, whose hold time
+is 50 ps, and it stopped the flow at the resizer's buffer limit before it
+reached the 20 ps margin. The second repaired to zero instead (see the
+configuration) and passed clock-tree synthesis with +0.7 ps on ``ce_in``.
+In the final report the path from ``inj_req_i`` through an input buffer and
+one OR gate arrives at 92.5 ps, while the RAM's clock pin, behind two delay
+buffers, is at 57.2 ps and needs the data until 107.2 ps, a slack of
+-14.8 ps.
 
 ``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
 one at WC. Every failing path runs from ``u_walk.cfg_q`` or
