@@ -790,12 +790,20 @@ unit                 RTL      cells  area (um2)  setup WC  hold WC  setup BC  ho
 ``ppn_guard``        83be9bd  6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
 ``ppn_ni_axi``       3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
 ``ppn_ni_txbuf``     1179113  1012   791.9       +915.7    +7.2     +1063.7   -14.8    0 of 783   0
+``ppn_sched``        9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894  0
 ===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
 with the input delays on a register leaf and the mended worst-path report.
 The guardian was run on the RTL of 83be9bd with the constraints of 893ab36,
 and the other four on the tree of 6b354df, whose constraints are the same.
+
+``ppn_sched`` passes on its second attempt, on the tree of 9f038de without
+the hold margin. Its first attempt, with the input delays on the ideal edge,
+failed hold in clock-tree synthesis. The worst setup path at WC runs from
+``time_i`` through the receive arbitration to the output ``rx_gnt_o``
+(+97.2 ps), and the worst hold path at BC ends at a data input of a schedule
+RAM (+3.3 ps).
 
 The layout units were run from the tree of the commit in the RTL column, whose
 RTL is that of 9f038de. ``ppn_ni_axi`` passes with the hold margin of the
