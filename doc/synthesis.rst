@@ -791,6 +791,7 @@ unit                 RTL      cells  area (um2)  setup WC  hold WC  setup BC  ho
 ``ppn_ni_axi``       3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
 ``ppn_ni_txbuf``     1179113  1012   791.9       +915.7    +7.2     +1063.7   -14.8    0 of 783   0
 ``ppn_sched``        9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894  0
+``ppn_regs_scrub``   890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041  0
 ===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
