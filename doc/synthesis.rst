@@ -780,19 +780,20 @@ Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
 whose RTL the run read. The cell count is the flow's final count of standard
 cells, with the buffers, hold cells and clock tree that it adds.
 
-===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
-unit                 RTL      cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
-===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
-``ppn_pwr``          6b354df  674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
-``ppn_agree_agent``  6b354df  2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
-``ppn_agree_mgr``    6b354df  3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
-``ppn_recover``      6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
-``ppn_guard``        83be9bd  6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
-``ppn_ni_axi``       3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
-``ppn_ni_txbuf``     1179113  1012   791.9       +915.7    +7.2     +1063.7   -14.8    0 of 783   0
-``ppn_sched``        9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894  0
-``ppn_regs_scrub``   890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041  0
-===================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+unit                      RTL      cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
+========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+``ppn_pwr``               6b354df  674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
+``ppn_agree_agent``       6b354df  2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
+``ppn_agree_mgr``         6b354df  3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
+``ppn_recover``           6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
+``ppn_guard``             83be9bd  6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
+``ppn_ni_axi``            3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
+``ppn_ni_txbuf``          1179113  1012   791.9       +915.7    +7.2     +1063.7   -14.8    0 of 783   0
+``ppn_sched``             9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894  0
+``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041  0
+``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383  0
+========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
 with the input delays on a register leaf and the mended worst-path report.
