@@ -825,6 +825,26 @@ one OR gate arrives at 92.5 ps, while the RAM's clock pin, behind two delay
 buffers, is at 57.2 ps and needs the data until 107.2 ps, a slack of
 -14.8 ps.
 
+``ppn_regs_scrub`` and ``ppn_regs_route_check`` pass with the hold margin.
+
+``ppn_mon`` has no final result. Its first attempt was stopped by the kernel
+for lack of memory in detailed routing (9.4 GB). The second was run up to
+global routing (``PNR_TARGET=grt``) and not routed further, because detailed
+routing needs about as much memory again and the machine had too little beside
+the ``ppn_router`` run. After the setup repair of global routing, 12 endpoints
+still fail setup at WC, the worst by -173.7 ps (total -1,982.5 ps), on a path
+from ``rx_rsp_data_i`` to ``rx_addr_o`` (``5_global_route.rpt``). The path is
+combinational through ``ppn_mon_walk``. The RX buffer's response decides in
+the same cycle, through ``late`` (the head's due tick, an adder and a
+comparator, 27 cells from port to port), whether the walk stops, and with it
+the next request and its address. The input delay is measured from a register
+leaf at 269 ps of clock-tree latency and the output delay from the ideal edge,
+so such a path has 931 ps. The fix is in the RTL: the response is registered
+before the decision, or ``rx_addr_o`` and ``rx_req_o`` are taken from
+registers, which moves the walk's next request by one cycle. It has not been
+made, and the unit test (``make test TEST=mon``) and the top-level tests would
+then have to be run again.
+
 ``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
 one at WC. Every failing path runs from ``u_walk.cfg_q`` or
 ``u_walk.wb_data_q`` through one gate into ``wd_in`` of the
@@ -841,15 +861,13 @@ of the register tree about 145 um away. The port paths of ``router_flit_o``,
 ``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the input delays of the
 Constraints section, which this run was the first to use.
 
-No other unit has a layout result yet. The first run of ``ppn_time``, on a
+The first run of ``ppn_time``, on a
 25 um die with 502 port bits, still had 392 router violations after the first
 detailed-routing iteration and was stopped. The die rule above comes from it.
 A second run, on the 56 um die and the current RTL, ran at low priority on a
 machine at a load average of about 20 and was stopped after 23 minutes of
 detailed routing, at 80% of the first iteration with 193 violations. Neither
-run gives a layout result. The units past 40,000 cells are laid out at the
-layout units named under Cells and area per unit, and none of those has been
-through the flow past synthesis.
+run gives a layout result.
 
 
 Known limits

@@ -198,22 +198,30 @@ and the layout flow with its port budgets. No power figure is claimed.
   this tree, and a diagnosis unit test that built in 544 s there, against
   661 s for the old one in the measured run.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
-  ppn_recover, ppn_sched, ppn_ni_axi, ppn_regs_scrub and ppn_regs_route_check pass at both corners. ppn_ni_txbuf fails hold
-  at BC on the chip enable of its RAM after two attempts (best -14.8 ps), for
-  the same reason as ppn_guard. Its first attempt stopped in clock-tree
-  synthesis, where the hold repair toward the 20 ps margin reached the
-  resizer's buffer limit. ppn_guard fails hold on the data inputs
-  of its window RAM after two attempts (best -1.3 ps at WC and -20.5 ps at BC, doc/synthesis.rst, section
-  Layout): clock-tree synthesis balances the RAM's clock branch with delay
-  buffers against a placement estimate that routing undercuts. ppn_time is
-  listed as missed after two attempts that were stopped in detailed routing
-  (the second at 80% of the first iteration with 193 violations). ppn_sched
-  passed on its second attempt. ppn_mon's first attempt was
-  stopped by the kernel for lack of memory in detailed routing (9.4 GB) while
-  other work ran. ppn_router and the layout units of ppn_ni, ppn_diag and
-  ppn_regs other than ppn_ni_axi, ppn_ni_txbuf, ppn_regs_scrub and ppn_regs_route_check have not been run.
-  Before the worst-path report was mended, the summary took the worst path of
-  the first path group only, so figures of earlier runs are not used.
+  ppn_recover, ppn_sched, ppn_ni_axi, ppn_regs_scrub and ppn_regs_route_check
+  pass at both corners. These units miss after two attempts, with their best
+  figures in doc/synthesis.rst, section Layout results:
+  - ppn_guard fails hold on the data inputs of its window RAM (-1.3 ps at WC
+    and -20.5 ps at BC). Clock-tree synthesis balances the RAM's clock branch
+    with delay buffers against a placement estimate that routing undercuts.
+  - ppn_ni_txbuf fails hold at BC on the chip enable of its RAM (-14.8 ps),
+    for the same reason. Its first attempt stopped in clock-tree synthesis,
+    where the hold repair toward the 20 ps margin reached the resizer's
+    buffer limit.
+  - ppn_time: two attempts were stopped in detailed routing (the second at
+    80% of the first iteration with 193 violations).
+  - ppn_mon: the first attempt was stopped by the kernel for lack of memory
+    in detailed routing (9.4 GB). The second was run to global routing only,
+    for lack of memory beside other layouts, and fails setup there by
+    -173.7 ps at WC on the combinational path from `rx_rsp_data_i` to
+    `rx_addr_o` through the RX walk. It needs the walk's response registered
+    in the RTL, which moves its next request by one cycle.
+
+  ppn_sched passed on its second attempt. The layout units of ppn_ni, ppn_diag
+  and ppn_regs other than ppn_ni_axi, ppn_ni_txbuf, ppn_regs_scrub and
+  ppn_regs_route_check have not been run. Before the worst-path report was
+  mended, the summary took the worst path of the first path group only, so
+  figures of earlier runs are not used.
 - The full-size `make synth` was not rerun on this RTL: it needs most of the
   machine's memory, which the test and layout runs needed. So no ppn_top
   netlist of this RTL exists, and neither the top-level test nor the reset
