@@ -793,6 +793,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_sched``             9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894  0
 ``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041  0
 ``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383  0
+``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
@@ -825,7 +826,10 @@ one OR gate arrives at 92.5 ps, while the RAM's clock pin, behind two delay
 buffers, is at 57.2 ps and needs the data until 107.2 ps, a slack of
 -14.8 ps.
 
-``ppn_regs_scrub`` and ``ppn_regs_route_check`` pass with the hold margin.
+``ppn_regs_scrub``, ``ppn_regs_route_check`` and ``ppn_regs_fault_log`` pass
+with the hold margin. ``ppn_regs_fault_log`` was run in two steps, to global
+routing with ``PNR_TARGET=grt`` and then to the end in the same build folder,
+so that its detailed routing started when memory allowed.
 
 ``ppn_mon`` has no final result. Its first attempt was stopped by the kernel
 for lack of memory in detailed routing (9.4 GB). The second was run up to

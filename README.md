@@ -144,6 +144,7 @@ the make target given.
 | layout of ppn_ni_txbuf, as above | as above | FAIL: 1,012 cells, 791.9 um2, setup +916 ps (WC) and +1,064 ps (BC), hold +7.2 ps (WC) and -14.8 ps (BC) on the chip enable of the TX buffer RAM, 783 of 783 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_txbuf` (tree of commit 1179113) |
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) |
+| layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) |
 | top-level test on netlists | one top-level test passes | `cold_start` fails with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL: none of tile 0's data messages reaches its RX buffer. The scheduler's unit testbench on its netlist points to a race of the platform's flip-flop models in Verilator rather than to the netlist (doc/synthesis.rst, section "Top-level test on netlists"). The rerun with the replacement models has not been made | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (RTL of commit 83be9bd) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
@@ -198,8 +199,8 @@ and the layout flow with its port budgets. No power figure is claimed.
   this tree, and a diagnosis unit test that built in 544 s there, against
   661 s for the old one in the measured run.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
-  ppn_recover, ppn_sched, ppn_ni_axi, ppn_regs_scrub and ppn_regs_route_check
-  pass at both corners. These units miss after two attempts, with their best
+  ppn_recover, ppn_sched, ppn_ni_axi, ppn_regs_scrub, ppn_regs_route_check
+  and ppn_regs_fault_log pass at both corners. These units miss after two attempts, with their best
   figures in doc/synthesis.rst, section Layout results:
   - ppn_guard fails hold on the data inputs of its window RAM (-1.3 ps at WC
     and -20.5 ps at BC). Clock-tree synthesis balances the RAM's clock branch
@@ -218,8 +219,10 @@ and the layout flow with its port budgets. No power figure is claimed.
     in the RTL, which moves its next request by one cycle.
 
   ppn_sched passed on its second attempt. The layout units of ppn_ni, ppn_diag
-  and ppn_regs other than ppn_ni_axi, ppn_ni_txbuf, ppn_regs_scrub and
-  ppn_regs_route_check have not been run. Before the worst-path report was
+  and ppn_regs other than ppn_ni_axi, ppn_ni_txbuf, ppn_regs_scrub,
+  ppn_regs_route_check and ppn_regs_fault_log have not been run. The
+  ppn_router run was still in detailed routing when these results were
+  written. Before the worst-path report was
   mended, the summary took the worst path of the first path group only, so
   figures of earlier runs are not used.
 - The full-size `make synth` was not rerun on this RTL: it needs most of the
