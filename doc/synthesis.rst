@@ -353,7 +353,9 @@ placement density is 0.60, and the die is sized by one of three rules:
   on a 25 um die, took over 15 minutes in its first router iteration).
 - The schedule and guard RAMs (``fakeram7_2048x39``) are 166.6 um tall, so
   ``ppn_guard`` has a die of 90 x 200 um and ``ppn_sched`` one of
-  110 x 200 um.
+  110 x 200 um. The TX buffer RAM (``fakeram_256x64``) is 42 um tall, and
+  with its halo it did not fit the 43 um core that 40% utilization gave
+  ``ppn_ni_txbuf``, so that unit has a die of 44 x 54 um.
 - Every other unit has a core sized for 40% utilization.
 
 =====================  =========  ===============
@@ -366,7 +368,28 @@ unit                   port bits  die (um)
 ``ppn_mon``            1,385      142 x 142
 ``ppn_guard``          459        90 x 200
 ``ppn_sched``          772        110 x 200
+``ppn_ni_axi``         410        42 x 42
+``ppn_ni_exec``        923        96 x 96
+``ppn_ni_inject``      1,489      154 x 154
+``ppn_ni_eject``       1,503      156 x 156
+``ppn_regs_mgr``       1,006      104 x 104
+``ppn_regs_commit``    3,062      314 x 314
+``ppn_regs_scrub``     208        24 x 24
+``ppn_diag_intake``    2,134      220 x 220
+``ppn_diag_eval``      3,234      332 x 332
 =====================  =========  ===============
+
+The port bits of the layout units are counted on their RTL as elaborated by
+``read_slang``. Every other layout unit has a core for 40% utilization.
+
+Hold repair after clock-tree synthesis and after global routing works on
+estimated wires, and the routed parasitics can take a few picoseconds more
+from a short path. ``ppn_ni_axi`` met hold after global routing and then
+failed removal at BC by 0.7 ps in the final report. The configuration
+therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps, so that both repairs aim above
+zero. The final check is still made at zero slack. ``ppn_ni_txbuf`` repairs
+to zero, because with the margin its hold repair reaches the resizer's buffer
+limit, which stops the flow (see Layout results).
 
 A unit passes when all of the following hold in the flow's reports:
 
@@ -778,20 +801,74 @@ Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
 whose RTL the run read. The cell count is the flow's final count of standard
 cells, with the buffers, hold cells and clock tree that it adds.
 
-===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
-unit                 RTL       cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
-===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
-``ppn_pwr``          6b354df   674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
-``ppn_agree_agent``  6b354df   2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
-``ppn_agree_mgr``    6b354df   3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
-``ppn_recover``      6b354df   5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
-``ppn_guard``        83be9bd   6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
-===================  ========  =====  ==========  ========  =======  ========  =======  =========  ===
+========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+unit                      RTL      cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted   DRC
+========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
+``ppn_pwr``               6b354df  674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605   0
+``ppn_agree_agent``       6b354df  2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153  0
+``ppn_agree_mgr``         6b354df  3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609  0
+``ppn_recover``           6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048  0
+``ppn_guard``             83be9bd  6507   4003.9      +683.1    -1.3     +1429.7   -20.5    0 of 4456  0
+``ppn_ni_axi``            3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261  0
+``ppn_ni_txbuf``          1179113  1012   791.9       +915.7    +7.2     +1063.7   -14.8    0 of 783   0
+``ppn_sched``             9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894  0
+``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041  0
+``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383  0
+``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517  0
+========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
 with the input delays on a register leaf and the mended worst-path report.
 The guardian was run on the RTL of 83be9bd with the constraints of 893ab36,
 and the other four on the tree of 6b354df, whose constraints are the same.
+
+``ppn_sched`` passes on its second attempt, on the tree of 9f038de without
+the hold margin. Its first attempt, with the input delays on the ideal edge,
+failed hold in clock-tree synthesis. The worst setup path at WC runs from
+``time_i`` through the receive arbitration to the output ``rx_gnt_o``
+(+97.2 ps), and the worst hold path at BC ends at a data input of a schedule
+RAM (+3.3 ps).
+
+The layout units were run from the tree of the commit in the RTL column, whose
+RTL is that of 9f038de. ``ppn_ni_axi`` passes with the hold margin of the
+configuration. Its first run, without it, failed the removal check at BC by
+0.7 ps from ``aresetn_i`` to ``cur_len_q[7]``, with 2,395 cells and every
+other figure met.
+
+``ppn_ni_txbuf`` fails hold at BC on the chip enable of its RAM
+(``fakeram_256x64``) after two attempts, with the same cause as
+``ppn_guard``. In the first, the hold repair after clock-tree synthesis had
+to add hold buffers on every data and address pin of the RAM, whose hold time
+is 50 ps, and it stopped the flow at the resizer's buffer limit before it
+reached the 20 ps margin. The second repaired to zero instead (see the
+configuration) and passed clock-tree synthesis with +0.7 ps on ``ce_in``.
+In the final report the path from ``inj_req_i`` through an input buffer and
+one OR gate arrives at 92.5 ps, while the RAM's clock pin, behind two delay
+buffers, is at 57.2 ps and needs the data until 107.2 ps, a slack of
+-14.8 ps.
+
+``ppn_regs_scrub``, ``ppn_regs_route_check`` and ``ppn_regs_fault_log`` pass
+with the hold margin. ``ppn_regs_fault_log`` was run in two steps, to global
+routing with ``PNR_TARGET=grt`` and then to the end in the same build folder,
+so that its detailed routing started when memory allowed.
+
+``ppn_mon`` has no final result. Its first attempt was stopped by the kernel
+for lack of memory in detailed routing (9.4 GB). The second was run up to
+global routing (``PNR_TARGET=grt``) and not routed further, because detailed
+routing needs about as much memory again and the machine had too little beside
+the ``ppn_router`` run. After the setup repair of global routing, 12 endpoints
+still fail setup at WC, the worst by -173.7 ps (total -1,982.5 ps), on a path
+from ``rx_rsp_data_i`` to ``rx_addr_o`` (``5_global_route.rpt``). The path is
+combinational through ``ppn_mon_walk``. The RX buffer's response decides in
+the same cycle, through ``late`` (the head's due tick, an adder and a
+comparator, 27 cells from port to port), whether the walk stops, and with it
+the next request and its address. The input delay is measured from a register
+leaf at 269 ps of clock-tree latency and the output delay from the ideal edge,
+so such a path has 931 ps. The fix is in the RTL: the response is registered
+before the decision, or ``rx_addr_o`` and ``rx_req_o`` are taken from
+registers, which moves the walk's next request by one cycle. It has not been
+made, and the unit test (``make test TEST=mon``) and the top-level tests would
+then have to be run again.
 
 ``ppn_guard`` fails hold on the data inputs of its RAM, at 28 pins at BC and
 one at WC. Every failing path runs from ``u_walk.cfg_q`` or
@@ -809,15 +886,13 @@ of the register tree about 145 um away. The port paths of ``router_flit_o``,
 ``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the input delays of the
 Constraints section, which this run was the first to use.
 
-No other unit has a layout result yet. The first run of ``ppn_time``, on a
+The first run of ``ppn_time``, on a
 25 um die with 502 port bits, still had 392 router violations after the first
 detailed-routing iteration and was stopped. The die rule above comes from it.
 A second run, on the 56 um die and the current RTL, ran at low priority on a
 machine at a load average of about 20 and was stopped after 23 minutes of
 detailed routing, at 80% of the first iteration with 193 violations. Neither
-run gives a layout result. The units past 40,000 cells are laid out at the
-layout units named under Cells and area per unit, and none of those has been
-through the flow past synthesis.
+run gives a layout result.
 
 
 Known limits

@@ -41,16 +41,26 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan. Most units have far more port bits than their cell area can line, so
 # those get a square die with about 0.4 um of edge per port bit, which leaves the
-# router room to reach the pins. The schedule and guard RAMs are 166.6 um tall, so
-# those units get a die that fits them on end. Every other unit is sized from its
-# cell area.
+# router room to reach the pins. The schedule and guard RAMs are 166.6 um tall and
+# the TX buffer RAM is 42 um tall, so those units get a die that fits them on end.
+# Every other unit is sized from its cell area.
 DIE_SIDE_ppn_time        = 56
 DIE_SIDE_ppn_agree_agent = 124
 DIE_SIDE_ppn_agree_mgr   = 130
 DIE_SIDE_ppn_recover     = 96
 DIE_SIDE_ppn_mon         = 142
+DIE_SIDE_ppn_ni_axi      = 42
+DIE_SIDE_ppn_ni_exec     = 96
+DIE_SIDE_ppn_ni_inject   = 154
+DIE_SIDE_ppn_ni_eject    = 156
+DIE_SIDE_ppn_regs_mgr    = 104
+DIE_SIDE_ppn_regs_commit = 314
+DIE_SIDE_ppn_regs_scrub  = 24
+DIE_SIDE_ppn_diag_intake = 220
+DIE_SIDE_ppn_diag_eval   = 332
 DIE_SIZE_ppn_guard       = 90 200
 DIE_SIZE_ppn_sched       = 110 200
+DIE_SIZE_ppn_ni_txbuf    = 44 54
 ifneq ($(DIE_SIDE_$(UNIT)),)
   DIE_SIZE_$(UNIT) = $(DIE_SIDE_$(UNIT)) $(DIE_SIDE_$(UNIT))
 endif
@@ -61,6 +71,19 @@ else
   export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
+
+# Hold repair after clock-tree synthesis and global routing works on estimated wires,
+# and the routed parasitics at BC take up to about 20 ps more from a short path
+# (ppn_guard, ppn_ni_axi). Repair therefore aims 20 ps above zero, while the final
+# check stays at zero.
+export HOLD_SLACK_MARGIN = 20
+
+# Every data and address pin of the TX buffer RAM needs hold buffers for the macro's
+# 50 ps hold time, and with the margin the repair in ppn_ni_txbuf reaches the
+# resizer's buffer limit, which stops the flow. That unit repairs to zero instead.
+ifeq ($(UNIT),ppn_ni_txbuf)
+  export HOLD_SLACK_MARGIN = 0
+endif
 
 # slack per corner and the unrouted net count, for syn/pnr_summary.py
 export POST_FINAL_REPORT_TCL = $(PPN_ROOT)/syn/pnr_final.tcl
