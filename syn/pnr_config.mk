@@ -21,6 +21,14 @@ export VERILOG_FILES = $(addprefix $(PPN_ROOT)/,$(shell cat $(PPN_ROOT)/rtl/ppn_
 export VERILOG_DEFINES = -D PPN_ASAP7_MACROS
 export SDC_FILE        = $(PPN_ROOT)/syn/constraints.sdc
 
+# ppn_top gives the register block a 5-bit records port (ppn_diag_pkg::RecordCountW for
+# 12 records), and the unit netlist must have the block's ports to stand in for it
+VERILOG_TOP_PARAMS_ppn_regs     = RecordsW 5
+VERILOG_TOP_PARAMS_ppn_regs_mgr = RecordsW 5
+ifneq ($(VERILOG_TOP_PARAMS_$(UNIT)),)
+  export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(UNIT))
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
