@@ -651,9 +651,10 @@ and are not a make target.
 The top-level run above was made before this change, and ``cold_start`` has
 not been rerun with it. ``tt_latency`` has not been run on these netlists.
 ``ppn_mon``, ``ppn_router``, ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` have
-not been through the test. The netlist of ``ppn_regs`` has a ``records_i``
-port one bit narrower than the block's (see Cells and area per unit), so the
-port check at the start of the simulation would refuse it.
+not been through the test. A ``ppn_regs`` netlist synthesized with the
+default ``RecordsW`` of 4 has a ``records_i`` port one bit narrower than the
+block's, which the port check at the start of the simulation refuses, so
+``make pnr`` now sets 5 (see Cells and area per unit).
 
 An earlier run on the RTL at 742a332, with only ``u_pwr`` and ``u_agent`` of
 tile 0 from their netlists, passed ``cold_start`` and ``tt_latency``.
@@ -692,9 +693,11 @@ unit                 function           cells   area (um2)  macros              
 Each tile holds one of each of the first eight units, and the last four are
 the manager's, which the block holds once. ``ppn_ni`` is synthesized with
 ``CollectReports`` at 0, as in a tile that is not a manager attachment. The
-units that take ``TileId`` are synthesized for tile 0. ``ppn_regs`` is
-synthesized with its default ``RecordsW`` of 4, while ``ppn_top`` sets it to
-5, so its ``records_i`` port is one bit narrower than in the block.
+units that take ``TileId`` are synthesized for tile 0. The figures of
+``ppn_regs`` are for its default ``RecordsW`` of 4. ``ppn_top`` sets it to 5,
+and ``make pnr`` now synthesizes ``ppn_regs`` and ``ppn_regs_mgr`` with 5
+(``VERILOG_TOP_PARAMS`` in ``syn/pnr_config.mk``), so that the netlist has
+the block's ``records_i`` port.
 
 Layout units
 ~~~~~~~~~~~~
@@ -703,8 +706,8 @@ A unit past about 40,000 cells is laid out at its submodules, which are
 synthesized alone by the same target with ``UNIT`` naming the submodule. The
 flow configuration accepts the name because the submodule's source is in the
 unit's file list. Every submodule below takes its default parameters in
-tile 0, so the standalone netlist is the one the unit instantiates, except
-that ``ppn_regs_mgr`` has the ``RecordsW`` of 4 noted above.
+tile 0, so the standalone netlist is the one the unit instantiates.
+``ppn_regs_mgr`` takes the ``RecordsW`` of 5 noted above.
 ``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
 queue.
 

@@ -227,9 +227,9 @@ and the layout flow with its port budgets. No power figure is claimed.
   split, and the rework has not been synthesized. Its only submodules are four path
   decoders, and without them it still has 41,716 cells, so a split needs its
   report queue or counters moved into modules of their own in the RTL.
-- ppn_regs and ppn_regs_mgr are synthesized alone with RecordsW at its
-  default of 4, while ppn_top sets 5, so their netlists have a records port
-  one bit narrower than in the block.
+- The cell counts of ppn_regs and ppn_regs_mgr were taken with RecordsW at
+  its default of 4, while ppn_top sets 5. `make pnr` now synthesizes both
+  with 5, so that their netlists have the block's records port.
 - `make synth` figures are from commit 17cc438, before the RAM macro branches
   gained hold registers, the handshake ports were timed, the APB checks and
   injection command were registered and the NI gained the holding register
