@@ -640,7 +640,7 @@ uses (``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with plain edge
 processes, and ``make netlist-test`` reads it in place of the platform's
 sequential cell models. A cell without a model there fails the build. As in
 the platform's table, an asserted ``SETN`` wins over ``RESETN``. Both models
-were compared by hand in Icarus, which does not show the race, against the
+were compared by hand in Icarus against the
 platform's models over 4,000 clock cycles of random data with both
 asynchronous pins toggled at random, and every sampled output was equal. With
 it, the scheduler's unit testbench on the netlist passes every check up to
