@@ -640,9 +640,9 @@ uses (``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with plain edge
 processes, and ``make netlist-test`` reads it in place of the platform's
 sequential cell models. A cell without a model there fails the build. As in
 the platform's table, an asserted ``SETN`` wins over ``RESETN``. Both models
-were compared by hand in Icarus against the
-platform's models over 4,000 clock cycles of random data with both
-asynchronous pins toggled at random, and every sampled output was equal. With
+were compared by hand in Icarus against the platform's models over 4,000
+clock cycles of random data with both asynchronous pins toggled at random,
+and every sampled output was equal. With
 it, the scheduler's unit testbench on the netlist passes every check up to
 the first one that flips a stored bit through a path into the RTL body,
 which cannot reach the netlist's memory. The guardian's unit testbench
