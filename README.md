@@ -253,9 +253,9 @@ and the layout flow with its port budgets. No power figure is claimed.
 - The layout units of ppn_diag were synthesized on the RTL of 302a1e2, but
   ppn_diag as a whole was not synthesized again after the diagnosis rework,
   so its 73,893 cells are those of 83be9bd.
-- ppn_regs and ppn_regs_mgr are synthesized alone with RecordsW at its
-  default of 4, while ppn_top sets 5, so their netlists have a records port
-  one bit narrower than in the block.
+- The cell counts of ppn_regs and ppn_regs_mgr were taken with RecordsW at
+  its default of 4, while ppn_top sets 5. `make pnr` now synthesizes both
+  with 5, so that their netlists have the block's records port.
 - `make synth` figures are from commit 17cc438, before the RAM macro branches
   gained hold registers, the handshake ports were timed, the APB checks and
   injection command were registered and the NI gained the holding register
