@@ -30,15 +30,17 @@ port                  dir  type                meaning
 ``collision_o``       out  logic               pulse in a cycle with a TT collision
 ``be_drops_o``        out  logic [2:0]         BE flits dropped at full VCs in this cycle, one per input
 ``route_error_o``     out  logic               pulse in a cycle with a head on an impossible route
+``be_discards_o``     out  logic [3:0]         BE flits discarded in this cycle (see Discards)
 ====================  ===  ==================  ==============================================
 
 Every output is driven from a register. No combinational path runs from
 ``in_flit_i`` to ``out_flit_o`` or from ``out_credit_i`` to ``in_credit_o``.
-The three event outputs are registered, so each pulse comes one cycle after
+The four event outputs are registered, so each pulse comes one cycle after
 the cycle in which the router decides the event. A TT collision, a TT route
 error and a full-VC drop are decided in stage one. A BE route error is decided
-when the head reaches the front of its VC buffer. Each output is one bit, so
-several events of one kind in the same cycle give a single pulse.
+when the head reaches the front of its VC buffer. ``collision_o`` and
+``route_error_o`` are one bit, so several events of one kind in the same cycle
+give a single pulse. ``be_drops_o`` and ``be_discards_o`` are counts.
 
 Routing
 -------
@@ -124,6 +126,15 @@ and ``be_drops_o`` counts it. A flit at the front of a buffer that belongs to no
 worm (a body or tail after its worm was closed, or after its head was
 dropped) is discarded and credited. A head with an impossible route is
 discarded in the same way when it reaches the front.
+
+Discards
+~~~~~~~~
+
+``be_discards_o`` counts the BE flits the router discards in a cycle: every
+flit discarded at the front of a VC buffer (above), and every BE flit the
+switch sends toward a fenced output, including a poisoned closing tail. Each
+input discards or sends at most one flit per VC in a cycle, so the count is at
+most ten. Flits that arrive at a fenced input are not counted.
 
 Closing worms
 ~~~~~~~~~~~~~

@@ -318,6 +318,9 @@ package ppn_pkg;
   // BE flits dropped at one tile in one tick: five router inputs and the ejector
   localparam int unsigned DropCountW = 3;
 
+  // BE flits a router discards in one tick: two per input, from its VCs or its switch grant
+  localparam int unsigned DiscardCountW = 4;
+
   // per-tile status toward ppn_regs
   typedef struct packed {
     logic              running;
@@ -337,6 +340,9 @@ package ppn_pkg;
     logic              be_drop;
     logic [DropCountW-1:0] be_drops;
     logic              route_error;
+    logic [1:0]        sched_errors;
+    logic [DiscardCountW-1:0] be_discards;
+    logic              be_reject;
     logic              mon_fail;
     logic              mon_overrun;
     logic              decision_lost;

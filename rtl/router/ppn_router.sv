@@ -4,17 +4,18 @@ module ppn_router
     parameter ppn_cfg_t    Cfg      = PpnDefaultCfg,
     parameter int unsigned RouterId = 0
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  ppn_flit_t                  in_flit_i    [NumPorts],
-    output ppn_credit_t                in_credit_o  [NumPorts],
-    output ppn_flit_t                  out_flit_o   [NumPorts],
-    input  ppn_credit_t                out_credit_i [NumPorts],
-    input  logic        [NumPorts-1:0] fence_in_i,
-    input  logic        [NumPorts-1:0] fence_out_i,
-    output logic                       collision_o,
-    output logic        [DropCountW-1:0] be_drops_o,
-    output logic                       route_error_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  ppn_flit_t                       in_flit_i    [NumPorts],
+    output ppn_credit_t                     in_credit_o  [NumPorts],
+    output ppn_flit_t                       out_flit_o   [NumPorts],
+    input  ppn_credit_t                     out_credit_i [NumPorts],
+    input  logic        [     NumPorts-1:0] fence_in_i,
+    input  logic        [     NumPorts-1:0] fence_out_i,
+    output logic                            collision_o,
+    output logic        [   DropCountW-1:0] be_drops_o,
+    output logic                            route_error_o,
+    output logic        [DiscardCountW-1:0] be_discards_o
 );
 
   localparam int unsigned PortSelW = $clog2(NumPorts);
@@ -53,6 +54,7 @@ module ppn_router
   logic      [   NumVc-1:0] credit_ok    [NumPorts];
   logic      [NumPorts-1:0] be_drop;
   logic      [NumPorts-1:0] route_error;
+  logic      [   NumVc-1:0] be_discard   [NumPorts];
   ppn_flit_t                out_tt_flit  [NumPorts];
   ppn_flit_t                out_be_flit  [NumPorts];
 
@@ -82,7 +84,8 @@ module ppn_router
         .sa_flit_o      (sa_flit[p]),
         .sa_grant_i     (sa_grant[p]),
         .be_drop_o      (be_drop[p]),
-        .route_error_o  (route_error[p])
+        .route_error_o  (route_error[p]),
+        .be_discard_o   (be_discard[p])
     );
 
     for (genvar v = 0; v < NumVc; v++) begin : g_tail
@@ -152,16 +155,29 @@ module ppn_router
     );
   end
 
+  // discarded be flits: unrouted at the inputs, switched toward a fenced output
+  logic [DiscardCountW-1:0] be_discards;
+
+  always_comb begin
+    be_discards = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      be_discards = be_discards + DiscardCountW'($countones(be_discard[p]));
+      be_discards = be_discards + DiscardCountW'(out_be_flit[p].valid && fence_out_i[p]);
+    end
+  end
+
   // event pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       collision_o   <= 1'b0;
       be_drops_o    <= '0;
       route_error_o <= 1'b0;
+      be_discards_o <= '0;
     end else begin
       collision_o   <= collision;
       be_drops_o    <= DropCountW'($countones(be_drop));
       route_error_o <= |route_error;
+      be_discards_o <= be_discards;
     end
   end
 
@@ -207,6 +223,19 @@ module ppn_router
     a_no_be_on_tt_output :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tt_use[o] |-> !out_be_flit[o].valid);
   end
+
+  // the discard count of one tick fits its pulse
+  int unsigned discard_total;
+
+  always_comb begin
+    discard_total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      discard_total += $countones(be_discard[p]) + 32'(out_be_flit[p].valid && fence_out_i[p]);
+    end
+  end
+
+  a_discards_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_total < (1 << DiscardCountW));
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_in_assert
     a_tt_stage_one_leaves :

@@ -25,7 +25,8 @@ module ppn_router_input
     output ppn_flit_t                  sa_flit_o      [NumVc],
     input  logic        [   NumVc-1:0] sa_grant_i,
     output logic                       be_drop_o,
-    output logic                       route_error_o
+    output logic                       route_error_o,
+    output logic        [   NumVc-1:0] be_discard_o
 );
 
   localparam int unsigned Depth = Cfg.vc_depth;
@@ -328,6 +329,7 @@ module ppn_router_input
 
   assign be_drop_o     = |drop;
   assign route_error_o = tt_route_error || (|front_route_error);
+  assign be_discard_o  = discard;
 
 `ifndef SYNTHESIS
   for (genvar v = 0; v < NumVc; v++) begin : g_vc_assert
