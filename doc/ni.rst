@@ -63,6 +63,7 @@ port                   dir  type                    clock  meaning
 ``tile_status_i``      in   logic [15:0]            NoC    TILE_STATUS bits
 ``events_o``           out  logic [7:0]             NoC    EVENTS register
 ``be_drop_o``          out  logic                   NoC    pulse per BE flit dropped at the ejector
+``be_reject_o``        out  logic                   NoC    pulse per queued BE packet discarded whole
 ``tt_enable_i``        in   logic                   NoC    TT commands on ``inj_cmd_i`` are started only while 1
 ``be_stall_limit_i``   in   logic [15:0]            NoC    BE_STALL_LIMIT, cycles
 ``tile_idle_o``        out  logic                   NoC    tile side idle, level (see Tile idle)
@@ -251,9 +252,12 @@ packet boundaries. A head needs room for ``words + 1`` entries. A head that
 waits more than ``be_stall_limit_i`` cycles is dropped and sets drop mode.
 In drop mode every head that finds no room is dropped at once, and the first
 head that finds room clears it. While the tile side is in reset every head is
-dropped. A dropped packet pulses ``be_drop_o`` once per flit. A packet with a
-bad CRC, a poisoned flit, a wrong length or another destination is rolled
-back without a drop pulse.
+dropped. A dropped packet pulses ``be_drop_o`` once per flit. A packet whose
+tail shows a bad CRC, a poisoned tail, too few words or another destination,
+or whose tail is replaced by a new head, is rolled back with one
+``be_reject_o`` pulse. A poisoned payload flit or a flit past the packet's
+length rolls the packet back and pulses ``be_drop_o`` for that flit and every
+later flit of the packet.
 
 Tile idle
 ---------

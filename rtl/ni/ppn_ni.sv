@@ -35,6 +35,7 @@ module ppn_ni #(
     input  logic                       [              15:0] tile_status_i,
     output logic                       [ ppn_pkg::CtxW-1:0] events_o,
     output logic                                            be_drop_o,
+    output logic                                            be_reject_o,
     input  logic                                            tt_enable_i,
     input  logic                       [              15:0] be_stall_limit_i,
     output logic                                            tile_idle_o
@@ -499,7 +500,8 @@ module ppn_ni #(
       .rq_commit_o      (rq_commit),
       .rq_abort_o       (rq_abort),
       .rq_free_i        (rq_free),
-      .be_drop_o        (be_drop_o)
+      .be_drop_o        (be_drop_o),
+      .be_reject_o      (be_reject_o)
   );
 
 `ifndef SYNTHESIS

@@ -27,7 +27,8 @@ module ppn_ni_eject #(
     output logic                                                  rq_commit_o,
     output logic                                                  rq_abort_o,
     input  logic                        [           RecvPtrW-1:0] rq_free_i,
-    output logic                                                  be_drop_o
+    output logic                                                  be_drop_o,
+    output logic                                                  be_reject_o
 );
 
   import ppn_pkg::*;
@@ -472,7 +473,10 @@ module ppn_ni_eject #(
     end
   end
 
-  assign be_drop_o = drop_flit | overflow;
+  assign be_drop_o   = drop_flit | overflow;
+
+  // a queued packet discarded whole: bad tail, or a head in place of its tail
+  assign be_reject_o = rq_abort_o && !drop_flit;
 
 `ifndef SYNTHESIS
   // RX publish only after a good tail four ticks earlier
@@ -505,6 +509,7 @@ module ppn_ni_eject #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rq_push_o |-> rq_free_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_commit_o && rq_abort_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) be_reject_o |-> be_state_q == BeAccept);
 `endif
 
 endmodule
