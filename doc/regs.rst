@@ -192,15 +192,23 @@ ends elsewhere than tile ``d``. For ``d`` equal to the tile's own id, and for a
 Counters and interrupts
 -----------------------
 
-Every tile status input is registered once. The nine per-tile counters take
-an amount per tick: ``be_drops`` (0 to 7) for BE_DROPS, one for each of
-``ecc_corrected_entry`` and ``ecc_corrected_window`` for ECC_CORRECTED (so two
-when both RAMs correct a word on one tick), and one for a pulse of
+Every tile status input is registered once. The thirteen per-tile counters
+take an amount per tick: ``be_drops`` (0 to 7) for BE_DROPS, ``be_discards``
+(0 to 10) for BE_DISCARDS, ``sched_errors`` (0 to 3) for SCHED_ERRORS, one for
+each of ``ecc_corrected_entry`` and ``ecc_corrected_window`` for ECC_CORRECTED
+(so two when both RAMs correct a word on one tick), and one for a pulse of
 ``guard_event``, ``collision``, ``mon_fail``, ``mon_overrun``, ``pwr_deny``,
-``pwr_timeout`` and ``decision_lost``. Each
+``pwr_timeout``, ``decision_lost``, ``route_error`` and ``be_reject``. Each
 counter adds its amount and stops at 0xFFFF. The amount of the tick a counter
-is cleared becomes its new value. ``be_drop`` and ``route_error`` are not
-counted. PWR_STATE reads the registered ``quiescent`` level.
+is cleared becomes its new value. ``be_drop``, ``overrun`` and ``ecc_fatal``
+are not counted here. PWR_STATE reads the registered ``quiescent`` level.
+
+The tile makes ``sched_errors`` from three latches: the scheduler's overrun
+and uncorrectable-entry flags and the guardian's uncorrectable-window flag.
+Each latch adds one on the tick it rises, so a cause counts once until a start
+(for the scheduler) or GUARD_CLEAR (for the guardian) clears it. The router
+registers ``be_discards`` and ``route_error`` one tick after the event, and the
+ejector's ``be_reject`` is combinational, like ``be_drops``.
 
 IRQ_STATUS.TT_STOPPED and CUT_OFF are set on a rising edge of any tile's
 ``tt_stopped`` or ``cut_off``. A level that stays high does not set the bit
@@ -294,8 +302,9 @@ A queue model of the fault log, kept by the monitor, checks every FAULT_LOG
 and FAULT_LOG_COUNT read of the test. Directed cases cover pops in order, an
 empty read, drops while full and their saturation, a clear of the drop count,
 and a read and a new entry on one tick with the log full, partly full and
-empty, followed by random traffic. The nine counters, the clear under events
-and saturation (BE_DROPS with counts of seven), PWR_STATE, each new interrupt
+empty, followed by random traffic. The thirteen counters, the clear under
+events and saturation (BE_DROPS with counts of seven, the four counters after
+PWR_STATE together with their largest counts), PWR_STATE, each new interrupt
 source with its enable and clear, DIAG_RECORDS, DIAG_NAMED, DIAG_GROUP, the
 suspicion readout through a model of ``ppn_diag``'s port, FENCED, CONTEXT,
 FAULT_COUNT (with a clear under charges and saturation) and FAULT_EVENT are

@@ -137,9 +137,12 @@ module ppn_regs
           decode.index = IndexW'(stat_word);
           if (stat_word == StatBlockStatus || stat_word == StatBlockPwrState) begin
             decode.region = RegionTileStat;
-          end else if (32'(stat_word) <= NumTileCounters) begin
+          end else if (stat_word < StatBlockPwrState) begin
             decode.region = RegionCounter;
             decode.index  = IndexW'(stat_word - 4'd1);
+          end else if (32'(stat_word) <= NumTileCounters + 1) begin
+            decode.region = RegionCounter;
+            decode.index  = IndexW'(stat_word - 4'd2);
           end
         end
       end

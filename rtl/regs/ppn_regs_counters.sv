@@ -35,14 +35,14 @@ module ppn_regs_counters
 );
 
   localparam int unsigned NumTiles = num_tiles(Cfg);
-  localparam int unsigned AmountW = DropCountW;
+  localparam int unsigned AmountW = DiscardCountW;
   localparam logic [MaxTiles-1:0] TileMask = MaxTiles'((33'd1 << NumTiles) - 1);
 
   ppn_tile_stat_t stat_q[MaxTiles];
   logic [NumTileCounters-1:0][AmountW-1:0] event_q[MaxTiles];
   logic [CountW-1:0] count_q[MaxTiles][NumTileCounters];
 
-  // input stage; only BE drops come as a count, every other event as a pulse
+  // input stage; BE drops, BE discards and schedule errors come as counts, every other event as a pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < MaxTiles; t++) begin
@@ -53,7 +53,7 @@ module ppn_regs_counters
       for (int t = 0; t < NumTiles; t++) begin
         stat_q[t]                      <= tile_stat_i[t];
         event_q[t][CountViolations]    <= AmountW'(tile_stat_i[t].guard_event);
-        event_q[t][CountBeDrops]       <= tile_stat_i[t].be_drops;
+        event_q[t][CountBeDrops]       <= AmountW'(tile_stat_i[t].be_drops);
         event_q[t][CountCollisions]    <= AmountW'(tile_stat_i[t].collision);
         event_q[t][CountEccCorrected]  <= AmountW'(tile_stat_i[t].ecc_corrected_entry)
                                         + AmountW'(tile_stat_i[t].ecc_corrected_window);
@@ -62,6 +62,10 @@ module ppn_regs_counters
         event_q[t][CountPwrDenies]     <= AmountW'(tile_stat_i[t].pwr_deny);
         event_q[t][CountPwrTimeouts]   <= AmountW'(tile_stat_i[t].pwr_timeout);
         event_q[t][CountDecisionsLost] <= AmountW'(tile_stat_i[t].decision_lost);
+        event_q[t][CountSchedErrors]   <= AmountW'(tile_stat_i[t].sched_errors);
+        event_q[t][CountRouteErrors]   <= AmountW'(tile_stat_i[t].route_error);
+        event_q[t][CountBeDiscards]    <= tile_stat_i[t].be_discards;
+        event_q[t][CountBeRejects]     <= AmountW'(tile_stat_i[t].be_reject);
       end
     end
   end

@@ -79,8 +79,8 @@ package ppn_regs_pkg;
   localparam logic [7:0] DiagMarginReset = 8'd2;
   localparam logic [15:0] PwrTimeoutReset = 16'd256;
 
-  // per-tile counters, in register order from GUARD_VIOLATIONS on
-  localparam int unsigned NumTileCounters = 9;
+  // per-tile counters, in register order from GUARD_VIOLATIONS on, PWR_STATE skipped
+  localparam int unsigned NumTileCounters = 13;
   localparam int unsigned CountViolations = 0;
   localparam int unsigned CountBeDrops = 1;
   localparam int unsigned CountCollisions = 2;
@@ -90,5 +90,9 @@ package ppn_regs_pkg;
   localparam int unsigned CountPwrDenies = 6;
   localparam int unsigned CountPwrTimeouts = 7;
   localparam int unsigned CountDecisionsLost = 8;
+  localparam int unsigned CountSchedErrors = 9;
+  localparam int unsigned CountRouteErrors = 10;
+  localparam int unsigned CountBeDiscards = 11;
+  localparam int unsigned CountBeRejects = 12;
 
 endpackage

@@ -86,6 +86,9 @@ module ppn_tile
   logic [DropCountW-1:0] router_be_drops;
   logic ni_be_drop;
   logic route_error;
+  logic [DiscardCountW-1:0] router_be_discards;
+  logic ni_be_reject;
+  logic [1:0] sched_errors;
   logic [CtxW-1:0] events;
   logic [15:0] tile_status;
   ppn_arrival_head_t arrival_head;
@@ -146,7 +149,8 @@ module ppn_tile
     .fence_out_i,
     .collision_o(collision),
     .be_drops_o(router_be_drops),
-    .route_error_o(route_error)
+    .route_error_o(route_error),
+    .be_discards_o(router_be_discards)
   );
 
   ppn_ni #(
@@ -183,6 +187,7 @@ module ppn_tile
     .tile_status_i(tile_status),
     .events_o(events),
     .be_drop_o(ni_be_drop),
+    .be_reject_o(ni_be_reject),
     .tt_enable_i(running && !tt_stopped && !fail_silent),
     .be_stall_limit_i(ctl_i.be_stall_limit),
     .tile_idle_o(tile_idle)
@@ -384,6 +389,26 @@ module ppn_tile
     running
   };
 
+  // stop causes counted once each time they are latched
+  logic overrun_q;
+  logic entry_fatal_q;
+  logic window_fatal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_q      <= 1'b0;
+      entry_fatal_q  <= 1'b0;
+      window_fatal_q <= 1'b0;
+    end else begin
+      overrun_q      <= overrun;
+      entry_fatal_q  <= sched_ecc_fatal;
+      window_fatal_q <= guard_ecc_fatal;
+    end
+  end
+
+  assign sched_errors = 2'(overrun && !overrun_q) + 2'(sched_ecc_fatal && !entry_fatal_q)
+                      + 2'(guard_ecc_fatal && !window_fatal_q);
+
   always_comb begin
     stat_o = '0;
     stat_o.running = running;
@@ -403,6 +428,9 @@ module ppn_tile
     stat_o.be_drop = router_be_drops != '0 || ni_be_drop;
     stat_o.be_drops = router_be_drops + DropCountW'(ni_be_drop);
     stat_o.route_error = route_error;
+    stat_o.sched_errors = sched_errors;
+    stat_o.be_discards = router_be_discards;
+    stat_o.be_reject = ni_be_reject;
     stat_o.mon_fail = mon_fail;
     stat_o.mon_overrun = mon_overrun;
     stat_o.decision_lost = decision_lost;

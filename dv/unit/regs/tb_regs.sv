@@ -89,7 +89,7 @@ module tb_regs;
   localparam int unsigned IrqDecisionLost = 11;
   localparam int unsigned IrqFaultLogLost = 12;
   localparam logic [31:0] IrqMask = 32'h1FFF;
-  localparam int unsigned NumCounters = 9;
+  localparam int unsigned NumCounters = 13;
   localparam int unsigned LogDepth = 16;
 
   localparam logic [31:0] TileBase = 32'h0010_0000;
@@ -100,9 +100,15 @@ module tb_regs;
   localparam logic [31:0] OffTileStat = 32'h5100;
   localparam logic [31:0] OffCounter = 32'h5104;
   localparam logic [31:0] OffPwrState = 32'h5128;
+  localparam logic [31:0] OffSchedErrors = 32'h512C;
 
   function automatic logic [31:0] tile_addr(int tile, logic [31:0] offset);
     return TileBase + TileStride * 32'(tile) + offset;
+  endfunction
+
+  // counters in register order, around PWR_STATE
+  function automatic logic [31:0] counter_addr(int tile, int index);
+    return tile_addr(tile, index < 9 ? OffCounter + 32'(4 * index) : OffSchedErrors + 32'(4 * (index - 9)));
   endfunction
 
   function automatic logic [31:0] entry_addr(int tile, int entry, int word);
@@ -478,6 +484,10 @@ module tb_regs;
   bit ev_pwr_deny[MaxTiles];
   bit ev_pwr_timeout[MaxTiles];
   bit ev_decision_lost[MaxTiles];
+  logic [1:0] ev_sched_errors[MaxTiles];
+  bit ev_route_error[MaxTiles];
+  logic [DiscardCountW-1:0] ev_be_discards[MaxTiles];
+  bit ev_be_reject[MaxTiles];
   bit lv_quiescent[MaxTiles];
   bit lv_stopped[MaxTiles];
   bit lv_cut_off[MaxTiles];
@@ -598,6 +608,10 @@ module tb_regs;
         tile_stat[t].pwr_deny = ev_pwr_deny[t];
         tile_stat[t].pwr_timeout = ev_pwr_timeout[t];
         tile_stat[t].decision_lost = ev_decision_lost[t];
+        tile_stat[t].sched_errors = ev_sched_errors[t];
+        tile_stat[t].route_error = ev_route_error[t];
+        tile_stat[t].be_discards = ev_be_discards[t];
+        tile_stat[t].be_reject = ev_be_reject[t];
         tile_stat[t].quiescent = lv_quiescent[t];
       end
     end
@@ -1071,7 +1085,7 @@ module tb_regs;
           32'h8010_0000,
           tile_addr(3, 32'h5060),
           tile_addr(3, 32'h50FC),
-          tile_addr(3, 32'h512C),
+          tile_addr(3, 32'h513C),
           tile_addr(3, 32'h5140),
           tile_addr(3, 32'h6000),
           tile_addr(3, 32'h8000),
@@ -1518,7 +1532,12 @@ module tb_regs;
       5: ev_mon_overrun[tile] = amount != 0;
       6: ev_pwr_deny[tile] = amount != 0;
       7: ev_pwr_timeout[tile] = amount != 0;
-      default: ev_decision_lost[tile] = amount != 0;
+      8: ev_decision_lost[tile] = amount != 0;
+      // up to three stop causes latched on one tick
+      9: ev_sched_errors[tile] = 2'(amount);
+      10: ev_route_error[tile] = amount != 0;
+      11: ev_be_discards[tile] = DiscardCountW'(amount);
+      default: ev_be_reject[tile] = amount != 0;
     endcase
   endtask
 
@@ -1547,6 +1566,9 @@ module tb_regs;
           if (c == 1 && amount != 0) amount = 1 + rnd(7);
           // the two RAMs of a tile can each correct a word on one tick
           if (c == 3 && amount != 0) amount = 1 + rnd(2);
+          if (c == 9 && amount != 0) amount = 1 + rnd(3);
+          // a router discards up to two BE flits per input on one tick
+          if (c == 11 && amount != 0) amount = 1 + rnd(10);
           set_event(t, c, amount);
           counts[t][c] += amount;
         end
@@ -1557,7 +1579,7 @@ module tb_regs;
     cycles(3);
     for (int t = 0; t < NumTiles; t++)
       for (int c = 0; c < NumCounters; c++)
-        rd_expect(tile_addr(t, OffCounter + 32'(4 * c)), 32'(counts[t][c]), $sformatf(
+        rd_expect(counter_addr(t, c), 32'(counts[t][c]), $sformatf(
                   "counter %0d of tile %0d", c, t));
     rd_expect(AddrIrqStatus, 32'h0E00, "POWER, MON_OVERRUN and DECISION_LOST set by the events");
     wr_ok(AddrIrqStatus, '1, "IRQ clear");
@@ -1569,12 +1591,12 @@ module tb_regs;
 
     // events on the tick of a clear count as the first ones after it
     for (int c = 0; c < NumCounters; c++) begin
-      amount = c == 1 ? 1 + rnd(7) : c == 3 ? 1 + rnd(2) : 1;
+      amount = c == 1 ? 1 + rnd(7) : c == 3 ? 1 + rnd(2) : c == 9 ? 1 + rnd(3) : c == 11 ? 1 + rnd(10) : 1;
       @(negedge clk);
       set_event(sat_tile, c, amount);
-      wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * c)), 0, "counter clear under events");
+      wr_ok(counter_addr(sat_tile, c), 0, "counter clear under events");
       clear_edge = done_edge;
-      rd_ok(tile_addr(sat_tile, OffCounter + 32'(4 * c)), data,
+      rd_ok(counter_addr(sat_tile, c), data,
             "counter after a clear under events");
       check(longint'(data) == amount * (done_edge - clear_edge), $sformatf(
             "counter %0d read %0d, %0d per tick for %0d ticks since the clear",
@@ -1588,15 +1610,15 @@ module tb_regs;
     wr_ok(AddrIrqStatus, '1, "IRQ clear");
 
     // saturation, BE drops by their largest count
-    wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0, "counter clear");
+    wr_ok(counter_addr(sat_tile, sat_index), 0, "counter clear");
     @(negedge clk);
     set_event(sat_tile, sat_index, 7);
     cycles(65535 + 100);
     set_event(sat_tile, sat_index, 0);
     cycles(3);
-    rd_expect(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 32'hFFFF, "saturated counter");
-    wr_ok(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0, "saturated counter clear");
-    rd_expect(tile_addr(sat_tile, OffCounter + 32'(4 * sat_index)), 0,
+    rd_expect(counter_addr(sat_tile, sat_index), 32'hFFFF, "saturated counter");
+    wr_ok(counter_addr(sat_tile, sat_index), 0, "saturated counter clear");
+    rd_expect(counter_addr(sat_tile, sat_index), 0,
               "counter cleared after saturation");
     wr_ok(tile_addr(sat_tile, OffCounter + 4), 0, "BE_DROPS clear");
     @(negedge clk);
@@ -1606,6 +1628,21 @@ module tb_regs;
     cycles(3);
     rd_expect(tile_addr(sat_tile, OffCounter + 4), 32'hFFFF,
               "BE_DROPS saturated by counts of seven");
+
+    // the counters past PWR_STATE saturate together, each by its largest count
+    wr_ok(AddrIrqStatus, '1, "IRQ clear");
+    for (int c = 9; c < NumCounters; c++) wr_ok(counter_addr(sat_tile, c), 0, "counter clear");
+    @(negedge clk);
+    for (int c = 9; c < NumCounters; c++) set_event(sat_tile, c, c == 9 ? 3 : c == 11 ? 10 : 1);
+    cycles(65535 + 100);
+    for (int c = 9; c < NumCounters; c++) set_event(sat_tile, c, 0);
+    cycles(3);
+    for (int c = 9; c < NumCounters; c++) begin
+      rd_expect(counter_addr(sat_tile, c), 32'hFFFF, $sformatf("counter %0d saturated", c));
+      wr_ok(counter_addr(sat_tile, c), {$urandom}, "saturated counter clear");
+      rd_expect(counter_addr(sat_tile, c), 0, $sformatf("counter %0d cleared after saturation", c));
+    end
+    rd_expect(AddrIrqStatus, 0, "no interrupt from the schedule, route and BE discard counters");
     wr_ok(AddrIrqStatus, '1, "IRQ clear");
 
     // PWR_STATE follows the tile's quiescent level
@@ -2241,6 +2278,10 @@ module tb_regs;
       ev_pwr_deny[t] = 0;
       ev_pwr_timeout[t] = 0;
       ev_decision_lost[t] = 0;
+      ev_sched_errors[t] = 0;
+      ev_route_error[t] = 0;
+      ev_be_discards[t] = 0;
+      ev_be_reject[t] = 0;
       lv_quiescent[t] = 0;
       lv_stopped[t] = 0;
       lv_cut_off[t] = 0;
