@@ -210,8 +210,10 @@ codes. Code 0 is the absolute direction of the first hop (0 north, 1 east,
 zero. Each router consumes code 0 and shifts the route right by two bits, so
 the route field at the destination is zero. A flit that enters from the local
 port reads code 0 as absolute; a flit from a neighbor reads it as relative to
-its heading. Left from north is west and right from north is east. A code that
-leads out of the mesh drops the packet and raises that router's route error.
+its heading. Left from north is west and right from north is east. A router
+that finds a head whose code leads out of the mesh, or that must forward a head
+with no code after the current one, drops the packet and counts a route error
+in its tile's ROUTE_ERRORS.
 
 Examples from tile 5 (column 1, row 1): to tile 0 by XY is west then north,
 route codes ``3, 2, 3`` (west, right, eject), ``hops = 2``. To tile 7 is east,
@@ -442,7 +444,9 @@ TX list that holds an RX or branch entry, a pointer into entries 1 to 7, a
 chosen mode whose header is not valid, or a first chain entry reached after
 its instant. After an overrun or an uncorrectable entry the walkers keep
 walking, so the mode stays right for the guardian, but the tile sends no TT
-message until the next NoC reset and start.
+message until the next NoC reset and start. The first overrun and the first
+uncorrectable entry after a start each add one to the tile's SCHED_ERRORS, and
+later ones before the next start add nothing.
 
 SECDED
 ~~~~~~
@@ -455,7 +459,11 @@ bit ``i`` below the last is the XOR of the data bits whose position has bit
 ``{check, data}``. Schedule entries use 8 check bits over 70 data bits and
 guard windows 7 over 32. A single-bit error is corrected in use and written
 back. A double-bit error in an entry that a walker needs stops TT
-transmission at that tile and is logged.
+transmission at that tile and counts in SCHED_ERRORS as an uncorrectable entry
+(see Schedule entries). A double-bit error in a window that the guardian reads
+cuts the tile off and adds one to SCHED_ERRORS, unless the guardian has already
+met an uncorrectable window since the last NoC reset or GUARD_CLEAR of the
+tile.
 
 Guard windows
 ~~~~~~~~~~~~~
@@ -930,9 +938,16 @@ is always zero.
 BE_DROPS counts the BE flits that find a full VC at the tile's router, and at
 its ejector the flits of packets dropped by a stall or a tile reset, flits
 past a packet's length and the rest of a packet after a poisoned payload
-flit. It does not count flits that a router discards toward a fenced output
-or off the mesh, nor a packet that the ejector has queued and discards at its
-tail (bad CRC, too few words, poisoned tail or another destination).
+flit. BE_DISCARDS counts the BE flits that the tile's router discards: every
+flit of a packet whose head it refused for a route error, any other flit that
+reaches the front of a VC buffer outside a packet (for example after its head
+was dropped at a full VC), and every BE flit switched toward a fenced output,
+including the poisoned tail that closes a cut worm. Flits lost at a fenced
+input are not counted. BE_REJECTS counts the packets that the ejector has
+begun to queue and then discards whole: at their tail (bad CRC, too few words,
+poisoned tail or another destination) or when a new head arrives in place of
+their tail. A flit counts in at most one of BE_DROPS and BE_DISCARDS, and a
+packet that BE_REJECTS counts has none of its flits in BE_DROPS.
 
 Interrupts
 ~~~~~~~~~~
@@ -1171,6 +1186,10 @@ offset            name               contents
 0x5120            PWR_TIMEOUTS       count of power handshake phases that timed out
 0x5124            DECISIONS_LOST     count of cycles without a usable decision
 0x5128            PWR_STATE          bit 0: the tile's Q-channel is stopped, RO
+0x512C            SCHED_ERRORS       count of overruns, uncorrectable entries and windows
+0x5130            ROUTE_ERRORS       count of ticks with a route error at the router
+0x5134            BE_DISCARDS        count of BE flits discarded at this tile's router
+0x5138            BE_REJECTS         count of BE packets discarded whole at the ejector
 ================  =================  ====================================================
 
 A read of an entry returns the corrected data, and a read of an uncorrectable
@@ -1181,9 +1200,11 @@ PSLVERR, and changes nothing, if the route leaves the mesh, has no eject among
 codes 1 to 12, has a code other than zero after its eject, breaks west-first,
 does not end at tile ``d`` or has a bit above 25 set. The entries for the
 tile's own id and for ids beyond the mesh accept only zero. The counters from
-GUARD_VIOLATIONS to DECISIONS_LOST are 16 bits wide, saturate and clear on a
-write of any value, and an event on the tick of a clear counts as one.
-TILE_STAT and PWR_STATE are read-only.
+GUARD_VIOLATIONS to DECISIONS_LOST and from SCHED_ERRORS to BE_REJECTS are 16
+bits wide, saturate and clear on a write of any value, and an event on the
+tick of a clear counts as one. ROUTE_ERRORS counts ticks, so heads refused by
+several inputs of the router on one tick count once. TILE_STAT and PWR_STATE
+are read-only.
 
 Ordering where requests meet
 ----------------------------

@@ -190,6 +190,10 @@
 #define PPN_DECISIONS_LOST         0x5124u
 #define PPN_PWR_STATE              0x5128u
 #define PPN_PWR_STATE_QUIESCENT    (1u << 0)
+#define PPN_SCHED_ERRORS           0x512Cu
+#define PPN_ROUTE_ERRORS           0x5130u
+#define PPN_BE_DISCARDS            0x5134u
+#define PPN_BE_REJECTS             0x5138u
 
 #define PPN_SCHED_ENTRY_ADDR(t, e, w) (PPN_TILE(t) + PPN_SCHED_ENTRY + PPN_SCHED_ENTRY_STRIDE * (unsigned)(e) + (w))
 #define PPN_WINDOW_ADDR(t, w)      (PPN_TILE(t) + PPN_WINDOW + 4u * (unsigned)(w))

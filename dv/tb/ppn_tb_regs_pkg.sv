@@ -67,6 +67,10 @@ package ppn_tb_regs_pkg;
   localparam logic [31:0] TileBeDrops = 32'h5108;
   localparam logic [31:0] TileCollisions = 32'h510C;
   localparam logic [31:0] TileEccCorrected = 32'h5110;
+  localparam logic [31:0] TileSchedErrors = 32'h512C;
+  localparam logic [31:0] TileRouteErrors = 32'h5130;
+  localparam logic [31:0] TileBeDiscards = 32'h5134;
+  localparam logic [31:0] TileBeRejects = 32'h5138;
 
   function automatic logic [31:0] tile_reg(int tile, logic [31:0] offset);
     return TileWindowBase + TileWindowStride * tile + offset;
