@@ -38,6 +38,7 @@ module tb_router;
   logic                       collision;
   logic [DropCountW-1:0]      be_drop;
   logic                       route_error;
+  logic [DiscardCountW-1:0]   be_discards;
 
   ppn_flit_t                  corner_in_flit     [NumPorts];
   ppn_credit_t                corner_in_credit   [NumPorts];
@@ -46,6 +47,7 @@ module tb_router;
   logic                       corner_collision;
   logic [DropCountW-1:0]      corner_be_drop;
   logic                       corner_route_error;
+  logic [DiscardCountW-1:0]   corner_be_discards;
 
   always #5 clk = ~clk;
 
@@ -63,7 +65,8 @@ module tb_router;
       .fence_out_i  (fence_out),
       .collision_o  (collision),
       .be_drops_o   (be_drop),
-      .route_error_o(route_error)
+      .route_error_o(route_error),
+      .be_discards_o(be_discards)
   );
 
   // a corner router for routes that leave the mesh
@@ -81,7 +84,8 @@ module tb_router;
       .fence_out_i  ('0),
       .collision_o  (corner_collision),
       .be_drops_o   (corner_be_drop),
-      .route_error_o(corner_route_error)
+      .route_error_o(corner_route_error),
+      .be_discards_o(corner_be_discards)
   );
 
   longint      cyc;
@@ -124,6 +128,8 @@ module tb_router;
   int          drops;
   int          route_errors;
   int          corner_route_errors;
+  int          discards;
+  int          corner_discards;
   longint      last_collision;
   longint      last_drop;
   longint      last_route_error;
@@ -323,6 +329,8 @@ module tb_router;
       last_route_error = cyc;
     end
     if (corner_route_error) corner_route_errors++;
+    discards += int'(be_discards);
+    corner_discards += int'(corner_be_discards);
     if (corner_collision || corner_be_drop != 0) fail("corner router raised an unexpected event");
     for (int o = 0; o < NumPorts; o++) begin
       if (corner_out_flit[o].valid) fail($sformatf("corner router output %0d not idle", o));
@@ -721,9 +729,13 @@ module tb_router;
   task automatic phase_route_error();
     int e0;
     int ce0;
+    int x0;
+    int cx0;
     BePacket pkt;
     e0  = route_errors;
     ce0 = corner_route_errors;
+    x0  = discards;
+    cx0 = corner_discards;
 
     // no eject code left after this router
     queue_tt(PortNorth, PortSouth, 3, {24'd0, 2'd0}, 1'b0);
@@ -737,6 +749,9 @@ module tb_router;
     start_be(Local, 1, pkt);
     run(12);
     if (route_errors - e0 != 2) fail("be head with an exhausted route did not raise a route error");
+    if (discards - x0 != 3) begin
+      fail($sformatf("%0d be flits counted as discarded, expected the packet's 3", discards - x0));
+    end
 
     // the corner router: north and west leave the mesh
     corner_in_flit[Local] = make_flit(1'b1, 1'b1, 1'b0, 0, {38'd0, 24'd3, 2'd0});
@@ -752,6 +767,9 @@ module tb_router;
            ));
     end
     if (!corner_in_credit[Local].empty[1]) fail("corner router kept the discarded be head");
+    if (corner_discards - cx0 != 1) begin
+      fail($sformatf("corner router counted %0d discarded be flits, expected 1", corner_discards - cx0));
+    end
     drain("route error");
     check_credits("route error");
     $display("route error phase done");
@@ -897,10 +915,11 @@ module tb_router;
 
   task automatic phase_fence_out();
     int received;
-    int c0, d0, e0;
+    int c0, d0, e0, x0;
     c0 = collisions;
     d0 = drops;
     e0 = route_errors;
+    x0 = discards;
     fence_out[PortSouth] = 1'b1;
     pop_pct[PortSouth] = 0;
     received = ds_received[PortSouth][0] + ds_received[PortSouth][1];
@@ -920,6 +939,11 @@ module tb_router;
     end
     check_credits("fenced output");
     check_events("fenced output", 0, 0, 0, c0, d0, e0);
+    // three rounds of packets of 8, 5 and 10 flits toward the fenced output
+    if (discards - x0 != 3 * (8 + 5 + 10)) begin
+      fail($sformatf("%0d be flits counted as discarded at the fenced output, expected %0d", discards - x0,
+                     3 * (8 + 5 + 10)));
+    end
     fence_out[PortSouth] = 1'b0;
     pop_pct[PortSouth]   = 100;
     start_be(PortNorth, 0, new_be(PortNorth, 0, PortSouth, 4, 1'b1));
