@@ -104,6 +104,7 @@ module tb_ni;
   logic              [    15:0] tile_status;
   logic              [CtxW-1:0] events;
   logic                         be_drop;
+  logic                         be_reject;
   logic                         tt_enable;
   logic              [    15:0] be_stall_limit;
   ppn_arrival_head_t            arrival_head;
@@ -147,6 +148,7 @@ module tb_ni;
       .tile_status_i   (tile_status),
       .events_o        (events),
       .be_drop_o       (be_drop),
+      .be_reject_o     (be_reject),
       .tt_enable_i     (tt_enable),
       .be_stall_limit_i(be_stall_limit),
       .tile_idle_o     (tile_idle)
@@ -165,6 +167,7 @@ module tb_ni;
   ppn_cfg_rsp_t                 plain_cfg_rsp;
   logic              [CtxW-1:0] plain_events;
   logic                         plain_be_drop;
+  logic                         plain_be_reject;
   logic                         plain_tile_idle;
 
   ppn_ni #(
@@ -199,6 +202,7 @@ module tb_ni;
       .tile_status_i   (tile_status),
       .events_o        (plain_events),
       .be_drop_o       (plain_be_drop),
+      .be_reject_o     (plain_be_reject),
       .tt_enable_i     (tt_enable),
       .be_stall_limit_i(be_stall_limit),
       .tile_idle_o     (plain_tile_idle)
@@ -236,15 +240,15 @@ module tb_ni;
     logic [$bits(ppn_sync_rx_t)-1:0] sync_diff;
     logic [$bits(ppn_msg_rx_t)-1:0] decision_diff;
     logic [$bits(ppn_arrival_head_t)+$bits(ppn_arrival_end_t)-1:0] arrival_diff;
-    logic [$bits(ppn_cfg_rsp_t)+$bits(ppn_credit_t)+CtxW+1:0] other_diff;
+    logic [$bits(ppn_cfg_rsp_t)+$bits(ppn_credit_t)+CtxW+2:0] other_diff;
     if (live && cyc >= 2) begin
       if (plain_report_rx != '0) fail("report_rx_o of an NI without report collection not zero");
       flit_diff = flit_shape(plain_out_flit) ^ flit_shape(out_flit);
       sync_diff = sync_shape(plain_sync_rx) ^ sync_shape(sync_rx);
       decision_diff = msg_shape(plain_decision_rx) ^ msg_shape(decision_rx);
       arrival_diff = {plain_arrival_head, plain_arrival_end} ^ {arrival_head, arrival_end};
-      other_diff = {plain_cfg_rsp, plain_in_credit, plain_events, plain_be_drop, plain_tile_idle} ^
-          {cfg_rsp, in_credit, events, be_drop, tile_idle};
+      other_diff = {plain_cfg_rsp, plain_in_credit, plain_events, plain_be_drop, plain_be_reject,
+                    plain_tile_idle} ^ {cfg_rsp, in_credit, events, be_drop, be_reject, tile_idle};
       if ({flit_diff, sync_diff, decision_diff, arrival_diff, other_diff} !== '0) begin
         fail($sformatf(
              "NoC-side outputs of the NI without report collection differ: %h %h %h %h %h",
@@ -557,6 +561,7 @@ module tb_ni;
   always @(posedge clk) begin
     inj_cmd_q <= inj_cmd;
     if (be_drop) be_drop_count <= be_drop_count + 1;
+    if (be_reject) be_reject_count <= be_reject_count + 1;
   end
 
   task automatic check_tt_head();
@@ -797,6 +802,7 @@ module tb_ni;
   bit          class_any;
   int unsigned sync_rx_count;
   int unsigned be_drop_count;
+  int unsigned be_reject_count;
   int unsigned in_credits       [ 2];
   bit          drive_on;
 
@@ -2080,6 +2086,9 @@ module tb_ni;
 
   task automatic phase_be(input int unsigned count);
     bit got;
+    int unsigned bad_sent = 0;
+    int unsigned drops_before = be_drop_count;
+    int unsigned rejects_before = be_reject_count;
     fork
       begin
         for (int i = 0; i < int'(count); i++) begin
@@ -2089,7 +2098,9 @@ module tb_ni;
       end
       begin
         for (int i = 0; i < int'(count); i++) begin
-          be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), rnd(10) == 0));
+          bit bad = rnd(10) == 0;
+          if (bad) bad_sent++;
+          be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), bad));
           wait_noc(rnd(20));
         end
       end
@@ -2113,6 +2124,17 @@ module tb_ni;
       if (got) be_rx_read++;
     end while (got);
     if (be_tx_expect.size() != 0) fail("BE packets left unsent");
+
+    // every packet with a poisoned tail is rejected once, unless the queue dropped it first
+    if (be_drop_count == drops_before && be_reject_count - rejects_before != bad_sent) begin
+      fail($sformatf("%0d BE rejects for %0d packets with a poisoned tail", be_reject_count - rejects_before,
+                     bad_sent));
+    end
+    if (be_reject_count - rejects_before > bad_sent) begin
+      fail($sformatf("%0d BE rejects, more than the %0d bad packets", be_reject_count - rejects_before, bad_sent));
+    end
+    $display("tb_ni: %0d BE packets with a poisoned tail, %0d rejected, %0d flits dropped", bad_sent,
+             be_reject_count - rejects_before, be_drop_count - drops_before);
   endtask
 
   // receive queue full: packets wait, then drop after the stall limit
