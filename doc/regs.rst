@@ -207,8 +207,9 @@ The tile makes ``sched_errors`` from three latches: the scheduler's overrun
 and uncorrectable-entry flags and the guardian's uncorrectable-window flag.
 Each latch adds one on the tick it rises, so a cause counts once until a start
 (for the scheduler) or GUARD_CLEAR (for the guardian) clears it. The router
-registers ``be_discards`` and ``route_error`` one tick after the event, and the
-ejector's ``be_reject`` is combinational, like ``be_drops``.
+registers ``route_error`` and ``be_discards`` like its other event outputs,
+and ``be_reject`` comes straight from the ejector, like the ejector's share of
+``be_drops``.
 
 IRQ_STATUS.TT_STOPPED and CUT_OFF are set on a rising edge of any tile's
 ``tt_stopped`` or ``cut_off``. A level that stays high does not set the bit
