@@ -332,6 +332,23 @@ test                    checks
                         back. Tile 6 reads with RREADY low 95% of the time, so reads span two or
                         more arrivals. Every read must return one whole published message, and
                         at least one must span two arrivals (DR9).
+``count_sched_errors``  ``dense.txt`` runs in bank 1. On two random tiles that are neither the
+                        time master nor a manager attachment, two bits are flipped in the first
+                        TX entry of every valid mode at one and in the first window of every
+                        used mode at the other. Two cycles later the first tile must be stopped,
+                        the second cut off, and SCHED_ERRORS must read one at both and zero
+                        elsewhere, and still so three cycles later. A GUARD_CLEAR of the second
+                        tile half way through a cycle must let its count reach two, and a clear
+                        of the first tile's count must leave it at zero.
+``count_route_error``   A one-flit misroute fault on tile 0's NI picks the head of a BE packet to
+                        a random tile, so its first code leads north or west. ROUTE_ERRORS must
+                        read one and BE_DISCARDS the packet's flits (words plus two) at tile 0,
+                        and every other count of these two, BE_REJECTS and BE_DROPS zero. A
+                        second packet on the same route must arrive.
+``count_be_reject``     A one-flit corrupt fault on tile 5's NI flips a payload bit of a BE
+                        packet to tile 7. BE_REJECTS must read one at tile 7 and zero elsewhere,
+                        with BE_DROPS, BE_DISCARDS and ROUTE_ERRORS zero everywhere. A second
+                        packet must arrive unpoisoned and leave the count at one.
 ======================  ==========================================================================
 
 Agreement, mode-switch and detour tests

@@ -2,11 +2,13 @@
 // simulation. A sweep run numbers them from zero.
 localparam int FaultKinds = 4;
 
-// flits a one-flit transient may pick
+// flits a one-flit transient may pick, TT unless named BE
 localparam int PickAny = 0;
 localparam int PickHead = 1;
 localparam int PickBody = 2;
 localparam int PickTail = 3;
+localparam int PickBeHead = 4;
+localparam int PickBeBody = 5;
 
 // resource ids and the mesh
 localparam int NumResources = MaxRes;
@@ -206,7 +208,10 @@ class tb_fault_site;
   endfunction
 
   function automatic bit fault_picks(int pick, ppn_flit_t flit);
-    if (flit.valid !== 1'b1 || flit.cls != ClassTt) return 0;
+    if (flit.valid !== 1'b1) return 0;
+    if (pick == PickBeHead) return flit.cls == ClassBe && flit.head;
+    if (pick == PickBeBody) return flit.cls == ClassBe && !flit.head && !flit.tail;
+    if (flit.cls != ClassTt) return 0;
     case (pick)
       PickHead: return flit.head;
       PickBody: return !flit.head && !flit.tail;

@@ -928,6 +928,227 @@ task automatic test_be_transient();
   stop_traffic();
 endtask
 
+// one per-tile counter on every tile against the counts the stimulus gives
+task automatic expect_tile_counts(string name, logic [31:0] offset, int expected[N]);
+  logic [31:0] value;
+  for (int t = 0; t < N; t++) begin
+    apb.read_ok(tile_reg(t, offset), value);
+    if (value != 32'(expected[t])) fail($sformatf("tile %0d: %s %0d, %0d expected", t, name, value, expected[t]));
+  end
+endtask
+
+// count_sched_errors: an uncorrectable TX entry at one tile and an uncorrectable guard window at another
+task automatic test_count_sched_errors();
+  tb_image image;
+  logic [77:0] word;
+  logic [31:0] value;
+  int expected[N];
+  int done[$];
+  int plain[$];
+  int entry_tile;
+  int window_tile;
+  int bit_a;
+  int bit_b;
+  int roots = 0;
+
+  // two tiles that neither send syncs nor attach the manager, so that the rest of the network keeps its time
+  // and its decisions
+  for (int t = 0; t < N; t++) if (!(t inside {Cfg.time_master, Cfg.mgr_tile_a, Cfg.mgr_tile_b})) plain.push_back(t);
+  plain.shuffle();
+  entry_tile = plain[0];
+  window_tile = plain[1];
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  arm_watchdog(longint'(16) * image.cycle_len + 400000);
+  wait_cycles_of_schedule(1);
+  foreach (expected[t]) expected[t] = 0;
+  expect_tile_counts("SCHED_ERRORS before the errors", TileSchedErrors, expected);
+
+  // two bits of the first TX entry of every valid mode in bank 1
+  for (int mode = 0; mode < NumModes; mode++) begin
+    int root;
+    int seen[$];
+    pwr_backdoor(entry_tile, PwrRamEntries, 1024 + mode, 0, word);
+    root = int'(word[PtrW-1:0]);
+    seen = done.find(x) with (x == root);
+    if (!word[3*PtrW] || root == 0 || seen.size() != 0) continue;
+    done.push_back(root);
+    pwr_backdoor(entry_tile, PwrRamEntries, 1024 + root, 0, word);
+    bit_a = rnd(EntryCodeW);
+    bit_b = (bit_a + 1 + rnd(EntryCodeW - 1)) % EntryCodeW;
+    word[bit_a] ^= 1'b1;
+    word[bit_b] ^= 1'b1;
+    pwr_backdoor(entry_tile, PwrRamEntries, 1024 + root, 1, word);
+    roots++;
+  end
+  if (roots == 0) begin
+    fail($sformatf("tile %0d has no TX list in bank 1", entry_tile));
+    return;
+  end
+
+  // two bits of the first window of every mode in bank 1
+  done.delete();
+  apb.write_ok(RegSchedBankSel, 1);
+  for (int mode = 0; mode < NumModes; mode++) begin
+    int root;
+    int seen[$];
+    if (!image.mode_used(mode)) continue;
+    apb.read_ok(tile_reg(window_tile, TileGuardRoot + 32'(4 * mode)), value);
+    root = int'(value[9:0]);
+    seen = done.find(x) with (x == root);
+    if (seen.size() != 0) continue;
+    done.push_back(root);
+    pwr_backdoor(window_tile, PwrRamWindows, 1024 + root, 0, word);
+    bit_a = rnd(WinCodeW);
+    bit_b = (bit_a + 1 + rnd(WinCodeW - 1)) % WinCodeW;
+    word[bit_a] ^= 1'b1;
+    word[bit_b] ^= 1'b1;
+    pwr_backdoor(window_tile, PwrRamWindows, 1024 + root, 1, word);
+  end
+  note($sformatf("uncorrectable: %0d TX list heads at tile %0d, %0d first windows at tile %0d", roots, entry_tile,
+                 done.size(), window_tile));
+
+  // one count per latched cause, however often the walkers meet the words again
+  wait_cycles_of_schedule(2);
+  apb.read_ok(RegTileStopped, value);
+  if (!value[entry_tile]) fail($sformatf("TILE_STOPPED 0x%04h, tile %0d stopped expected", value[15:0], entry_tile));
+  apb.read_ok(RegTileCutoff, value);
+  if (!value[window_tile])
+    fail($sformatf("TILE_CUTOFF 0x%04h, tile %0d cut off expected", value[15:0], window_tile));
+  expected[entry_tile] = 1;
+  expected[window_tile] = 1;
+  expect_tile_counts("SCHED_ERRORS after the errors", TileSchedErrors, expected);
+  wait_cycles_of_schedule(3);
+  expect_tile_counts("SCHED_ERRORS three cycles later", TileSchedErrors, expected);
+
+  // a GUARD_CLEAR halfway through a cycle lets the next read of a bad window count again
+  wait_cycles_of_schedule(1);
+  noc_cycles(image.cycle_len / 2);
+  apb.write_ok(RegGuardClear, 32'(1) << window_tile);
+  wait_cycles_of_schedule(2);
+  expected[window_tile] = 2;
+  expect_tile_counts("SCHED_ERRORS after GUARD_CLEAR", TileSchedErrors, expected);
+
+  // a clear, then no new cause
+  apb.write_ok(tile_reg(entry_tile, TileSchedErrors), 0);
+  wait_cycles_of_schedule(2);
+  expected[entry_tile] = 0;
+  expect_tile_counts("SCHED_ERRORS after its clear", TileSchedErrors, expected);
+endtask
+
+// A BE packet whose head is bent at its source by a one-flit fault. Every BE route out of tile 0 starts east or
+// south, so the misroute fault kind turns its first code into north or west, off the mesh at router 0.
+task automatic test_count_route_error();
+  tb_image image;
+  tb_image images[$];
+  logic [31:0] value;
+  int expected[N];
+  int src = 0;
+  int dst = 1 + rnd(N - 1);
+  int vc = rnd(NumVc);
+  int words = 1 + rnd(MaxWords);
+  longint deadline;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  arm_watchdog(longint'(20) * image.cycle_len + 400000);
+  start_traffic(images);
+  be = new(axi);
+  be.receiving = 1;
+  fork
+    be.receiver(dst);
+  join_none
+  apb.read_ok(tile_reg(src, TileBeRoute + 32'(4 * dst)), value);
+  if (!(value[1:0] inside {2'd1, 2'd2})) fail($sformatf("BE route %0d->%0d 0x%07h starts neither east nor south", src,
+                                                        dst, value));
+
+  fault_inject(FaultMisroute, src, noc_cycle, 1, PickBeHead);
+  be.send_one(src, dst, vc, words);
+  deadline = noc_cycle + 20000;
+  while (!fault_site.fault_transient_done(src, FaultMisroute) && noc_cycle < deadline) @(negedge clk_noc);
+  if (!fault_site.fault_transient_done(src, FaultMisroute)) fail("the BE head never left the NI");
+  noc_cycles(200);
+  fault_release();
+  foreach (be.expected[src][dst][vc][i]) be.expected[src][dst][vc][i].optional = 1;
+
+  // the head is refused once, and every flit of the packet is discarded at router 0
+  foreach (expected[t]) expected[t] = 0;
+  expected[src] = 1;
+  expect_tile_counts("ROUTE_ERRORS", TileRouteErrors, expected);
+  expected[src] = words + 2;
+  expect_tile_counts("BE_DISCARDS", TileBeDiscards, expected);
+  expected[src] = 0;
+  expect_tile_counts("BE_REJECTS", TileBeRejects, expected);
+  expect_tile_counts("BE_DROPS", TileBeDrops, expected);
+
+  // the route itself is good
+  be.send_one(src, dst, vc, words);
+  be.drain(20000);
+  note(be.summary());
+  if (be.received != 1) fail($sformatf("%0d packets arrived after the bent one, 1 expected", be.received));
+  expected[src] = 1;
+  expect_tile_counts("ROUTE_ERRORS after a good packet", TileRouteErrors, expected);
+  stop_traffic();
+endtask
+
+// count_be_reject: a BE payload word flipped at its source, so that the ejector finds a bad CRC at the tail
+task automatic test_count_be_reject();
+  tb_image image;
+  tb_image images[$];
+  int expected[N];
+  int src = 5;
+  int dst = 7;
+  int vc = rnd(NumVc);
+  int words = 1 + rnd(MaxWords);
+  longint deadline;
+
+  arm_watchdog(400000);
+  power_on_reset();
+  bring_up(case_path("IMAGE", "dense.txt"), 1, image);
+  if (image == null) return;
+  images.push_back(image);
+  arm_watchdog(longint'(20) * image.cycle_len + 400000);
+  start_traffic(images);
+  be = new(axi);
+  be.receiving = 1;
+  fork
+    be.receiver(dst);
+  join_none
+
+  fault_inject(FaultCorrupt, src, noc_cycle, 1, PickBeBody);
+  be.send_one(src, dst, vc, words);
+  deadline = noc_cycle + 20000;
+  while (!fault_site.fault_transient_done(src, FaultCorrupt) && noc_cycle < deadline) @(negedge clk_noc);
+  if (!fault_site.fault_transient_done(src, FaultCorrupt)) fail("no BE payload flit left the NI");
+  noc_cycles(200);
+  fault_release();
+  foreach (be.expected[src][dst][vc][i]) be.expected[src][dst][vc][i].optional = 1;
+
+  foreach (expected[t]) expected[t] = 0;
+  expected[dst] = 1;
+  expect_tile_counts("BE_REJECTS", TileBeRejects, expected);
+  expected[dst] = 0;
+  expect_tile_counts("BE_DROPS", TileBeDrops, expected);
+  expect_tile_counts("BE_DISCARDS", TileBeDiscards, expected);
+  expect_tile_counts("ROUTE_ERRORS", TileRouteErrors, expected);
+
+  // the next packet is taken
+  be.send_one(src, dst, vc, words);
+  be.drain(20000);
+  note(be.summary());
+  if (be.received != 1) fail($sformatf("%0d packets arrived after the corrupted one, 1 expected", be.received));
+  if (be.poisoned != 0) fail($sformatf("%0d poisoned packets read", be.poisoned));
+  expected[dst] = 1;
+  expect_tile_counts("BE_REJECTS after a good packet", TileBeRejects, expected);
+  stop_traffic();
+endtask
+
 // Each test runs in a process of its own. Tasks are inlined where they are called, and one dispatcher
 // calling every test became a single C++ function that took the compiler most of an hour.
 bit test_go = 1'b0;
@@ -1000,6 +1221,9 @@ int test_matched = 0;
 `TB_TEST(stop_on_fault_path)
 `TB_TEST(stop_two_at_commit)
 `TB_TEST(stop_over_commit)
+`TB_TEST(count_sched_errors)
+`TB_TEST(count_route_error)
+`TB_TEST(count_be_reject)
 
 `undef TB_TEST
 
