@@ -67,6 +67,9 @@ Firmware loads and switches schedules through one APB4 port.
 - APB4 registers with fault log FIFO, per-resource fault counters,
   interrupts for every source and background scrub of the schedule and window
   RAMs.
+- Per-tile error counters for overruns and uncorrectable schedule words
+  (SCHED_ERRORS), route errors (ROUTE_ERRORS), and BE flits and packets that
+  routers and ejectors discard (BE_DISCARDS, BE_REJECTS).
 - C reference model over DPI that compiles schedule text into bank and window
   images, enforces the schedule rules, simulates TT flits hop by hop under a
   fault, and predicts monitor results, reports, localization and the mode
