@@ -946,8 +946,9 @@ including the poisoned tail that closes a cut worm. Flits lost at a fenced
 input are not counted. BE_REJECTS counts the packets that the ejector has
 begun to queue and then discards whole: at their tail (bad CRC, too few words,
 poisoned tail or another destination) or when a new head arrives in place of
-their tail. A flit counts in at most one of BE_DROPS and BE_DISCARDS, and a
-packet that BE_REJECTS counts has none of its flits in BE_DROPS.
+their tail. A flit counts in at most one of BE_DROPS and BE_DISCARDS. The
+ejector counts a packet it discards either once in BE_REJECTS or by its flits
+in BE_DROPS, never both.
 
 Interrupts
 ~~~~~~~~~~
