@@ -2127,14 +2127,21 @@ module tb_ni;
 
     // every packet with a poisoned tail is rejected once, unless the queue dropped it first
     if (be_drop_count == drops_before && be_reject_count - rejects_before != bad_sent) begin
-      fail($sformatf("%0d BE rejects for %0d packets with a poisoned tail", be_reject_count - rejects_before,
-                     bad_sent));
+      fail($sformatf(
+           "%0d BE rejects for %0d packets with a poisoned tail",
+           be_reject_count - rejects_before,
+           bad_sent
+           ));
     end
     if (be_reject_count - rejects_before > bad_sent) begin
-      fail($sformatf("%0d BE rejects, more than the %0d bad packets", be_reject_count - rejects_before, bad_sent));
+      fail($sformatf(
+           "%0d BE rejects, more than the %0d bad packets",
+           be_reject_count - rejects_before,
+           bad_sent
+           ));
     end
-    $display("tb_ni: %0d BE packets with a poisoned tail, %0d rejected, %0d flits dropped", bad_sent,
-             be_reject_count - rejects_before, be_drop_count - drops_before);
+    $display("tb_ni: %0d BE packets with a poisoned tail, %0d rejected, %0d flits dropped",
+             bad_sent, be_reject_count - rejects_before, be_drop_count - drops_before);
   endtask
 
   // receive queue full: packets wait, then drop after the stall limit

@@ -108,7 +108,8 @@ module tb_regs;
 
   // counters in register order, around PWR_STATE
   function automatic logic [31:0] counter_addr(int tile, int index);
-    return tile_addr(tile, index < 9 ? OffCounter + 32'(4 * index) : OffSchedErrors + 32'(4 * (index - 9)));
+    return tile_addr(
+        tile, index < 9 ? OffCounter + 32'(4 * index) : OffSchedErrors + 32'(4 * (index - 9)));
   endfunction
 
   function automatic logic [31:0] entry_addr(int tile, int entry, int word);
@@ -1591,13 +1592,13 @@ module tb_regs;
 
     // events on the tick of a clear count as the first ones after it
     for (int c = 0; c < NumCounters; c++) begin
-      amount = c == 1 ? 1 + rnd(7) : c == 3 ? 1 + rnd(2) : c == 9 ? 1 + rnd(3) : c == 11 ? 1 + rnd(10) : 1;
+      amount = c == 1 ? 1 + rnd(7) :
+          c == 3 ? 1 + rnd(2) : c == 9 ? 1 + rnd(3) : c == 11 ? 1 + rnd(10) : 1;
       @(negedge clk);
       set_event(sat_tile, c, amount);
       wr_ok(counter_addr(sat_tile, c), 0, "counter clear under events");
       clear_edge = done_edge;
-      rd_ok(counter_addr(sat_tile, c), data,
-            "counter after a clear under events");
+      rd_ok(counter_addr(sat_tile, c), data, "counter after a clear under events");
       check(longint'(data) == amount * (done_edge - clear_edge), $sformatf(
             "counter %0d read %0d, %0d per tick for %0d ticks since the clear",
             c,
@@ -1618,8 +1619,7 @@ module tb_regs;
     cycles(3);
     rd_expect(counter_addr(sat_tile, sat_index), 32'hFFFF, "saturated counter");
     wr_ok(counter_addr(sat_tile, sat_index), 0, "saturated counter clear");
-    rd_expect(counter_addr(sat_tile, sat_index), 0,
-              "counter cleared after saturation");
+    rd_expect(counter_addr(sat_tile, sat_index), 0, "counter cleared after saturation");
     wr_ok(tile_addr(sat_tile, OffCounter + 4), 0, "BE_DROPS clear");
     @(negedge clk);
     set_event(sat_tile, 1, 7);

@@ -768,7 +768,8 @@ module tb_router;
     end
     if (!corner_in_credit[Local].empty[1]) fail("corner router kept the discarded be head");
     if (corner_discards - cx0 != 1) begin
-      fail($sformatf("corner router counted %0d discarded be flits, expected 1", corner_discards - cx0));
+      fail($sformatf(
+           "corner router counted %0d discarded be flits, expected 1", corner_discards - cx0));
     end
     drain("route error");
     check_credits("route error");
@@ -941,8 +942,11 @@ module tb_router;
     check_events("fenced output", 0, 0, 0, c0, d0, e0);
     // three rounds of packets of 8, 5 and 10 flits toward the fenced output
     if (discards - x0 != 3 * (8 + 5 + 10)) begin
-      fail($sformatf("%0d be flits counted as discarded at the fenced output, expected %0d", discards - x0,
-                     3 * (8 + 5 + 10)));
+      fail($sformatf(
+           "%0d be flits counted as discarded at the fenced output, expected %0d",
+           discards - x0,
+           3 * (8 + 5 + 10)
+           ));
     end
     fence_out[PortSouth] = 1'b0;
     pop_pct[PortSouth]   = 100;
