@@ -2649,6 +2649,23 @@ endtask
 
 // late start: the start-up sync to one tile is dropped or held on its eject output
 
+// A head word declared with an initializer inside the always block below would be static and keep the value
+// of its first pass, so the sync would never be recognized. The test is made in an automatic function.
+function automatic bit late_step(int t, ppn_flit_t driven);
+  if (driven.valid !== 1'b1) return 0;
+  if (driven.cls == ClassTt && driven.head) begin
+    ppn_head_t head = driven.data;
+    late_busy[t] = head.kind == KindSync && head.startup && int'(head.dst) == t;
+  end
+  if (!late_busy[t]) return 0;
+  if (late_action == EditHold) late_flits.push_back(driven);
+  if (driven.tail) begin
+    late_busy[t] = 0;
+    late_cut++;
+  end
+  return 1;
+endfunction
+
 for (genvar t = 0; t < N; t++) begin : gen_late_cut
   always @(negedge clk_noc) begin
     ppn_flit_t driven;
@@ -2656,20 +2673,11 @@ for (genvar t = 0; t < N; t++) begin : gen_late_cut
     late_forced[t] = 1'b0;
     if (late_tile == t && late_cut == 0 && rst_noc_n === 1'b1) begin
       driven = dut.router_out_flit[t][PortLocal];
-      if (driven.valid === 1'b1 && driven.cls == ClassTt && driven.head) begin
-        ppn_head_t head = driven.data;
-        late_busy[t] = head.kind == KindSync && head.startup && int'(head.dst) == t;
-      end
-      if (late_busy[t] && driven.valid === 1'b1) begin
-        if (late_action == EditHold) late_flits.push_back(driven);
+      if (late_step(t, driven)) begin
         late_value[t] = driven;
         late_value[t].valid = 1'b0;
         force dut.router_out_flit[t][PortLocal] = late_value[t];
         late_forced[t] = 1'b1;
-        if (driven.tail) begin
-          late_busy[t] = 0;
-          late_cut++;
-        end
       end
     end
   end
