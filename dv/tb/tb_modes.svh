@@ -2496,13 +2496,16 @@ endfunction
 // A tile stopped in cycles c + 1 and c + 2 while a link dies from c + 1, either a link that none of the tile's
 // messages uses (its stopped report vouches for none of the link's records) or one that some of them use (the
 // stop hides the link's charge for one evaluation). The link must be detected and named exactly within the
-// sweep's bounds counted from c + 1, as the model gives.
+// sweep's bounds counted from c + 1, as the model gives. Every tile hears a probe from the stopped tile in mode 0,
+// so the stop alone already fails at every other tile, and the link's detection is judged by failure counts: a
+// tile detects it when its monitor fails more often than the model gives for the stop without the link.
 task automatic stop_fault_run(bit on_path);
   tb_image image;
   model_diag_t expected;
   logic [MaxRes-1:0] own = '0;
+  logic [MaxRes-1:0] others = '0;
   int links[$];
-  int quiet[N];
+  int stop_only[N];
   int failures[N];
   int witnesses[$];
   longint pulses[N];
@@ -2519,31 +2522,39 @@ task automatic stop_fault_run(bit on_path);
   c = current_cycle() + 2;
   last = c + LocalTarget + 2;
 
-  foreach (image.msgs[0][i]) if (image.msgs[0][i].src == tile) own |= msg_path(image, image.msgs[0][i]);
+  // a link that only the stopped tile uses is silent during the stop anyway, so it is not taken
+  foreach (image.msgs[0][i])
+    if (image.msgs[0][i].src == tile) own |= msg_path(image, image.msgs[0][i]);
+    else others |= msg_path(image, image.msgs[0][i]);
   for (int res = LinkResBase; res < NumResources; res++)
-    if (own[res] == on_path && res != SpareLink && last_use(image, res) >= 0) links.push_back(res);
+    if (own[res] == on_path && others[res] && res != SpareLink) links.push_back(res);
   if (links.size() == 0) begin
-    fail($sformatf("no used link %s a message of tile %0d", on_path ? "carries" : "is free of", tile));
+    fail($sformatf("no link %s a message of tile %0d and carries another tile's", on_path ? "carries" : "is free of",
+                   tile));
     return;
   end
   link = links[rnd(links.size())];
   lose_decision(tile, c);
   lose_decision(tile, c + 1);
 
-  // tiles without a failure in cycles c to c + 2 while the stop runs alone, which fail once the link dies
+  // failures per tile in cycles c to c + DetectTarget, for the stop alone and with the link dead
   if (!agree_sim(image, int'(last) + 2)) return;
-  model_failures(c, c + 2, quiet);
+  model_failures(c, c + DetectTarget, stop_only);
   if (!predict_sim(FaultDrop, link, 0, c + 1, int'(last) + 2, image)) return;
-  model_failures(c + 1, c + DetectTarget, failures);
-  for (int t = 0; t < N; t++) if (quiet[t] == 0 && failures[t] > 0) witnesses.push_back(t);
-  if (witnesses.size() == 0) fail($sformatf("model: no failure of %s apart from the stop in cycles %0d and %0d",
+  model_failures(c, c + DetectTarget, failures);
+  for (int t = 0; t < N; t++) if (failures[t] > stop_only[t]) witnesses.push_back(t);
+  if (witnesses.size() == 0) fail($sformatf("model: %s adds no failure to the stop's in cycles %0d and %0d",
                                             res_name(link), c + 1, c + DetectTarget));
   for (int k = int'(c) + 1; k <= last && named < 0; k++) if (ppn_model_sim_eval(k, EvalKind) == EvalNamed) named = k;
   if (named < 0 || ppn_model_sim_eval(named, EvalId0) != link || named > c + LocalTarget)
     fail($sformatf("the model names %0d in cycle %0d; %s within %0d cycles of cycle %0d expected",
                    ppn_model_sim_eval(named, EvalId0), named, res_name(link), LocalTarget, c + 1));
-  note($sformatf("tile %0d stopped in cycles %0d and %0d, %s (%s its paths) dead from cycle %0d; model: named in cycle %0d, failures at %0d tiles that the stop alone leaves clear",
-                 tile, c + 1, c + 2, res_name(link), on_path ? "on" : "off", c + 1, named, witnesses.size()));
+  begin
+    string counts = "";
+    for (int t = 0; t < N; t++) counts = {counts, $sformatf(" %0d/%0d", stop_only[t], failures[t])};
+    note($sformatf("tile %0d stopped in cycles %0d and %0d, %s (%s its paths) dead from cycle %0d; model: named in cycle %0d, failures per tile without and with the link:%s",
+                   tile, c + 1, c + 2, res_name(link), on_path ? "on" : "off", c + 1, named, counts));
+  end
 
   fork
     agree_track(current_cycle(), last);
@@ -2553,10 +2564,15 @@ task automatic stop_fault_run(bit on_path);
   faults.fail_watch_start();
   wait_until_now(tick_now(c + 1 + DetectTarget, 0));
   pulses = fail_pulses;
-  foreach (witnesses[i]) if (pulses[witnesses[i]] > 0) detected++;
-  if (detected == 0)
-    fail($sformatf("no monitor failure in cycles %0d and %0d at the %0d tiles where the model has them", c + 1,
-                   c + DetectTarget, witnesses.size()));
+  foreach (witnesses[i]) if (pulses[witnesses[i]] > stop_only[witnesses[i]]) detected++;
+  if (detected == 0) begin
+    string counts = "";
+    foreach (witnesses[i])
+      counts = {counts, $sformatf(" tile %0d %0d (stop alone %0d, with the link %0d);", witnesses[i], pulses[witnesses[i]],
+                                  stop_only[witnesses[i]], failures[witnesses[i]])};
+    fail($sformatf("cycles %0d and %0d: no tile fails more often than the stop alone makes it, monitor failures:%s",
+                   c + 1, c + DetectTarget, counts));
+  end
   agree_finish(last);
   fault_release();
   diag_watch.push_back(link);
