@@ -460,14 +460,20 @@ test                          checks
 ``stop_three_cycles``         The same for three cycles, with evaluations ``c + 2`` and ``c + 3``
                               held.
 ``stop_with_fault``           The two-cycle stop, and a permanent drop from cycle ``c + 1`` on a
-                              random link that no message of the stopped tile uses. At a tile that
-                              the stop alone leaves without failures, a monitor must fail in
-                              ``c + 1`` or ``c + 2`` where the model has failures. The link must be
+                              random link that no message of the stopped tile uses. Every tile
+                              hears a probe from the stopped tile, so the stop alone makes every
+                              other monitor fail. The model gives each tile's failures in cycles
+                              ``c`` to ``c + 2`` for the stop alone and with the drop, and the
+                              test fails unless some tile has more with the drop. At one of those
+                              tiles the design's monitor must fail more often in ``c + 1`` and
+                              ``c + 2`` than the model gives for the stop alone. The link must be
                               named exactly within eight cycles of ``c + 1`` in the model, and the
-                              design must match it, with the tile and its router not charged.
-``stop_on_fault_path``        The same with a link that a message of the stopped tile uses, so that
-                              the stopped report vouches for the link at the evaluation that judges
-                              the stopped cycles.
+                              design must match it, with the tile and its router not charged and
+                              nothing else fenced.
+``stop_on_fault_path``        The same with a link that a message of the stopped tile and one of
+                              another tile use, so that the stopped report vouches for the link at
+                              the evaluation that judges the stopped cycles. A link that only the
+                              stopped tile uses carries nothing during the stop and is not chosen.
 ``stop_at_commit``            ``modes.txt`` in both banks and a commit to bank 0 at ``n``. Both
                               copies to a tile are lost in ``n - 2``, so it is stopped in ``n - 1``
                               and runs again in ``n`` from the new bank, where its report has the
@@ -477,7 +483,9 @@ test                          checks
 ``stop_over_commit``          The same with a stop in ``n - 1`` and ``n``, so the evaluation of the
                               switching cycle is held.
 ``late_sync_start``           The start-up sync to one tile (neither the time master nor an
-                              attachment) is removed on its eject output. Until the tile runs,
+                              attachment) is removed on its router's local output
+                              (``router_out_flit[t][PortLocal]``), and the test fails unless
+                              exactly one sync was removed. Until the tile runs,
                               STATUS shows STARTING without RUNNING or ACTIVE_VALID, TILE_RUNNING
                               lacks its bit, its TILE_STAT shows neither running nor TT stopped,
                               and time valid only after the resync, and a COMMIT_AT_CYCLE naming
