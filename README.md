@@ -160,15 +160,14 @@ and the layout flow with its port budgets. No power figure is claimed.
   of a TT head above its route at zero.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take about 12 minutes on eight cores.
-- The top-level tests `stop_with_fault` and `stop_on_fault_path` fail (listed
-  in dv/known_failures.txt). Diagnosis and the C model agree in both, and the
-  model names the dead link in the first cycle after the stop, within the fault
-  sweep's bounds. What fails is the test's own premise check. It looks for a
-  tile that has no failure while the stop runs alone and fails once the link
-  dies, and at seed 1 the model gives no such tile, so the monitor check that
-  follows has nothing to look at, and detection within two cycles under a stop
-  is not shown at top level. The check has to compare failure counts per tile
-  rather than their presence.
+- The top-level tests `stop_with_fault` and `stop_on_fault_path` are still
+  listed in dv/known_failures.txt. Their premise check looked for a tile that
+  has no failure while the stop runs alone, but every tile hears a probe from
+  the stopped tile in `modes.txt`, so no such tile exists. The check now
+  compares each tile's failure count with the model's count for the stop
+  alone, and a link that only the stopped tile uses is no longer chosen,
+  because it carries nothing during the stop. The tests have not been run on
+  the design since this change.
 - The unit test of the diagnosis unit (`tb_diag`) has run at seeds 1 to 5
   only. Its route search and record picker must stay out-of-line functions
   that touch no module variable, because Verilator copies an inlined function
@@ -177,12 +176,12 @@ and the layout flow with its port budgets. No power figure is claimed.
   after firmware writes its bit in RESYNC, and joins through the next decision
   it hears (interface specification, Late start). The fix has run only in the
   time base and scheduler unit tests. The top-level tests `late_sync_start`
-  and `late_sync_delay`, written from the specification apart from the RTL,
-  fail before they reach the fix (listed in dv/known_failures.txt): their
-  testbench does not remove the start-up sync it aims at (it reports 0 syncs
-  cut), so the tile starts normally and every later check fails. Until such a
-  tile runs, the network stays starting and refuses commits, and in an image
-  whose running modes all have `agreed` clear it never joins.
+  and `late_sync_delay` did not remove the start-up sync they aimed at,
+  because the head word that identifies it was a static variable that kept
+  its first value. That is corrected, and the tests have not been run on the
+  design since, so they stay in dv/known_failures.txt. Until such a tile runs,
+  the network stays starting and refuses commits, and in an image whose
+  running modes all have `agreed` clear it never joins.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
