@@ -129,7 +129,7 @@ the make target given.
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
 | fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly, links after two cycles and tiles and routers after at most four, none ambiguous or missed, every run agreeing with the model; 722 s in eight shards side by side | `make test TEST=fault_sweep SEED=1` |
-| top-level, unit and model tests | every test passes | 50 top-level tests, 16 unit tests and the model test pass; 4 new top-level tests fail and are listed below and in dv/known_failures.txt | `make test COVERAGE=1` (seed 1) |
+| top-level, unit and model tests | every test passes | 50 top-level tests, 16 unit tests and the model test pass; 4 new top-level tests failed for faults of their testbench, and after the correction `late_sync_start`, `late_sync_delay`, `stop_with_fault` and `stop_on_fault_path` pass, each run alone without coverage; the whole suite has not been run again | `make test COVERAGE=1` (seed 1); `make test TEST=late_sync_start SEED=1` and `make tb-run TEST=<name> SEED=1` for the other three |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 94.9% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
 | mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 498 s on two cores in the CI run below. The diagnosis rows M26 and M27 were run again after the diagnosis merge and are killed | `make mutants COVERAGE=1`; `dv/mutants/run.sh diag` |
@@ -160,28 +160,19 @@ and the layout flow with its port budgets. No power figure is claimed.
   of a TT head above its route at zero.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take about 12 minutes on eight cores.
-- The top-level tests `stop_with_fault` and `stop_on_fault_path` are still
-  listed in dv/known_failures.txt. Their premise check looked for a tile that
-  has no failure while the stop runs alone, but every tile hears a probe from
-  the stopped tile in `modes.txt`, so no such tile exists. The check now
-  compares each tile's failure count with the model's count for the stop
-  alone, and a link that only the stopped tile uses is no longer chosen,
-  because it carries nothing during the stop. The tests have not been run on
-  the design since this change.
 - The unit test of the diagnosis unit (`tb_diag`) has run at seeds 1 to 5
   only. Its route search and record picker must stay out-of-line functions
   that touch no module variable, because Verilator copies an inlined function
   into every caller and the front end then runs for over 25 minutes.
 - A tile whose start-up sync is lost or arrives after the epoch now starts
   after firmware writes its bit in RESYNC, and joins through the next decision
-  it hears (interface specification, Late start). The fix has run only in the
-  time base and scheduler unit tests. The top-level tests `late_sync_start`
-  and `late_sync_delay` did not remove the start-up sync they aimed at,
-  because the head word that identifies it was a static variable that kept
-  its first value. That is corrected, and the tests have not been run on the
-  design since, so they stay in dv/known_failures.txt. Until such a tile runs,
-  the network stays starting and refuses commits, and in an image whose
-  running modes all have `agreed` clear it never joins.
+  it hears (interface specification, Late start). The fix has run in the
+  time base and scheduler unit tests and in the top-level tests
+  `late_sync_start` and `late_sync_delay` at seed 1, whose diagnosis checks
+  come from the specification because the C model's fault simulation does
+  not model a resync. Until such a tile runs, the network stays starting and
+  refuses commits, and in an image whose running modes all have `agreed`
+  clear it never joins.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
