@@ -50,7 +50,7 @@ run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$out/$id verdict
   rm -rf "$dir"; mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$dir/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$dir/"
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id error line-gone" > "$out/$id.result"; return; }
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]

@@ -8,6 +8,10 @@ module tb_regs;
     input int route
   );
 
+  import "DPI-C" function int ppn_header_count();
+  import "DPI-C" function string ppn_header_name(input int index);
+  import "DPI-C" function longint ppn_header_value(input string name);
+
   localparam ppn_cfg_t Cfg = PpnDefaultCfg;
   localparam int unsigned NumTiles = Cfg.mesh_x * Cfg.mesh_y;
   localparam longint unsigned WatchdogCycles = 6_000_000;
@@ -1548,6 +1552,137 @@ module tb_regs;
     end
   endtask
 
+  typedef struct {
+    string name;
+    logic [31:0] value;
+  } header_row_t;
+
+  // software's register header against the register map of this testbench, whose addresses
+  // every other test here exercises
+  task automatic test_header();
+    header_row_t rows[$];
+    int found[string];
+
+    rows.push_back('{"ID", AddrId});
+    rows.push_back('{"HWCFG", AddrHwcfg});
+    rows.push_back('{"STATUS", AddrStatus});
+    rows.push_back('{"SCHED_BANK_SEL", AddrBankSel});
+    rows.push_back('{"CYCLE_LEN0", AddrCycleLen0});
+    rows.push_back('{"CYCLE_LEN1", AddrCycleLen1});
+    rows.push_back('{"COMMIT_AT_CYCLE", AddrCommit});
+    rows.push_back('{"CYCLE_LO", AddrCycleLo});
+    rows.push_back('{"CYCLE_HI", AddrCycleHi});
+    rows.push_back('{"TICK", AddrTick});
+    rows.push_back('{"TIME_LO", AddrTimeLo});
+    rows.push_back('{"TIME_HI", AddrTimeHi});
+    rows.push_back('{"RESYNC", AddrResync});
+    rows.push_back('{"GUARD_CLEAR", AddrGuardClear});
+    rows.push_back('{"GUARD_LIMIT", AddrGuardLimit});
+    rows.push_back('{"FAULT_LOG", AddrFaultLog});
+    rows.push_back('{"FAULT_LOG_COUNT", AddrFaultLogCount});
+    rows.push_back('{"IRQ_STATUS", AddrIrqStatus});
+    rows.push_back('{"IRQ_ENABLE", AddrIrqEnable});
+    rows.push_back('{"TILE_RUNNING", AddrTileRunning});
+    rows.push_back('{"TILE_STOPPED", AddrTileStopped});
+    rows.push_back('{"TILE_CUTOFF", AddrTileCutoff});
+    rows.push_back('{"TILE_FAILSILENT", AddrTileFailsilent});
+    rows.push_back('{"BE_STALL_LIMIT", AddrBeStallLimit});
+    rows.push_back('{"EPOCH_LO", AddrEpochLo});
+    rows.push_back('{"EPOCH_HI", AddrEpochHi});
+    rows.push_back('{"EVAL_TICK0", AddrEvalTick0});
+    rows.push_back('{"EVAL_TICK1", AddrEvalTick1});
+    rows.push_back('{"DIAG_WEIGHT", AddrDiagWeight});
+    rows.push_back('{"DIAG_DECAY", AddrDiagDecay});
+    rows.push_back('{"DIAG_THRESHOLD", AddrDiagThreshold});
+    rows.push_back('{"DIAG_MARGIN", AddrDiagMargin});
+    rows.push_back('{"DIAG_RECORDS", AddrDiagRecords});
+    rows.push_back('{"DIAG_NAMED", AddrDiagNamed});
+    rows.push_back('{"DIAG_GROUP", AddrDiagGroup});
+    rows.push_back('{"DIAG_SUSP_SEL", AddrDiagSuspSel});
+    rows.push_back('{"DIAG_SUSP", AddrDiagSusp});
+    rows.push_back('{"FENCE_SET", AddrFenceSet});
+    rows.push_back('{"FENCE_CLEAR", AddrFenceClear});
+    rows.push_back('{"FENCED0", AddrFenced0});
+    rows.push_back('{"FENCED1", AddrFenced1});
+    rows.push_back('{"FENCED2", AddrFenced2});
+    rows.push_back('{"CONTEXT", AddrContext});
+    rows.push_back('{"PWR_TIMEOUT", AddrPwrTimeout});
+    rows.push_back('{"SCRUB_CTRL", AddrScrubCtrl});
+    rows.push_back('{"SCRUB_CORRECTED", AddrScrubCorrected});
+    rows.push_back('{"SCRUB_FATAL", AddrScrubFatal});
+    rows.push_back('{"SCRUB_LAST", AddrScrubLast});
+    rows.push_back('{"FAULT_COUNT", AddrFaultCount});
+    rows.push_back('{"FAULT_EVENT", AddrFaultEvent});
+    rows.push_back('{"ID_VALUE", 32'h5050_4E01});
+    rows.push_back('{"STATUS_RUNNING", 32'(1) << StRunning});
+    rows.push_back('{"STATUS_ACTIVE_VALID", 32'(1) << StActiveValid});
+    rows.push_back('{"STATUS_ACTIVE_BANK", 32'(1) << StActiveBank});
+    rows.push_back('{"STATUS_COMMIT_PENDING", 32'(1) << StPending});
+    rows.push_back('{"STATUS_COMMIT_REFUSED", 32'(1) << StRefused});
+    rows.push_back('{"STATUS_STARTING", 32'(1) << StStarting});
+    rows.push_back('{"STATUS_LOADED0", 32'(1) << StLoaded0});
+    rows.push_back('{"STATUS_LOADED1", 32'(1) << StLoaded1});
+    rows.push_back('{"IRQ_COMMIT_DONE", 32'(1) << IrqDone});
+    rows.push_back('{"IRQ_COMMIT_REFUSED", 32'(1) << IrqRefused});
+    rows.push_back('{"IRQ_FAULT_LOG", 32'(1) << IrqFaultLog});
+    rows.push_back('{"IRQ_AMBIGUOUS", 32'(1) << IrqAmbiguous});
+    rows.push_back('{"IRQ_TT_STOPPED", 32'(1) << IrqStopped});
+    rows.push_back('{"IRQ_CUT_OFF", 32'(1) << IrqCutOff});
+    rows.push_back('{"IRQ_FENCED", 32'(1) << IrqFenced});
+    rows.push_back('{"IRQ_FENCE_REFUSED", 32'(1) << IrqFenceRefused});
+    rows.push_back('{"IRQ_SCRUB_FATAL", 32'(1) << IrqScrubFatal});
+    rows.push_back('{"IRQ_POWER", 32'(1) << IrqPower});
+    rows.push_back('{"IRQ_MON_OVERRUN", 32'(1) << IrqMonOverrun});
+    rows.push_back('{"IRQ_DECISION_LOST", 32'(1) << IrqDecisionLost});
+    rows.push_back('{"IRQ_FAULT_LOG_LOST", 32'(1) << IrqFaultLogLost});
+    rows.push_back('{"FAULT_LOG_DEPTH", LogDepth});
+    rows.push_back('{"TILE_BASE", TileBase});
+    rows.push_back('{"TILE_STRIDE", TileStride});
+    rows.push_back('{"WINDOW", OffWindow});
+    rows.push_back('{"BE_ROUTE", OffRoute});
+    rows.push_back('{"GUARD_ROOT", OffRoot});
+    rows.push_back('{"TILE_STAT", OffTileStat});
+    rows.push_back('{"PWR_STATE", OffPwrState});
+    begin
+      string counters[NumCounters] = '{
+          "GUARD_VIOLATIONS",
+          "BE_DROPS",
+          "COLLISIONS",
+          "ECC_CORRECTED",
+          "MON_FAILS",
+          "MON_OVERRUNS",
+          "PWR_DENIES",
+          "PWR_TIMEOUTS",
+          "DECISIONS_LOST",
+          "SCHED_ERRORS",
+          "ROUTE_ERRORS",
+          "BE_DISCARDS",
+          "BE_REJECTS"
+      };
+      foreach (counters[i]) begin
+        rows.push_back('{counters[i], counter_addr(0, i) - TileBase});
+      end
+    end
+
+    foreach (rows[i]) begin
+      longint value;
+      value = ppn_header_value(rows[i].name);
+      check(value >= 0, $sformatf("sw/ppn_regs.h lacks PPN_%s", rows[i].name));
+      check(value == longint'(rows[i].value), $sformatf(
+            "sw/ppn_regs.h gives PPN_%s as 0x%0h, the register map 0x%0h",
+            rows[i].name,
+            value,
+            rows[i].value
+            ));
+      found[rows[i].name] = 1;
+    end
+    for (int i = 0; i < ppn_header_count(); i++) begin
+      check(found.exists(ppn_header_name(i)), $sformatf(
+            "PPN_%s of the header is not compared", ppn_header_name(i)));
+    end
+    $display("tb_regs: %0d values of sw/ppn_regs.h match the register map", rows.size());
+  endtask
+
   task automatic test_counters();
     int counts[MaxTiles][NumCounters];
     logic [31:0] data;
@@ -2321,6 +2456,7 @@ module tb_regs;
 
     // first access right after reset
     rd_expect(AddrId, 32'h5050_4E01, "ID in the first cycle after reset");
+    test_header();
     test_reset_and_access();
     $display("tb_regs: registers and bus errors done");
     test_unloaded();
