@@ -76,7 +76,9 @@ Firmware loads and switches schedules through one APB4 port.
   sequence.
 
 The specification of ports and registers is [doc/interface.rst](doc/interface.rst).
-The register header for software is [sw/ppn_regs.h](sw/ppn_regs.h).
+The register header for software is [sw/ppn_regs.h](sw/ppn_regs.h). It is
+written by hand, and the register unit test compares every offset, bit and
+reset value in it with the register map that the test exercises.
 
 ## Use
 
