@@ -77,8 +77,9 @@ Firmware loads and switches schedules through one APB4 port.
 
 The specification of ports and registers is [doc/interface.rst](doc/interface.rst).
 The register header for software is [sw/ppn_regs.h](sw/ppn_regs.h). It is
-written by hand, and the register unit test compares every offset, bit and
-reset value in it with the register map that the test exercises.
+written by hand. The register unit test compares its register offsets, its
+STATUS and interrupt bits and the ID value with the register map that the
+test exercises, but not its field shifts, masks and reset values.
 
 ## Use
 
