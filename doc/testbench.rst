@@ -60,7 +60,11 @@ has the model compile the schedule text and then writes, for every tile, the
 model's entries (the three words of each entry at offsets +0, +4 and +8), the
 guard windows, the eight GUARD_ROOT entries and the sixteen BE routes, and
 last the cycle length register of the bank that SCHED_BANK_SEL selects.
-Register addresses are constants in ``ppn_tb_regs_pkg``.
+Register addresses are constants in ``ppn_tb_regs_pkg``. The register unit
+test ``tb_regs`` has its own copy of the map and reads ``sw/ppn_regs.h``
+through a small C file, and it fails when an offset, a STATUS or interrupt
+bit or the ID value of the header differs from its map, or when the header
+defines one that it does not compare.
 
 Each tile has an AXI4 master agent on its own clock. ``write_burst`` drives
 AW and W in parallel with random valid delays and takes B with random
