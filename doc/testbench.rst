@@ -63,8 +63,8 @@ last the cycle length register of the bank that SCHED_BANK_SEL selects.
 Register addresses are constants in ``ppn_tb_regs_pkg``. The register unit
 test ``tb_regs`` has its own copy of the map and reads ``sw/ppn_regs.h``
 through a small C file, and it fails when an offset, a STATUS or interrupt
-bit or the ID value of the header differs from its map, or when the header
-defines one that it does not compare.
+bit or the ID value of the header differs from its map, or when a name that
+the C file lists is missing from the header or left uncompared.
 
 Each tile has an AXI4 master agent on its own clock. ``write_burst`` drives
 AW and W in parallel with random valid delays and takes B with random
