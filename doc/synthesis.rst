@@ -822,6 +822,8 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041  0
 ``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383  0
 ``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517  0
+``ppn_router``            9f038de  28174  3684.6      +590.0    +13.4    +1420.3   +2.1     0 of 27140 0
+``ppn_ni_inject``         84b8453  9939   844.6       +440.5    +26.8    +805.9    +15.9    0 of 8539  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  =========  ===
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass,
@@ -836,8 +838,16 @@ failed hold in clock-tree synthesis. The worst setup path at WC runs from
 (+97.2 ps), and the worst hold path at BC ends at a data input of a schedule
 RAM (+3.3 ps).
 
+``ppn_router`` passes at its first run with the current constraints, on the
+tree of 9f038de without the hold margin, in 2 hours 13 minutes on three
+cores. Detailed routing peaked at 9.1 GB. Its RTL predates the counts of
+discarded BE flits, which add an output of the count and its adder.
+
 The layout units were run from the tree of the commit in the RTL column, whose
-RTL is that of 9f038de. ``ppn_ni_axi`` passes with the hold margin of the
+RTL is that of 9f038de, except ``ppn_ni_inject``, whose tree 84b8453 has the
+split diagnosis counting and the same NI. ``ppn_ni_inject`` passes at its
+first run. Its die is set by its port bits, and detailed routing peaked at
+8.7 GB. ``ppn_ni_axi`` passes with the hold margin of the
 configuration. Its first run, without it, failed the removal check at BC by
 0.7 ps from ``aresetn_i`` to ``cur_len_q[7]``, with 2,395 cells and every
 other figure met.

@@ -160,7 +160,9 @@ the make target given.
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) |
-| top-level test on netlists | one top-level test passes | `cold_start` fails with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL: none of tile 0's data messages reaches its RX buffer. The scheduler's unit testbench on its netlist points to a race of the platform's flip-flop models in Verilator rather than to the netlist (doc/synthesis.rst, section "Top-level test on netlists"). The rerun with the replacement models has not been made | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (RTL of commit 83be9bd) |
+| layout of ppn_router, as above | as above | PASS: 28,174 cells, 3,684.6 um2, setup +590 ps (WC) and +1,420 ps (BC), hold +13.4 ps (WC) and +2.1 ps (BC), 27,140 of 27,140 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit 9f038de, before the router counted its BE discards) |
+| layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_inject` (tree of commit 84b8453) |
+| top-level test on netlists | one top-level test passes | `cold_start` passes with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL (netlist build 380 s, run 28 s) | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (tree of commit 2967a64, before the error counters) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
 | worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +224 ps, every aclk +767 ps, no failing endpoint | `make synth` (RTL of commit 17cc438) |
@@ -204,9 +206,13 @@ and the layout flow with its port budgets. No power figure is claimed.
   this tree, and a diagnosis unit test that built in 544 s there, against
   661 s for the old one in the measured run.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
-  ppn_recover, ppn_sched, ppn_ni_axi, ppn_regs_scrub, ppn_regs_route_check
-  and ppn_regs_fault_log pass at both corners. These units miss after two attempts, with their best
-  figures in doc/synthesis.rst, section Layout results:
+  ppn_recover, ppn_sched, ppn_router, ppn_ni_axi, ppn_ni_inject,
+  ppn_regs_scrub, ppn_regs_route_check and ppn_regs_fault_log pass at both
+  corners, each on the tree its row names. ppn_router and ppn_ni_inject were
+  laid out before the router and the ejector gained the BE discard counts
+  (about 1,400 flops in all sixteen tiles), and have not been laid out since.
+  These units miss after two attempts, with their best figures in
+  doc/synthesis.rst, section Layout results:
   - ppn_guard fails hold on the data inputs of its window RAM (-1.3 ps at WC
     and -20.5 ps at BC). Clock-tree synthesis balances the RAM's clock branch
     with delay buffers against a placement estimate that routing undercuts.
@@ -223,29 +229,26 @@ and the layout flow with its port budgets. No power figure is claimed.
     `rx_addr_o` through the RX walk. It needs the walk's response registered
     in the RTL, which moves its next request by one cycle.
 
-  ppn_sched passed on its second attempt. The layout units of ppn_ni, ppn_diag
-  and ppn_regs other than ppn_ni_axi, ppn_ni_txbuf, ppn_regs_scrub,
-  ppn_regs_route_check and ppn_regs_fault_log have not been run. The
-  ppn_router run was still in detailed routing when these results were
-  written. Before the worst-path report was
-  mended, the summary took the worst path of the first path group only, so
-  figures of earlier runs are not used.
+  These layout units have not been laid out: ppn_ni_rxbuf, ppn_ni_beq,
+  ppn_ni_exec and ppn_ni_eject; ppn_regs_mgr (one run was stopped in
+  detailed routing to free memory), ppn_regs_counters and ppn_regs_commit;
+  ppn_diag_intake, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters and
+  ppn_diag_eval. Detailed routing of the port-bound units takes memory in
+  proportion to their die, 8.7 GB for ppn_ni_inject, so the largest dies may
+  not fit beside other work. Before the worst-path report was mended, the
+  summary took the worst path of the first path group only, so figures of
+  earlier runs are not used.
 - The full-size `make synth` was not rerun on this RTL: it needs most of the
   machine's memory, which the test and layout runs needed. So no ppn_top
   netlist of this RTL exists, and neither the top-level test nor the reset
   check has run on the ppn_top netlist.
-- `make netlist-test` failed `cold_start` with five units of tile 0 (power
+- `make netlist-test` passes `cold_start` with five units of tile 0 (power
   controller, agreement agent, time base, guardian, scheduler) and two of the
-  manager (recovery, agreement manager) from their synthesis netlists: no
-  data message of tile 0 arrived, though the start completed. The scheduler's
-  unit testbench on its netlist showed the cause, a value crossing two
-  registers on one edge because the platform's flip-flop models are clocked
-  through the delayed signals of $setuphold. The test now reads plain models
-  of the two flip-flops that synthesis uses (syn/netlist_sim/asap7_seq.v),
-  but the top-level test has not been rerun with them, so no top-level run
-  with these seven units from netlists has passed. The router, NI, monitor,
-  diagnosis and register netlists have not been through the test, and
-  tt_latency has not run on this set.
+  manager (recovery, agreement manager) from their synthesis netlists, on the
+  tree before the error counters. The router, NI, monitor, diagnosis and
+  register netlists have not been through the test, tt_latency has not run on
+  netlists, and the netlists of this test have not been through
+  `make netlist-check` again (that check last ran on the RTL of 83be9bd).
 - The layout units of ppn_diag were synthesized on the RTL of 302a1e2, but
   ppn_diag as a whole was not synthesized again after the diagnosis rework,
   so its 73,893 cells are those of 83be9bd.
@@ -256,5 +259,11 @@ and the layout flow with its port budgets. No power figure is claimed.
   gained hold registers, the handshake ports were timed, the APB checks and
   injection command were registered and the NI gained the holding register
   of split WRAP reads (448 flops per tile, not synthesized).
+- The per-tile error counters are tested at top level for an uncorrectable
+  schedule entry, a route bent off the mesh by a fault and a BE packet with a
+  bad CRC. A packet whose next head arrives in place of its tail and BE flits
+  discarded toward a fenced output are counted only in the NI and router unit
+  tests, and the top-level health check does not require the new counters to
+  stay at zero in fault-free runs.
 - Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
   the NI unit test that runs the mutant; the other tiles are not proved in CI.
