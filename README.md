@@ -164,6 +164,7 @@ the make target given.
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_inject` (tree of commit 84b8453) |
 | top-level test on netlists | one top-level test passes | `cold_start` passes with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL (netlist build 380 s, run 28 s) | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (tree of commit 2967a64, before the error counters) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
+| reset from X in Icarus, the seven netlists of the netlist test | as above | 0 of 53 control fields left X (ppn_pwr, ppn_agree_agent, ppn_time, ppn_guard, ppn_sched, ppn_recover, ppn_agree_mgr) | `make netlist-check UNIT="..."` on the netlists of `make pnr PNR_TARGET=synth` (tree of commit 2967a64) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
 | worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +224 ps, every aclk +767 ps, no failing endpoint | `make synth` (RTL of commit 17cc438) |
 
@@ -247,8 +248,9 @@ and the layout flow with its port budgets. No power figure is claimed.
   manager (recovery, agreement manager) from their synthesis netlists, on the
   tree before the error counters. The router, NI, monitor, diagnosis and
   register netlists have not been through the test, tt_latency has not run on
-  netlists, and the netlists of this test have not been through
-  `make netlist-check` again (that check last ran on the RTL of 83be9bd).
+  netlists. `make netlist-check` passed on these seven netlists (53 control
+  fields, none left X); the other unit netlists were last checked on the RTL
+  of 83be9bd.
 - The layout units of ppn_diag were synthesized on the RTL of 302a1e2, but
   ppn_diag as a whole was not synthesized again after the diagnosis rework,
   so its 73,893 cells are those of 83be9bd.
