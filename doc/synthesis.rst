@@ -685,8 +685,9 @@ The top-level run above was made before this change. With these models,
 the same seven units from netlists of the tree of 2967a64 (before the error
 counters) pass ``cold_start`` at seed 1: the netlist build took 380 s and the
 run 28 s (``make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent
-ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1``). So the
-flip-flop race was the whole cause of the earlier failure. The same seven
+ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1``). This
+points to the flip-flop race as the cause of the earlier failure, although the
+scheduler's and time base's RTL also changed between the two runs. The same seven
 netlists pass ``make netlist-check`` (53 control fields, none left X).
 ``tt_latency`` has not been run on these netlists.
 ``ppn_mon``, ``ppn_router``, ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` have
