@@ -228,9 +228,9 @@ test TEST=fault_sweep``.
        so the records of other sources on the same paths keep their charge.
        The fault is still detected within two schedule cycles and named
        exactly within eight.
-     - tb_diag (stop with a link fault). The top-level ``stop_with_fault``
-       and ``stop_on_fault_path`` agree with the model on diagnosis but fail
-       their own premise check (see the README's known issues).
+     - tb_diag (stop with a link fault); top-level ``stop_with_fault`` and
+       ``stop_on_fault_path`` (a dead link that adds failures beyond the
+       stop's own, named as the model names it)
    * - M6
      - A name and a FENCE_CLEAR of the same resource on one tick left the
        fence clear without a falling bit, so diagnosis kept the suspicion
@@ -252,7 +252,6 @@ test TEST=fault_sweep``.
        tile, stopped and sending nothing, and it joins through the next
        usable decision it hears, as a stopped tile rejoins. The network
        stays starting until it runs (interface specification, Late start).
-     - tb_time and tb_sched (late start cases). The top-level
-       ``late_sync_start`` and ``late_sync_delay`` fail on their own
-       stimulus, which does not remove the start-up sync (README known
-       issues)
+     - tb_time and tb_sched (late start cases); top-level
+       ``late_sync_start`` (start-up sync removed) and ``late_sync_delay``
+       (start-up sync held past the epoch)
