@@ -5,9 +5,10 @@ The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
-one. Rows M1 to M7 are faults found later. M1 to M3, M5 and M6 lie in the
+one. Rows M1 to M10 are faults found later. M1 to M3, M5 and M6 lie in the
 diagnosis unit and the C model, M4 lies in the NI and M7 in the time base and
-scheduler. M6 was found by reading the RTL against the C model. A test that fails
+scheduler. M6 was found by reading the RTL against the C model, and M8 to M10
+by reading the interface specification against the RTL. A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -255,3 +256,28 @@ test TEST=fault_sweep``.
      - tb_time and tb_sched (late start cases); top-level
        ``late_sync_start`` (start-up sync removed) and ``late_sync_delay``
        (start-up sync held past the epoch)
+   * - M8
+     - A TX overrun, or an uncorrectable schedule entry or guard window that
+       a walker needs, stopped the tile's TT transmission, but no register
+       recorded it beyond TILE_STATUS bit 7, although the specification said
+       it was logged.
+     - medium
+     - The tile counts each such stop cause once in SCHED_ERRORS.
+     - tb_regs (counter behaviour); top-level ``count_sched_errors`` (an
+       uncorrectable TX entry)
+   * - M9
+     - A route code leading out of the mesh raised the router's route error,
+       which reached no register, so firmware could not see it.
+     - low
+     - The tile counts the ticks with such an error in ROUTE_ERRORS.
+     - tb_regs; top-level ``count_route_error`` (a BE head bent off the mesh
+       by a misroute fault)
+   * - M10
+     - BE flits a router discards (unrouted, or switched toward a fenced
+       output) and BE packets the ejector discards whole at a bad tail were
+       counted nowhere, so a BE loss could go unseen.
+     - low
+     - BE_DISCARDS counts the router's discarded flits and BE_REJECTS the
+       ejector's discarded packets.
+     - tb_router (unrouted packet, fenced output); tb_ni (poisoned tails);
+       top-level ``count_be_reject`` (a BE packet with a bad CRC)
