@@ -144,11 +144,11 @@ the make target given.
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
 | fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly, links after two cycles and tiles and routers after at most four, none ambiguous or missed, every run agreeing with the model; 722 s in eight shards side by side | `make test TEST=fault_sweep SEED=1` |
-| top-level, unit and model tests | every test passes | 50 top-level tests, 16 unit tests and the model test pass; 4 new top-level tests failed for faults of their testbench, and after the correction `late_sync_start`, `late_sync_delay`, `stop_with_fault` and `stop_on_fault_path` pass, each run alone without coverage; the whole suite has not been run again | `make test COVERAGE=1` (seed 1); `make test TEST=late_sync_start SEED=1` and `make tb-run TEST=<name> SEED=1` for the other three |
-| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 94.9% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage` |
-| formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 351 s and 539 s of processor time on two cores, 423 s of it for the mesh proofs | `taskset -c 6,7 make formal FORMAL_JOBS=2` |
-| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 498 s on two cores in the CI run below. The diagnosis rows M26 and M27 were run again after the diagnosis merge and after the split of its record counting, and are killed | `make mutants COVERAGE=1`; `dv/mutants/run.sh diag` |
-| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | passes in 54.0 minutes on two cores with 5,885 s of processor time (lint 57 s, elab 73 s, test 2,382 s, coverage 0 s, formal 227 s, mutants 498 s), with other work on the machine's other six cores, on commit fb05d6a, the tree before the diagnosis merge; the merge adds nine top-level tests and a new diagnosis unit test, not measured in a whole run; eight cores not measured on this tree | `JOBS=2 taskset -c 0,1 bash .ci/run` |
+| top-level, unit and model tests | every test passes | 57 top-level tests, 16 unit tests and the model test pass, none known to fail; the fault sweep is run on its own (row above) | `make test COVERAGE=1` (seed 1), in the eight-core CI run below |
+| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 95.1% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage`, in the eight-core CI run below |
+| formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 131 s on eight cores, as long as its longest proof (mesh TT); 289 s on two cores in the two-core run below | `make formal FORMAL_JOBS=8`, in the eight-core CI run below |
+| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 387 s on eight cores | `make mutants COVERAGE=1`, in the eight-core CI run below |
+| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | eight cores: passes in 21.6 minutes with 6,158 s of processor time (lint 50 s, elab 47 s, test 675 s, coverage 0 s, formal 131 s, mutants 387 s), the machine otherwise idle but for one 69 s test run. Two cores: passes in 71.4 minutes with 8,238 s of processor time (lint 57 s, elab 72 s, test 2,930 s, coverage 0 s, formal 289 s, mutants 934 s) on commit f7b9579, with layouts and test builds on the other six cores | `bash .ci/run` (commit 8b49cfe, the RTL and tests of this README); `JOBS=2 taskset -c 0,1 bash .ci/run` (commit f7b9579) |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) |
 | layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) |
 | layout of ppn_recover, as above | as above | PASS: 5,560 cells, 563.6 um2, setup +1,030 ps (WC) and +1,602 ps (BC), hold +15.6 ps (WC) and +6.0 ps (BC), 5,048 of 5,048 nets routed, 0 DRC violations | `make pnr UNIT=ppn_recover` (tree of commit 6b354df) |
@@ -200,12 +200,13 @@ and the layout flow with its port budgets. No power figure is claimed.
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
-- CI time was measured on two cores on the tree before the diagnosis merge
-  (54.0 minutes), not on this tree, and not on eight cores since the tests,
-  mesh proofs and build changes of this tree. The merge adds nine top-level
-  tests, whose runs took about 650 s together in `make test COVERAGE=1` on
-  this tree, and a diagnosis unit test that built in 544 s there, against
-  661 s for the old one in the measured run.
+- The two-core CI figure (71.4 minutes) was taken on commit f7b9579, with
+  other work on the machine's other six cores. The commits after it add the
+  split diagnosis counting, the error counters with three top-level tests,
+  the register header check and the corrected late-start and stop tests,
+  and `.ci/run` has not been timed on two cores since. On this tree the
+  eight-core run took 6,158 s of processor time, against 8,238 s in the
+  two-core run.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
   ppn_recover, ppn_sched, ppn_router, ppn_ni_axi, ppn_ni_inject,
   ppn_regs_scrub, ppn_regs_route_check and ppn_regs_fault_log pass at both
