@@ -143,7 +143,7 @@ the make target given.
 | BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly, links after two cycles and tiles and routers after at most four, none ambiguous or missed, every run agreeing with the model; 722 s in eight shards side by side | `make test TEST=fault_sweep SEED=1` |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly within four cycles (links after two, but three misrouted links after four, as the model also names them), none ambiguous or missed, every run agreeing with the model; 480 s in eight shards side by side after a 197 s build | `make test TEST=fault_sweep SEED=1` |
 | top-level, unit and model tests | every test passes | 57 top-level tests, 16 unit tests and the model test pass, none known to fail; the fault sweep is run on its own (row above) | `make test COVERAGE=1` (seed 1), in the eight-core CI run below |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 95.1% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage`, in the eight-core CI run below |
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded; 131 s on eight cores, as long as its longest proof (mesh TT); 289 s on two cores in the two-core run below | `make formal FORMAL_JOBS=8`, in the eight-core CI run below |
