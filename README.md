@@ -162,7 +162,7 @@ the make target given.
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) |
 | layout of ppn_router, as above | as above | PASS: 28,174 cells, 3,684.6 um2, setup +590 ps (WC) and +1,420 ps (BC), hold +13.4 ps (WC) and +2.1 ps (BC), 27,140 of 27,140 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit 9f038de, before the router counted its BE discards) |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_inject` (tree of commit 84b8453) |
-| top-level test on netlists | one top-level test passes | `cold_start` passes with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL (netlist build 380 s, run 28 s) | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1` (tree of commit 2967a64, before the error counters) |
+| top-level test on netlists | one top-level test passes | `cold_start` passes with u_pwr, u_agent, u_time, u_guard and u_sched of tile 0 and the manager's u_recover and u_agree_mgr from their synthesis netlists and every other instance from RTL (netlist build 380 s, run 28 s); `tt_latency` passes with the same netlists (7,131 RX reads checked against the formula, 0 mismatches, 5,353 BE packets, none lost) | `make netlist-test NETLIST_UNITS="ppn_pwr ppn_agree_agent ppn_time ppn_guard ppn_sched ppn_recover ppn_agree_mgr" SEED=1`, and with `NETLIST_TEST=tt_latency` (tree of commit 2967a64, before the error counters) |
 | reset from X in Icarus | every control output known after reset | 0 control fields left X in the synthesis netlists of the twelve units and of the sixteen layout units of ppn_ni, ppn_diag and ppn_regs (198 fields in all) | `make netlist-check` (RTL of commit 83be9bd) |
 | reset from X in Icarus, the seven netlists of the netlist test | as above | 0 of 53 control fields left X (ppn_pwr, ppn_agree_agent, ppn_time, ppn_guard, ppn_sched, ppn_recover, ppn_agree_mgr) | `make netlist-check UNIT="..."` on the netlists of `make pnr PNR_TARGET=synth` (tree of commit 2967a64) |
 | cells, area (macros included) | none given | 2,556,004 cells, 514,219 um2, 96 RAM macros | `make synth` (RTL of commit 17cc438) |
@@ -244,14 +244,14 @@ and the layout flow with its port budgets. No power figure is claimed.
   machine's memory, which the test and layout runs needed. So no ppn_top
   netlist of this RTL exists, and neither the top-level test nor the reset
   check has run on the ppn_top netlist.
-- `make netlist-test` passes `cold_start` with five units of tile 0 (power
-  controller, agreement agent, time base, guardian, scheduler) and two of the
-  manager (recovery, agreement manager) from their synthesis netlists, on the
-  tree before the error counters. The router, NI, monitor, diagnosis and
-  register netlists have not been through the test, tt_latency has not run on
-  netlists. `make netlist-check` passed on these seven netlists (53 control
-  fields, none left X); the other unit netlists were last checked on the RTL
-  of 83be9bd.
+- `make netlist-test` passes `cold_start` and `tt_latency` with five units of
+  tile 0 (power controller, agreement agent, time base, guardian, scheduler)
+  and two of the manager (recovery, agreement manager) from their synthesis
+  netlists, on the tree before the error counters. The router, NI, monitor,
+  diagnosis and register netlists have not been through the test.
+  `make netlist-check` passed on these seven netlists (53 control fields,
+  none left X); the other unit netlists were last checked on the RTL of
+  83be9bd.
 - The layout units of ppn_diag were synthesized on the RTL of 302a1e2, but
   ppn_diag as a whole was not synthesized again after the diagnosis rework,
   so its 73,893 cells are those of 83be9bd.
