@@ -153,6 +153,43 @@ source, destination, VC, length and a serial number. The receiver checks the
 descriptor and payload, that packets of one source, destination and VC arrive
 in order, and that none is missing or duplicated.
 
+End-of-test checks
+------------------
+
+Most tests end with a health check over APB. TILE_STOPPED, TILE_CUTOFF and
+TILE_FAILSILENT must read zero, or show exactly the tiles that the test
+stopped or cut off, and COLLISIONS of every tile must read zero. Outside the
+agreement tests GUARD_VIOLATIONS of every tile must also read zero and
+TILE_RUNNING must show every tile. SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and
+BE_REJECTS of every tile must read zero, or the counts that the test provoked
+and counted itself (``ecc_walk_fatal`` and the ``count_*`` tests).
+``fence_clear_healthy`` checks these four counters alone at its end.
+
+A test that injects faults, powers tiles down, provokes errors or edits
+traffic is not fault-free, and the values of these four counters are not
+known to the testbench there. Its health check prints them and compares
+nothing. The fault tests, ``be_transient``, ``firmware_sequence``,
+``fence_clear_refault`` and ``model_rules`` run no health check.
+
+=================================  ===================================================
+reason                             tests whose error counters are printed only
+=================================  ===================================================
+flits forced onto local links      ``prestart_block``
+tile 3 quiesced every cycle        ``pwr_accept``, ``pwr_deny``, ``pwr_late_accept``,
+                                   ``pwr_qactive``, ``pwr_perf``, ``pwr_tile_reset``,
+                                   ``gated_tile_be``
+uncorrectable words by backdoor    ``scrub``
+a permanent drop fault             ``detour_link``, ``detour_router``
+decision or report copies edited   ``decision_lost_both``, ``decision_differ``,
+                                   ``agree_stale_copy``, ``report_cutoff``,
+                                   ``rejoin_after_switch``, ``rejoin_late_copy``,
+                                   ``stopped_bank_switch`` and the ``stop_*`` tests
+                                   (``stop_with_fault`` and ``stop_on_fault_path``
+                                   also with a link fault)
+tiles and routers fenced           ``fence_refused_attachment``
+a start-up sync cut or held        ``late_sync_start``, ``late_sync_delay``
+=================================  ===================================================
+
 Tests
 -----
 

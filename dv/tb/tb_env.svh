@@ -341,6 +341,58 @@ task automatic check_health();
     apb.read_ok(tile_reg(t, TileGuardViolations), value);
     if (value != 0) fail($sformatf("tile %0d: %0d guard violations", t, value));
   end
+  check_error_counters();
+endtask
+
+// per-tile error counters: zero at the end of a fault-free run, or the counts the test provoked
+localparam int ErrorCounters = 4;
+localparam int CountSched = 0;
+localparam int CountRoute = 1;
+localparam int CountDiscards = 2;
+localparam int CountRejects = 3;
+
+int    error_expected[ErrorCounters][N];
+string error_unchecked = "";
+
+initial for (int kind = 0; kind < ErrorCounters; kind++) for (int t = 0; t < N; t++) error_expected[kind][t] = 0;
+
+function automatic logic [31:0] error_counter_reg(int kind);
+  case (kind)
+    CountSched: return TileSchedErrors;
+    CountRoute: return TileRouteErrors;
+    CountDiscards: return TileBeDiscards;
+    default: return TileBeRejects;
+  endcase
+endfunction
+
+function automatic string error_counter_name(int kind);
+  case (kind)
+    CountSched: return "SCHED_ERRORS";
+    CountRoute: return "ROUTE_ERRORS";
+    CountDiscards: return "BE_DISCARDS";
+    default: return "BE_REJECTS";
+  endcase
+endfunction
+
+// A test that injects faults, powers tiles down, provokes errors or edits traffic names its reason here. Its
+// counters are then printed and not compared, since their values are not known to the testbench.
+function automatic void error_counts_unchecked(string reason);
+  error_unchecked = reason;
+endfunction
+
+task automatic check_error_counters();
+  logic [31:0] value;
+  string seen = "";
+  for (int kind = 0; kind < ErrorCounters; kind++)
+    for (int t = 0; t < N; t++) begin
+      apb.read_ok(tile_reg(t, error_counter_reg(kind)), value);
+      if (error_unchecked != "") begin
+        if (value != 0) seen = {seen, $sformatf(" tile %0d %s %0d", t, error_counter_name(kind), value)};
+      end else if (value != 32'(error_expected[kind][t]))
+        fail($sformatf("tile %0d: %s %0d, %0d expected", t, error_counter_name(kind), value, error_expected[kind][t]));
+    end
+  if (error_unchecked != "")
+    note($sformatf("error counters not checked (%s):%s", error_unchecked, seen == "" ? " all zero" : seen));
 endtask
 
 // The block's own assertions watch the nets that are forced, so they are switched off while a force is

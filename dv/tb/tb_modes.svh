@@ -1205,6 +1205,7 @@ task automatic agree_health(logic [15:0] cut_expected, logic [15:0] stopped_expe
     apb.read_ok(tile_reg(t, TileCollisions), value);
     if (value != 0) fail($sformatf("tile %0d: %0d TT collisions", t, value));
   end
+  check_error_counters();
 endtask
 
 task automatic read_fenced(output logic [MaxRes-1:0] fenced);
@@ -1453,6 +1454,7 @@ task automatic run_detour(int res, int code, int detour_mode);
   logic [31:0] log[$];
   logic [31:0] named;
 
+  error_counts_unchecked("a permanent drop fault");
   arm_watchdog(600000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), "", image, other);
   if (image == null) return;
@@ -1637,6 +1639,7 @@ task automatic test_decision_lost_both();
   longint c;
   logic [31:0] value;
 
+  error_counts_unchecked("decision copies removed");
   agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1673,6 +1676,7 @@ task automatic test_decision_differ();
   int tile;
   longint c;
 
+  error_counts_unchecked("a decision copy altered");
   agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1751,6 +1755,7 @@ task automatic test_fence_refused_attachment();
   int router_a = RouterResBase + AttachA;
   int router_b = RouterResBase + AttachB;
 
+  error_counts_unchecked("tiles and routers fenced");
   // Reports of the fenced cycles still arrive after a FENCE_CLEAR. The cleared resources are masked while they are
   // taken, so nothing may be named again.
   agree_start(image, 16);
@@ -1799,6 +1804,7 @@ task automatic test_agree_stale_copy();
   longint c;
   int tail;
 
+  error_counts_unchecked("decision copies held and removed");
   agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1847,6 +1853,7 @@ task automatic test_report_cutoff();
   int first_dst = 0;
   longint c;
 
+  error_counts_unchecked("a report copy removed");
   agree_start(image, 10);
   if (image == null) return;
   // the tile with the widest gap between its two copies in mode 0
@@ -1899,6 +1906,7 @@ task automatic test_rejoin_after_switch();
   int event_tile;
   longint c;
 
+  error_counts_unchecked("decision copies removed");
   agree_start(image, 10);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1928,6 +1936,7 @@ task automatic test_rejoin_late_copy();
   int held_tail = -1;
   logic [31:0] value;
 
+  error_counts_unchecked("decision copies held and removed");
   agree_start(image, 10);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2005,6 +2014,7 @@ task automatic test_stopped_bank_switch();
   bit err;
   bit seen_change = 0;
 
+  error_counts_unchecked("decision copies removed");
   commit_start(image, other, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2368,6 +2378,7 @@ task automatic test_fence_clear_healthy();
                      polls[i].cycle, polls[i].view.named, polls[i].view.group, polls[i].view.fenced, polls[i].susp));
   end
   faults.check_running("after the clear", 16'h0000);
+  check_error_counters();
 endtask
 
 // fence_clear_refault: a dead link is named and fenced, its fence cleared, and it is charged, named and fenced
@@ -2451,6 +2462,7 @@ task automatic stop_run(int stops);
   longint last;
   string held = "";
 
+  error_counts_unchecked("decision copies removed");
   agree_start(image, stops + 8);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2516,6 +2528,7 @@ task automatic stop_fault_run(bit on_path);
   longint c;
   longint last;
 
+  error_counts_unchecked("decision copies removed and a link fault");
   agree_start(image, 16);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2609,6 +2622,7 @@ task automatic stop_commit_run(int stops, int after);
   logic [31:0] value;
   bit err;
 
+  error_counts_unchecked("decision copies removed");
   arm_watchdog(800000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), case_path("IMAGE", "modes.txt"), image, other);
   if (image == null) return;
@@ -2769,6 +2783,7 @@ task automatic late_start(int action);
   logic [MaxRes-1:0] fenced;
   bit err;
 
+  error_counts_unchecked("a start-up sync cut or held");
   arm_watchdog(600000);
   tile = random_tile(-1, -1);
   event_tile = random_tile(tile, -1);

@@ -688,6 +688,7 @@ task automatic test_pwr_accept();
   int cycles = 4;
   int t = PwrGateTile;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -725,6 +726,7 @@ task automatic test_pwr_deny();
   int quiesce;
   int denies;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -792,6 +794,7 @@ task automatic test_pwr_late_accept();
   int timeout = 24;
   int cycles = 3;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -842,6 +845,7 @@ task automatic test_pwr_qactive();
   int wake;
   int denies;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -898,6 +902,7 @@ task automatic test_pwr_perf();
   int cycles = 6;
   int handshakes;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -944,6 +949,7 @@ task automatic test_pwr_tile_reset();
   int port = 0;
   tb_axi_txn txn;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -1097,6 +1103,7 @@ task automatic test_gated_tile_be();
   int gated_windows = 0;
   int received_gated_before;
 
+  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -1806,6 +1813,7 @@ task automatic test_scrub();
   longint deadline;
   string leads = "";
 
+  error_counts_unchecked("uncorrectable words written by backdoor");
   arm_watchdog(600000);
   power_on_reset();
   pwr_backdoor_clear();
@@ -2040,6 +2048,10 @@ task automatic test_ecc_walk_fatal();
   if (!value[tile]) fail($sformatf("TILE_STOPPED 0x%04h at the end, tile %0d still stopped expected", value[15:0],
                                    tile));
   note($sformatf("tile %0d: bits %0d and %0d of every bank 1 header flipped", tile, bit_a, bit_b));
+
+  // one uncorrectable entry after the start, however often the walkers read the headers again
+  error_expected[CountSched][tile] = 1;
+  check_error_counters();
 endtask
 
 // rx_back_to_back: slow reads of one RX buffer while a new message arrives in it every 64 ticks (DR9)

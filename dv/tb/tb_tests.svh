@@ -254,6 +254,7 @@ task automatic test_prestart_block();
   tb_image images[$];
   bit ok;
 
+  error_counts_unchecked("flits forced onto local links");
   arm_watchdog(200000);
   power_on_reset();
   check_prestart("before load");
