@@ -390,6 +390,23 @@ test                    checks
                         packet to tile 7. BE_REJECTS must read one at tile 7 and zero elsewhere,
                         with BE_DROPS, BE_DISCARDS and ROUTE_ERRORS zero everywhere. A second
                         packet must arrive unpoisoned and leave the count at one.
+``count_be_discard``    ``modes.txt`` runs with the eject-link, mode and diagnosis checks of the
+                        agreement tests. A link that BE routes cross and no TT message uses is
+                        fenced by FENCE_SET, and eight BE packets are sent over it while every
+                        other route carries BE load. None may arrive, and BE_DISCARDS of the
+                        router that drives the link must equal their flits (words plus two
+                        each), with the other counts of the four error counters zero. After
+                        FENCE_CLEAR one packet on each route over the link must arrive and the
+                        counts must stay. Every other packet must arrive intact, and BE_DROPS
+                        must read zero everywhere.
+``count_be_lost_tail``  ``modes.txt`` with the same checks. A BE packet between two random tiles
+                        loses its tail on the destination's eject output, so that the head of
+                        the next packet on its VC reaches the ejector in the tail's place. A
+                        third packet loses its tail on a random link of the route, where the
+                        next router closes the worm with a poisoned tail. After each loss only
+                        the packet behind it may arrive, and BE_REJECTS of the destination must
+                        read one and then two, with the other counts of the four and BE_DROPS
+                        zero. Other BE load keeps off the destination and that link.
 ======================  ==========================================================================
 
 Agreement, mode-switch and detour tests

@@ -16,9 +16,11 @@ class tb_be_traffic;
   bit            mute       [NumTiles];
   bit            lossy_dst  [NumTiles];
   bit            avoid      [NumTiles];
+  bit            avoid_pair [NumTiles] [NumTiles];
   int            dst_fixed  [NumTiles];
   int            vc_fixed   [NumTiles];
   int            gap_max;
+  int            send_gap_min;
   bit            full_load;
   bit            burst_mix;
 
@@ -44,6 +46,7 @@ class tb_be_traffic;
       mute[t] = 0;
       lossy_dst[t] = 0;
       avoid[t] = 0;
+      foreach (avoid_pair[t][d]) avoid_pair[t][d] = 0;
       lost_flits_to[t] = 0;
       sent_to[t] = 0;
       received_at[t] = 0;
@@ -53,6 +56,7 @@ class tb_be_traffic;
       excuse[t] = 0;
     end
     gap_max = 4;
+    send_gap_min = 0;
     full_load = 0;
     burst_mix = 0;
     lost_flits = 0;
@@ -103,7 +107,7 @@ class tb_be_traffic;
       if (dst < 0) begin
         dst = rnd(NumTiles - 1);
         if (dst >= src) dst++;
-        while (avoid[dst]) begin
+        while (avoid[dst] || avoid_pair[src][dst]) begin
           dst = rnd(NumTiles - 1);
           if (dst >= src) dst++;
         end
@@ -111,7 +115,7 @@ class tb_be_traffic;
       if (vc < 0) vc = rnd(NumVc);
       if (axi[src].in_reset() || hold[src]) axi[src].tick();
       else send_one(src, dst, vc, 1 + rnd(MaxWords));
-      if (!full_load) axi[src].tick(rnd(gap_max + 1));
+      if (!full_load) axi[src].tick(send_gap_min + rnd(gap_max + 1));
     end
   endtask
 

@@ -9,6 +9,7 @@ localparam int PickBody = 2;
 localparam int PickTail = 3;
 localparam int PickBeHead = 4;
 localparam int PickBeBody = 5;
+localparam int PickBeTail = 6;
 
 // resource ids and the mesh
 localparam int NumResources = MaxRes;
@@ -211,6 +212,7 @@ class tb_fault_site;
     if (flit.valid !== 1'b1) return 0;
     if (pick == PickBeHead) return flit.cls == ClassBe && flit.head;
     if (pick == PickBeBody) return flit.cls == ClassBe && !flit.head && !flit.tail;
+    if (pick == PickBeTail) return flit.cls == ClassBe && flit.tail && !flit.head;
     if (flit.cls != ClassTt) return 0;
     case (pick)
       PickHead: return flit.head;
@@ -307,26 +309,33 @@ class tb_fault_site;
       return;
     end
     assertions_off();
-    foreach (nets[i]) begin
-      int net = nets[i];
-      fault_kind[net] = kind;
-      fault_from[net] = from_edge;
-      fault_one_flit[net] = one_flit;
-      fault_pick[net] = pick;
-      fault_holding[net] = 0;
-      fault_done[net] = 0;
-      fault_changed[net] = 0;
-      fault_lost[net] = 0;
-      fault_hit_edge[net] = -1;
-      fault_prev[net] = FlitIdle;
-      fault_armed[net] = 1;
-      if (net >= NiNetBase) begin
-        ni_ticks_checked[net-NiNetBase] = 0;
-        ni_heads_seen[net-NiNetBase] = 0;
-        ni_heads_bad[net-NiNetBase] = 0;
-      end
-    end
+    foreach (nets[i]) arm_net(nets[i], kind, from_edge, one_flit, pick);
   endtask
+
+  // A tile's eject output is no resource of its own, so a fault there is armed on that one net.
+  task automatic fault_inject_eject(int kind, int tile, longint from_edge, bit one_flit = 0, int pick = PickAny);
+    assertions_off();
+    arm_net(tile * NumPorts + PortLocal, kind, from_edge, one_flit, pick);
+  endtask
+
+  function automatic void arm_net(int net, int kind, longint from_edge, bit one_flit, int pick);
+    fault_kind[net] = kind;
+    fault_from[net] = from_edge;
+    fault_one_flit[net] = one_flit;
+    fault_pick[net] = pick;
+    fault_holding[net] = 0;
+    fault_done[net] = 0;
+    fault_changed[net] = 0;
+    fault_lost[net] = 0;
+    fault_hit_edge[net] = -1;
+    fault_prev[net] = FlitIdle;
+    fault_armed[net] = 1;
+    if (net >= NiNetBase) begin
+      ni_ticks_checked[net-NiNetBase] = 0;
+      ni_heads_seen[net-NiNetBase] = 0;
+      ni_heads_bad[net-NiNetBase] = 0;
+    end
+  endfunction
 
   task automatic fault_release();
     for (int net = 0; net < FaultNets; net++) fault_armed[net] = 0;
@@ -567,6 +576,10 @@ endtask
 
 task automatic fault_release();
   fault_site.fault_release();
+endtask
+
+task automatic fault_inject_eject(int kind, int tile, longint from_edge, bit one_flit = 0, int pick = PickAny);
+  fault_site.fault_inject_eject(kind, tile, from_edge, one_flit, pick);
 endtask
 
 initial

@@ -1150,6 +1150,188 @@ task automatic test_count_be_reject();
   stop_traffic();
 endtask
 
+// the resources a BE packet crosses on the route the model gives its source for that destination
+function automatic logic [MaxRes-1:0] be_path(int src, int dst);
+  return route_resources(src, RouteW'(ppn_model_be_route(src, dst)));
+endfunction
+
+// count_be_discard: a link that BE routes cross and no TT message of modes.txt does is fenced by FENCE_SET,
+// and BE packets are sent over it
+task automatic test_count_be_discard();
+  tb_image image;
+  int links[$];
+  int pairs[$];
+  int zero[N];
+  int link;
+  int up_tile;
+  int up_port;
+  int packets = 8;
+  int flits = 0;
+  int held = 0;
+  longint c;
+  longint clear_cycle;
+  longint last;
+
+  agree_start(image, 16);
+  if (image == null) return;
+  for (int res = LinkResBase; res < MaxRes; res++) begin
+    bit tt_used = 0;
+    bit be_used = 0;
+    for (int mode = 0; mode < NumModes; mode++)
+      foreach (image.msgs[mode][i]) if (msg_path(image, image.msgs[mode][i])[res]) tt_used = 1;
+    for (int s = 0; s < N; s++) for (int d = 0; d < N; d++) if (s != d && be_path(s, d)[res]) be_used = 1;
+    if (be_used && !tt_used) links.push_back(res);
+  end
+  if (links.size() == 0) begin
+    fail($sformatf("%s has no link that BE routes cross and TT messages keep off", image.path));
+    return;
+  end
+  link = links[rnd(links.size())];
+  fault_site.link_ends(link, up_tile, up_port);
+  for (int s = 0; s < N; s++) for (int d = 0; d < N; d++) if (s != d && be_path(s, d)[link]) pairs.push_back(s * N + d);
+  note($sformatf("%s fenced, %0d BE routes cross it, router %0d drives it", res_name(link), pairs.size(), up_tile));
+  c = current_cycle() + 2;
+  last = c + 12;
+  fork
+    agree_track(c - 1, last);
+  join_none
+
+  // Light load on every route that keeps off the link. The senders pause longer than the readers, so that no
+  // receive queue backs up into the mesh and the drain at the end stays short.
+  be = new(axi);
+  be.send_gap_min = 48;
+  foreach (pairs[i]) be.avoid_pair[pairs[i] / N][pairs[i] % N] = 1;
+  be.start();
+
+  // packets over the fenced link
+  applied_fence(link, 1, c, 20);
+  for (int k = 0; k < packets; k++) begin
+    int pair = pairs[rnd(pairs.size())];
+    int words = 1 + rnd(MaxWords);
+    be.send_one(pair / N, pair % N, k % NumVc, words);
+    flits += words + 2;
+  end
+  noc_cycles(600);
+  foreach (pairs[i]) for (int vc = 0; vc < NumVc; vc++) held += be.expected[pairs[i] / N][pairs[i] % N][vc].size();
+  if (held != packets) fail($sformatf("%0d of %0d packets sent over the fenced link arrived", packets - held, packets));
+  foreach (pairs[i])
+    for (int vc = 0; vc < NumVc; vc++)
+      foreach (be.expected[pairs[i] / N][pairs[i] % N][vc][k]) be.expected[pairs[i] / N][pairs[i] % N][vc][k].optional = 1;
+  error_expected[CountDiscards][up_tile] = flits;
+  note($sformatf("%0d packets of %0d flits sent toward the fenced link in cycles %0d to %0d", packets, flits, c,
+                 current_cycle()));
+  check_error_counters();
+
+  // cleared, the same routes deliver and count nothing
+  clear_cycle = current_cycle() + 1;
+  if (clear_cycle + 3 > last) begin
+    fail($sformatf("cycle %0d reached before the clear", current_cycle()));
+    return;
+  end
+  applied_fence(link, 0, clear_cycle, 20);
+  for (int vc = 0; vc < NumVc; vc++) begin
+    int pair = pairs[rnd(pairs.size())];
+    be.send_one(pair / N, pair % N, vc, 1 + rnd(MaxWords));
+  end
+  be.drain(20000);
+  note($sformatf("fence cleared in cycle %0d, load drained in cycle %0d: %s", clear_cycle, current_cycle(),
+                 be.summary()));
+  agree_finish(last);
+  agree_diag_end(image, last);
+  foreach (zero[t]) zero[t] = 0;
+  expect_tile_counts("BE_DROPS", TileBeDrops, zero);
+  agree_health(16'h0000);
+endtask
+
+// one packet whose tail the armed fault takes, then one more on its VC, which must be the only one to arrive
+task automatic lose_tail(int src, int dst, int vc, int link);
+  int received = be.received_at[dst];
+  int net = dst * NumPorts + PortLocal;
+  int tile;
+  int port;
+  longint deadline = noc_cycle + 20000;
+
+  if (link < 0) fault_inject_eject(FaultDrop, dst, noc_cycle, 1, PickBeTail);
+  else begin
+    fault_site.link_ends(link, tile, port);
+    net = tile * NumPorts + port;
+    fault_inject(FaultDrop, link, noc_cycle, 1, PickBeTail);
+  end
+  be.send_one(src, dst, vc, 1 + rnd(MaxWords));
+  while (!fault_done[net] && noc_cycle < deadline) @(negedge clk_noc);
+  if (!fault_done[net]) begin
+    fail($sformatf("no BE tail of %0d->%0d crossed router output %0d.%0d", src, dst, net / NumPorts, net % NumPorts));
+    fault_release();
+    return;
+  end
+  foreach (be.expected[src][dst][vc][i]) be.expected[src][dst][vc][i].optional = 1;
+  be.send_one(src, dst, vc, 1 + rnd(MaxWords));
+  while (be.received_at[dst] == received && noc_cycle < deadline) @(negedge clk_noc);
+  noc_cycles(200);
+  fault_release();
+  if (be.received_at[dst] != received + 1)
+    fail($sformatf("%0d packets arrived at tile %0d, only the one after the lost tail expected",
+                   be.received_at[dst] - received, dst));
+  if (be.expected[src][dst][vc].size() != 0) fail($sformatf("the packet after the lost tail is missing at tile %0d", dst));
+endtask
+
+// count_be_lost_tail: a BE packet loses its tail on the destination's eject output, so that the next head on its VC
+// reaches the ejector in the tail's place, and another on a link of its route, where the next router closes the
+// worm with a poisoned tail
+task automatic test_count_be_lost_tail();
+  tb_image image;
+  logic [MaxRes-1:0] path;
+  int links[$];
+  int zero[N];
+  int src;
+  int dst;
+  int link;
+  int vc = rnd(NumVc);
+  longint c;
+  longint last;
+
+  agree_start(image, 16);
+  if (image == null) return;
+  dst = rnd(N);
+  src = (dst + 1 + rnd(N - 1)) % N;
+  path = be_path(src, dst);
+  for (int res = LinkResBase; res < MaxRes; res++) if (path[res]) links.push_back(res);
+  link = links[rnd(links.size())];
+  note($sformatf("BE packets %0d->%0d on vc %0d, the second tail lost on %s", src, dst, vc, res_name(link)));
+  c = current_cycle() + 2;
+  last = c + 12;
+  fork
+    agree_track(c - 1, last);
+  join_none
+
+  // other load keeps off the destination and the faulty link, so that the first BE tail there is the test's own
+  be = new(axi);
+  be.send_gap_min = 48;
+  be.avoid[dst] = 1;
+  for (int s = 0; s < N; s++) for (int d = 0; d < N; d++) if (s != d && be_path(s, d)[link]) be.avoid_pair[s][d] = 1;
+  be.start();
+  wait_until_now(tick_now(c, 0));
+  foreach (zero[t]) zero[t] = 0;
+
+  // the next head in the tail's place at the ejector
+  lose_tail(src, dst, vc, -1);
+  error_expected[CountRejects][dst] = 1;
+  check_error_counters();
+  expect_tile_counts("BE_DROPS after the eject loss", TileBeDrops, zero);
+
+  // a poisoned tail from the router after the link
+  lose_tail(src, dst, vc, link);
+  error_expected[CountRejects][dst] = 2;
+  check_error_counters();
+  expect_tile_counts("BE_DROPS after the link loss", TileBeDrops, zero);
+
+  be.drain(20000);
+  note($sformatf("tails lost from cycle %0d, load drained in cycle %0d: %s", c, current_cycle(), be.summary()));
+  agree_finish(last);
+  agree_diag_end(image, last);
+  agree_health(16'h0000);
+endtask
+
 // Each test runs in a process of its own. Tasks are inlined where they are called, and one dispatcher
 // calling every test became a single C++ function that took the compiler most of an hour.
 bit test_go = 1'b0;
@@ -1225,6 +1407,8 @@ int test_matched = 0;
 `TB_TEST(count_sched_errors)
 `TB_TEST(count_route_error)
 `TB_TEST(count_be_reject)
+`TB_TEST(count_be_discard)
+`TB_TEST(count_be_lost_tail)
 
 `undef TB_TEST
 
