@@ -17,13 +17,14 @@ pnr:
 	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=ppn_router"; exit 1; }
 	@bash syn/pnr.sh $(UNIT) $(BUILD)/pnr $(PNR_TARGET)
 
-# one line per unit from the reports of earlier make pnr runs
-PNR_UNITS ?= ppn_router ppn_ni ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_agent ppn_pwr \
-	ppn_diag ppn_recover ppn_agree_mgr ppn_regs
-# the layout units of ppn_ni, ppn_diag and ppn_regs, which are too large to lay out whole
+# the layout units: ppn_ni, ppn_diag and ppn_regs are too large to lay out whole and are laid
+# out at their submodules
+PNR_UNITS ?= ppn_router ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_agent ppn_pwr \
+	ppn_recover ppn_agree_mgr $(PNR_SUBUNITS)
 PNR_SUBUNITS ?= ppn_ni_axi ppn_ni_txbuf ppn_ni_rxbuf ppn_ni_beq ppn_ni_exec ppn_ni_inject ppn_ni_eject \
 	ppn_diag_intake ppn_diag_queue ppn_diag_charge ppn_diag_counters ppn_diag_eval \
 	ppn_regs_mgr ppn_regs_counters ppn_regs_fault_log ppn_regs_commit ppn_regs_scrub ppn_regs_route_check
+# one line per unit from the reports of earlier make pnr runs
 pnr-summary:
 	@python3 syn/pnr_summary.py --work $(BUILD)/pnr $(PNR_UNITS)
 
@@ -34,15 +35,14 @@ NETLIST_TOP ?= $(BUILD)/syn/results/asap7/ppn_top/base/1_2_yosys.v
 netlist-check:
 	@test -n "$$FLOW_HOME" || { echo "FAIL netlist-check: FLOW_HOME is not set"; exit 1; }
 	@python3 syn/netlist_check/check.py --work $(BUILD)/pnr --out $(BUILD)/netlist_check \
-		--flow $$FLOW_HOME --netlist ppn_top=$(NETLIST_TOP) $(if $(UNIT),$(UNIT),$(PNR_UNITS) $(PNR_SUBUNITS))
+		--flow $$FLOW_HOME --netlist ppn_top=$(NETLIST_TOP) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 .PHONY: netlist-test
 NETLIST_TEST ?= cold_start
 # units whose make pnr synthesis netlist replaces the RTL in tile 0, or everywhere for a
 # manager unit; NETLIST_CHOICES adds unit=netlist[:module][@Param=value,...] choices
 # ppn_ni, ppn_diag and ppn_regs come from their layout units, and ppn_mon stays RTL
-NETLIST_UNITS ?= ppn_router ppn_sched ppn_guard ppn_time ppn_agree_agent ppn_pwr ppn_recover ppn_agree_mgr \
-	$(PNR_SUBUNITS)
+NETLIST_UNITS ?= $(filter-out ppn_mon,$(PNR_UNITS))
 NETLIST_CHOICES ?=
 
 # one top-level test with units from synthesis netlists and the rest from RTL
