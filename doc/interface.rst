@@ -336,7 +336,8 @@ and every other timed arrival of that cycle disagree with local time. A tile
 that has lost time goes fail-silent: its guardian passes no TT or BE flit
 until firmware writes its bit in RESYNC, after which the next sync it accepts
 sets its time, tick and cycle count from the payload and it rejoins the
-schedule at the next cycle boundary.
+schedule at the next cycle boundary. The time master's bit in RESYNC has no
+effect.
 
 Late start
 ~~~~~~~~~~
@@ -362,8 +363,8 @@ started. Firmware starts it in three steps:
    (Agreement). If it hears a usable one, it evaluates the chain of the
    decision's mode with the decision's context in the active bank, at that
    mode's branch instant, and runs from the next boundary in the mode that
-   the chain names. A waiting cycle without a usable decision, or with a
-   refused one, leaves it waiting for the next cycle.
+   the chain names. A waiting cycle in which it hears no usable decision
+   leaves it waiting for the next cycle.
 
 The first cycle in which the tile runs is thus the cycle after the first
 waiting cycle in which it heard a usable decision. If its time is set during
@@ -400,9 +401,9 @@ set, which vouches for it at that evaluation as for a tile that rejoins
 after a stop. A tile that diagnosis has fenced meanwhile stays fenced when it
 runs.
 
-If the late tile is attachment A and attachment B runs, the manager takes
-its time base and the network's mode from B until A runs, as when A is
-fenced. Either attachment's decision slots count only once that tile runs.
+While attachment A has not started and B runs, the manager follows B
+(Agreement). Either attachment's decision slots count only once that tile
+runs.
 
 Schedule image
 --------------
@@ -723,27 +724,45 @@ context (bits 55:48); word 1 is zero. A probe has one word, the sender's
 Agreement
 ~~~~~~~~~
 
+The manager takes the network's mode, bank and time base from attachment A's
+tile. It takes them from attachment B's tile instead while A's tile or router
+is fenced, or while A has not started and B runs (Late start). Each attachment
+always hears the manager's own copy of the decision, so its mode is the
+network's.
+
 The manager ORs the event levels of every report taken in the cycle and the
-recovery fault field into an 8-bit context and latches it on the cycle's first
-decision slot: the tick on which attachment A's or B's scheduler fires its
-first TX entry with port 19, whether or not that tile's TT is stopped. It hands
-each attachment's agent its own copy on that tick, inside the tile, so an
-attachment always hears the decision. The manager therefore takes the
-network's mode from attachment A's scheduler, or from B's once A's tile or
-router is fenced, and the decision's mode field is that mode. A mode whose
-header has ``agreed`` clear has no decision slots: its tiles evaluate the
-chain with context zero and never stop for a missing decision. At its branch instant every tile applies the
-staged decision. A tile that has heard neither copy, two copies that differ
-in any field, or a decision whose mode is not its own, stops TT transmission
-for the next cycle. A copy whose cycle differs from the tile's own, or that
-arrives on or after the tile's branch instant, is dropped.
+recovery fault field into an 8-bit context. On the cycle's first decision slot
+it latches the context, the network's mode and the cycle count as the
+decision word. A decision slot is a tick on which attachment A's or B's
+scheduler fires a TX entry with port 19, whether or not that tile's TT is
+stopped. On the latching tick each attachment's agent receives a copy inside
+the tile, and every decision copy sent in the cycle carries the latched word.
+
+A mode whose header has ``agreed`` clear has no decision slots. Its tiles
+evaluate the chain with context zero and never stop for a missing decision.
+In a mode with ``agreed`` set, every tile applies the decision it has heard at
+its branch instant. A copy whose cycle field differs from the tile's own
+cycle count, or that arrives on or after the tile's branch instant, is
+dropped. A tile that has heard no copy, two copies whose word 0 differs, or a
+decision whose mode is not its own applies none. It keeps its mode and stops
+TT transmission for the next cycle. Every cycle of a mode with ``agreed`` set
+in which a running tile applies no decision, stopped cycles included, counts
+one in its DECISIONS_LOST and raises IRQ_STATUS.DECISION_LOST at the
+boundary.
 
 A stopped tile sends nothing, its reports included, and checks no arrivals,
-but it still takes decision copies by kind and port. It rejoins at the
-boundary after the next decision it hears: at the decision's mode's branch
-instant it reads that mode's header and evaluates that mode's chain with the
-decision's context, in the bank active in that cycle. Source rule 4 leaves
-room for the extra header read.
+but it still takes decision copies by kind and port. When it hears a
+decision, it reads the header of the decision's mode and that mode's first
+chain entry in the bank active in that cycle. The decision is usable when
+its first copy arrived before that entry's instant (the branch instant of the
+decision's mode) and no differing copy arrived before that instant. The tile
+does not compare the decision's mode with its own. At the branch instant, or
+as soon as the reads complete if that is later, the tile evaluates the chain
+with the decision's context and runs from the next boundary in the mode that
+the chain names. Without a usable decision it stays stopped for another
+cycle. These reads are checked like the walkers' own, so an invalid header or
+a first chain entry that is not a branch entry is an overrun (Schedule
+image). Source rule 4 leaves room for the extra header read.
 
 Diagnosis and recovery
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -757,7 +776,10 @@ cycle, and copies on or after the evaluation tick, are ignored. When copies
 arrive on one tick, attachment A's is taken first. A taken report's event
 levels go to the manager, its good-path vector is ORed into ``g``, and each of
 its records whose route is not zero and whose path contains no fenced resource
-adds one to ``n[r]`` of every resource ``r`` on its path.
+adds one to ``n[r]`` of every resource ``r`` on its path. DIAG_RECORDS adds
+the record count of every taken report, whether or not its records charge a
+resource. No report is taken while EVAL_TICK is zero, and no evaluation takes
+place while EVAL_TICK is not below the cycle length.
 
 A tile whose TT transmission is stopped sends nothing in that cycle, so its
 receivers report every one of its messages as omitted. These records must
@@ -790,15 +812,17 @@ cycle's reports add to them, so the next evaluation judges both cycles
 together. At most two evaluations in a row are held, and the third is applied
 whatever the reports say. A tile stopped for up to three cycles in a row is
 therefore never charged for its omitted messages, and a fault whose records
-come from other sources keeps its full charge. A fault that silences a tile (on its
-injection side or its router) is judged one or two evaluations later than
-other faults, on the counts of every cycle since the last applied evaluation.
+come from other sources keeps its full charge. A fault that silences a tile
+(on its injection side or its router) is judged one or two evaluations later
+than other faults, on the counts of every cycle since the last applied
+evaluation.
 
 At an applied evaluation, for every resource that is not fenced, ``s[r]`` rises
 by DIAG_WEIGHT times ``n[r]`` (saturating at 255) if ``n[r]`` is not zero and
 ``g[r]`` is clear, and otherwise falls by DIAG_DECAY (not below zero). Then
-``n`` and ``g`` are cleared. Among the resources that are neither fenced nor
-masked (see FENCE_CLEAR below), let
+``n`` and ``g`` are cleared, and FAULT_COUNT adds one for every resource
+whose ``n[r]`` was not zero before the reduction by ``m[r]``. Among the
+resources that are neither fenced nor masked (see FENCE_CLEAR below), let
 ``s1 >= s2 >= s3`` be the three largest suspicions (ties go to the lower id).
 The first is named when ``s1`` is at least DIAG_THRESHOLD and ``s1 - s2`` is
 at least DIAG_MARGIN. Otherwise, if ``s1`` is at least DIAG_THRESHOLD, the
@@ -807,7 +831,7 @@ below DIAG_MARGIN. A name or group is ready ``DiagEvalTicks`` (96) ticks after
 the evaluation tick. A named resource's class is the class of the last record
 that charged it. Naming clears the suspicion of every other resource, and a
 fenced resource's suspicion is frozen. A one-flit transient charges at most a
-few records once and stays below the reset threshold of 4.
+few records once and stays below the reset value of DIAG_THRESHOLD (4).
 
 Recovery fences a named resource one tick after the name, through a
 registered fence vector: a tile at its guardian, a link at the ports at both
@@ -817,12 +841,19 @@ attachment (its tile or its router fenced while the other attachment's tile
 or router already is) is logged and not applied. The fault field is the OR of
 FAULT_EVENT of every fenced resource, and it enters the context on the next
 decision slot, so a detour mode chosen by the branch chain runs from the
-following boundary. An ambiguity group is logged, one entry per member, when
-it differs from the last group logged, and raises the AMBIGUOUS interrupt.
+following boundary. An ambiguity group is logged, one entry per member in
+rank order (the most suspected first), when its members differ from those of
+the last group logged, and it raises IRQ_STATUS.AMBIGUOUS. DIAG_GROUP lists
+the members in the same order.
+
 Firmware can fence and unfence by register. A manual fence follows the same
 attachment rule as a name: it is refused and logged as class 6 when it would
 leave neither attachment working, and a second fence on the attachment that
-is already lost is applied.
+is already lost is applied. Every FENCE_SET that is not refused is logged as
+class 7, also when the resource was already fenced. A FENCE_SET or
+FENCE_CLEAR of an id that is not in the configured mesh changes nothing and
+is not logged. Entries made on one tick are logged in this order: the name,
+the group members and then the manual fence.
 
 A FENCE_CLEAR that lifts a fence in cycle ``c`` sets the resource's suspicion
 to zero and masks it in diagnosis until the boundary into cycle ``c + 2``.
@@ -836,8 +867,8 @@ fenced again. A FENCE_CLEAR of a resource that is not fenced has no effect.
 When the fence of a router is lifted, its neighbours' ports open at once.
 The guardian of a tile whose own or router fence is lifted stays cut off
 until firmware writes GUARD_CLEAR (Guardian).
-A FENCE_CLEAR that meets a name of its resource (see the table of simultaneous
-events) lifts the fence that the name sets on that tick, so the resource is
+A FENCE_CLEAR that meets a name of its resource (Ordering where requests
+meet) lifts the fence that the name sets on that tick, so the resource is
 zeroed and masked from that tick as above.
 
 Best-effort traffic
