@@ -226,8 +226,8 @@ codes. Code 0 is the absolute direction of the first hop (0 north, 1 east,
 (0 straight, 1 left, 2 right). Code ``h`` is 3 (eject). Codes above ``h`` are
 zero. Each router consumes code 0 and shifts the route right by two bits, so
 the route field at the destination is zero. A flit that enters from the local
-port reads code 0 as absolute; a flit from a neighbor reads it as relative to
-its heading. Left from north is west and right from north is east. A router
+port reads code 0 as absolute, and a flit from a neighbor reads it as relative
+to its heading. Left from north is west and right from north is east. A router
 that finds a head whose code leads out of the mesh, or that must forward a head
 with no code after the current one, drops the packet and counts a route error
 in its tile's ROUTE_ERRORS.
@@ -295,8 +295,8 @@ Time base
 
 A tick is one ``clk_noc`` cycle. Every tile keeps a 64-bit global time
 ``now``, the tick in the schedule cycle (0 to ``cycle_len - 1``) and a 44-bit
-cycle count. ``now`` counts from zero at the end of NoC reset in every tile;
-it is *valid* only at the time master and at tiles that have been synced.
+cycle count. ``now`` counts from zero at the end of NoC reset in every tile,
+and it is *valid* only at the time master and at tiles that have been synced.
 
 Start-up sync
 ~~~~~~~~~~~~~
@@ -708,8 +708,8 @@ payload bits       contents
 A record holds the class minus one (bits 1:0: 0 omission, 1 corruption,
 2 delay, 3 misroute), the source tile (bits 5:2) and route codes 0 to 11 of
 the expected route (bits 29:6, the thirteenth code is an implied eject).
-A record with route zero belongs to an arrival that matched no expectation;
-its path is unknown. Records are kept in the order the results are decided.
+A record with route zero belongs to an arrival that matched no expectation,
+and its path is unknown. Records are kept in the order the results are decided.
 The cut-off tick is the tick on which the cycle's first report TX command
 fires. Both copies carry the one sample taken there. A stopped tile sends no
 report. A tile that rejoins sends, in its first running cycle, the report of
@@ -718,7 +718,7 @@ set.
 
 A decision has two payload words. Word 0 holds the cycle number the decision
 is for (bits 43:0), the network's mode in that cycle (bits 46:44) and the
-context (bits 55:48); word 1 is zero. A probe has one word, the sender's
+context (bits 55:48). Word 1 is zero. A probe has one word, the sender's
 ``now`` on its injection tick.
 
 Agreement
@@ -1337,7 +1337,7 @@ Schedule text
 -------------
 
 ``load_image`` and the C model read the same text. Lines are
-whitespace-separated words; ``#`` starts a comment.
+whitespace-separated words, and ``#`` starts a comment.
 
 ========================================================  ==============================================
 line                                                      meaning

@@ -182,7 +182,7 @@ CRC of both classes is computed with one ``ppn_crc32`` step per flit.
 
 BE packets leave only when complete in the send queue and only in cycles
 without a TT flit, so a TT message pauses a BE packet. A BE flit needs a
-credit of its VC. The credit count per VC starts at ``vc_depth``; after
+credit of its VC. The credit count per VC starts at ``vc_depth``. After
 ``CreditResyncIdle`` (8) idle cycles on a VC that holds no open packet, the
 count is restored whenever the ``empty`` level of that VC is set.
 

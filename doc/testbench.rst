@@ -436,13 +436,13 @@ stimulus to its end, late in the following cycle:
 The prediction comes from the C model: the message-level mode sequence for
 events and lost copies, and the flit-level simulation for the detours. The
 commit cases span two images, which the model does not run in one sequence,
-so there the testbench applies the rules of the Agreement section itself; on
+so there the testbench applies the rules of the Agreement section itself. On
 one image the testbench's own context is compared with the model's every
 cycle. Events are written to EVENTS over AXI. The NoC side takes such a write
 on some tick between the start of the write and its response, so each write
 is aimed at its target tick and kept with that window. Where the window holds
 the tile's cut-off tick, the report that the tile sends from that tick shows
-on which side the write landed; elsewhere every tick of the window gives the
+on which side the write landed. Elsewhere every tick of the window gives the
 same prediction. The recovery fault field of a manual fence enters the model
 as event levels of the time master, whose EVENTS these tests never write.
 Lost, held, altered and replayed decision and report copies are made by
