@@ -95,8 +95,8 @@ reading the header of the decision's mode, it can sample after that instant,
 and the arrival ticks keep the rule exact.
 
 ``decision_lost_o`` pulses on the tick after each boundary that ends a cycle
-in which the scheduler ran and applied no decision, whether it sampled one
-that was refused or heard none. It feeds the ``decision_lost`` field of the
+in which the scheduler ran a mode with ``agreed`` set (``mode_agreed_i``) and
+applied no decision, whether it sampled one that was refused or heard none. It feeds the ``decision_lost`` field of the
 tile status.
 
 =======================  ===  ==============================  =========================================
@@ -113,6 +113,8 @@ port                     dir  type                            meaning
                                                               the attachments
 ``branch_now_i``         in   logic                           ``branch_now_o`` of the scheduler
 ``branch_instant_i``     in   logic [TickW-1:0]               ``branch_instant_o`` of the scheduler
+``mode_agreed_i``        in   logic                           ``mode_agreed_o`` of the scheduler: the
+                                                              tile runs a mode with ``agreed`` set
 ``context_o``            out  logic [CtxW-1:0]                staged context
 ``decision_heard_o``     out  logic                           a copy is staged in this cycle
 ``decision_ok_o``        out  logic                           the staged decision may be applied

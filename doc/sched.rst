@@ -38,6 +38,8 @@ port                   dir  meaning
 ``decision_mode_i``    in   mode field of that copy
 ``branch_now_o``       out  tick on which ``context_i`` and ``decision_ok_i`` are sampled
 ``branch_instant_o``   out  instant of the first entry of the chain being evaluated
+``mode_agreed_o``      out  the tile runs (``running_o``) a mode whose header has ``agreed``
+                            set, for the agent's count of lost decisions
 ``cfg_req_i``          in   config-bus request
 ``cfg_rsp_o``          out  config-bus response, zero unless ``ack``
 ``rx_req_i``           in   RX walker read request, held until granted
