@@ -35,8 +35,9 @@ port                     dir  meaning
 =======================  ===  ============================================================
 ``report_a_i``           in   report copy at attachment A (network or internal copy)
 ``report_b_i``           in   report copy at attachment B
-``time_i``               in   time base of attachment A, or B's once A is fenced; uses
-                              ``running``, ``boundary`` and ``tick``
+``time_i``               in   time base of attachment A, or B's while A is fenced or only
+                              B runs after a late start (uses ``running``, ``boundary``
+                              and ``tick``)
 ``bank_i``               in   running bank, selects ``eval_tick0`` or ``eval_tick1``
 ``cfg_i``                in   ``ppn_mgr_cfg_t``: weight, decay, threshold, margin and the
                               two evaluation ticks

@@ -773,7 +773,9 @@ tick 0 and the evaluation tick (EVAL_TICK of the running bank) it takes the
 first copy of each tile's report that arrives with a good CRC, from either
 attachment or from the attachment's own tile. Later copies of that tile in the
 cycle, and copies on or after the evaluation tick, are ignored. When copies
-arrive on one tick, attachment A's is taken first. A taken report's event
+arrive on one tick, attachment A's is taken first. A copy that arrives while
+four taken reports still wait to be counted is not taken, and a later copy of
+that tile in the cycle can still be. A taken report's event
 levels go to the manager, its good-path vector is ORed into ``g``, and each of
 its records whose route is not zero and whose path contains no fenced resource
 adds one to ``n[r]`` of every resource ``r`` on its path. DIAG_RECORDS adds
