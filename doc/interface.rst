@@ -373,9 +373,9 @@ From tick 0 of that cycle the tile is in the network's mode, its TX entries
 fire on their instants, its messages arrive on their formula ticks, its
 guardian applies the windows of that mode and its monitor checks every
 arrival. Its running status (TILE_STATUS bit 0 and its TILE_RUNNING bit)
-sets at the tile on tick 1 of that cycle. When every tile runs, STATUS.RUNNING and ACTIVE_VALID set,
-STARTING clears and IRQ_STATUS.COMMIT_DONE rises, as at the end of any
-start.
+sets at the tile on tick 1 of that cycle. When every tile runs,
+STATUS.RUNNING and ACTIVE_VALID set, STARTING clears and
+IRQ_STATUS.COMMIT_DONE rises, as at the end of any start.
 
 Until its first running cycle the tile sends nothing. Its scheduler fires no
 TT message, report, decision copy or power entry, its guardian passes no TT
