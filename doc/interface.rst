@@ -1323,6 +1323,8 @@ counter clear and a counted event on one tick      The event is the first count 
 IRQ_STATUS write of one and an event of that bit   The bit stays set, on the APB and the tile port.
 GUARD_CLEAR and a cut-off cause on one tick        The cause wins and the tile stays cut off.
 both report copies of a tile on one tick           Attachment A's copy is taken.
+two decision copies at one tile on one tick        Both are taken, so the decision is usable only if
+                                                   their word 0 is equal.
 FENCE_SET and FENCE_CLEAR                          They never meet, because APB accesses complete at
                                                    least two ticks apart.
 a name and FENCE_SET or FENCE_CLEAR on one tick    The name is applied first and the register request
