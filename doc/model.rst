@@ -424,7 +424,7 @@ flit truncates the next packet.
 resource on every seventh tick of cycle 2 (ticks 1 to 267, 12,480 runs of
 eight cycles, about four minutes on one core). None names, fences, stops or
 cuts off anything. 2,981 are detected, and the others hit no flit. The idle tick
-between the two decision copies to a tile matters here: with the copies
+between the two decision copies to a tile matters here. With the copies
 adjacent on the eject output, a one-flit delay on the tile's router can take
 both, and the tile then stops and is fenced as described below.
 

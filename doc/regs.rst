@@ -216,7 +216,7 @@ IRQ_STATUS.TT_STOPPED and CUT_OFF are set on a rising edge of any tile's
 again after it was cleared. POWER, MON_OVERRUN and DECISION_LOST are set by
 the registered pulses of any tile. AMBIGUOUS, FENCED and FENCE_REFUSED are set
 by the pulses of ``ppn_recover``. An event and a write of one to the same bit
-on one tick leave the bit set. IRQ_STATUS.FAULT_LOG is no register bit: it
+on one tick leave the bit set. IRQ_STATUS.FAULT_LOG has no register bit and
 reads the fault log's not-empty level.
 
 Fault log

@@ -188,7 +188,7 @@ credit and are discarded. Their buffer slots are credited upstream as usual,
 so upstream never blocks on a fenced output. The output counters still count
 credits that arrive from downstream.
 
-A fenced input ignores its link: nothing arriving on it is written or
+A fenced input ignores its link, so nothing arriving on it is written or
 credited. Its open TT packet is closed by the gap rule, and every open BE worm
 (both VCs) is closed with a poisoned tail in the first fenced cycle. Flits
 already in its VC buffers drain and are credited. Because ignored flits
