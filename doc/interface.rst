@@ -226,8 +226,8 @@ codes. Code 0 is the absolute direction of the first hop (0 north, 1 east,
 (0 straight, 1 left, 2 right). Code ``h`` is 3 (eject). Codes above ``h`` are
 zero. Each router consumes code 0 and shifts the route right by two bits, so
 the route field at the destination is zero. A flit that enters from the local
-port reads code 0 as absolute; a flit from a neighbor reads it as relative to
-its heading. Left from north is west and right from north is east. A router
+port reads code 0 as absolute, and a flit from a neighbor reads it as relative
+to its heading. Left from north is west and right from north is east. A router
 that finds a head whose code leads out of the mesh, or that must forward a head
 with no code after the current one, drops the packet and counts a route error
 in its tile's ROUTE_ERRORS.
@@ -295,8 +295,8 @@ Time base
 
 A tick is one ``clk_noc`` cycle. Every tile keeps a 64-bit global time
 ``now``, the tick in the schedule cycle (0 to ``cycle_len - 1``) and a 44-bit
-cycle count. ``now`` counts from zero at the end of NoC reset in every tile;
-it is *valid* only at the time master and at tiles that have been synced.
+cycle count. ``now`` counts from zero at the end of NoC reset in every tile,
+and it is *valid* only at the time master and at tiles that have been synced.
 
 Start-up sync
 ~~~~~~~~~~~~~
@@ -336,7 +336,8 @@ and every other timed arrival of that cycle disagree with local time. A tile
 that has lost time goes fail-silent: its guardian passes no TT or BE flit
 until firmware writes its bit in RESYNC, after which the next sync it accepts
 sets its time, tick and cycle count from the payload and it rejoins the
-schedule at the next cycle boundary.
+schedule at the next cycle boundary. The time master's bit in RESYNC has no
+effect.
 
 Late start
 ~~~~~~~~~~
@@ -362,8 +363,8 @@ started. Firmware starts it in three steps:
    (Agreement). If it hears a usable one, it evaluates the chain of the
    decision's mode with the decision's context in the active bank, at that
    mode's branch instant, and runs from the next boundary in the mode that
-   the chain names. A waiting cycle without a usable decision, or with a
-   refused one, leaves it waiting for the next cycle.
+   the chain names. A waiting cycle in which it hears no usable decision
+   leaves it waiting for the next cycle.
 
 The first cycle in which the tile runs is thus the cycle after the first
 waiting cycle in which it heard a usable decision. If its time is set during
@@ -372,9 +373,9 @@ From tick 0 of that cycle the tile is in the network's mode, its TX entries
 fire on their instants, its messages arrive on their formula ticks, its
 guardian applies the windows of that mode and its monitor checks every
 arrival. Its running status (TILE_STATUS bit 0 and its TILE_RUNNING bit)
-sets at the tile on tick 1 of that cycle. When every tile runs, STATUS.RUNNING and ACTIVE_VALID set,
-STARTING clears and IRQ_STATUS.COMMIT_DONE rises, as at the end of any
-start.
+sets at the tile on tick 1 of that cycle. When every tile runs,
+STATUS.RUNNING and ACTIVE_VALID set, STARTING clears and
+IRQ_STATUS.COMMIT_DONE rises, as at the end of any start.
 
 Until its first running cycle the tile sends nothing. Its scheduler fires no
 TT message, report, decision copy or power entry, its guardian passes no TT
@@ -400,9 +401,9 @@ set, which vouches for it at that evaluation as for a tile that rejoins
 after a stop. A tile that diagnosis has fenced meanwhile stays fenced when it
 runs.
 
-If the late tile is attachment A and attachment B runs, the manager takes
-its time base and the network's mode from B until A runs, as when A is
-fenced. Either attachment's decision slots count only once that tile runs.
+While attachment A has not started and B runs, the manager follows B
+(Agreement). Either attachment's decision slots count only once that tile
+runs.
 
 Schedule image
 --------------
@@ -707,8 +708,8 @@ payload bits       contents
 A record holds the class minus one (bits 1:0: 0 omission, 1 corruption,
 2 delay, 3 misroute), the source tile (bits 5:2) and route codes 0 to 11 of
 the expected route (bits 29:6, the thirteenth code is an implied eject).
-A record with route zero belongs to an arrival that matched no expectation;
-its path is unknown. Records are kept in the order the results are decided.
+A record with route zero belongs to an arrival that matched no expectation,
+and its path is unknown. Records are kept in the order the results are decided.
 The cut-off tick is the tick on which the cycle's first report TX command
 fires. Both copies carry the one sample taken there. A stopped tile sends no
 report. A tile that rejoins sends, in its first running cycle, the report of
@@ -717,33 +718,51 @@ set.
 
 A decision has two payload words. Word 0 holds the cycle number the decision
 is for (bits 43:0), the network's mode in that cycle (bits 46:44) and the
-context (bits 55:48); word 1 is zero. A probe has one word, the sender's
+context (bits 55:48). Word 1 is zero. A probe has one word, the sender's
 ``now`` on its injection tick.
 
 Agreement
 ~~~~~~~~~
 
+The manager takes the network's mode, bank and time base from attachment A's
+tile. It takes them from attachment B's tile instead while A's tile or router
+is fenced, or while A has not started and B runs (Late start). Each attachment
+always hears the manager's own copy of the decision, so its mode is the
+network's.
+
 The manager ORs the event levels of every report taken in the cycle and the
-recovery fault field into an 8-bit context and latches it on the cycle's first
-decision slot: the tick on which attachment A's or B's scheduler fires its
-first TX entry with port 19, whether or not that tile's TT is stopped. It hands
-each attachment's agent its own copy on that tick, inside the tile, so an
-attachment always hears the decision. The manager therefore takes the
-network's mode from attachment A's scheduler, or from B's once A's tile or
-router is fenced, and the decision's mode field is that mode. A mode whose
-header has ``agreed`` clear has no decision slots: its tiles evaluate the
-chain with context zero and never stop for a missing decision. At its branch instant every tile applies the
-staged decision. A tile that has heard neither copy, two copies that differ
-in any field, or a decision whose mode is not its own, stops TT transmission
-for the next cycle. A copy whose cycle differs from the tile's own, or that
-arrives on or after the tile's branch instant, is dropped.
+recovery fault field into an 8-bit context. On the cycle's first decision slot
+it latches the context, the network's mode and the cycle count as the
+decision word. A decision slot is a tick on which attachment A's or B's
+scheduler fires a TX entry with port 19, whether or not that tile's TT is
+stopped. On the latching tick each attachment's agent receives a copy inside
+the tile, and every decision copy sent in the cycle carries the latched word.
+
+A mode whose header has ``agreed`` clear has no decision slots. Its tiles
+evaluate the chain with context zero and never stop for a missing decision.
+In a mode with ``agreed`` set, every tile applies the decision it has heard at
+its branch instant. A copy whose cycle field differs from the tile's own
+cycle count, or that arrives on or after the tile's branch instant, is
+dropped. A tile that has heard no copy, two copies whose word 0 differs, or a
+decision whose mode is not its own applies none. It keeps its mode and stops
+TT transmission for the next cycle. Every cycle of a mode with ``agreed`` set
+in which a running tile applies no decision, stopped cycles included, counts
+one in its DECISIONS_LOST and raises IRQ_STATUS.DECISION_LOST at the
+boundary.
 
 A stopped tile sends nothing, its reports included, and checks no arrivals,
-but it still takes decision copies by kind and port. It rejoins at the
-boundary after the next decision it hears: at the decision's mode's branch
-instant it reads that mode's header and evaluates that mode's chain with the
-decision's context, in the bank active in that cycle. Source rule 4 leaves
-room for the extra header read.
+but it still takes decision copies by kind and port. When it hears a
+decision, it reads the header of the decision's mode and that mode's first
+chain entry in the bank active in that cycle. The decision is usable when
+its first copy arrived before that entry's instant (the branch instant of the
+decision's mode) and no differing copy arrived before that instant. The tile
+does not compare the decision's mode with its own. At the branch instant, or
+as soon as the reads complete if that is later, the tile evaluates the chain
+with the decision's context and runs from the next boundary in the mode that
+the chain names. Without a usable decision it stays stopped for another
+cycle. These reads are checked like the walkers' own, so an invalid header or
+a first chain entry that is not a branch entry is an overrun (Schedule
+image). Source rule 4 leaves room for the extra header read.
 
 Diagnosis and recovery
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -754,10 +773,15 @@ tick 0 and the evaluation tick (EVAL_TICK of the running bank) it takes the
 first copy of each tile's report that arrives with a good CRC, from either
 attachment or from the attachment's own tile. Later copies of that tile in the
 cycle, and copies on or after the evaluation tick, are ignored. When copies
-arrive on one tick, attachment A's is taken first. A taken report's event
+arrive on one tick, attachment A's is taken first. A copy that arrives while
+four taken reports still wait to be counted is not taken, and a later copy of
+that tile in the cycle can still be. A taken report's event
 levels go to the manager, its good-path vector is ORed into ``g``, and each of
 its records whose route is not zero and whose path contains no fenced resource
-adds one to ``n[r]`` of every resource ``r`` on its path.
+adds one to ``n[r]`` of every resource ``r`` on its path. DIAG_RECORDS adds
+the record count of every taken report, whether or not its records charge a
+resource. No report is taken while EVAL_TICK is zero, and no evaluation takes
+place while EVAL_TICK is not below the cycle length.
 
 A tile whose TT transmission is stopped sends nothing in that cycle, so its
 receivers report every one of its messages as omitted. These records must
@@ -790,15 +814,17 @@ cycle's reports add to them, so the next evaluation judges both cycles
 together. At most two evaluations in a row are held, and the third is applied
 whatever the reports say. A tile stopped for up to three cycles in a row is
 therefore never charged for its omitted messages, and a fault whose records
-come from other sources keeps its full charge. A fault that silences a tile (on its
-injection side or its router) is judged one or two evaluations later than
-other faults, on the counts of every cycle since the last applied evaluation.
+come from other sources keeps its full charge. A fault that silences a tile
+(on its injection side or its router) is judged one or two evaluations later
+than other faults, on the counts of every cycle since the last applied
+evaluation.
 
 At an applied evaluation, for every resource that is not fenced, ``s[r]`` rises
 by DIAG_WEIGHT times ``n[r]`` (saturating at 255) if ``n[r]`` is not zero and
 ``g[r]`` is clear, and otherwise falls by DIAG_DECAY (not below zero). Then
-``n`` and ``g`` are cleared. Among the resources that are neither fenced nor
-masked (see FENCE_CLEAR below), let
+``n`` and ``g`` are cleared, and FAULT_COUNT adds one for every resource
+whose ``n[r]`` was not zero before the reduction by ``m[r]``. Among the
+resources that are neither fenced nor masked (see FENCE_CLEAR below), let
 ``s1 >= s2 >= s3`` be the three largest suspicions (ties go to the lower id).
 The first is named when ``s1`` is at least DIAG_THRESHOLD and ``s1 - s2`` is
 at least DIAG_MARGIN. Otherwise, if ``s1`` is at least DIAG_THRESHOLD, the
@@ -807,7 +833,7 @@ below DIAG_MARGIN. A name or group is ready ``DiagEvalTicks`` (96) ticks after
 the evaluation tick. A named resource's class is the class of the last record
 that charged it. Naming clears the suspicion of every other resource, and a
 fenced resource's suspicion is frozen. A one-flit transient charges at most a
-few records once and stays below the reset threshold of 4.
+few records once and stays below the reset value of DIAG_THRESHOLD (4).
 
 Recovery fences a named resource one tick after the name, through a
 registered fence vector: a tile at its guardian, a link at the ports at both
@@ -817,12 +843,19 @@ attachment (its tile or its router fenced while the other attachment's tile
 or router already is) is logged and not applied. The fault field is the OR of
 FAULT_EVENT of every fenced resource, and it enters the context on the next
 decision slot, so a detour mode chosen by the branch chain runs from the
-following boundary. An ambiguity group is logged, one entry per member, when
-it differs from the last group logged, and raises the AMBIGUOUS interrupt.
+following boundary. An ambiguity group is logged, one entry per member in
+rank order (the most suspected first), when its members differ from those of
+the last group logged, and it raises IRQ_STATUS.AMBIGUOUS. DIAG_GROUP lists
+the members in the same order.
+
 Firmware can fence and unfence by register. A manual fence follows the same
 attachment rule as a name: it is refused and logged as class 6 when it would
 leave neither attachment working, and a second fence on the attachment that
-is already lost is applied.
+is already lost is applied. Every FENCE_SET that is not refused is logged as
+class 7, also when the resource was already fenced. A FENCE_SET or
+FENCE_CLEAR of an id that is not in the configured mesh changes nothing and
+is not logged. Entries made on one tick are logged in this order: the name,
+the group members and then the manual fence.
 
 A FENCE_CLEAR that lifts a fence in cycle ``c`` sets the resource's suspicion
 to zero and masks it in diagnosis until the boundary into cycle ``c + 2``.
@@ -836,8 +869,8 @@ fenced again. A FENCE_CLEAR of a resource that is not fenced has no effect.
 When the fence of a router is lifted, its neighbours' ports open at once.
 The guardian of a tile whose own or router fence is lifted stays cut off
 until firmware writes GUARD_CLEAR (Guardian).
-A FENCE_CLEAR that meets a name of its resource (see the table of simultaneous
-events) lifts the fence that the name sets on that tick, so the resource is
+A FENCE_CLEAR that meets a name of its resource (Ordering where requests
+meet) lifts the fence that the name sets on that tick, so the resource is
 zeroed and masked from that tick as above.
 
 Best-effort traffic
@@ -1290,6 +1323,8 @@ counter clear and a counted event on one tick      The event is the first count 
 IRQ_STATUS write of one and an event of that bit   The bit stays set, on the APB and the tile port.
 GUARD_CLEAR and a cut-off cause on one tick        The cause wins and the tile stays cut off.
 both report copies of a tile on one tick           Attachment A's copy is taken.
+two decision copies at one tile on one tick        Both are taken, so the decision is usable only if
+                                                   their word 0 is equal.
 FENCE_SET and FENCE_CLEAR                          They never meet, because APB accesses complete at
                                                    least two ticks apart.
 a name and FENCE_SET or FENCE_CLEAR on one tick    The name is applied first and the register request
@@ -1306,7 +1341,7 @@ Schedule text
 -------------
 
 ``load_image`` and the C model read the same text. Lines are
-whitespace-separated words; ``#`` starts a comment.
+whitespace-separated words, and ``#`` starts a comment.
 
 ========================================================  ==============================================
 line                                                      meaning
