@@ -46,8 +46,6 @@ UNIT_RTL_mon := rtl/ppn_mon.f
 UNIT_RTL_diag := rtl/ppn_diag.f
 UNIT_RTL_recover := rtl/ppn_recover.f
 
-UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
-
 .PHONY: all lint elab test mutants model clean
 
 all: lint elab test
