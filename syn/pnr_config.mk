@@ -4,8 +4,7 @@ PPN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 UNIT ?= ppn_router
 
 # the unit's file list is the one that holds its source, so a submodule can be laid out too
-UNIT_SOURCE := $(firstword $(shell find $(PPN_ROOT)/rtl -name '$(UNIT).sv'))
-UNIT_LIST   := $(firstword $(shell grep -l '/$(UNIT).sv$$' $(filter-out %/ppn_top.f %/ppn_common.f,$(wildcard $(PPN_ROOT)/rtl/ppn_*.f))))
+UNIT_LIST := $(firstword $(shell grep -l '/$(UNIT).sv$$' $(filter-out %/ppn_top.f %/ppn_common.f,$(wildcard $(PPN_ROOT)/rtl/ppn_*.f))))
 ifeq ($(UNIT_LIST),)
   ifeq ($(filter rtl/common/$(UNIT).sv,$(shell cat $(PPN_ROOT)/rtl/ppn_common.f)),)
     $(error no file list holds the source of $(UNIT))
