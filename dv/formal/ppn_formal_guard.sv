@@ -20,10 +20,8 @@ module ppn_formal_guard
 );
 
   ppn_credit_t  ni_credit;
-  /* verilator lint_off UNUSEDSIGNAL */
   // the head bit of a closing tail is not checked
   ppn_flit_t    router_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
   ppn_cfg_rsp_t cfg_rsp;
   logic         cut_off;
   logic         violation;
@@ -148,7 +146,6 @@ module ppn_formal_guard
 
 `ifndef SYNTHESIS
   // the same properties for simulation
-  /* verilator lint_off SYNCASYNCNET */
   a_fence_cuts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_q |-> cut_off)
   else $fatal(1, "FAIL a_fence_cuts");
@@ -175,7 +172,6 @@ module ppn_formal_guard
         !(router_flit.valid && router_flit.cls == ClassBe && router_flit.vc == 1'(v))))
     else $fatal(1, "FAIL a_one_be_tail");
   end
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -1043,7 +1043,6 @@ module ppn_formal_mesh
 
 `ifndef SYNTHESIS
   // the same assumptions and checks for simulation
-  /* verilator lint_off SYNCASYNCNET */
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_sva
     m_no_poison :
     assume property (@(posedge clk_i) disable iff (!rst_ni) !ni_flit_i[tile].poison)
@@ -1172,7 +1171,6 @@ module ppn_formal_mesh
   a_tt_history :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_tt_history)
   else $fatal(1, "FAIL a_tt_history");
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -613,7 +613,6 @@ module ppn_formal_router
 
 `ifndef SYNTHESIS
   // the same assumptions and checks for simulation
-  /* verilator lint_off SYNCASYNCNET */
   a_drops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ok_drops)
   else $fatal(1, "FAIL a_drops: be flit dropped at an input");
@@ -689,7 +688,6 @@ module ppn_formal_router
       else $fatal(1, "FAIL a_progress: switch wait, port %0d vc %0d", p, v);
     end
   end
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
