@@ -160,6 +160,7 @@ module ppn_agree_agent
 `ifndef SYNTHESIS
   localparam bit Attachment = TileId == Cfg.mgr_tile_a || TileId == Cfg.mgr_tile_b;
 
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) decision_ok_o |-> decision_heard_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) branch_now_i |-> running_i);

@@ -80,6 +80,7 @@ module ppn_agree_mgr
   end
 
 `ifndef SYNTHESIS
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch |-> time_i.running);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !latch |=> $stable(decision_word_o));

@@ -231,6 +231,7 @@ module ppn_diag
   );
 
 `ifndef SYNTHESIS
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

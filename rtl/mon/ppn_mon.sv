@@ -153,6 +153,7 @@ module ppn_mon
   assign overrun_o = overrun_q;
 
 `ifndef SYNTHESIS
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   a_idle_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active |-> !rx_req_o && !timed_ok_o);

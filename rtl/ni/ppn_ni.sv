@@ -52,6 +52,8 @@ module ppn_ni #(
   // reset views across the crossing
   logic noc_up;
   logic tile_up;
+  // the executor's assertions sample this reset on the clock, which verilator takes
+  // for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   logic core_rst_n;
   /* verilator lint_on SYNCASYNCNET */

@@ -213,6 +213,7 @@ module ppn_recover
   assign group_o       = logged_q;
 
 `ifndef SYNTHESIS
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   a_attachment_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

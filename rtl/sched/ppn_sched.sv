@@ -305,6 +305,7 @@ module ppn_sched
     end
   end
 
+  // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   // the RX walker keeps one read in flight and may ask again on its response tick
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_i |-> !rx_pending_q || rx_rsp_valid_o);
