@@ -81,6 +81,17 @@ written by hand. The register unit test compares its register offsets, its
 STATUS and interrupt bits and the ID value with the register map that the
 test exercises, but not its field shifts, masks and reset values.
 
+The units are described in [Router](doc/router.rst), [Network
+interface](doc/ni.rst), [Scheduler](doc/sched.rst), [Injection
+guardian](doc/guard.rst), [Time base](doc/time.rst), [Monitor](doc/mon.rst),
+[Agreement](doc/agree.rst), [Diagnosis and recovery](doc/diag.rst), [Power
+controller](doc/pwr.rst) and [Register block](doc/regs.rst). Verification is
+described in [Reference model](doc/model.rst), [Top-level
+testbench](doc/testbench.rst) and [Agreement and bank-commit
+models](doc/agreement_model.rst), the flow in [Synthesis, layout and netlist
+checks](doc/synthesis.rst), and the review of the plan in [Design
+review](doc/design_review.rst).
+
 ## Use
 
 Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys and eqy with
