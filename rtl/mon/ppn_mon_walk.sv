@@ -10,7 +10,6 @@ module ppn_mon_walk
     input  logic           [    ModeW-1:0] mode_i,
     input  logic           [    TickW-1:0] tick_i,
     input  logic                           free_now_i,
-    input  logic                           free_next_i,
     output logic                           rx_req_o,
     output logic           [BankAddrW-1:0] rx_addr_o,
     input  logic                           rx_gnt_i,
@@ -37,14 +36,12 @@ module ppn_mon_walk
   /* verilator lint_on UNUSEDSIGNAL */
   ppn_msg_entry_t                    rsp_entry;
   logic                              rsp_take;
-  logic                              port_free;
 
   assign rsp_header = ppn_header_entry_t'(rx_rsp_data_i);
   assign rsp_entry  = ppn_msg_entry_t'(rx_rsp_data_i);
 
   // a response of an abandoned walk is dropped, and so is one on a start or abort tick
   assign rsp_take   = rx_rsp_valid_i && pend_q && !drop_q && !start_i && !abort_i;
-  assign port_free  = !pend_q || rx_rsp_valid_i;
 
   // header root or list entry
   logic            root_null;
@@ -62,9 +59,9 @@ module ppn_mon_walk
   assign next_null = rsp_entry.next == PtrNull;
   assign next_bad  = rsp_entry.next < PtrW'(FirstListEntry);
 
-  // armed on or after the tick its head is due on time is too late to match it
+  // an entry armed on its head's on-time tick still matches that head, so only a later one is late
   assign head_due  = {1'b0, tick_i} + (TickW + 1)'(rsp_entry.words_m1) + (TickW + 1)'(1 + HeadLead);
-  assign late      = head_due >= {1'b0, rsp_entry.instant};
+  assign late      = head_due > {1'b0, rsp_entry.instant};
 
   always_comb begin
     go_next  = 1'b0;
@@ -98,7 +95,7 @@ module ppn_mon_walk
   logic                 want;
   logic                 hdr;
   logic [BankAddrW-1:0] addr;
-  logic                 room;
+  logic                 req_hdr;
 
   always_comb begin
     want = want_q;
@@ -117,10 +114,12 @@ module ppn_mon_walk
     end
   end
 
-  // an entry is read only when the slot it will fill is free
-  assign room      = hdr || (arm_o ? free_next_i : free_now_i);
-  assign rx_req_o  = want && port_free && room;
-  assign rx_addr_o = addr;
+  // The request is taken from registers, a tick after the response it follows, so that the RAM's
+  // read data never reaches its address in one tick. An entry is read only when the slot at the
+  // write pointer, which it will fill, is free.
+  assign req_hdr   = start_i || hdr_q;
+  assign rx_req_o  = (start_i || (want_q && !abort_i)) && !pend_q && (req_hdr || free_now_i);
+  assign rx_addr_o = start_i ? {bank_i, PtrW'(mode_i)} : addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +139,7 @@ module ppn_mon_walk
       if (rx_gnt_i) begin
         want_q     <= 1'b0;
         pend_q     <= 1'b1;
-        pend_hdr_q <= hdr;
+        pend_hdr_q <= req_hdr;
         drop_q     <= 1'b0;
       end else begin
         want_q <= want;
@@ -160,11 +159,15 @@ module ppn_mon_walk
   a_gnt_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_gnt_i |-> rx_req_o);
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_o |-> !pend_q || rx_rsp_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_o |-> !pend_q);
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_rsp_valid_i |-> pend_q);
   a_arm_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_o |-> free_now_i);
+  a_arm_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arm_o |-> int'(tick_i) + int'(arm_entry_o.words_m1) + 1 + int'(HeadLead)
+                             <= int'(arm_entry_o.instant));
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rx_req_o && !rx_gnt_i && !start_i && !abort_i |=> want_q && addr_q == $past(
