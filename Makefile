@@ -43,6 +43,7 @@ UNIT_RTL_time := rtl/ppn_time.f
 UNIT_RTL_regs := rtl/ppn_regs.f
 UNIT_RTL_pwr := rtl/ppn_pwr.f
 UNIT_RTL_mon := rtl/ppn_mon.f
+UNIT_RTL_mon_dense := rtl/ppn_mon.f
 UNIT_RTL_diag := rtl/ppn_diag.f
 UNIT_RTL_recover := rtl/ppn_recover.f
 

@@ -1,4 +1,8 @@
-module tb_mon;
+module tb_mon #(
+    // the densest list with the RX port contended throughout (dv/unit/mon_dense)
+    parameter bit    DenseContended = 1'b0,
+    parameter string Name           = "tb_mon"
+);
 
   import ppn_pkg::*;
 
@@ -15,6 +19,8 @@ module tb_mon;
   localparam int unsigned RspDelay = 2;
   localparam int unsigned StartTick = 40;
   localparam int unsigned WatchdogCycles = 200_000;
+  // neighbours of the tile, each one hop away
+  localparam int unsigned DenseSources[3] = '{2, 5, 7};
 
   // result codes
   localparam int unsigned Good = 0;
@@ -54,13 +60,15 @@ module tb_mon;
     CycleSpill,
     CycleOrder,
     CycleUnfinished,
+    CycleDense,
     CycleStopMid
   } cycle_kind_e;
 
   typedef enum int unsigned {
     GrantFree,
     GrantContended,
-    GrantStarved
+    GrantStarved,
+    GrantLateStart
   } grant_e;
 
   typedef struct {
@@ -204,6 +212,7 @@ module tb_mon;
   longint rsp_tick;
   int unsigned rsp_addr;
   bit last_denied;
+  int unsigned cycle_reads;
   longint starve_from;
   longint starve_until;
 
@@ -233,9 +242,16 @@ module tb_mon;
   int unsigned reads;
   int unsigned stopped_reports;
 
+  // arms of the running cycle, in list order
+  int unsigned arm_index;
+  bit arm_count_due;
+  int unsigned arms_checked;
+  int unsigned arms_on_head_tick;
+  int unsigned dense_cycles;
+
   task automatic fail(input string msg);
-    $display("FAIL tb_mon: %s (cycle %0d tick %0d abs %0d)", msg, cycle, tick, abs_tick);
-    $fatal(1, "tb_mon failed");
+    $display("FAIL %s: %s (cycle %0d tick %0d abs %0d)", Name, msg, cycle, tick, abs_tick);
+    $fatal(1, "%s failed", Name);
   endtask
 
   // clock and watchdog
@@ -458,14 +474,25 @@ module tb_mon;
 
     random_list(1, 0, $urandom_range(60, 40), 40, 90);
 
+    // bank 1 mode 2: the densest list the schedule rules allow, one-word messages from TX instant 1
+    // on, whose heads follow each other on the eject link every three ticks from tick 7 to the
+    // rule 3 limit
+    for (int unsigned n = 0; 13 + 3 * n + Window < cycle_len[1]; n++) begin
+      x = make_entry(13 + 3 * n, 0, DenseSources[n%3]);
+      x.words = 1;
+      lists[1][2].push_back(x);
+    end
+
     for (int m = 0; m < 7; m++) begin
       header_valid[0][m] = m != 4;
       write_list(0, m);
     end
     header_valid[1][0] = 1'b1;
     header_valid[1][1] = 1'b1;
+    header_valid[1][2] = 1'b1;
     write_list(1, 0);
     write_list(1, 1);
+    write_list(1, 2);
   endtask
 
   // the eject link carries one flit per tick, so an arrival is placed only where it is free
@@ -988,6 +1015,13 @@ module tb_mon;
       tt_stopped = now_cfg.stopped;
       stop_tick = cycle_len[now_cfg.bank] + 8;
       image_fatal[0][fatal_addr] = now_cfg.kind == CycleFatal;
+      cycle_reads = 0;
+      arm_index = 0;
+      arm_count_due = !(now_cfg.kind inside {CycleStarved, CycleFatal, CycleBadList, CycleUnfinished,
+                                             CycleStopMid});
+      if (now_cfg.kind == CycleDense) begin
+        dense_cycles++;
+      end
       cut_done = 1'b0;
       cut_tick = -1;
       starve_from = abs_tick;
@@ -1037,6 +1071,7 @@ module tb_mon;
 
     #1;
     check_outputs();
+    check_arm();
 
     // RAM port with one read in flight and a grant within one tick unless starved
     if (rx_req) begin
@@ -1048,6 +1083,9 @@ module tb_mon;
         grant = 1'b0;
       end else if (now_cfg.grant == GrantContended) begin
         grant = last_denied || $urandom_range(1);
+      end else if (now_cfg.grant == GrantLateStart) begin
+        // the header and the first entry each wait the one tick that the scheduler allows
+        grant = last_denied || cycle_reads >= 2;
       end else begin
         grant = 1'b1;
       end
@@ -1058,11 +1096,51 @@ module tb_mon;
         rsp_tick = abs_tick + RspDelay;
         rsp_addr = int'(rx_addr);
         reads++;
+        cycle_reads++;
       end else if (pending && abs_tick == rsp_tick) begin
         pending = 1'b0;
       end
     end else if (pending && abs_tick == rsp_tick) begin
       pending = 1'b0;
+    end
+  endtask
+
+  // every entry is armed in list order, by the on-time tick of its head
+  task automatic check_arm();
+    rx_ent_t x;
+    int head;
+    int unsigned size;
+    size = header_valid[now_cfg.bank][now_cfg.mode] ? lists[now_cfg.bank][now_cfg.mode].size() : 0;
+    if (u_dut.u_table.arm_i) begin
+      if (arm_index >= size) begin
+        fail($sformatf("entry %0d armed from a list of %0d", arm_index, size));
+      end
+      x = lists[now_cfg.bank][now_cfg.mode][arm_index];
+      if (u_dut.u_table.arm_entry_i.instant != TickW'(x.instant)
+          || u_dut.u_table.arm_entry_i.tile != 4'(x.src)
+          || u_dut.u_table.arm_entry_i.port != 5'(x.port)) begin
+        fail($sformatf("entry %0d armed out of list order", arm_index));
+      end
+      head = int'(x.instant) - int'(x.words) - int'(HeadToPublish);
+      if (int'(tick) > head) begin
+        fail($sformatf(
+             "entry %0d armed late, on tick %0d after its head's on-time tick %0d",
+             arm_index,
+             tick,
+             head
+             ));
+      end
+      if (int'(tick) == head) begin
+        arms_on_head_tick++;
+      end
+      arm_index++;
+      arms_checked++;
+    end
+    if (run && arm_count_due && tick == cycle_len[now_cfg.bank] - 1) begin
+      arm_count_due = 1'b0;
+      if (arm_index != (now_cfg.stopped ? 0 : size)) begin
+        fail($sformatf("%0d entries armed from a list of %0d", arm_index, size));
+      end
     end
   endtask
 
@@ -1081,6 +1159,9 @@ module tb_mon;
     end
     if (fail_pulse !== want_fail) begin
       fail($sformatf("fail_o %b, expected %b", fail_pulse, want_fail));
+    end
+    if (overrun && now_cfg.kind == CycleDense) begin
+      fail("overrun in the densest list, an entry came after its head's on-time tick");
     end
     if (overrun) begin
       overruns_seen++;
@@ -1119,7 +1200,7 @@ module tb_mon;
       if (report !== want) begin
         for (int w = 0; w < 8; w++) begin
           if (report[w] !== want[w]) begin
-            $display("tb_mon: report word %0d is %h, expected %h", w, report[w], want[w]);
+            $display("%s: report word %0d is %h, expected %h", Name, w, report[w], want[w]);
           end
         end
         fail($sformatf("report of cycle %0d differs", longint'(cycle) - 1));
@@ -1137,7 +1218,7 @@ module tb_mon;
       seed = 1;
     end
     void'($urandom(seed));
-    $display("tb_mon: seed %0d", seed);
+    $display("%s: seed %0d", Name, seed);
 
     build_image();
     fatal_addr = lists[0][0][1].addr;
@@ -1151,6 +1232,12 @@ module tb_mon;
       c.grant = grant_e'($urandom_range(1));
       c.stopped = 1'b0;
       case (n)
+        1, 2: begin
+          c.kind  = CycleDense;
+          c.bank  = 1;
+          c.mode  = 2;
+          c.grant = (n == 1) ? GrantLateStart : (DenseContended ? GrantContended : GrantFree);
+        end
         5, 27: begin
           c.kind    = CycleStopped;
           c.stopped = 1'b1;
@@ -1202,6 +1289,8 @@ module tb_mon;
           c.mode  = 2;
           c.grant = GrantFree;
         end
+        // the densest list after the latest start the port allows, which leaves every entry armed
+        // on its head's on-time tick, and again with the port free or contended
         default: begin
         end
       endcase
@@ -1233,6 +1322,12 @@ module tb_mon;
     sched_running = 1'b0;
     pending = 1'b0;
     last_denied = 1'b0;
+    cycle_reads = 0;
+    arm_index = 0;
+    arm_count_due = 1'b0;
+    arms_checked = 0;
+    arms_on_head_tick = 0;
+    dense_cycles = 0;
     starve_from = 0;
     starve_until = 0;
     overrun_lo = -1;
@@ -1401,11 +1496,20 @@ module tb_mon;
     if (stopped_reports == 0) begin
       fail("coverage: no report of a stopped cycle was checked");
     end
-    $display("tb_mon: %0d report checks, %0d reads, %0d timed_ok", checks, reads, timed_count);
-    $display("tb_mon: results good %0d, omission %0d, corruption %0d, delay %0d, misroute %0d",
+    if (dense_cycles != 2 || arms_on_head_tick < lists[1][2].size()) begin
+      fail($sformatf(
+           "coverage: %0d dense cycles, %0d entries armed on their head tick",
+           dense_cycles,
+           arms_on_head_tick
+           ));
+    end
+    $display("%s: %0d report checks, %0d reads, %0d timed_ok", Name, checks, reads, timed_count);
+    $display("%s: %0d arms checked against their head ticks, %0d on the head tick itself", Name,
+             arms_checked, arms_on_head_tick);
+    $display("%s: results good %0d, omission %0d, corruption %0d, delay %0d, misroute %0d", Name,
              seen_class[Good], seen_class[Omission], seen_class[Corruption], seen_class[Delay],
              seen_class[Misroute]);
-    $display("PASS tb_mon");
+    $display("PASS %s", Name);
     $finish;
   end
 
