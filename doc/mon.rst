@@ -55,8 +55,9 @@ port                   dir  type                      meaning
 
 ``rx_class_o``, ``timed_ok_o``, ``report_local_o`` and word 0 of ``report_o``
 on the cut-off tick are combinational. ``rx_req_o`` and ``rx_addr_o`` are
-combinational on the boundary tick and on the tick of a response. Every other
-output comes from a register.
+combinational on the boundary tick, and ``rx_req_o`` also falls on the tick
+that checking stops. Neither depends on ``rx_rsp_data_i`` in the same tick.
+Every other output comes from a register.
 
 Checking
 --------
@@ -84,28 +85,44 @@ RX walker
 On the first tick of a checked cycle the walker requests the header of
 ``mode_i`` at ``{bank_i, mode_i}``. A header whose ``valid`` bit is clear or
 whose ``rx_root`` is zero gives an empty list. Otherwise the walker follows
-the list from ``rx_root`` and arms one slot per RX entry. It keeps one read in
-flight and requests the next entry on the tick the previous response arrives,
-but only when the slot that entry will fill is free, so a read never waits for
-room. A response of an abandoned walk is dropped.
+the list from ``rx_root`` and arms one slot per RX entry, on the tick the
+entry's response arrives. It keeps one read in flight. The root or next
+pointer of a response is registered, and the next entry is requested from
+that register on the following tick, only when the slot that entry will fill
+is free, so a read never waits for room. The register keeps the RAM's read
+data off its address in the same tick. A response of an abandoned walk is
+dropped.
 
-The response comes two ticks after the grant. Each entry therefore takes two
-ticks with a free port and up to four when both grants wait one tick. The
-first entry of a cycle is armed as follows.
+The response comes two ticks after the grant. Each entry therefore takes
+three ticks with a free port and four when its grant waits one tick. An entry
+takes part in matching from the tick its slot is written (see Matching
+arrivals). The first entry of a cycle is armed as follows.
 
 ==========================================  ===========  =====================
 step                                        free port    each grant one late
 ==========================================  ===========  =====================
 header requested and granted                0            1
-header response, first entry requested      2            3
-first entry granted                         2            4
-first entry response, slot written          4            6
-first entry takes part in matching          5            7
+header response                             2            3
+first entry requested                       3            4
+first entry granted                         3            5
+first entry response, slot written,         5            7
+matching from this tick
 ==========================================  ===========  =====================
 
 The earliest head of an on-time message is tick 7 of the cycle (TX instant 1
 by source rule 2, one hop, head entering the ejector on ``i + T_tx + 2R - 1``),
-so the first entry is in place in both cases.
+so the first entry is in place in both cases, in the second on the head's own
+tick.
+
+After the first entry the walker keeps pace with the list only where the
+heads are at least as far apart as its reads. The densest list the source
+rules allow has one-word messages whose heads follow each other every three
+ticks from tick 7 on. With a free port its entries are written two ticks
+before their heads, so such a list absorbs two waiting grants in all,
+counting the header's. The third makes an entry arrive after its head's
+on-time tick, which is an overrun (see Limits). ``make test TEST=mon`` runs
+this list with the header and the first entry each one tick late, so that
+every entry is written on its head's on-time tick.
 
 Expectation table
 -----------------
@@ -144,9 +161,11 @@ Matching arrivals
 
 A head whose ``dst`` is the own tile claims the oldest slot that is valid,
 not claimed, not old, has the head's ``src`` and ``port`` and whose head
-window holds the current tick. A head for another tile claims no slot, so a
-misrouted message never takes the expectation of the message meant for this
-tile.
+window holds the current tick. The entry written on the same tick is a
+candidate too, after every older slot, so an entry armed on its head's
+on-time tick still takes that head. A head for another tile claims no slot,
+so a misrouted message never takes the expectation of the message meant for
+this tile.
 The arrival goes into an eight-entry queue with the claimed slot, or with no
 slot, and with the comparison of its sequence number and mode tag against the
 slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
@@ -239,7 +258,7 @@ the cycle in these cases.
 ==================================================  ==========================
 case                                                effect
 ==================================================  ==========================
-entry arrives on or after its on-time head tick     not armed, cycle suspended
+entry arrives after its on-time head tick           not armed, cycle suspended
 uncorrectable header or entry                       walk ends, cycle suspended
 entry of a kind other than RX in the list           walk ends, cycle suspended
 ``rx_root`` or a next pointer into entries 1 to 7   walk ends, cycle suspended
@@ -248,9 +267,10 @@ list still being read at the next boundary          ``overrun_o`` only
 
 An entry armed after its on-time head tick could already have missed its
 message, so the check is made against that tick rather than against
-``instant + OmitWindow``. Results recorded before the overrun stay in the
-report. The unfinished-list case is reported on the boundary tick, when the
-new cycle starts normally.
+``instant + OmitWindow``. An entry that arrives on that tick is armed and
+takes the head of the same tick. Results recorded before the overrun stay in
+the report. The unfinished-list case is reported on the boundary tick, when
+the new cycle starts normally.
 
 Decisions
 ---------
@@ -274,11 +294,19 @@ them as follows, and the testbench's model follows the same rules.
 Limits
 ------
 
-* The earliest head that can match is the one that arrives after its slot is
-  armed. The walker arms entries in list order as fast as the port allows, so
-  an arrival that comes earlier than that (before tick 5 to 7 for the first
-  entry) is unexpected even when it is inside its head window. On-time
-  messages are always in time.
+* The earliest head that can match is the one that arrives on the tick its
+  slot is armed. The walker arms entries in list order as fast as the port
+  allows, so an arrival that comes earlier than that (before tick 5 to 7 for
+  the first entry) is unexpected even when it is inside its head window.
+* The first entry of a cycle is always in time for an on-time message.
+  Later entries are in time as long as the walker stays ahead of the heads.
+  In a run of heads three ticks apart it cannot gain, so every grant that
+  waits inside the run uses up one tick of the lead it had when the run
+  began (two ticks from the start of a cycle with a free port).
+  ``ppn_sched`` may hold any RX read for one tick when a TX read or its round
+  robin goes first, so a tile whose RX list has a long run of back-to-back
+  one-word messages can overrun its monitor under a legal schedule while its
+  port is busy.
 * A report whose command fires before tick 3 of a cycle can miss a late
   result of the previous cycle (an arrival published on one of that cycle's
   last three ticks), which is written into the report up to tick 2.
@@ -290,11 +318,13 @@ Limits
 Assertions
 ----------
 
-* A grant follows a request, a request waits for the previous response, and
-  every response was requested. A request not granted is held with its
-  address.
-* A slot is armed only when free. A claim takes a valid unclaimed slot, a
-  claimed slot is valid, and one slot never gets two results on one tick.
+* A grant follows a request, a request is raised only with no read in flight,
+  so never on the tick of a response, and every response was requested. A
+  request not granted is held with its address.
+* An entry is armed no later than its head's on-time tick.
+* A slot is armed only when free. A claim takes a valid unclaimed slot or the
+  slot written on the same tick, a claimed slot is valid, and one slot never
+  gets two results on one tick.
 * An arrival end always has an arrival in flight, the arrival queue never
   overflows, and a claimed arrival ends with ``dst_ok`` set.
 * The record count never exceeds twelve, the record after the last is zero,
@@ -325,6 +355,9 @@ on-time message in its window, bad CRC with and without a wrong destination,
 truncated messages, drops, duplicates, unexpected arrivals,
 syncs with and without a failed time check, five heads on consecutive ticks
 each cutting off the one before, an entry with its head on tick 7,
+the densest list of the source rules (336 one-word messages with their heads
+three ticks apart from tick 7 to the rule 3 limit) after a start in which the
+header and the first entry each wait a tick, and again with a free port,
 a back-to-back run, two expectations of one source and port with overlapping
 windows, two omissions waiting on one tick, a late sync published on the last
 tick of a cycle, more than twelve failures and a saturated overflow count
@@ -332,7 +365,17 @@ tick of a cycle, more than twelve failures and a saturated overflow count
 cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle with a result in flight, a port starved
 past the first entry's head tick, an uncorrectable entry, a TX entry in the
 RX list, a list still unread at the boundary, arrivals before cycle 0 and a
-restart. The test fails if any of these never ran.
+restart. The test fails if any of these never ran. Every tick it also checks
+each entry written into the table against the testbench's list: entries
+come in list order, none after its head's on-time tick, and every entry of a
+list that runs to its end is armed. After the late start every entry of the
+densest list must be armed on its head's on-time tick.
+
+``tb_mon_dense`` (unit test ``mon_dense``) is the same testbench with the port
+held for one tick at random on the second run of the densest list, as
+``ppn_sched`` may do. It fails, because an entry arrives after its head's
+on-time tick within a few ticks of the start, and is listed as a known
+failure.
 
 ``tb_path_dec`` (unit test ``path_dec``) checks ``ppn_path_dec`` against its
 own walk of the mesh with the resource ids of the interface specification:
