@@ -79,6 +79,7 @@ module ppn_mon
 
   // RX list walker
   logic free_now;
+  logic free_next;
   logic arm;
   ppn_msg_entry_t arm_entry;
 
@@ -91,6 +92,7 @@ module ppn_mon
       .mode_i        (mode_i),
       .tick_i        (time_i.tick),
       .free_now_i    (free_now),
+      .free_next_i   (free_next),
       .rx_req_o      (rx_req_o),
       .rx_addr_o     (rx_addr_o),
       .rx_gnt_i      (rx_gnt_i),
@@ -119,6 +121,7 @@ module ppn_mon
       .arm_i          (arm && check),
       .arm_entry_i    (arm_entry),
       .free_now_o     (free_now),
+      .free_next_o    (free_next),
       .arrival_head_i (arrival_head_i),
       .arrival_end_i  (arrival_end_i),
       .sync_mismatch_i(sync_mismatch_i),

@@ -17,6 +17,7 @@ module ppn_mon_table
     input  ppn_msg_entry_t                arm_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          free_now_o,
+    output logic                          free_next_o,
     input  ppn_arrival_head_t             arrival_head_i,
     input  ppn_arrival_end_t              arrival_end_i,
     input  logic                          sync_mismatch_i,
@@ -83,7 +84,8 @@ module ppn_mon_table
     assign closed[k]    = tick_i > slot_q[k].head_hi;
   end
 
-  assign free_now_o = !valid_q[wr_q];
+  assign free_now_o  = !valid_q[wr_q];
+  assign free_next_o = !valid_q[wr_q+1'b1];
 
   // head window of an armed entry, its on-time head tick plus or minus the omission window
   ppn_mon_slot_t arm_slot;
@@ -115,8 +117,6 @@ module ppn_mon_table
   /* verilator lint_on UNUSEDSIGNAL */
   logic own_dst;
   logic [Slots-1:0] candidate;
-  logic arm_match;
-  logic take_armed;
   logic [SlotW-1:0] pick;
   logic claim;
   logic push;
@@ -131,15 +131,9 @@ module ppn_mon_table
                        && slot_q[k].src == head.src && slot_q[k].port == head.port;
   end
 
-  // the entry armed on this tick is already open to a head, after every older slot
-  assign arm_match  = arm_i && own_dst && !begin_i && arm_slot.src == head.src
-                   && arm_slot.port == head.port && tick_i >= arm_slot.head_lo
-                   && tick_i <= arm_slot.head_hi;
-  assign take_armed = arm_match && candidate == '0;
-
-  assign pick = take_armed ? wr_q : oldest(candidate, wr_q);
-  assign claim = arrival_head_i.valid && check_i && (candidate != '0 || arm_match);
-  assign push = arrival_head_i.valid && (arr_count_q != ArrivalCountW'(ArrivalDepth) || pop);
+  assign pick  = oldest(candidate, wr_q);
+  assign claim = arrival_head_i.valid && check_i && candidate != '0;
+  assign push  = arrival_head_i.valid && (arr_count_q != ArrivalCountW'(ArrivalDepth) || pop);
 
   always_comb begin
     pushed         = '0;
@@ -148,8 +142,8 @@ module ppn_mon_table
     pushed.slot    = pick;
     pushed.src     = head.src;
     pushed.sync    = head.kind == KindSync;
-    pushed.mode_ok = head.mode == (take_armed ? arm_slot.mode : slot_q[pick].mode);
-    pushed.seq_ok  = head.seq == (take_armed ? arm_slot.seq : slot_q[pick].seq);
+    pushed.mode_ok = head.mode == slot_q[pick].mode;
+    pushed.seq_ok  = head.seq == slot_q[pick].seq;
   end
 
   // class of the oldest arrival on its publish tick
@@ -290,7 +284,7 @@ module ppn_mon_table
       end
       if (arm_i) begin
         valid_q[wr_q]   <= 1'b1;
-        claimed_q[wr_q] <= claim && take_armed;
+        claimed_q[wr_q] <= 1'b0;
         old_q[wr_q]     <= 1'b0;
         wr_q            <= wr_q + 1'b1;
       end
@@ -341,8 +335,7 @@ module ppn_mon_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    end_claimed |-> valid_q[ending.slot] && claimed_q[ending.slot]);
   a_claim_unclaimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   claim |-> take_armed || (valid_q[pick] && !claimed_q[pick]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> valid_q[pick] && !claimed_q[pick]);
   a_one_result_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    end_claimed && omit |-> ending.slot != omit_pick);
@@ -354,7 +347,7 @@ module ppn_mon_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed_q & ~valid_q) == '0 || !check_i);
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rx_class_o, timed_ok_o, decided.valid, result_o.valid, free_now_o}
+      {rx_class_o, timed_ok_o, decided.valid, result_o.valid, free_now_o, free_next_o}
   ));
 `endif
 

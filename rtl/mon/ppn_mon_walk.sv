@@ -10,6 +10,7 @@ module ppn_mon_walk
     input  logic           [    ModeW-1:0] mode_i,
     input  logic           [    TickW-1:0] tick_i,
     input  logic                           free_now_i,
+    input  logic                           free_next_i,
     output logic                           rx_req_o,
     output logic           [BankAddrW-1:0] rx_addr_o,
     input  logic                           rx_gnt_i,
@@ -36,12 +37,14 @@ module ppn_mon_walk
   /* verilator lint_on UNUSEDSIGNAL */
   ppn_msg_entry_t                    rsp_entry;
   logic                              rsp_take;
+  logic                              port_free;
 
   assign rsp_header = ppn_header_entry_t'(rx_rsp_data_i);
   assign rsp_entry  = ppn_msg_entry_t'(rx_rsp_data_i);
 
   // a response of an abandoned walk is dropped, and so is one on a start or abort tick
   assign rsp_take   = rx_rsp_valid_i && pend_q && !drop_q && !start_i && !abort_i;
+  assign port_free  = !pend_q || rx_rsp_valid_i;
 
   // header root or list entry
   logic            root_null;
@@ -50,8 +53,6 @@ module ppn_mon_walk
   logic            next_bad;
   logic [ TickW:0] head_due;
   logic            late;
-  logic            go_next;
-  logic [PtrW-1:0] next_ptr;
   logic            bad;
 
   assign root_null = !rsp_header.valid || rsp_header.rx_root == PtrNull;
@@ -59,31 +60,20 @@ module ppn_mon_walk
   assign next_null = rsp_entry.next == PtrNull;
   assign next_bad  = rsp_entry.next < PtrW'(FirstListEntry);
 
-  // an entry armed on its head's on-time tick still matches that head, so only a later one is late
+  // armed on or after the tick its head is due on time is too late to match it
   assign head_due  = {1'b0, tick_i} + (TickW + 1)'(rsp_entry.words_m1) + (TickW + 1)'(1 + HeadLead);
-  assign late      = head_due > {1'b0, rsp_entry.instant};
+  assign late      = head_due >= {1'b0, rsp_entry.instant};
 
   always_comb begin
-    go_next  = 1'b0;
-    next_ptr = rsp_entry.next;
-    bad      = 1'b0;
-    arm_o    = 1'b0;
+    bad   = 1'b0;
+    arm_o = 1'b0;
     if (rsp_take && pend_hdr_q) begin
-      if (rx_rsp_fatal_i) begin
-        bad = 1'b1;
-      end else if (!root_null) begin
-        bad      = root_bad;
-        go_next  = !root_bad;
-        next_ptr = rsp_header.rx_root;
-      end
+      bad = rx_rsp_fatal_i || (!root_null && root_bad);
     end else if (rsp_take) begin
-      if (rx_rsp_fatal_i || rsp_entry.kind != EntryRx || late) begin
-        bad = 1'b1;
-      end else if (!next_null && next_bad) begin
+      if (rx_rsp_fatal_i || rsp_entry.kind != EntryRx || late || (!next_null && next_bad)) begin
         bad = 1'b1;
       end else begin
-        arm_o   = 1'b1;
-        go_next = !next_null;
+        arm_o = 1'b1;
       end
     end
   end
@@ -91,35 +81,52 @@ module ppn_mon_walk
   assign arm_entry_o = rsp_entry;
   assign overrun_o   = bad;
 
-  // next read wanted
+  // The next read is asked for from the response's pointer alone, because the RAM's read data
+  // has no time left for the entry checks before the port arbiter. A bad entry drops that read
+  // and stops the walk.
+  logic                 go_next;
+  logic [     PtrW-1:0] next_ptr;
+  logic                 want_ask;
   logic                 want;
   logic                 hdr;
   logic [BankAddrW-1:0] addr;
-  logic                 req_hdr;
+  logic                 room;
+
+  assign go_next  = pend_hdr_q ? !root_null : !next_null;
+  assign next_ptr = pend_hdr_q ? rsp_header.rx_root : rsp_entry.next;
 
   always_comb begin
-    want = want_q;
-    hdr  = hdr_q;
-    addr = addr_q;
+    want_ask = want_q;
+    hdr      = hdr_q;
+    addr     = addr_q;
     if (start_i) begin
-      want = 1'b1;
-      hdr  = 1'b1;
-      addr = {bank_i, PtrW'(mode_i)};
-    end else if (abort_i || bad) begin
-      want = 1'b0;
+      want_ask = 1'b1;
+      hdr      = 1'b1;
+      addr     = {bank_i, PtrW'(mode_i)};
+    end else if (abort_i) begin
+      want_ask = 1'b0;
     end else if (rsp_take) begin
-      want = go_next;
-      hdr  = 1'b0;
-      addr = {bank_q, next_ptr};
+      want_ask = go_next;
+      hdr      = 1'b0;
+      addr     = {bank_q, next_ptr};
     end
   end
 
-  // The request is taken from registers, a tick after the response it follows, so that the RAM's
-  // read data never reaches its address in one tick. An entry is read only when the slot at the
-  // write pointer, which it will fill, is free.
-  assign req_hdr   = start_i || hdr_q;
-  assign rx_req_o  = (start_i || (want_q && !abort_i)) && !pend_q && (req_hdr || free_now_i);
-  assign rx_addr_o = start_i ? {bank_i, PtrW'(mode_i)} : addr_q;
+  assign want = want_ask && !bad;
+
+  // An entry is read only when the slot it will fill is free. On an entry's response tick that
+  // is the slot after the write pointer, since a good entry is written there on the same tick
+  // and a bad one drops the read.
+  always_comb begin
+    if (rsp_take) begin
+      room = pend_hdr_q ? free_now_i : free_next_i;
+    end else begin
+      room = hdr || free_now_i;
+    end
+  end
+
+  assign rx_req_o  = want_ask && port_free && room;
+  assign rx_addr_o = addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,8 +146,8 @@ module ppn_mon_walk
       if (rx_gnt_i) begin
         want_q     <= 1'b0;
         pend_q     <= 1'b1;
-        pend_hdr_q <= req_hdr;
-        drop_q     <= 1'b0;
+        pend_hdr_q <= hdr;
+        drop_q     <= bad;
       end else begin
         want_q <= want;
         if (rx_rsp_valid_i) begin
@@ -159,20 +166,23 @@ module ppn_mon_walk
   a_gnt_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_gnt_i |-> rx_req_o);
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_o |-> !pend_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_o |-> !pend_q || rx_rsp_valid_i);
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_rsp_valid_i |-> pend_q);
   a_arm_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_o |-> free_now_i);
-  a_arm_on_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   arm_o |-> int'(tick_i) + int'(arm_entry_o.words_m1) + 1 + int'(HeadLead)
-                             <= int'(arm_entry_o.instant));
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rx_req_o && !rx_gnt_i && !start_i && !abort_i |=> want_q && addr_q == $past(
+                   rx_req_o && !rx_gnt_i && !start_i && !abort_i && !overrun_o |=> want_q && addr_q == $past(
       rx_addr_o
   ));
+  a_bad_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_o |=> !want_q);
+  a_bad_read_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_o && rx_gnt_i |=> pend_q && drop_q);
+  a_dropped_ignored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rx_rsp_valid_i && drop_q |-> !arm_o && !overrun_o);
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {rx_req_o, arm_o, overrun_o, busy_o}
