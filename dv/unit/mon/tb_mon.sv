@@ -246,8 +246,9 @@ module tb_mon #(
   int unsigned arm_index;
   bit arm_count_due;
   int unsigned arms_checked;
-  int unsigned arms_on_head_tick;
+  int unsigned arms_on_last_tick;
   int unsigned dense_cycles;
+  int unsigned dropped_reads;
 
   task automatic fail(input string msg);
     $display("FAIL %s: %s (cycle %0d tick %0d abs %0d)", Name, msg, cycle, tick, abs_tick);
@@ -1091,6 +1092,10 @@ module tb_mon #(
       end
       last_denied = !grant;
       rx_gnt = grant;
+      // a read granted on the tick of a bad entry is dropped by the walker
+      if (grant && u_dut.u_walk.overrun_o) begin
+        dropped_reads++;
+      end
       if (grant) begin
         pending  = 1'b1;
         rsp_tick = abs_tick + RspDelay;
@@ -1122,16 +1127,16 @@ module tb_mon #(
         fail($sformatf("entry %0d armed out of list order", arm_index));
       end
       head = int'(x.instant) - int'(x.words) - int'(HeadToPublish);
-      if (int'(tick) > head) begin
+      if (int'(tick) >= head) begin
         fail($sformatf(
-             "entry %0d armed late, on tick %0d after its head's on-time tick %0d",
+             "entry %0d armed late, on tick %0d, its head's on-time tick is %0d",
              arm_index,
              tick,
              head
              ));
       end
-      if (int'(tick) == head) begin
-        arms_on_head_tick++;
+      if (int'(tick) == head - 1) begin
+        arms_on_last_tick++;
       end
       arm_index++;
       arms_checked++;
@@ -1161,7 +1166,7 @@ module tb_mon #(
       fail($sformatf("fail_o %b, expected %b", fail_pulse, want_fail));
     end
     if (overrun && now_cfg.kind == CycleDense) begin
-      fail("overrun in the densest list, an entry came after its head's on-time tick");
+      fail("overrun in the densest list, an entry came on or after its head's on-time tick");
     end
     if (overrun) begin
       overruns_seen++;
@@ -1232,6 +1237,8 @@ module tb_mon #(
       c.grant = grant_e'($urandom_range(1));
       c.stopped = 1'b0;
       case (n)
+        // the densest list after the latest start the port allows, which leaves the first entry
+        // armed on the tick before its head, and again with the port free or contended
         1, 2: begin
           c.kind  = CycleDense;
           c.bank  = 1;
@@ -1260,12 +1267,14 @@ module tb_mon #(
           c.grant = GrantStarved;
         end
         15: begin
-          c.kind = CycleFatal;
-          c.mode = 0;
+          c.kind  = CycleFatal;
+          c.mode  = 0;
+          c.grant = GrantFree;
         end
         17: begin
-          c.kind = CycleBadList;
-          c.mode = 5;
+          c.kind  = CycleBadList;
+          c.mode  = 5;
+          c.grant = GrantFree;
         end
         19, 33: begin
           c.kind = CycleSpill;
@@ -1289,8 +1298,6 @@ module tb_mon #(
           c.mode  = 2;
           c.grant = GrantFree;
         end
-        // the densest list after the latest start the port allows, which leaves every entry armed
-        // on its head's on-time tick, and again with the port free or contended
         default: begin
         end
       endcase
@@ -1326,8 +1333,9 @@ module tb_mon #(
     arm_index = 0;
     arm_count_due = 1'b0;
     arms_checked = 0;
-    arms_on_head_tick = 0;
+    arms_on_last_tick = 0;
     dense_cycles = 0;
+    dropped_reads = 0;
     starve_from = 0;
     starve_until = 0;
     overrun_lo = -1;
@@ -1496,16 +1504,20 @@ module tb_mon #(
     if (stopped_reports == 0) begin
       fail("coverage: no report of a stopped cycle was checked");
     end
-    if (dense_cycles != 2 || arms_on_head_tick < lists[1][2].size()) begin
+    if (dropped_reads == 0) begin
+      fail("coverage: no read was granted on the tick of a bad entry");
+    end
+    if (dense_cycles != 2 || arms_on_last_tick == 0) begin
       fail($sformatf(
-           "coverage: %0d dense cycles, %0d entries armed on their head tick",
+           "coverage: %0d dense cycles, %0d entries armed on the tick before their head",
            dense_cycles,
-           arms_on_head_tick
+           arms_on_last_tick
            ));
     end
     $display("%s: %0d report checks, %0d reads, %0d timed_ok", Name, checks, reads, timed_count);
-    $display("%s: %0d arms checked against their head ticks, %0d on the head tick itself", Name,
-             arms_checked, arms_on_head_tick);
+    $display("%s: %0d arms checked against their head ticks, %0d on the tick before the head",
+             Name, arms_checked, arms_on_last_tick);
+    $display("%s: %0d reads granted on the tick of a bad entry and dropped", Name, dropped_reads);
     $display("%s: results good %0d, omission %0d, corruption %0d, delay %0d, misroute %0d", Name,
              seen_class[Good], seen_class[Omission], seen_class[Corruption], seen_class[Delay],
              seen_class[Misroute]);
