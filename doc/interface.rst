@@ -667,9 +667,9 @@ A tile decides at most one result per tick: an arrival's result two ticks
 after its publish tick, and omissions on the first free tick after their
 window closes. A sync is classified delay when the time base finds its time
 wrong (Per-cycle sync and lost time). Every good arrival other than a sync
-vouches for local time. An RX walker that reads an entry after its on-time
-head tick logs a monitor overrun and checks nothing more in that cycle. An
-entry read on that tick is armed in time to match the head arriving on it.
+vouches for local time. An RX walker that reads an entry on or after its
+on-time head tick logs a monitor overrun and checks nothing more in that
+cycle.
 
 The NI publishes a data message (ports 0 to 15) into its RX buffer only when
 its CRC is good, its destination is the tile's own and the monitor classifies

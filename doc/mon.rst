@@ -55,9 +55,11 @@ port                   dir  type                      meaning
 
 ``rx_class_o``, ``timed_ok_o``, ``report_local_o`` and word 0 of ``report_o``
 on the cut-off tick are combinational. ``rx_req_o`` and ``rx_addr_o`` are
-combinational on the boundary tick, and ``rx_req_o`` also falls on the tick
-that checking stops. Neither depends on ``rx_rsp_data_i`` in the same tick.
-Every other output comes from a register.
+combinational on the boundary tick and on the tick of a response. On a
+response tick ``rx_addr_o`` carries the root or next pointer of
+``rx_rsp_data_i``, and ``rx_req_o`` depends on the response only through
+whether that pointer is null (see RX walker). Every other output comes from a
+register.
 
 Checking
 --------
@@ -85,44 +87,67 @@ RX walker
 On the first tick of a checked cycle the walker requests the header of
 ``mode_i`` at ``{bank_i, mode_i}``. A header whose ``valid`` bit is clear or
 whose ``rx_root`` is zero gives an empty list. Otherwise the walker follows
-the list from ``rx_root`` and arms one slot per RX entry, on the tick the
-entry's response arrives. It keeps one read in flight. The root or next
-pointer of a response is registered, and the next entry is requested from
-that register on the following tick, only when the slot that entry will fill
-is free, so a read never waits for room. The register keeps the RAM's read
-data off its address in the same tick. A response of an abandoned walk is
-dropped.
+the list from ``rx_root`` and arms one slot per RX entry. It keeps one read in
+flight and requests the next entry on the tick the previous response arrives,
+but only when the slot that entry will fill is free, so a read never waits for
+room. A response of an abandoned walk is dropped.
 
-The response comes two ticks after the grant. Each entry therefore takes
-three ticks with a free port and four when its grant waits one tick. An entry
-takes part in matching from the tick its slot is written (see Matching
-arrivals). The first entry of a cycle is armed as follows.
+The next read is requested from the response's pointer alone, before the
+entry is checked, because the RAM's read data leaves no time for the lateness,
+kind, uncorrectable and pointer checks ahead of the scheduler's port arbiter
+in one tick. On a response tick the address is ``{bank, rx_root}`` for a
+header and ``{bank, next}`` for an entry, chosen by the registered kind of the
+read in flight, and the request is raised when that pointer is not zero (and,
+for a header, its ``valid`` bit is set). The checks still decide on the same
+tick whether the entry is armed or overruns. A bad entry drops the read
+requested on its tick. The request is withdrawn if it was not granted, and if
+it was, its response is ignored like one of an abandoned walk. The walk then
+stops as described under Overrun. This extra read can only follow a bad
+entry, after which the monitor reads nothing more in the cycle.
+
+The slot that the next entry will fill is the one at the write pointer after a
+header's response, and the one after it after an entry's response, because
+the entry answered on that tick is written at the write pointer. The walker
+takes this choice from the registered kind of the read in flight rather than
+from the arm decision. An entry's response leads to a next read only when the
+entry is armed on the same tick, since a bad entry drops that read, so the
+rule asks for exactly the reads that a rule taken from the arm decision would
+ask for.
+
+The path from ``rx_rsp_data_i`` to the request thus runs through the null test
+of the pointer and the address multiplexer only. The RAM's SECDED decode is
+registered inside ``ppn_sched`` before ``rx_rsp_data_i``, so it is not on the
+path either. After global routing (``make pnr UNIT=ppn_mon PNR_TARGET=grt``)
+the unit meets setup at WC with a worst slack of +25.7 ps, on the path from
+``time_i.cycle`` through the cycle start to ``rx_req_o``. In the same
+database ``report_checks`` gives +436.3 ps for the worst path from
+``rx_rsp_data_i``, which ends at ``rx_req_o``, and ``rx_rsp_fatal_i`` reaches
+neither ``rx_req_o`` nor ``rx_addr_o``.
+
+The response comes two ticks after the grant. Each entry therefore takes two
+ticks with a free port and up to four when both grants wait one tick. The
+first entry of a cycle is armed as follows.
 
 ==========================================  ===========  =====================
 step                                        free port    each grant one late
 ==========================================  ===========  =====================
 header requested and granted                0            1
-header response                             2            3
-first entry requested                       3            4
-first entry granted                         3            5
-first entry response, slot written,         5            7
-matching from this tick
+header response, first entry requested      2            3
+first entry granted                         2            4
+first entry response, slot written          4            6
+first entry takes part in matching          5            7
 ==========================================  ===========  =====================
 
 The earliest head of an on-time message is tick 7 of the cycle (TX instant 1
 by source rule 2, one hop, head entering the ejector on ``i + T_tx + 2R - 1``),
-so the first entry is in place in both cases, in the second on the head's own
-tick.
+so the first entry is in place in both cases.
 
-After the first entry the walker keeps pace with the list only where the
-heads are at least as far apart as its reads. The densest list the source
-rules allow has one-word messages whose heads follow each other every three
-ticks from tick 7 on. With a free port its entries are written two ticks
-before their heads, so such a list absorbs two waiting grants in all,
-counting the header's. The third makes an entry arrive after its head's
-on-time tick, which is an overrun (see Limits). ``make test TEST=mon`` runs
-this list with the header and the first entry each one tick late, so that
-every entry is written on its head's on-time tick.
+After the first entry each entry is written two ticks after the one before it
+with a free port and three ticks after it when its grant waits one tick. The
+densest list the source rules allow has one-word messages whose heads follow
+each other every three ticks from tick 7 on. Since the scheduler holds an RX
+read for one tick at most, every entry of such a list is written at least one
+tick before its head's on-time tick, as the first one is.
 
 Expectation table
 -----------------
@@ -161,11 +186,9 @@ Matching arrivals
 
 A head whose ``dst`` is the own tile claims the oldest slot that is valid,
 not claimed, not old, has the head's ``src`` and ``port`` and whose head
-window holds the current tick. The entry written on the same tick is a
-candidate too, after every older slot, so an entry armed on its head's
-on-time tick still takes that head. A head for another tile claims no slot,
-so a misrouted message never takes the expectation of the message meant for
-this tile.
+window holds the current tick. A head for another tile claims no slot, so a
+misrouted message never takes the expectation of the message meant for this
+tile.
 The arrival goes into an eight-entry queue with the claimed slot, or with no
 slot, and with the comparison of its sequence number and mode tag against the
 slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
@@ -258,7 +281,7 @@ the cycle in these cases.
 ==================================================  ==========================
 case                                                effect
 ==================================================  ==========================
-entry arrives after its on-time head tick           not armed, cycle suspended
+entry arrives on or after its on-time head tick     not armed, cycle suspended
 uncorrectable header or entry                       walk ends, cycle suspended
 entry of a kind other than RX in the list           walk ends, cycle suspended
 ``rx_root`` or a next pointer into entries 1 to 7   walk ends, cycle suspended
@@ -267,10 +290,9 @@ list still being read at the next boundary          ``overrun_o`` only
 
 An entry armed after its on-time head tick could already have missed its
 message, so the check is made against that tick rather than against
-``instant + OmitWindow``. An entry that arrives on that tick is armed and
-takes the head of the same tick. Results recorded before the overrun stay in
-the report. The unfinished-list case is reported on the boundary tick, when
-the new cycle starts normally.
+``instant + OmitWindow``. Results recorded before the overrun stay in the
+report. The unfinished-list case is reported on the boundary tick, when the
+new cycle starts normally.
 
 Decisions
 ---------
@@ -294,19 +316,11 @@ them as follows, and the testbench's model follows the same rules.
 Limits
 ------
 
-* The earliest head that can match is the one that arrives on the tick its
-  slot is armed. The walker arms entries in list order as fast as the port
-  allows, so an arrival that comes earlier than that (before tick 5 to 7 for
-  the first entry) is unexpected even when it is inside its head window.
-* The first entry of a cycle is always in time for an on-time message.
-  Later entries are in time as long as the walker stays ahead of the heads.
-  In a run of heads three ticks apart it cannot gain, so every grant that
-  waits inside the run uses up one tick of the lead it had when the run
-  began (two ticks from the start of a cycle with a free port).
-  ``ppn_sched`` may hold any RX read for one tick when a TX read or its round
-  robin goes first, so a tile whose RX list has a long run of back-to-back
-  one-word messages can overrun its monitor under a legal schedule while its
-  port is busy.
+* The earliest head that can match is the one that arrives after its slot is
+  armed. The walker arms entries in list order as fast as the port allows, so
+  an arrival that comes earlier than that (before tick 5 to 7 for the first
+  entry) is unexpected even when it is inside its head window. On-time
+  messages are always in time.
 * A report whose command fires before tick 3 of a cycle can miss a late
   result of the previous cycle (an arrival published on one of that cycle's
   last three ticks), which is written into the report up to tick 2.
@@ -318,13 +332,14 @@ Limits
 Assertions
 ----------
 
-* A grant follows a request, a request is raised only with no read in flight,
-  so never on the tick of a response, and every response was requested. A
-  request not granted is held with its address.
-* An entry is armed no later than its head's on-time tick.
-* A slot is armed only when free. A claim takes a valid unclaimed slot or the
-  slot written on the same tick, a claimed slot is valid, and one slot never
-  gets two results on one tick.
+* A grant follows a request, a request waits for the previous response, and
+  every response was requested. A request not granted is held with its
+  address, unless the entry answered on its tick is bad.
+* A bad entry stops the walk on the next tick, a read granted on its tick is
+  marked to be dropped, and a dropped response neither arms a slot nor
+  overruns.
+* A slot is armed only when free. A claim takes a valid unclaimed slot, a
+  claimed slot is valid, and one slot never gets two results on one tick.
 * An arrival end always has an arrival in flight, the arrival queue never
   overflows, and a claimed arrival ends with ``dst_ok`` set.
 * The record count never exceeds twelve, the record after the last is zero,
@@ -355,9 +370,9 @@ on-time message in its window, bad CRC with and without a wrong destination,
 truncated messages, drops, duplicates, unexpected arrivals,
 syncs with and without a failed time check, five heads on consecutive ticks
 each cutting off the one before, an entry with its head on tick 7,
-the densest list of the source rules (336 one-word messages with their heads
-three ticks apart from tick 7 to the rule 3 limit) after a start in which the
-header and the first entry each wait a tick, and again with a free port,
+the densest list of the source rules (one-word messages with their heads
+three ticks apart from tick 7 to the rule 3 limit) after a start in which
+the header and the first entry each wait a tick, and again with a free port,
 a back-to-back run, two expectations of one source and port with overlapping
 windows, two omissions waiting on one tick, a late sync published on the last
 tick of a cycle, more than twelve failures and a saturated overflow count
@@ -365,17 +380,20 @@ tick of a cycle, more than twelve failures and a saturated overflow count
 cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle with a result in flight, a port starved
 past the first entry's head tick, an uncorrectable entry, a TX entry in the
 RX list, a list still unread at the boundary, arrivals before cycle 0 and a
-restart. The test fails if any of these never ran. Every tick it also checks
-each entry written into the table against the testbench's list: entries
-come in list order, none after its head's on-time tick, and every entry of a
-list that runs to its end is armed. After the late start every entry of the
-densest list must be armed on its head's on-time tick.
+restart. The test fails if any of these never ran. The uncorrectable entry
+and the TX entry run with a free port, so the read requested on the tick of
+the bad entry is granted and must be dropped, and the test fails if no such
+read was granted.
+
+On every tick the testbench also checks each entry written into the table
+against its own list. Entries must come in list order, each before its head's
+on-time tick, and every entry of a list that runs to its end must be armed.
+After the late start the first entry of the densest list must be armed on the
+tick before its head, the latest tick the overrun rule allows.
 
 ``tb_mon_dense`` (unit test ``mon_dense``) is the same testbench with the port
 held for one tick at random on the second run of the densest list, as
-``ppn_sched`` may do. It fails, because an entry arrives after its head's
-on-time tick within a few ticks of the start, and is listed as a known
-failure.
+``ppn_sched`` may do.
 
 ``tb_path_dec`` (unit test ``path_dec``) checks ``ppn_path_dec`` against its
 own walk of the mesh with the resource ids of the interface specification:
