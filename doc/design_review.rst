@@ -10,8 +10,7 @@ diagnosis unit and the C model, M4 lies in the NI and M7 in the time base and
 scheduler. M6 was found by reading the RTL against the C model, and M8 to M10
 by reading the interface specification against the RTL. M11 and M12 were
 found in layout, M13 in the formal harness and M14 by reading the RTL
-against the interface specification. M11 is still open, and the README's
-known issues say why. A test that fails
+against the interface specification. A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -289,11 +288,17 @@ test TEST=fault_sweep``.
        lateness check to the next read address in one cycle, and misses
        setup by 173.7 ps at WC after global routing.
      - medium
-     - Open. Registering the next request removes the path, but then an
-       entry takes three ticks, and the densest legal RX lists overrun the
-       monitor while the scheduler's walkers contend for the port.
-     - ``make pnr UNIT=ppn_mon``; the densest-list case of ``tb_mon`` on the
-       registered walk (not taken)
+     - The next read is requested from the response's root or next pointer
+       alone, and the lateness, kind, uncorrectable and pointer checks only
+       decide the arm and the overrun. A bad entry drops the read requested
+       on its tick. An entry still takes two ticks, or three when its grant
+       waits. After global routing the unit meets setup at WC with +25.7 ps,
+       and the path from ``rx_rsp_data_i`` has +436.3 ps.
+     - ``make pnr UNIT=ppn_mon PNR_TARGET=grt``; ``tb_mon`` and
+       ``tb_mon_dense`` (the densest list, every arm against its head's
+       tick, the read dropped after a bad entry); top-level ``tt_latency``,
+       ``mode_switch``, ``transient_link``, ``scrub`` and shard 0 of
+       ``fault_sweep``
    * - M12
      - Hold repair before routing worked on estimated wires, so the data
        inputs of the guard RAM and the chip enable of the TX buffer RAM

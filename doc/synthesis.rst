@@ -613,8 +613,8 @@ the six layout units of ``ppn_regs``                           PASS     0 of 35
 
 Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of this run with the
 reset and set pins tied inactive, checked by ``syn/netlist_check/check.py``
-with ``--netlist``, fail with four of six and eight of ten fields left X. ``ppn_mon`` was left out, because its RX walk is to be
-registered (see Layout results). ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``
+with ``--netlist``, fail with four of six and eight of ten fields left X. ``ppn_mon`` was left out, because its RX walk still
+failed setup then (see Layout results). ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``
 were not synthesized whole, to keep the memory of those Yosys runs free for
 other work, so they were last checked on the RTL of commit 83be9bd. In a build
 folder without these four netlists, ``make netlist-check`` with its default
@@ -949,22 +949,22 @@ routing with ``PNR_TARGET=grt`` and then to the end in the same build folder,
 so that its detailed routing started when memory allowed.
 
 ``ppn_mon`` has no final result. Its first attempt was stopped by the kernel
-for lack of memory in detailed routing (9.4 GB). The second was run up to
-global routing (``PNR_TARGET=grt``) and not routed further, because detailed
-routing needs about as much memory again and the machine had too little beside
-the ``ppn_router`` run. After the setup repair of global routing, 12 endpoints
-still fail setup at WC, the worst by -173.7 ps (total -1,982.5 ps), on a path
-from ``rx_rsp_data_i`` to ``rx_addr_o`` (``5_global_route.rpt``). The path is
-combinational through ``ppn_mon_walk``. The RX buffer's response decides in
-the same cycle, through ``late`` (the head's due tick, an adder and a
-comparator, 27 cells from port to port), whether the walk stops, and with it
-the next request and its address. The input delay is measured from a register
-leaf at 269 ps of clock-tree latency and the output delay from the ideal edge,
-so such a path has 931 ps. The fix is in the RTL: the response is registered
-before the decision, or ``rx_addr_o`` and ``rx_req_o`` are taken from
-registers, which moves the walk's next request by one cycle. It has not been
-made, and the unit test (``make test TEST=mon``) and the top-level tests would
-then have to be run again.
+for lack of memory in detailed routing (9.4 GB). The later runs went up to
+global routing (``PNR_TARGET=grt``) only, because detailed routing needs about
+as much memory again. On the RTL that decided the next RX read after the
+lateness check, 12 endpoints failed setup at WC after global routing, the
+worst by -173.7 ps on a path from ``rx_rsp_data_i`` to ``rx_addr_o``
+through ``ppn_mon_walk``. The walk now requests the next read from the
+response's pointer alone (Monitor, RX walker). On that RTL (15,315 cells,
+2,077.8 um2 after synthesis) global routing ends with no setup violation at
+WC and a worst slack of +25.7 ps, from ``time_i.cycle`` through the cycle
+start to ``rx_req_o`` (``5_global_route.rpt``), and with no hold violation
+(+23.5 ps at BC). The worst path from ``rx_rsp_data_i`` ends at ``rx_req_o``
+with +436.3 ps and its worst to ``rx_addr_o`` has +638.9 ps. These two were
+read from the global-routing database with ``report_checks`` and the flow's
+parasitics estimate from the global routes. The input delay is measured from
+a register leaf at 234 ps of clock-tree latency and the output delay from the
+ideal edge, so a path from port to port has 966 ps.
 
 ``ppn_guard`` passes with the hold repair after detailed routing, on the
 tree of a49d995. In that run the repairs after clock-tree synthesis and

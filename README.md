@@ -242,24 +242,13 @@ and the layout flow with its port budgets. No power figure is claimed.
   and was not checked by a run. The step pads the RAM inputs and leaves the
   delay buffers on the RAM's clock branch, and it times the nets it changes
   on global-route estimates, with its 2 ps target as the only allowance.
-- These units miss after two attempts, with their best figures in
-  doc/synthesis.rst, section Layout results:
-  - ppn_mon: the first attempt was stopped by the kernel for lack of memory
-    in detailed routing (9.4 GB). The second was run to global routing only,
-    for lack of memory beside other layouts, and fails setup there by
-    -173.7 ps at WC on the combinational path from `rx_rsp_data_i` to
-    `rx_addr_o` through the RX walk. Registering the walk's next request
-    removes that path (15,826 cells after synthesis, +616 ps to `rx_addr_o`
-    before placement), but then every list entry takes three ticks, or four
-    when its RAM grant waits. Legal schedules put RX heads three ticks apart
-    for a whole cycle, so with the scheduler's walkers contending for the
-    port the densest lists overrun the monitor, which no legal list could do
-    before. The change was therefore not taken. The fix still to be made
-    issues the next read from the response's next pointer alone and moves
-    the lateness and entry checks off the request path, dropping the read
-    issued after a bad entry, or gives the RX walk priority for the port.
-
-  These layout units have no result yet. ppn_regs_counters was stopped
+- ppn_mon has no final layout. Its first attempt was stopped by the kernel
+  for lack of memory in detailed routing (9.4 GB), and the later runs went
+  to global routing only. Since the RX walk requests its next read from the
+  response's pointer alone, it meets setup there at WC with +25.7 ps
+  (doc/synthesis.rst, section Layout results). It has not been routed in
+  detail on that RTL.
+- These layout units have no result yet. ppn_regs_counters was stopped
   three times in detailed routing to free memory for other work, the last
   time at 8.5 GB and still growing. ppn_regs_mgr was stopped twice in
   detailed routing for the same reason. ppn_ni_eject, ppn_regs_commit,
