@@ -55,8 +55,11 @@ port                   dir  type                      meaning
 
 ``rx_class_o``, ``timed_ok_o``, ``report_local_o`` and word 0 of ``report_o``
 on the cut-off tick are combinational. ``rx_req_o`` and ``rx_addr_o`` are
-combinational on the boundary tick and on the tick of a response. Every other
-output comes from a register.
+combinational on the boundary tick and on the tick of a response. On a
+response tick ``rx_addr_o`` carries the root or next pointer of
+``rx_rsp_data_i``, and ``rx_req_o`` depends on the response only through
+whether that pointer is null (see RX walker). Every other output comes from a
+register.
 
 Checking
 --------
@@ -89,6 +92,38 @@ flight and requests the next entry on the tick the previous response arrives,
 but only when the slot that entry will fill is free, so a read never waits for
 room. A response of an abandoned walk is dropped.
 
+The next read is requested from the response's pointer alone, before the
+entry is checked, because the RAM's read data leaves no time for the lateness,
+kind, uncorrectable and pointer checks ahead of the scheduler's port arbiter
+in one tick. On a response tick the address is ``{bank, rx_root}`` for a
+header and ``{bank, next}`` for an entry, chosen by the registered kind of the
+read in flight, and the request is raised when that pointer is not zero (and,
+for a header, its ``valid`` bit is set). The checks still decide on the same
+tick whether the entry is armed or overruns. A bad entry drops the read
+requested on its tick. The request is withdrawn if it was not granted, and if
+it was, its response is ignored like one of an abandoned walk. The walk then
+stops as described under Overrun. This extra read can only follow a bad
+entry, after which the monitor reads nothing more in the cycle.
+
+The slot that the next entry will fill is the one at the write pointer after a
+header's response, and the one after it after an entry's response, because
+the entry answered on that tick is written at the write pointer. The walker
+takes this choice from the registered kind of the read in flight rather than
+from the arm decision. An entry's response leads to a next read only when the
+entry is armed on the same tick, since a bad entry drops that read, so the
+rule asks for exactly the reads that a rule taken from the arm decision would
+ask for.
+
+The path from ``rx_rsp_data_i`` to the request thus runs through the null test
+of the pointer and the address multiplexer only. The RAM's SECDED decode is
+registered inside ``ppn_sched`` before ``rx_rsp_data_i``, so it is not on the
+path either. After global routing (``make pnr UNIT=ppn_mon PNR_TARGET=grt``)
+the unit meets setup at WC with a worst slack of +25.7 ps, on the path from
+``time_i.cycle`` through the cycle start to ``rx_req_o``. In the same
+database ``report_checks`` gives +436.3 ps for the worst path from
+``rx_rsp_data_i``, which ends at ``rx_req_o``, and ``rx_rsp_fatal_i`` reaches
+neither ``rx_req_o`` nor ``rx_addr_o``.
+
 The response comes two ticks after the grant. Each entry therefore takes two
 ticks with a free port and up to four when both grants wait one tick. The
 first entry of a cycle is armed as follows.
@@ -106,6 +141,13 @@ first entry takes part in matching          5            7
 The earliest head of an on-time message is tick 7 of the cycle (TX instant 1
 by source rule 2, one hop, head entering the ejector on ``i + T_tx + 2R - 1``),
 so the first entry is in place in both cases.
+
+After the first entry each entry is written two ticks after the one before it
+with a free port and three ticks after it when its grant waits one tick. The
+densest list the source rules allow has one-word messages whose heads follow
+each other every three ticks from tick 7 on. Since the scheduler holds an RX
+read for one tick at most, every entry of such a list is written at least one
+tick before its head's on-time tick, as the first one is.
 
 Expectation table
 -----------------
@@ -292,7 +334,10 @@ Assertions
 
 * A grant follows a request, a request waits for the previous response, and
   every response was requested. A request not granted is held with its
-  address.
+  address, unless the entry answered on its tick is bad.
+* A bad entry stops the walk on the next tick, a read granted on its tick is
+  marked to be dropped, and a dropped response neither arms a slot nor
+  overruns.
 * A slot is armed only when free. A claim takes a valid unclaimed slot, a
   claimed slot is valid, and one slot never gets two results on one tick.
 * An arrival end always has an arrival in flight, the arrival queue never
@@ -325,6 +370,9 @@ on-time message in its window, bad CRC with and without a wrong destination,
 truncated messages, drops, duplicates, unexpected arrivals,
 syncs with and without a failed time check, five heads on consecutive ticks
 each cutting off the one before, an entry with its head on tick 7,
+the densest list of the source rules (one-word messages with their heads
+three ticks apart from tick 7 to the rule 3 limit) after a start in which
+the header and the first entry each wait a tick, and again with a free port,
 a back-to-back run, two expectations of one source and port with overlapping
 windows, two omissions waiting on one tick, a late sync published on the last
 tick of a cycle, more than twelve failures and a saturated overflow count
@@ -332,7 +380,20 @@ tick of a cycle, more than twelve failures and a saturated overflow count
 cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle with a result in flight, a port starved
 past the first entry's head tick, an uncorrectable entry, a TX entry in the
 RX list, a list still unread at the boundary, arrivals before cycle 0 and a
-restart. The test fails if any of these never ran.
+restart. The test fails if any of these never ran. The uncorrectable entry
+and the TX entry run with a free port, so the read requested on the tick of
+the bad entry is granted and must be dropped, and the test fails if no such
+read was granted.
+
+On every tick the testbench also checks each entry written into the table
+against its own list. Entries must come in list order, each before its head's
+on-time tick, and every entry of a list that runs to its end must be armed.
+After the late start the first entry of the densest list must be armed on the
+tick before its head, the latest tick the overrun rule allows.
+
+``tb_mon_dense`` (unit test ``mon_dense``) is the same testbench with the port
+held for one tick at random on the second run of the densest list, as
+``ppn_sched`` may do.
 
 ``tb_path_dec`` (unit test ``path_dec``) checks ``ppn_path_dec`` against its
 own walk of the mesh with the resource ids of the interface specification:

@@ -53,8 +53,6 @@ module ppn_mon_walk
   logic            next_bad;
   logic [ TickW:0] head_due;
   logic            late;
-  logic            go_next;
-  logic [PtrW-1:0] next_ptr;
   logic            bad;
 
   assign root_null = !rsp_header.valid || rsp_header.rx_root == PtrNull;
@@ -67,26 +65,15 @@ module ppn_mon_walk
   assign late      = head_due >= {1'b0, rsp_entry.instant};
 
   always_comb begin
-    go_next  = 1'b0;
-    next_ptr = rsp_entry.next;
-    bad      = 1'b0;
-    arm_o    = 1'b0;
+    bad   = 1'b0;
+    arm_o = 1'b0;
     if (rsp_take && pend_hdr_q) begin
-      if (rx_rsp_fatal_i) begin
-        bad = 1'b1;
-      end else if (!root_null) begin
-        bad      = root_bad;
-        go_next  = !root_bad;
-        next_ptr = rsp_header.rx_root;
-      end
+      bad = rx_rsp_fatal_i || (!root_null && root_bad);
     end else if (rsp_take) begin
-      if (rx_rsp_fatal_i || rsp_entry.kind != EntryRx || late) begin
-        bad = 1'b1;
-      end else if (!next_null && next_bad) begin
+      if (rx_rsp_fatal_i || rsp_entry.kind != EntryRx || late || (!next_null && next_bad)) begin
         bad = 1'b1;
       end else begin
-        arm_o   = 1'b1;
-        go_next = !next_null;
+        arm_o = 1'b1;
       end
     end
   end
@@ -94,32 +81,51 @@ module ppn_mon_walk
   assign arm_entry_o = rsp_entry;
   assign overrun_o   = bad;
 
-  // next read wanted
+  // The next read is asked for from the response's pointer alone, because the RAM's read data
+  // has no time left for the entry checks before the port arbiter. A bad entry drops that read
+  // and stops the walk.
+  logic                 go_next;
+  logic [     PtrW-1:0] next_ptr;
+  logic                 want_ask;
   logic                 want;
   logic                 hdr;
   logic [BankAddrW-1:0] addr;
   logic                 room;
 
+  assign go_next  = pend_hdr_q ? !root_null : !next_null;
+  assign next_ptr = pend_hdr_q ? rsp_header.rx_root : rsp_entry.next;
+
   always_comb begin
-    want = want_q;
-    hdr  = hdr_q;
-    addr = addr_q;
+    want_ask = want_q;
+    hdr      = hdr_q;
+    addr     = addr_q;
     if (start_i) begin
-      want = 1'b1;
-      hdr  = 1'b1;
-      addr = {bank_i, PtrW'(mode_i)};
-    end else if (abort_i || bad) begin
-      want = 1'b0;
+      want_ask = 1'b1;
+      hdr      = 1'b1;
+      addr     = {bank_i, PtrW'(mode_i)};
+    end else if (abort_i) begin
+      want_ask = 1'b0;
     end else if (rsp_take) begin
-      want = go_next;
-      hdr  = 1'b0;
-      addr = {bank_q, next_ptr};
+      want_ask = go_next;
+      hdr      = 1'b0;
+      addr     = {bank_q, next_ptr};
     end
   end
 
-  // an entry is read only when the slot it will fill is free
-  assign room      = hdr || (arm_o ? free_next_i : free_now_i);
-  assign rx_req_o  = want && port_free && room;
+  assign want = want_ask && !bad;
+
+  // An entry is read only when the slot it will fill is free. On an entry's response tick that
+  // is the slot after the write pointer, since a good entry is written there on the same tick
+  // and a bad one drops the read.
+  always_comb begin
+    if (rsp_take) begin
+      room = pend_hdr_q ? free_now_i : free_next_i;
+    end else begin
+      room = hdr || free_now_i;
+    end
+  end
+
+  assign rx_req_o  = want_ask && port_free && room;
   assign rx_addr_o = addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,7 +147,7 @@ module ppn_mon_walk
         want_q     <= 1'b0;
         pend_q     <= 1'b1;
         pend_hdr_q <= hdr;
-        drop_q     <= 1'b0;
+        drop_q     <= bad;
       end else begin
         want_q <= want;
         if (rx_rsp_valid_i) begin
@@ -167,9 +173,16 @@ module ppn_mon_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_o |-> free_now_i);
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rx_req_o && !rx_gnt_i && !start_i && !abort_i |=> want_q && addr_q == $past(
+                   rx_req_o && !rx_gnt_i && !start_i && !abort_i && !overrun_o |=> want_q && addr_q == $past(
       rx_addr_o
   ));
+  a_bad_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_o |=> !want_q);
+  a_bad_read_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_o && rx_gnt_i |=> pend_q && drop_q);
+  a_dropped_ignored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rx_rsp_valid_i && drop_q |-> !arm_o && !overrun_o);
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {rx_req_o, arm_o, overrun_o, busy_o}
