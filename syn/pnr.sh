@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # make pnr: one unit through the OpenROAD flow, then its line of results.
-# Arguments: unit, build folder, flow target (synth or finish).
+# Arguments: unit, build folder, flow target (synth, finish or a step between them).
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -33,5 +33,11 @@ if [ $status -ne 0 ]; then
   tail -20 "$log"
 fi
 
-python3 "$root/syn/pnr_summary.py" --work "$out" --stage "$target" "$unit" || status=1
+# a run stopped at an intermediate step has no line of results, only the flow's reports
+case $target in
+  synth|finish)
+    python3 "$root/syn/pnr_summary.py" --work "$out" --stage "$target" "$unit" || status=1 ;;
+  *)
+    echo "pnr: $unit stopped after $target, no summary; reports in $out/reports/asap7/$unit/base" ;;
+esac
 exit $status
