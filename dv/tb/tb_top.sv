@@ -230,6 +230,24 @@ module tb_top;
   `include "tb_power.svh"
   `include "tb_tests.svh"
 
+  // the reset synchronizers start from random state and clear their outputs only at their
+  // first clock edge, so assertions and port checks wait until every clock has ticked three
+  // times in the power-on reset
+  initial begin
+    $assertoff;
+    #1;
+    for (int t = 0; t < N; t++) begin
+      automatic int tile = t;
+      fork
+        repeat (3) @(posedge aclk[tile]);
+      join_none
+    end
+    repeat (3) @(posedge clk_noc);
+    wait fork;
+    $asserton;
+    monitors_on = 1'b1;
+  end
+
   // test selection
   initial begin
     string name;
@@ -244,7 +262,6 @@ module tb_top;
     #1;
     rst_noc_n = 1'b0;
     aresetn = '0;
-    monitors_on = 1'b1;
     $display("TEST %s seed %0d", name, seed);
     for (int t = 0; t < N; t++) $display("tile %0d clock period %0d ps", t, 2 * tile_half_period[t]);
     run_test(name);

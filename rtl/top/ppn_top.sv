@@ -27,6 +27,26 @@ module ppn_top
   input  logic     [NumTiles-1:0]       perf_ack
 );
 
+  // reset release, one synchronizer per clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic noc_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic [NumTiles-1:0] tile_rst_n;
+
+  ppn_rst_sync u_noc_rst (
+      .clk_i (clk_noc),
+      .rst_ni(rst_noc_n),
+      .rst_no(noc_rst_n)
+  );
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_tile_rst
+    ppn_rst_sync u_tile_rst (
+        .clk_i (aclk[tile]),
+        .rst_ni(aresetn[tile]),
+        .rst_no(tile_rst_n[tile])
+    );
+  end
+
   // link fabric: every router output, including the local eject link
   ppn_flit_t router_out_flit[NumTiles][NumPorts];
   ppn_credit_t router_out_credit[NumTiles][NumPorts];
@@ -124,9 +144,9 @@ module ppn_top
       .axi_rsp_t(axi_rsp_t)
     ) u_tile (
       .clk_i(clk_noc),
-      .rst_ni(rst_noc_n),
+      .rst_ni(noc_rst_n),
       .aclk_i(aclk[tile]),
-      .aresetn_i(aresetn[tile]),
+      .aresetn_i(tile_rst_n[tile]),
       .axi_req_i(axi_req[tile]),
       .axi_rsp_o(axi_rsp[tile]),
       .irq_o(irq_tile[tile]),
@@ -172,8 +192,8 @@ module ppn_top
     end
   end
 
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge noc_rst_n) begin
+    if (!noc_rst_n) begin
       cfg_req_q <= '0;
       cfg_rsp_q <= '0;
     end else begin
@@ -189,7 +209,7 @@ module ppn_top
     .RecordsW(ppn_diag_pkg::RecordCountW)
   ) u_regs (
     .clk_i(clk_noc),
-    .rst_ni(rst_noc_n),
+    .rst_ni(noc_rst_n),
     .apb_req_i(apb_req),
     .apb_rsp_o(apb_rsp),
     .irq_o(irq_noc),
@@ -235,7 +255,7 @@ module ppn_top
     .Cfg(Cfg)
   ) u_diag (
     .clk_i(clk_noc),
-    .rst_ni(rst_noc_n),
+    .rst_ni(noc_rst_n),
     .report_a_i(tile_report[TileA]),
     .report_b_i(tile_report[TileB]),
     .time_i(mgr_time),
@@ -257,7 +277,7 @@ module ppn_top
     .Cfg(Cfg)
   ) u_recover (
     .clk_i(clk_noc),
-    .rst_ni(rst_noc_n),
+    .rst_ni(noc_rst_n),
     .named_i(named),
     .group_i(group),
     .cfg_i(mgr_cfg),
@@ -277,7 +297,7 @@ module ppn_top
     .Cfg(Cfg)
   ) u_mgr (
     .clk_i(clk_noc),
-    .rst_ni(rst_noc_n),
+    .rst_ni(noc_rst_n),
     .time_i(mgr_time),
     .net_mode_i(net_mode),
     .slot_a_i(decision_slot[TileA]),
@@ -304,7 +324,7 @@ module ppn_top
 
   // one config request in flight, answered by one tile
   a_cfg_single_ack :
-  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) $onehot0(cfg_acks));
+  assert property (@(posedge clk_noc) disable iff (!noc_rst_n) $onehot0(cfg_acks));
 `endif
 
 endmodule
