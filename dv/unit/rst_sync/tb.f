@@ -1,0 +1,1 @@
+dv/unit/rst_sync/tb_rst_sync.sv
