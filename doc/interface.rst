@@ -47,12 +47,26 @@ Clocks and resets
 
 ``clk_noc`` (333 MHz in the reference flow) clocks every unit except the tile
 side of each NI. Tile ``t``'s AXI port runs on ``aclk[t]`` with ``aresetn[t]``.
-Every reset is active low and asserted asynchronously. Its release must be
-synchronous to its own clock (``rst_noc_n`` to ``clk_noc``, ``aresetn[t]`` to
-``aclk[t]``), because the block has no reset synchronizer at its ports. Inside
-the block, each reset reaches the other clock domain of an NI through a reset
-synchronizer. The APB port is synchronous to ``clk_noc`` and has no reset
-of its own. It is reset with the NoC side by ``rst_noc_n``.
+Every reset is active low and asserted asynchronously, so the logic behind it
+takes its reset values without a clock edge. A reset can be released at any
+time. The block releases it synchronously inside, through a two-flop reset
+synchronizer on its own clock at the port, so the logic behind it leaves reset
+a fixed number of its own clock cycles after the port input rises. In the
+rest of this document a reset ends when it is released inside the block.
+
+==============  ==============  ==========================================
+reset           synchronized    release inside the block
+==============  ==============  ==========================================
+``rst_noc_n``   ``clk_noc``     second rising edge of ``clk_noc`` after
+                                ``rst_noc_n`` rises (2 cycles)
+``aresetn[t]``  ``aclk[t]``     second rising edge of ``aclk[t]`` after
+                                ``aresetn[t]`` rises (2 cycles)
+==============  ==============  ==========================================
+
+Inside the block, each reset also reaches the other clock domain of an NI
+through a reset synchronizer on that domain's clock. The APB port is
+synchronous to ``clk_noc`` and has no reset of its own. It is reset with the
+NoC side by ``rst_noc_n``.
 
 The block crosses between ``clk_noc`` and a tile clock only through
 asynchronous FIFOs (commands and write data toward the NoC, responses and read
@@ -93,11 +107,13 @@ reset                         effect
 both                          Both of the above.
 ============================  ================================================
 
-No port accepts a transfer while the logic behind it is in reset. An AXI or
-APB access that starts in the first cycle after a reset ends is served
-normally. On a tile port its READY signals can stay low for up to five tile
-clock cycles plus three NoC cycles after the release while both ends of the
-crossing leave reset. PREADY stays low while ``rst_noc_n`` is asserted. An APB
+No port accepts a transfer while the logic behind it is in reset, which
+includes the cycles between the port's release and the release inside the
+block. An AXI or APB access that starts in the first cycle after the port's
+release, or in the first cycle after a reset ends, is served normally. On a
+tile port its READY signals can stay low for up to five tile clock cycles plus
+three NoC cycles after the reset ends while both ends of the crossing leave
+reset. PREADY stays low while the NoC side is in reset. An APB
 access that the reset cuts off has no response, and if the master holds it
 through the reset, it is served again from its start after the release.
 ``irq_noc`` is low during a NoC reset and ``irq_tile[t]`` during either reset
@@ -295,7 +311,9 @@ Time base
 
 A tick is one ``clk_noc`` cycle. Every tile keeps a 64-bit global time
 ``now``, the tick in the schedule cycle (0 to ``cycle_len - 1``) and a 44-bit
-cycle count. ``now`` counts from zero at the end of NoC reset in every tile;
+cycle count. ``now`` is zero until the NoC reset ends (see Clocks and
+resets) and counts up by one on every ``clk_noc`` edge after that in every
+tile;
 it is *valid* only at the time master and at tiles that have been synced.
 
 Start-up sync
