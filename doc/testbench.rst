@@ -46,9 +46,13 @@ their own clocks. A cycle watchdog counts ``clk_noc`` cycles against a limit
 set by each test from its schedule's cycle length, and a test that reaches it
 fails.
 
-The testbench checks on every tile clock edge that no tile port raises
-``AWREADY``, ``WREADY`` or ``ARREADY`` while its tile reset or the NoC reset is
-asserted, and no ``BVALID`` or ``RVALID`` while its tile reset is asserted.
+The testbench keeps its own view of each reset inside the block. It holds a
+reset for two edges of that reset's clock after the port input rises, the
+release latency given in the interface specification (Clocks and resets). On
+every tile clock edge it checks that no tile port raises ``AWREADY``,
+``WREADY`` or ``ARREADY`` while its tile reset or the NoC reset is held, and
+no ``BVALID`` or ``RVALID`` while its tile reset is held. On every
+``clk_noc`` edge it checks that ``PREADY`` is low while the NoC reset is held.
 
 Agents
 ------
@@ -218,7 +222,10 @@ test                    checks
                         arrival time must be both a monitored tail plus ``T_rx + 1`` and the
                         delivery tick of a scheduled message by the formula, the status and
                         payload must be the ejected ones, and the publish counter must equal the
-                        monitored tails into that buffer up to the arrival. A read whose AR was
+                        monitored tails into that buffer up to the arrival. For this check the
+                        tails are timed by the testbench's own count of global time, which
+                        starts at minus the NoC reset's release latency when ``rst_noc_n``
+                        rises, so that it is zero when the NoC reset ends. A read whose AR was
                         accepted on or after a monitored message's publication tick must return
                         that message or a later one. Every buffer is read once more after the
                         readers stop.

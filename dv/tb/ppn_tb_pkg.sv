@@ -8,6 +8,9 @@ package ppn_tb_pkg;
   localparam int MeshX = 4;
   localparam int MsgBufs = 16;
 
+  // edges of its own clock from a reset's release at the port to its release inside the block
+  localparam int ResetReleaseCycles = 2;
+
   // NoC cycles since time zero, kept by tb_top
   longint noc_cycle;
 

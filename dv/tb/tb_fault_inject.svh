@@ -648,8 +648,9 @@ for (genvar t = 0; t < N; t++) begin : gen_fail_watch
     end
 end
 
+// global time, which is zero once the NoC reset is released inside the block
 always @(posedge clk_noc or negedge rst_noc_n)
-  if (!rst_noc_n) stamp_now <= 0;
+  if (!rst_noc_n) stamp_now <= -ResetReleaseCycles;
   else stamp_now <= stamp_now + 1;
 
 initial begin

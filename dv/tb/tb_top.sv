@@ -102,6 +102,21 @@ module tb_top;
     end
   end
 
+  // each reset as the block sees it, held for its release latency after the port rises
+  int                        noc_release_edges;
+  int                        tile_release_edges[N];
+  logic                      noc_held;
+  logic         [N-1:0]      tile_held;
+
+  always @(posedge clk_noc or negedge rst_noc_n)
+    if (rst_noc_n !== 1'b1) noc_release_edges <= 0;
+    else if (noc_release_edges < ResetReleaseCycles) noc_release_edges <= noc_release_edges + 1;
+
+  assign noc_held = noc_release_edges < ResetReleaseCycles;
+
+  always @(posedge clk_noc)
+    if (monitors_on && noc_held && apb_rsp.pready === 1'b1) fail("PREADY high during NoC reset");
+
   // NoC cycle count and watchdog
   initial noc_cycle = 0;
 
@@ -133,14 +148,19 @@ module tb_top;
     end
 
     // no port accepts a transfer while the logic behind it is in reset
+    always @(posedge aclk[t] or negedge aresetn[t])
+      if (aresetn[t] !== 1'b1) tile_release_edges[t] <= 0;
+      else if (tile_release_edges[t] < ResetReleaseCycles) tile_release_edges[t] <= tile_release_edges[t] + 1;
+
+    assign tile_held[t] = tile_release_edges[t] < ResetReleaseCycles;
+
     always @(posedge aclk[t])
       if (monitors_on) begin
-        if (aresetn[t] === 1'b0 && (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
+        if (tile_held[t] && (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
           fail($sformatf("tile %0d in reset: a READY is high", t));
-        if (aresetn[t] === 1'b0 && (axi_rsp[t].b_valid || axi_rsp[t].r_valid))
+        if (tile_held[t] && (axi_rsp[t].b_valid || axi_rsp[t].r_valid))
           fail($sformatf("tile %0d in reset: BVALID or RVALID high", t));
-        if (rst_noc_n === 1'b0 && aresetn[t] === 1'b1 &&
-          (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
+        if (noc_held && !tile_held[t] && (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
           fail($sformatf("tile %0d: a READY is high during NoC reset", t));
       end
 
