@@ -317,7 +317,13 @@ test TEST=fault_sweep``.
        the block, but ``rst_noc_n`` and ``aresetn`` reach the units' flops
        without a synchronizer.
      - medium
-     - The specification now requires the SoC to release each reset
-       synchronously to its clock. Synchronizers in ``ppn_top`` are listed
-       in the README's known issues.
-     - ``noc_reset``, ``tile_reset`` (release on the clock edge)
+     - ``ppn_top`` releases ``rst_noc_n`` on ``clk_noc`` and each
+       ``aresetn[t]`` on ``aclk[t]`` through a two-flop ``ppn_rst_sync``,
+       and every unit takes the synchronized reset. Assertion stays
+       asynchronous. The interface specification gives the release latency
+       of each reset and starts the time base at the release inside the
+       block. The testbench counts global time from there and holds its
+       READY and PREADY checks for that latency.
+     - ``tb_rst_sync``, ``noc_reset``, ``tile_reset``, ``pwr_tile_reset``,
+       ``cold_start``, and ``tt_latency`` for the arrival stamps against the
+       time base

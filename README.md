@@ -259,12 +259,10 @@ and the layout flow with its port budgets. No power figure is claimed.
   other work. Before the worst-path report was mended, the
   summary took the worst path of the first path group only, so figures of
   earlier runs are not used.
-- The block has no reset synchronizer at its ports, so the SoC must release
-  `rst_noc_n` and each `aresetn[t]` synchronously to their clocks
-  (interface specification, Clocks and resets). Synchronizers in ppn_top
-  pass the reset tests and the mesh proofs, but they start the time base two
-  cycles later, and the testbench's time reference, by which tt_latency
-  checks every stamp, has not been moved to match, so they were not taken.
+- The reset tests start their first access in the first cycle after the
+  port's reset input rises, and it waits through the two cycles of the
+  reset synchronizer. No test starts an access in the first cycle after the
+  release inside the block (interface specification, Clocks and resets).
 - `make synth` ran on the RTL of bc599c6, and the RTL changes after that
   commit were not synthesized at full size. The reset
   check of its ppn_top netlist in Icarus (`make netlist-check UNIT=ppn_top`)
