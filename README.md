@@ -274,9 +274,7 @@ and the layout flow with its port budgets. No power figure is claimed.
   and read multiplexer and the diagnosis glue run from RTL, as do tiles 1
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
-  beside it. `make netlist-check` fails its default list unless the
-  netlists of ppn_mon, ppn_ni, ppn_diag and ppn_regs are in the build
-  folder, and those four were last checked on the RTL of 83be9bd.
+  beside it.
 - ppn_ni, ppn_diag, ppn_regs and ppn_mon were not synthesized whole on this
   tree, so their cell counts are those of 83be9bd, from before the diagnosis
   rework and the error counters. The layout units of the first three were
@@ -290,5 +288,12 @@ and the layout flow with its port budgets. No power figure is claimed.
   discarded toward a fenced output are counted only in the NI and router unit
   tests, and the top-level health check does not require the new counters to
   stay at zero in fault-free runs.
+- FAULT_LOG returns bits 20:0 of the cycle count with each entry, so
+  firmware must read the log within 2^21 schedule cycles of an entry to
+  know its cycle without doubt (interface specification, Fault log).
+- A report copy that reaches the manager while the diagnosis intake queue
+  (four entries) is full is not taken, and a later copy of that tile can
+  still be. The diagnosis document, section Intake, names the only timing
+  that fills the queue. No test fills it, so the case is untested.
 - Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
   the NI unit test that runs the mutant; the other tiles are not proved in CI.
