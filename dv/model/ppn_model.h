@@ -89,6 +89,7 @@ int ppn_model_sim_fenced(int cycle, int res);
 int ppn_model_sim_log_count(void);
 int ppn_model_sim_log(int idx, int field);
 int ppn_model_sim_counter(int which);
+int ppn_model_sim_route_errors(int tile);
 
 #ifdef __cplusplus
 }

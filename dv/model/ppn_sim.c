@@ -578,6 +578,7 @@ static int fault_link_dir;
 static int64_t fault_start;
 static int collisions;
 static int route_errors;
+static int route_error_ticks[Tiles];
 
 static cycle_t *cycles_out;
 static int cycles_done;
@@ -959,6 +960,7 @@ static void router_tick(int r, const flit_t *in, flit_t *out) {
   int want[Ports];
   flit_t forward[Ports];
   int closing[Ports];
+  int refused = 0;
   memset(closing, 0, sizeof closing);
   for (int p = 0; p < Ports; p++) {
     input_t *state = &inputs[r][p];
@@ -979,6 +981,7 @@ static void router_tick(int r, const flit_t *in, flit_t *out) {
       int dir = p == PortLocal ? code : code == 3 ? PortLocal : turn((p + 2) & 3, code);
       if (dir != PortLocal && (step(r, dir) < 0 || (route >> 2) == 0)) {
         route_errors++;
+        refused = 1;
         state->drop = !f->tail;
         continue;
       }
@@ -1019,6 +1022,7 @@ static void router_tick(int r, const flit_t *in, flit_t *out) {
       out[o].poison = 1;
     }
   }
+  if (refused) route_error_ticks[r]++;
 }
 
 // ejector: checks a TT message as it arrives, publishes or ends it four ticks after its last flit
@@ -1316,6 +1320,7 @@ int ppn_model_sim_run(int cycles) {
   diag_init(&diag, setup.weight, setup.decay, setup.threshold, setup.margin);
   collisions = 0;
   route_errors = 0;
+  memset(route_error_ticks, 0, sizeof route_error_ticks);
   fence_count = 0;
   fault_field = 0;
   intake_count = 0;
@@ -1643,6 +1648,12 @@ int ppn_model_sim_log(int idx, int field) {
     case 2: return log_entries[idx].cycle;
     default: return -1;
   }
+}
+
+// ticks with a refused head at one router, as ROUTE_ERRORS counts them
+int ppn_model_sim_route_errors(int tile) {
+  if (tile < 0 || tile >= Tiles) return -1;
+  return route_error_ticks[tile];
 }
 
 int ppn_model_sim_counter(int which) {

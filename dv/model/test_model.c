@@ -773,6 +773,9 @@ static void run_fault_small(void) {
   ppn_model_sim_fault(4, 4, 1, 0, 1);
   ppn_model_sim_run(4);
   result("fault_small tile 4 misroute: one route error per cycle", ppn_model_sim_counter(1) == 3, "route errors");
+  int ticks = 0;
+  for (int t = 0; t < 16; t++) ticks += ppn_model_sim_route_errors(t);
+  result("fault_small tile 4 misroute: three router ticks with a route error", ticks == 3, "route error ticks");
 }
 
 // faults on the sweep image with outcomes that follow from the schedule alone
