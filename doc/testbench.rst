@@ -162,33 +162,33 @@ stopped or cut off, and COLLISIONS of every tile must read zero. Outside the
 agreement tests GUARD_VIOLATIONS of every tile must also read zero and
 TILE_RUNNING must show every tile. SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and
 BE_REJECTS of every tile must read zero, or the counts that the test provoked
-and counted itself (``ecc_walk_fatal`` and the ``count_*`` tests).
-``fence_clear_healthy`` checks these four counters alone at its end.
+and counted itself. Every top-level test compares these four counters at its
+end except ``model_rules``, which runs no network, and ``fault_sweep``.
+``fence_clear_healthy``, the fault tests, ``be_transient``,
+``firmware_sequence`` and ``fence_clear_refault`` check the four counters
+alone.
 
-A test that injects faults, powers tiles down, provokes errors or edits
-traffic is not fault-free, and the values of these four counters are not
-known to the testbench there. Its health check prints them and compares
-nothing. The fault tests, ``be_transient``, ``firmware_sequence``,
-``fence_clear_refault`` and ``model_rules`` run no health check.
+Tests that provoke faults expect counts that follow from what the testbench
+sent. A TT drop or delay fault, an edited or held decision, report or sync
+copy, a fence, a quiesced tile and flits blocked by the guardian change no
+route, send no BE flit toward a fenced output and damage no schedule word
+that a walker reads, so all four counters must stay at zero in those tests.
+Where the test runs the model's fault simulation of its fault (the transient
+tests, ``firmware_sequence`` and ``fence_clear_refault``), ROUTE_ERRORS of
+each tile must equal the model's count of ticks on which that router refused
+a head. A count that the testbench cannot know is opened at the tiles that
+the stimulus can reach. It is printed with its reason and not compared, and
+every other count must still match.
 
-=================================  ===================================================
-reason                             tests whose error counters are printed only
-=================================  ===================================================
-flits forced onto local links      ``prestart_block``
-tile 3 quiesced every cycle        ``pwr_accept``, ``pwr_deny``, ``pwr_late_accept``,
-                                   ``pwr_qactive``, ``pwr_perf``, ``pwr_tile_reset``,
-                                   ``gated_tile_be``
-uncorrectable words by backdoor    ``scrub``
-a permanent drop fault             ``detour_link``, ``detour_router``
-decision or report copies edited   ``decision_lost_both``, ``decision_differ``,
-                                   ``agree_stale_copy``, ``report_cutoff``,
-                                   ``rejoin_after_switch``, ``rejoin_late_copy``,
-                                   ``stopped_bank_switch`` and the ``stop_*`` tests
-                                   (``stop_with_fault`` and ``stop_on_fault_path``
-                                   also with a link fault)
-tiles and routers fenced           ``fence_refused_attachment``
-a start-up sync cut or held        ``late_sync_start``, ``late_sync_delay``
-=================================  ===================================================
+=====================  ==============================================================
+test                   expected counts other than zero
+=====================  ==============================================================
+``be_transient``       BE_REJECTS one at tile 7
+``ecc_walk_fatal``     SCHED_ERRORS one at the faulty tile
+``count_*``            as given for each test below
+``scrub``              SCHED_ERRORS open at tile 0, whose bank 0 holds the uncorrectable
+                       words
+=====================  ==============================================================
 
 Tests
 -----
@@ -275,6 +275,8 @@ test                    checks
                         flit of the first packet is made invalid for one cycle on that link by
                         overwriting the output register (a force would also hide the router's
                         next write). Twelve later packets on the same VC must all arrive.
+                        Router 6 closes the cut worm with a poisoned tail, so BE_REJECTS must
+                        read one at tile 7, and the four error counters zero elsewhere.
 ``pwr_accept``          Loads ``power.txt``: tile 3 is quiesced on tick 200 and woken on tick 360
                         of every cycle, and tile 6 requests levels 5, 9 and 12 on ticks 60, 260
                         and 264. For four cycles the clock controller accepts after one to eight
@@ -340,7 +342,8 @@ test                    checks
                         two cycles on. After the evaluation that names it, FAULT_LOG_COUNT
                         must show one entry, ``apb_read(FAULT_LOG)`` must return valid, the
                         model's class, the link's id and the naming cycle, and a second read
-                        zero.
+                        zero. ROUTE_ERRORS of every tile must then equal the model's count for
+                        the fault, and the other three error counters read zero.
 ``scrub``               Every RAM row of every tile is first set to the zero codeword through the
                         storage of ``ppn_ram_sp``, then ``power.txt`` runs in bank 1. In bank 0 of
                         tile 0 the block's check bits of a written entry and window must match the

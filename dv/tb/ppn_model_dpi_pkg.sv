@@ -153,6 +153,7 @@ package ppn_model_dpi_pkg;
     input int cycle,
     input int res
   );
+  import "DPI-C" function int ppn_model_sim_route_errors(input int tile);
   import "DPI-C" function int ppn_model_sim_log_count();
   import "DPI-C" function int ppn_model_sim_log(
     input int idx,

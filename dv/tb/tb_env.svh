@@ -351,10 +351,14 @@ localparam int CountRoute = 1;
 localparam int CountDiscards = 2;
 localparam int CountRejects = 3;
 
-int    error_expected[ErrorCounters][N];
-string error_unchecked = "";
+int           error_expected[ErrorCounters][N];
+logic [N-1:0] error_open[ErrorCounters];
+string        error_reason = "";
 
-initial for (int kind = 0; kind < ErrorCounters; kind++) for (int t = 0; t < N; t++) error_expected[kind][t] = 0;
+initial for (int kind = 0; kind < ErrorCounters; kind++) begin
+  error_open[kind] = '0;
+  for (int t = 0; t < N; t++) error_expected[kind][t] = 0;
+end
 
 function automatic logic [31:0] error_counter_reg(int kind);
   case (kind)
@@ -374,25 +378,33 @@ function automatic string error_counter_name(int kind);
   endcase
 endfunction
 
-// A test that injects faults, powers tiles down, provokes errors or edits traffic names its reason here. Its
-// counters are then printed and not compared, since their values are not known to the testbench.
-function automatic void error_counts_unchecked(string reason);
-  error_unchecked = reason;
+// A test whose stimulus leaves a count unknown to the testbench opens that counter at the tiles the stimulus can
+// reach and names its reason. Open counts are printed, and every other count must equal error_expected.
+function automatic void error_counts_open(int kind, logic [N-1:0] tiles, string reason);
+  error_open[kind] |= tiles;
+  if (error_reason == "") error_reason = reason;
+  else if (error_reason != reason) error_reason = {error_reason, "; ", reason};
+endfunction
+
+// ROUTE_ERRORS of every tile as the model's fault simulation counts them
+function automatic void error_route_from_model();
+  for (int t = 0; t < N; t++) error_expected[CountRoute][t] = ppn_model_sim_route_errors(t);
 endfunction
 
 task automatic check_error_counters();
   logic [31:0] value;
   string seen = "";
+  bit open = 0;
   for (int kind = 0; kind < ErrorCounters; kind++)
     for (int t = 0; t < N; t++) begin
       apb.read_ok(tile_reg(t, error_counter_reg(kind)), value);
-      if (error_unchecked != "") begin
+      if (error_open[kind][t]) begin
+        open = 1;
         if (value != 0) seen = {seen, $sformatf(" tile %0d %s %0d", t, error_counter_name(kind), value)};
       end else if (value != 32'(error_expected[kind][t]))
         fail($sformatf("tile %0d: %s %0d, %0d expected", t, error_counter_name(kind), value, error_expected[kind][t]));
     end
-  if (error_unchecked != "")
-    note($sformatf("error counters not checked (%s):%s", error_unchecked, seen == "" ? " all zero" : seen));
+  if (open) note($sformatf("error counters open (%s):%s", error_reason, seen == "" ? " all zero" : seen));
 endtask
 
 // The block's own assertions watch the nets that are forced, so they are switched off while a force is

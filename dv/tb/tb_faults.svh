@@ -772,6 +772,7 @@ class tb_fault_tests extends tb_fault_site;
     if (fault_flits_changed(master, FaultDrop) == 0) fail("the master's injection carried no flit while the fault was on");
     ni_driver_summary(master, FaultDrop);
     fault_release();
+    check_error_counters();
   endtask
 
   // one attachment's router dies; the other attachment names it, fences it, and refuses its own fence
@@ -818,6 +819,7 @@ class tb_fault_tests extends tb_fault_site;
     check_running($sformatf("router %0d fenced, fences at %0d refused", router, other), 16'(1 << router));
     if (fault_flits_changed(res, FaultDrop) == 0) fail($sformatf("router %0d carried no flit while the fault was on", router));
     fault_release();
+    check_error_counters();
   endtask
 
   // diag_router_fault: router 5, then after a NoC reset router 10
@@ -871,6 +873,7 @@ class tb_fault_tests extends tb_fault_site;
       return;
     end
     if (model.failures < 1) fail($sformatf("the model predicts no failure for the transient at tick %0d", hit_tick));
+    error_route_from_model();
 
     // long enough for the charge and its decay
     wait_until_now(poll_time(hit_cycle + 3));
@@ -903,6 +906,7 @@ class tb_fault_tests extends tb_fault_site;
       if (suspicion != 0) fail($sformatf("%s suspicion %0d three cycles after the transient", res_name(r), suspicion));
     end
     note($sformatf("%0d resources charged once by the transient, every suspicion back to zero", charged));
+    check_error_counters();
   endtask
 
   // transient_tile: a message's CRC tail leaves its tile one tick late, past its guard window
@@ -1018,6 +1022,7 @@ class tb_fault_tests extends tb_fault_site;
     note($sformatf("%0d resources around router %0d stayed uncharged for four cycles after the fence", around.size(),
                    router));
     fault_release();
+    check_error_counters();
   endtask
 endclass
 

@@ -1454,7 +1454,6 @@ task automatic run_detour(int res, int code, int detour_mode);
   logic [31:0] log[$];
   logic [31:0] named;
 
-  error_counts_unchecked("a permanent drop fault");
   arm_watchdog(600000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), "", image, other);
   if (image == null) return;
@@ -1639,7 +1638,6 @@ task automatic test_decision_lost_both();
   longint c;
   logic [31:0] value;
 
-  error_counts_unchecked("decision copies removed");
   agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1676,7 +1674,6 @@ task automatic test_decision_differ();
   int tile;
   longint c;
 
-  error_counts_unchecked("a decision copy altered");
   agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1755,7 +1752,6 @@ task automatic test_fence_refused_attachment();
   int router_a = RouterResBase + AttachA;
   int router_b = RouterResBase + AttachB;
 
-  error_counts_unchecked("tiles and routers fenced");
   // Reports of the fenced cycles still arrive after a FENCE_CLEAR. The cleared resources are masked while they are
   // taken, so nothing may be named again.
   agree_start(image, 16);
@@ -1804,7 +1800,6 @@ task automatic test_agree_stale_copy();
   longint c;
   int tail;
 
-  error_counts_unchecked("decision copies held and removed");
   agree_start(image, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1853,7 +1848,6 @@ task automatic test_report_cutoff();
   int first_dst = 0;
   longint c;
 
-  error_counts_unchecked("a report copy removed");
   agree_start(image, 10);
   if (image == null) return;
   // the tile with the widest gap between its two copies in mode 0
@@ -1906,7 +1900,6 @@ task automatic test_rejoin_after_switch();
   int event_tile;
   longint c;
 
-  error_counts_unchecked("decision copies removed");
   agree_start(image, 10);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -1936,7 +1929,6 @@ task automatic test_rejoin_late_copy();
   int held_tail = -1;
   logic [31:0] value;
 
-  error_counts_unchecked("decision copies held and removed");
   agree_start(image, 10);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2014,7 +2006,6 @@ task automatic test_stopped_bank_switch();
   bit err;
   bit seen_change = 0;
 
-  error_counts_unchecked("decision copies removed");
   commit_start(image, other, 12);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2447,6 +2438,8 @@ task automatic test_fence_clear_refault();
   foreach (polls[i])
     if (polls[i].cycle == last && !polls[i].view.fenced[link])
       fail($sformatf("%s not fenced again by cycle %0d (FENCED 0x%020h)", res_name(link), last, polls[i].view.fenced));
+  error_route_from_model();
+  check_error_counters();
   if (faults.log_entries.size() != 2 || faults.log_entries[0][27:21] != 7'(link) || faults.log_entries[1][27:21] != 7'(link))
     fail($sformatf("FAULT_LOG %s, two names of %s expected", faults.log_text(), res_name(link)));
   note($sformatf("%s named in cycles %0d and %0d, charged again in cycle %0d, log %s", res_name(link), first_name,
@@ -2462,7 +2455,6 @@ task automatic stop_run(int stops);
   longint last;
   string held = "";
 
-  error_counts_unchecked("decision copies removed");
   agree_start(image, stops + 8);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2528,7 +2520,6 @@ task automatic stop_fault_run(bit on_path);
   longint c;
   longint last;
 
-  error_counts_unchecked("decision copies removed and a link fault");
   agree_start(image, 16);
   if (image == null) return;
   tile = random_tile(-1, -1);
@@ -2622,7 +2613,6 @@ task automatic stop_commit_run(int stops, int after);
   logic [31:0] value;
   bit err;
 
-  error_counts_unchecked("decision copies removed");
   arm_watchdog(800000);
   agree_bring_up(case_path("IMAGE", "modes.txt"), case_path("IMAGE", "modes.txt"), image, other);
   if (image == null) return;
@@ -2783,7 +2773,6 @@ task automatic late_start(int action);
   logic [MaxRes-1:0] fenced;
   bit err;
 
-  error_counts_unchecked("a start-up sync cut or held");
   arm_watchdog(600000);
   tile = random_tile(-1, -1);
   event_tile = random_tile(tile, -1);

@@ -688,7 +688,6 @@ task automatic test_pwr_accept();
   int cycles = 4;
   int t = PwrGateTile;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -726,7 +725,6 @@ task automatic test_pwr_deny();
   int quiesce;
   int denies;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -794,7 +792,6 @@ task automatic test_pwr_late_accept();
   int timeout = 24;
   int cycles = 3;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -845,7 +842,6 @@ task automatic test_pwr_qactive();
   int wake;
   int denies;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -902,7 +898,6 @@ task automatic test_pwr_perf();
   int cycles = 6;
   int handshakes;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -949,7 +944,6 @@ task automatic test_pwr_tile_reset();
   int port = 0;
   tb_axi_txn txn;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -1103,7 +1097,6 @@ task automatic test_gated_tile_be();
   int gated_windows = 0;
   int received_gated_before;
 
-  error_counts_unchecked("tile 3 is quiesced every cycle");
   arm_watchdog(400000);
   pwr_bring_up(image);
   if (image == null) return;
@@ -1614,6 +1607,7 @@ task automatic test_firmware_sequence();
     return;
   end
   expected = {1'b1, 3'(model.named_class), 7'(res), 21'(model.local_cycle)};
+  error_route_from_model();
   note($sformatf("%s at %s from cycle %0d: the model names it as %s in cycle %0d, FAULT_LOG 0x%08h expected",
                  fault_kind_name(kind), res_name(res), fault_cycle, result_name(model.named_class),
                  model.local_cycle, expected));
@@ -1635,6 +1629,7 @@ task automatic test_firmware_sequence();
   apb.read_ok(RegFaultLog, value);
   if (value != 0) fail($sformatf("FAULT_LOG 0x%08h after its only entry was read, zero expected", value));
   fault_release();
+  check_error_counters();
 endtask
 
 // SECDED of the specification: data bit j at the j-th position from 3 that is no power of two, check bit i the
@@ -1813,7 +1808,7 @@ task automatic test_scrub();
   longint deadline;
   string leads = "";
 
-  error_counts_unchecked("uncorrectable words written by backdoor");
+  error_counts_open(CountSched, 16'(1 << ScrubTile), "uncorrectable words written by backdoor");
   arm_watchdog(600000);
   power_on_reset();
   pwr_backdoor_clear();

@@ -254,7 +254,6 @@ task automatic test_prestart_block();
   tb_image images[$];
   bit ok;
 
-  error_counts_unchecked("flits forced onto local links");
   arm_watchdog(200000);
   power_on_reset();
   check_prestart("before load");
@@ -927,6 +926,10 @@ task automatic test_be_transient();
   check_be_drops();
   if (be.received < 12) fail($sformatf("%0d of 12 later packets on vc %0d arrived", be.received, vc));
   stop_traffic();
+
+  // router 6 closes the cut worm with a poisoned tail, so the destination rejects that one packet
+  error_expected[CountRejects][dst] = 1;
+  check_error_counters();
 endtask
 
 // one per-tile counter on every tile against the counts the stimulus gives
