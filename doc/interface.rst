@@ -966,9 +966,26 @@ flit switched toward a fenced output, including the poisoned tail that closes
 a cut worm. Flits lost at a fenced input are not counted. BE_REJECTS counts
 the packets that the ejector has begun to queue and then discards whole: at
 their tail (bad CRC, too few words, poisoned tail or another destination) or
-when a new head arrives in place of their tail. A flit counts in at most one
+when a new head arrives in place of their tail. That head must be on the
+same VC of the same ejector. A head on the other VC is queued as usual and
+leaves the open packet waiting for its tail. A flit counts in at most one
 of BE_DROPS and BE_DISCARDS. The ejector counts a packet it discards either
 once in BE_REJECTS or by its flits in BE_DROPS, never both.
+
+A fence that lands while a packet is crossing the fenced link splits the
+packet at the router that drives the link. The flits that left on the link
+before the fence count in no BE_DISCARDS. One of them can still be on the link
+when the fence lands, and the fenced input of the next router then drops it
+uncounted. Every later flit of the packet is switched toward the fenced output
+and counts once in that router's BE_DISCARDS, up to and including its tail, or
+the poisoned tail with which the router closes the worm if the tail never
+arrives. The router therefore counts the packet's flits less those that left
+on the link. The router after the link forwards the flits it received, closes
+the worm with a poisoned tail once its input has stayed empty for
+``BeWormTimeout`` cycles and counts nothing. The destination's ejector counts
+the packet once in BE_REJECTS. A packet whose head had not left before the
+fence counts all its flits at the router that drives the link and nothing
+further on.
 
 Interrupts
 ~~~~~~~~~~

@@ -410,6 +410,23 @@ test                    checks
                         the packet behind it may arrive, and BE_REJECTS of the destination must
                         read one and then two, with the other counts of the four and BE_DROPS
                         zero. Other BE load keeps off the destination and that link.
+``count_be_fence_cut``  ``modes.txt`` with the same checks. A link that BE routes cross and no
+                        TT message uses is fenced by FENCE_SET as soon as the head of a
+                        ten-flit BE packet over it leaves the router that drives it. The
+                        testbench counts the packet's flits on the link and on the
+                        destination's eject output. Some but not all must leave, at least one
+                        and at most those that left must arrive, followed by one poisoned
+                        tail, and after 600 cycles BE_DISCARDS of the driving router must
+                        equal ten less the flits that left and BE_REJECTS of the destination
+                        one, with the
+                        other counts of the four and BE_DROPS zero. After FENCE_CLEAR a packet
+                        on the same route must arrive.
+``count_be_other_vc``   ``modes.txt`` with the same checks. A BE packet between two random tiles
+                        loses its tail on the destination's eject output. A packet on the other
+                        VC must then arrive within 5,000 cycles with the four error counters
+                        zero everywhere, and only the next packet on the first VC may reject
+                        the open packet: BE_REJECTS of the destination must read one after it
+                        arrives.
 ======================  ==========================================================================
 
 Agreement, mode-switch and detour tests

@@ -1160,6 +1160,18 @@ endfunction
 
 // count_be_discard: a link that BE routes cross and no TT message of modes.txt does is fenced by FENCE_SET,
 // and BE packets are sent over it
+// BE links that the image's routes cross and its TT messages keep off
+function automatic void be_only_links(tb_image image, ref int links[$]);
+  for (int res = LinkResBase; res < MaxRes; res++) begin
+    bit tt_used = 0;
+    bit be_used = 0;
+    for (int mode = 0; mode < NumModes; mode++)
+      foreach (image.msgs[mode][i]) if (msg_path(image, image.msgs[mode][i])[res]) tt_used = 1;
+    for (int s = 0; s < N; s++) for (int d = 0; d < N; d++) if (s != d && be_path(s, d)[res]) be_used = 1;
+    if (be_used && !tt_used) links.push_back(res);
+  end
+endfunction
+
 task automatic test_count_be_discard();
   tb_image image;
   int links[$];
@@ -1177,14 +1189,7 @@ task automatic test_count_be_discard();
 
   agree_start(image, 16);
   if (image == null) return;
-  for (int res = LinkResBase; res < MaxRes; res++) begin
-    bit tt_used = 0;
-    bit be_used = 0;
-    for (int mode = 0; mode < NumModes; mode++)
-      foreach (image.msgs[mode][i]) if (msg_path(image, image.msgs[mode][i])[res]) tt_used = 1;
-    for (int s = 0; s < N; s++) for (int d = 0; d < N; d++) if (s != d && be_path(s, d)[res]) be_used = 1;
-    if (be_used && !tt_used) links.push_back(res);
-  end
+  be_only_links(image, links);
   if (links.size() == 0) begin
     fail($sformatf("%s has no link that BE routes cross and TT messages keep off", image.path));
     return;
@@ -1335,6 +1340,218 @@ task automatic test_count_be_lost_tail();
   agree_health(16'h0000);
 endtask
 
+// count_be_fence_cut: a link is fenced under the head of a BE packet. The flits that crossed before the fence reach
+// the destination and are closed there by the next router's poisoned tail; the rest are discarded where the link
+// starts.
+task automatic test_count_be_fence_cut();
+  tb_image image;
+  logic [MaxRes-1:0] fenced;
+  logic [31:0] log[$];
+  int links[$];
+  int pairs[$];
+  int zero[N];
+  int link;
+  int up_tile;
+  int up_port;
+  int pair;
+  int src;
+  int dst;
+  int vc = rnd(NumVc);
+  int flits = MaxWords + 2;
+  int left = 0;
+  int arrived = 0;
+  int closed = 0;
+  bit watching = 1;
+  bit seen = 0;
+  bit err;
+  longint done_now;
+  longint deadline;
+  longint c;
+  longint clear_cycle;
+  longint last;
+
+  agree_start(image, 16);
+  if (image == null) return;
+  be_only_links(image, links);
+  if (links.size() == 0) begin
+    fail($sformatf("%s has no link that BE routes cross and TT messages keep off", image.path));
+    return;
+  end
+  link = links[rnd(links.size())];
+  fault_site.link_ends(link, up_tile, up_port);
+  for (int s = 0; s < N; s++) for (int d = 0; d < N; d++) if (s != d && be_path(s, d)[link]) pairs.push_back(s * N + d);
+  pair = pairs[rnd(pairs.size())];
+  src = pair / N;
+  dst = pair % N;
+  note($sformatf("%s fenced under a packet %0d->%0d on vc %0d, router %0d drives it", res_name(link), src, dst, vc,
+                 up_tile));
+  c = current_cycle() + 2;
+  last = c + 12;
+  fork
+    agree_track(c - 1, last);
+  join_none
+
+  // other load keeps off the link and the destination
+  be = new(axi);
+  be.send_gap_min = 48;
+  be.avoid[dst] = 1;
+  foreach (pairs[i]) be.avoid_pair[pairs[i] / N][pairs[i] % N] = 1;
+  be.start();
+  wait_until_now(tick_now(c, 0));
+
+  // flits of the packet leaving on the link and at the destination's eject output
+  fork
+    while (watching) begin
+      @(negedge clk_noc);
+      if (router_out_seen[up_tile][up_port].valid === 1'b1 && router_out_seen[up_tile][up_port].cls == ClassBe &&
+          router_out_seen[up_tile][up_port].vc == vc)
+        left++;
+      if (router_out_seen[dst][PortLocal].valid === 1'b1 && router_out_seen[dst][PortLocal].cls == ClassBe &&
+          router_out_seen[dst][PortLocal].vc == vc) begin
+        if (router_out_seen[dst][PortLocal].poison) closed++;
+        else arrived++;
+      end
+    end
+  join_none
+
+  // the fence is written as the head leaves on the link
+  fork
+    be.send_one(src, dst, vc, MaxWords);
+  join_none
+  deadline = noc_cycle + 20000;
+  while (!seen && noc_cycle < deadline) begin
+    @(negedge clk_noc);
+    if (router_out_seen[up_tile][up_port].valid === 1'b1 && router_out_seen[up_tile][up_port].cls == ClassBe &&
+        router_out_seen[up_tile][up_port].head && router_out_seen[up_tile][up_port].vc == vc)
+      seen = 1;
+  end
+  if (!seen) begin
+    fail($sformatf("the packet's head never left router %0d on %s", up_tile, res_name(link)));
+    watching = 0;
+    return;
+  end
+  fence_write(link, 1, err, done_now);
+  if (err) fail($sformatf("FENCE_SET %s refused", res_name(link)));
+  noc_cycles(8);
+  read_fenced(fenced);
+  pop_fault_log(log);
+  if (!fenced[link]) fail($sformatf("FENCED 0x%020h after FENCE_SET %s", fenced, res_name(link)));
+  if (!log_holds(log, LogClassManual, link)) fail($sformatf("no manual-fence log entry for %s: %s", res_name(link),
+                                                            log_list(log)));
+
+  // past the worm timeout of the router after the link
+  noc_cycles(600);
+  watching = 0;
+  foreach (be.expected[src][dst][vc][i]) be.expected[src][dst][vc][i].optional = 1;
+  note($sformatf("fence written in cycle %0d: %0d of %0d flits left on the link, %0d reached tile %0d, %0d poisoned tails",
+                 c, left, flits, arrived, dst, closed));
+  if (left == 0 || left >= flits)
+    fail($sformatf("the fence did not cut the packet: %0d of %0d flits left on the link", left, flits));
+  if (arrived == 0 || arrived > left)
+    fail($sformatf("%0d flits reached tile %0d, at least one and at most the %0d that left expected", arrived, dst, left));
+  if (closed != 1) fail($sformatf("%0d poisoned tails reached tile %0d, one expected", closed, dst));
+  error_expected[CountDiscards][up_tile] = flits - left;
+  error_expected[CountRejects][dst] = 1;
+  check_error_counters();
+
+  // cleared, the route delivers again
+  clear_cycle = current_cycle() + 1;
+  if (clear_cycle + 3 > last) begin
+    fail($sformatf("cycle %0d reached before the clear", current_cycle()));
+    return;
+  end
+  applied_fence(link, 0, clear_cycle, 20);
+  be.send_one(src, dst, vc, 1 + rnd(MaxWords));
+  be.drain(20000);
+  if (be.expected[src][dst][vc].size() != 0) fail($sformatf("the packet after the clear is missing at tile %0d", dst));
+  note($sformatf("fence cleared in cycle %0d, load drained in cycle %0d: %s", clear_cycle, current_cycle(),
+                 be.summary()));
+  agree_finish(last);
+  agree_diag_end(image, last);
+  foreach (zero[t]) zero[t] = 0;
+  expect_tile_counts("BE_DROPS", TileBeDrops, zero);
+  agree_health(16'h0000);
+endtask
+
+// count_be_other_vc: a packet loses its tail at the ejector; a packet on the other VC is taken whole and rejects
+// nothing, and only the next head on the packet's own VC rejects it
+task automatic test_count_be_other_vc();
+  tb_image image;
+  int zero[N];
+  int src;
+  int dst;
+  int vc = rnd(NumVc);
+  int other;
+  int received;
+  int net;
+  longint deadline;
+  longint c;
+  longint last;
+
+  agree_start(image, 16);
+  if (image == null) return;
+  other = 1 - vc;
+  dst = rnd(N);
+  src = (dst + 1 + rnd(N - 1)) % N;
+  net = dst * NumPorts + PortLocal;
+  note($sformatf("BE packets %0d->%0d, the tail lost on vc %0d, the next packet on vc %0d", src, dst, vc, other));
+  c = current_cycle() + 2;
+  last = c + 12;
+  fork
+    agree_track(c - 1, last);
+  join_none
+
+  be = new(axi);
+  be.send_gap_min = 48;
+  be.avoid[dst] = 1;
+  be.start();
+  wait_until_now(tick_now(c, 0));
+  foreach (zero[t]) zero[t] = 0;
+
+  // the tail is lost on the eject output
+  received = be.received_at[dst];
+  deadline = noc_cycle + 20000;
+  fault_inject_eject(FaultDrop, dst, noc_cycle, 1, PickBeTail);
+  be.send_one(src, dst, vc, 1 + rnd(MaxWords));
+  while (!fault_done[net] && noc_cycle < deadline) @(negedge clk_noc);
+  fault_release();
+  if (!fault_done[net]) begin
+    fail($sformatf("no BE tail of %0d->%0d reached the eject output of tile %0d", src, dst, dst));
+    return;
+  end
+  foreach (be.expected[src][dst][vc][i]) be.expected[src][dst][vc][i].optional = 1;
+
+  // a head on the other VC
+  be.send_one(src, dst, other, 1 + rnd(MaxWords));
+  deadline = noc_cycle + 5000;
+  while (be.expected[src][dst][other].size() != 0 && noc_cycle < deadline) @(negedge clk_noc);
+  if (be.expected[src][dst][other].size() != 0)
+    fail($sformatf("the packet on vc %0d has not reached tile %0d after 5000 cycles behind the open packet on vc %0d",
+                   other, dst, vc));
+  noc_cycles(200);
+  check_error_counters();
+
+  // a head on the same VC
+  be.send_one(src, dst, vc, 1 + rnd(MaxWords));
+  deadline = noc_cycle + 20000;
+  while ((be.expected[src][dst][vc].size() != 0 || be.expected[src][dst][other].size() != 0) && noc_cycle < deadline)
+    @(negedge clk_noc);
+  noc_cycles(200);
+  if (be.expected[src][dst][vc].size() != 0 || be.expected[src][dst][other].size() != 0)
+    fail($sformatf("packets on vc %0d and %0d still missing at tile %0d after the head on vc %0d", vc, other, dst, vc));
+  if (be.received_at[dst] != received + 2)
+    fail($sformatf("%0d packets arrived at tile %0d, two expected", be.received_at[dst] - received, dst));
+  error_expected[CountRejects][dst] = 1;
+  check_error_counters();
+  expect_tile_counts("BE_DROPS", TileBeDrops, zero);
+
+  be.drain(20000);
+  note($sformatf("tail lost from cycle %0d, load drained in cycle %0d: %s", c, current_cycle(), be.summary()));
+  agree_finish(last);
+  agree_diag_end(image, last);
+  agree_health(16'h0000);
+endtask
+
 // Each test runs in a process of its own. Tasks are inlined where they are called, and one dispatcher
 // calling every test became a single C++ function that took the compiler most of an hour.
 bit test_go = 1'b0;
@@ -1412,6 +1629,8 @@ int test_matched = 0;
 `TB_TEST(count_be_reject)
 `TB_TEST(count_be_discard)
 `TB_TEST(count_be_lost_tail)
+`TB_TEST(count_be_fence_cut)
+`TB_TEST(count_be_other_vc)
 
 `undef TB_TEST
 

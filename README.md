@@ -286,11 +286,18 @@ and the layout flow with its port budgets. No power figure is claimed.
   its default of 4, while ppn_top sets 5, which `make pnr` now uses for
   ppn_regs and ppn_regs_mgr so that their netlists have the block's records
   port.
-- The per-tile error counters are tested at top level for an uncorrectable
-  schedule entry, a route bent off the mesh by a fault and a BE packet with a
-  bad CRC. A packet whose next head arrives in place of its tail and BE flits
-  discarded toward a fenced output are counted only in the NI and router unit
-  tests, and the top-level health check does not require the new counters to
-  stay at zero in fault-free runs.
+- SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS are compared at the
+  end of every top-level test but `model_rules`, which runs no network, and
+  `fault_sweep`, which compares none of them although its corrupt and
+  misroute runs refuse heads. ROUTE_ERRORS under a fault that bends a route
+  is compared with the model's count only in `firmware_sequence`, whose
+  fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
+  and not compared.
+- `count_be_other_vc` fails (dv/known_failures.txt). After a BE packet loses
+  its tail on the eject link, a packet to the same tile on the other VC does
+  not arrive within 5,000 cycles, where the interface specification (BE
+  queues) has it queued as usual. It arrives once a head on the first VC
+  rejects the open packet, and BE_REJECTS counts that packet once, as
+  specified.
 - Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
   the NI unit test that runs the mutant; the other tiles are not proved in CI.
