@@ -298,6 +298,7 @@ and the layout flow with its port budgets. No power figure is claimed.
   not arrive within 5,000 cycles, where the interface specification (BE
   queues) has it queued as usual. It arrives once a head on the first VC
   rejects the open packet, and BE_REJECTS counts that packet once, as
-  specified.
+  specified. The 5,000-cycle wait also runs the test past its agreement
+  window, so it reports the diagnosis of cycle 14 as read too late as well.
 - Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
   the NI unit test that runs the mutant; the other tiles are not proved in CI.
