@@ -594,32 +594,26 @@ inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
 ``state_o`` left X. The same copy of ``ppn_ni_axi`` fails with
 ``b_valid``, ``r_valid``, ``b_ready_o``, ``r_ready_o`` and ``idle_o`` left X.
 
-``make netlist-check`` was run on the RTL of commit bc599c6 with the control
-list of commit fbbc296, and with the netlists of ``make pnr UNIT=<unit>
-PNR_TARGET=synth`` for the eight units that are laid out whole
-(``ppn_router``, ``ppn_sched``, ``ppn_guard``, ``ppn_time``,
-``ppn_agree_agent``, ``ppn_pwr``, ``ppn_recover`` and ``ppn_agree_mgr``) and
-for the eighteen layout units of ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``,
-named in ``UNIT``. Every one of them passes.
+``make netlist-check`` with its default list was run on the netlists of
+``make pnr UNIT=<unit> PNR_TARGET=synth`` for every layout unit: the nine
+units that are laid out whole and the eighteen layout units of ``ppn_ni``,
+``ppn_diag`` and ``ppn_regs``. The RTL was that of commit ad59901, and of
+64d2100 for ``ppn_mon``. Every one of them passes.
 
 =============================================================  =======  =====================
 netlists                                                       result   control fields left X
 =============================================================  =======  =====================
-the eight units laid out whole                                 PASS     0 of 65
+the nine units laid out whole                                  PASS     0 of 71
 the seven layout units of ``ppn_ni``                           PASS     0 of 46
 the five layout units of ``ppn_diag``                          PASS     0 of 16
 the six layout units of ``ppn_regs``                           PASS     0 of 35
 =============================================================  =======  =====================
 
-Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of this run with the
-reset and set pins tied inactive, checked by ``syn/netlist_check/check.py``
-with ``--netlist``, fail with four of six and eight of ten fields left X. ``ppn_mon`` was left out, because its RX walk still
-failed setup then (see Layout results). ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``
-were not synthesized whole, to keep the memory of those Yosys runs free for
-other work, so they were last checked on the RTL of commit 83be9bd. In a build
-folder without these four netlists, ``make netlist-check`` with its default
-list fails them with ``no netlist``. ``ppn_top`` has not been checked, because
-no netlist of it exists for this RTL.
+Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of an earlier run with
+the reset and set pins tied inactive, checked by
+``syn/netlist_check/check.py`` with ``--netlist``, fail with four of six and
+eight of ten fields left X. ``ppn_top`` has not been checked, because Icarus
+was stopped by the kernel at 11.2 GB while compiling its netlist.
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -881,21 +875,22 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041   0
 ``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383   0
 ``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517   0
-``ppn_router``            9f038de  28174  3684.6      +590.0    +13.4    +1420.3   +2.1     0 of 27140  0
+``ppn_router``            e3ba9e5  28583  3710.6      +707.7    +49.8    +1422.3   +19.7    0 of 27549  0
 ``ppn_ni_inject``         84b8453  9939   844.6       +440.5    +26.8    +805.9    +15.9    0 of 8539   0
 ``ppn_time``              bc599c6  2552   256.0       +313.8    +59.1    +775.3    +25.4    0 of 1985   0
 ``ppn_ni_rxbuf``          bc599c6  15610  2457.9      +294.3    +49.3    +724.9    +9.6     0 of 14908  0
 ``ppn_ni_beq``            bc599c6  18775  2278.4      +62.4     +46.1    +642.1    +21.2    0 of 17779  0
 ``ppn_ni_exec``           9ce9c4b  13015  1608.2      +243.0    +50.6    +752.2    +21.3    0 of 12334  0
+``ppn_mon``               64d2100  19115  2276.1      +141.3    +44.8    +683.1    +18.9    0 of 16901  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
-Only ``ppn_guard`` and ``ppn_ni_txbuf`` were laid out with the hold repair
-after detailed routing. The other layouts were made before it and have not
-been run again. Their final hold slack, taken from the same extraction as the
-one the repair reads, is at least 2 ps at both corners (the lowest is
-``ppn_router`` at +2.1 ps at BC), so the repair would add no cell and leave
-their layouts as routed. That follows from the script and was not checked by
-a run.
+``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router`` and ``ppn_mon`` were laid out
+with the hold repair after detailed routing, which found no hold violation in
+the last two. The other layouts were made before it and have not been run
+again. Their final hold slack, taken from the same extraction as the one the
+repair reads, is at least 2 ps at both corners, so the repair would add no
+cell and leave their layouts as routed. That follows from the script and was
+not checked by a run.
 
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass
 on the tree of 6b354df, with the input delays on a register leaf and the
@@ -908,10 +903,10 @@ failed hold in clock-tree synthesis. The worst setup path at WC runs from
 (+97.2 ps), and the worst hold path at BC ends at a data input of a schedule
 RAM (+3.3 ps).
 
-``ppn_router`` passes at its first run with the current constraints, on the
-tree of 9f038de without the hold margin, in 2 hours 13 minutes on three
-cores. Detailed routing peaked at 9.1 GB. Its RTL predates the counts of
-discarded BE flits, which add an output of the count and its adder.
+``ppn_router`` passes on the tree of e3ba9e5, with the counts of discarded BE
+flits. Detailed routing peaked at 8.7 GB and took 51 minutes on two cores.
+Its earlier pass, on the tree of 9f038de before those counts, had 28,174
+cells and a hold slack of +2.1 ps at BC.
 
 The layout units were run from the tree of the commit in the RTL column, whose
 RTL is that of 9f038de, except ``ppn_ni_inject``, whose tree 84b8453 has the
@@ -948,23 +943,16 @@ with the hold margin. ``ppn_regs_fault_log`` was run in two steps, to global
 routing with ``PNR_TARGET=grt`` and then to the end in the same build folder,
 so that its detailed routing started when memory allowed.
 
-``ppn_mon`` has no final result. Its first attempt was stopped by the kernel
-for lack of memory in detailed routing (9.4 GB). The later runs went up to
-global routing (``PNR_TARGET=grt``) only, because detailed routing needs about
-as much memory again. On the RTL that decided the next RX read after the
-lateness check, 12 endpoints failed setup at WC after global routing, the
-worst by -173.7 ps on a path from ``rx_rsp_data_i`` to ``rx_addr_o``
-through ``ppn_mon_walk``. The walk now requests the next read from the
-response's pointer alone (Monitor, RX walker). On that RTL (15,315 cells,
-2,077.8 um2 after synthesis) global routing ends with no setup violation at
-WC and a worst slack of +25.7 ps, from ``time_i.cycle`` through the cycle
-start to ``rx_req_o`` (``5_global_route.rpt``), and with no hold violation
-(+23.5 ps at BC). The worst path from ``rx_rsp_data_i`` ends at ``rx_req_o``
-with +436.3 ps and its worst to ``rx_addr_o`` has +638.9 ps. These two were
-read from the global-routing database with ``report_checks`` and the flow's
-parasitics estimate from the global routes. The input delay is measured from
-a register leaf at 234 ps of clock-tree latency and the output delay from the
-ideal edge, so a path from port to port has 966 ps.
+``ppn_mon`` passes on the tree of 64d2100, on which the RX walk requests its
+next read from the response's pointer alone (Monitor, RX walker). Detailed
+routing peaked at 10.1 GB. The first attempt, on the RTL that decided the next
+RX read after the lateness check, was stopped by the kernel for lack of memory
+in detailed routing, and a run to global routing failed setup at WC by
+-173.7 ps on a path from ``rx_rsp_data_i`` to ``rx_addr_o`` through
+``ppn_mon_walk``. On the current RTL global routing gave +25.7 ps at WC, from
+``time_i.cycle`` through the cycle start to ``rx_req_o``, and the worst path
+from ``rx_rsp_data_i`` had +436.3 ps to ``rx_req_o`` and +638.9 ps to
+``rx_addr_o`` (read from the global-routing database with ``report_checks``).
 
 ``ppn_guard`` passes with the hold repair after detailed routing, on the
 tree of a49d995. In that run the repairs after clock-tree synthesis and

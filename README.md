@@ -170,12 +170,13 @@ the make target given.
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) |
-| layout of ppn_router, as above | as above | PASS: 28,174 cells, 3,684.6 um2, setup +590 ps (WC) and +1,420 ps (BC), hold +13.4 ps (WC) and +2.1 ps (BC), 27,140 of 27,140 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit 9f038de, before the router counted its BE discards) |
+| layout of ppn_router, as above | as above | PASS: 28,583 cells, 3,710.6 um2, setup +707.7 ps (WC) and +1,422.3 ps (BC), hold +49.8 ps (WC) and +19.7 ps (BC), 27,549 of 27,549 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit e3ba9e5, with the BE discard counts) |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_inject` (tree of commit 84b8453) |
 | layout of ppn_time, as above | as above | PASS: 2,552 cells, 256.0 um2, setup +314 ps (WC) and +775 ps (BC), hold +59.1 ps (WC) and +25.4 ps (BC), 1,985 of 1,985 nets routed, 0 DRC violations | `make pnr UNIT=ppn_time` (tree of commit bc599c6) |
 | layout of ppn_ni_rxbuf, as above | as above | PASS: 15,610 cells, 2,457.9 um2, setup +294 ps (WC) and +725 ps (BC), hold +49.3 ps (WC) and +9.6 ps (BC), 14,908 of 14,908 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_rxbuf` (tree of commit bc599c6) |
 | layout of ppn_ni_beq, as above | as above | PASS: 18,775 cells, 2,278.4 um2, setup +62 ps (WC) and +642 ps (BC), hold +46.1 ps (WC) and +21.2 ps (BC), 17,779 of 17,779 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_beq` (tree of commit bc599c6; detailed routing and the later steps rerun in the same build folder after two runs were stopped for memory) |
 | layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) |
+| layout of ppn_mon, as above | as above | PASS: 19,115 cells, 2,276.1 um2, setup +141.3 ps (WC) and +683.1 ps (BC), hold +44.8 ps (WC) and +18.9 ps (BC), 16,901 of 16,901 nets routed, 0 DRC violations, with the RX walk asking for its next read from the response's pointer alone | `make pnr UNIT=ppn_mon` (tree of commit 64d2100) |
 | top-level test on netlists | one top-level test passes | `tt_latency` and `cold_start` pass with u_pwr, u_agent, u_time, u_guard, u_sched, u_router and the eight layout-unit instances of u_ni of tile 0, and the manager's u_recover, u_mgr and the layout units of u_regs and u_diag, from their synthesis netlists, every other instance from RTL; `tt_latency` checked 7,131 RX reads against the formula, 0 mismatches, 5,353 BE packets, none lost (build 1,567 s, run 95 s) | `make netlist-test NETLIST_TEST=tt_latency SEED=1`, then its binary with `+TEST=cold_start`; `cold_start` also by `make netlist-test SEED=1` with the same 26 units named in NETLIST_UNITS (RTL of commit bc599c6, netlist test of commit f73da47) |
 | reset from X in Icarus | every control output known after reset | 0 of 162 control fields left X in the synthesis netlists of ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check UNIT="..."` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit bc599c6, control list of commit fbbc296) |
 | cells, area (macros included) | none given | 2,644,663 cells, 527,425 um2, 96 RAM macros; 32 minutes, 10.5 GB | `make synth` (RTL of commit bc599c6) |
