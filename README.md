@@ -224,13 +224,12 @@ and the layout flow with its port budgets. No power figure is claimed.
   killed and 2 proved equivalent). Neither a clean eight-core nor a
   two-core run was made on this tree.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
-  ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_ni_axi,
-  ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec, ppn_ni_inject,
-  ppn_regs_scrub, ppn_regs_route_check and ppn_regs_fault_log pass at both
-  corners, each on the tree its row names.
-  ppn_router and ppn_ni_inject were laid out before the router and the
-  ejector gained the BE discard counts (about 1,400 flops in all sixteen
-  tiles), and have not been laid out since.
+  ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
+  ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
+  ppn_ni_inject, ppn_regs_scrub, ppn_regs_route_check and
+  ppn_regs_fault_log pass at both corners, each on the tree its row names.
+  ppn_ni_inject was laid out before the ejector gained its BE reject count,
+  and has not been laid out since.
 - The flow repairs hold once more after detailed routing, on extracted
   parasitics, and routes the changed nets again (doc/synthesis.rst, section
   Layout). ppn_guard and ppn_ni_txbuf pass with it, and failed without it on
@@ -240,26 +239,21 @@ and the layout flow with its port budgets. No power figure is claimed.
   made before this step and have not been run again. Their final hold slack
   is at least 2 ps at both corners, the repair's target, so the step would
   add no cell to them and leave them as routed. That follows from the script
-  and was not checked by a run. The step pads the RAM inputs and leaves the
+  and was not checked by a run. In the layouts of ppn_router and ppn_mon it
+  found no hold violation. The step pads the RAM inputs and leaves the
   delay buffers on the RAM's clock branch, and it times the nets it changes
   on global-route estimates, with its 2 ps target as the only allowance.
-- ppn_mon has no final layout. Its first attempt was stopped by the kernel
-  for lack of memory in detailed routing (9.4 GB), and the later runs went
-  to global routing only. Since the RX walk requests its next read from the
-  response's pointer alone, it meets setup there at WC with +25.7 ps
-  (doc/synthesis.rst, section Layout results). It has not been routed in
-  detail on that RTL.
-- These layout units have no result yet. ppn_regs_counters was stopped
-  three times in detailed routing to free memory for other work, the last
-  time at 8.5 GB and still growing. ppn_regs_mgr was stopped twice in
-  detailed routing for the same reason. ppn_ni_eject, ppn_regs_commit,
-  ppn_diag_intake, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters and
-  ppn_diag_eval have not been laid out. Detailed routing of the port-bound
-  units takes memory in proportion to their die, 8.7 GB for ppn_ni_inject
-  and 6.2 GB for ppn_ni_exec (96 um), so the largest dies may not fit beside
-  other work. Before the worst-path report was mended, the
-  summary took the worst path of the first path group only, so figures of
-  earlier runs are not used.
+- These layout units have no result yet, because their detailed routing
+  did not fit in memory beside other work: ppn_regs_counters was stopped
+  four times in detailed routing, the last time at 8.5 GB and still
+  growing, ppn_regs_mgr four times (at up to 7 GB, with 68 violations left
+  in its last run), and ppn_diag_queue and ppn_diag_charge twice each.
+  ppn_ni_eject, ppn_regs_commit, ppn_diag_intake, ppn_diag_counters and
+  ppn_diag_eval have not been laid out. Detailed routing took 8.7 GB for
+  ppn_router and 10.1 GB for ppn_mon (142 um die). The dies of
+  ppn_diag_intake (220 um), ppn_regs_commit (314 um) and ppn_diag_eval
+  (332 um) are larger, so those three are expected to need the machine to
+  themselves.
 - The reset tests start their first access in the first cycle after the
   port's reset input rises, and it waits through the two cycles of the
   reset synchronizer. No test starts an access in the first cycle after the
