@@ -344,7 +344,6 @@ module ppn_ni #(
   logic                 rq_push;
   logic [    DataW-1:0] rq_data;
   logic                 rq_commit;
-  logic                 rq_abort;
   logic [ RecvPtrW-1:0] rq_free;
   logic [ RecvPtrW-1:0] rq_packets;
   logic [RecvAddrW-1:0] rq_offset;
@@ -383,7 +382,7 @@ module ppn_ni #(
       .push_i     (rq_push),
       .push_data_i(rq_data),
       .commit_i   (rq_commit),
-      .abort_i    (rq_abort),
+      .abort_i    (1'b0),
       .free_o     (rq_free),
       .packets_o  (rq_packets),
       .offset_i   (rq_offset),
@@ -500,7 +499,6 @@ module ppn_ni #(
       .rq_push_o        (rq_push),
       .rq_data_o        (rq_data),
       .rq_commit_o      (rq_commit),
-      .rq_abort_o       (rq_abort),
       .rq_free_i        (rq_free),
       .be_drop_o        (be_drop_o),
       .be_reject_o      (be_reject_o)

@@ -25,7 +25,6 @@ module ppn_ni_eject #(
     output logic                                                  rq_push_o,
     output logic                        [     ppn_pkg::DataW-1:0] rq_data_o,
     output logic                                                  rq_commit_o,
-    output logic                                                  rq_abort_o,
     input  logic                        [           RecvPtrW-1:0] rq_free_i,
     output logic                                                  be_drop_o,
     output logic                                                  be_reject_o
@@ -312,171 +311,245 @@ module ppn_ni_eject #(
         .count_o ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
-
-    assign in_credit_o.credit[v] = vc_pop[v];
   end
 
   assign overflow = |(vc_push & ~vc_ready);
 
-  // BE drain into the receive queue, one packet at a time
+  // BE reassembly, one packet per VC
   typedef enum logic [1:0] {
     BeIdle,
     BeAccept,
-    BeDrop
+    BeDrop,
+    BeFull
   } be_state_e;
 
-  be_state_e                be_state_q;
-  logic                     be_vc_q;
-  logic                     be_last_vc_q;
-  logic                     drop_mode_q;
-  logic      [        16:0] stall_q;
+  localparam int unsigned RoomW = RecvPtrW + 1;
+
+  be_state_e                   be_state_q   [NumVc];
   // only destination and length of a BE head are checked
   /* verilator lint_off UNUSEDSIGNAL */
-  ppn_head_t                be_head_q;
+  ppn_head_t                   be_head_q    [NumVc];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [  WordsW-1:0] be_count_q;
-  logic      [        31:0] be_crc_q;
-  logic      [        31:0] be_crc_out;
-  logic                     sel_vc;
-  logic                     sel_valid;
-  // class and VC of a queued flit are known from the VC it sits in
-  /* verilator lint_off UNUSEDSIGNAL */
-  ppn_flit_t                flit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ppn_head_t                flit_head;
-  logic      [RecvPtrW-1:0] need;
-  logic                     room;
-  logic                     accept_head;
-  logic                     drop_head;
-  logic                     stray;
-  logic                     be_good;
-  logic                     drop_flit;
+  logic      [     WordsW-1:0] be_count_q   [NumVc];
+  logic      [           31:0] be_crc_q     [NumVc];
+  logic      [       RoomW-1:0] be_left_q    [NumVc];
+  logic      [MaxWords:0][DataW-1:0] be_words_q [NumVc];
+  logic                        be_last_vc_q;
+  logic                        drop_mode_q;
+  logic      [           16:0] stall_q;
 
+  logic      [      NumVc-1:0] take;
+  logic      [      NumVc-1:0] drop_head;
+  logic      [      NumVc-1:0] waiting;
+  logic      [      NumVc-1:0] act;
+  logic      [      NumVc-1:0] grant;
+  logic      [      NumVc-1:0] full;
+  logic      [      NumVc-1:0] copy_push;
+  logic      [      NumVc-1:0] copy_done;
+  logic      [      NumVc-1:0] reject;
+  logic      [      NumVc-1:0] drop_flit;
+  logic                        stall_over;
+
+  // copy of whole packets into the receive queue
+  logic                        copy_busy_q;
+  logic                        copy_vc_q;
+  logic      [     WordsW-1:0] copy_index_q;
+
+  assign stall_over = stall_q > {1'b0, be_stall_limit_i};
+
+  for (genvar v = 0; v < int'(NumVc); v++) begin : g_be
+    // class and VC of a queued flit are known from the VC it sits in
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppn_flit_t            flit;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppn_head_t            flit_head;
+    logic     [RoomW-1:0] need;
+    logic                 idle;
+    logic                 good;
+    logic                 past_end;
+    logic     [     31:0] crc_next;
+
+    assign flit = vc_flit[v];
+    assign flit_head = ppn_head_t'(flit.data);
+    assign idle = be_state_q[v] == BeIdle;
+    assign need = RoomW'(flit_head.words) + RoomW'(1) + be_left_q[1-v];
+    assign full[v] = be_state_q[v] == BeFull;
+
+    assign take[v] = idle && vc_valid[v] && flit.head && tile_up_i && RoomW'(rq_free_i) >= need;
+    assign drop_head[v] = idle && vc_valid[v] && flit.head && !take[v] &&
+                          (!tile_up_i || drop_mode_q || stall_over);
+    assign waiting[v] = idle && vc_valid[v] && flit.head && !take[v] && !drop_head[v];
+    assign act[v] = vc_valid[v] && !full[v] && !waiting[v];
+
+    ppn_crc32 u_be_crc (
+        .crc_i (idle ? CrcInit : be_crc_q[v]),
+        .data_i(idle ? crc_head(flit.data) : flit.data),
+        .crc_o (crc_next)
+    );
+
+    assign good = !flit.poison && flit.data == {32'd0, ~be_crc_q[v]} &&
+                  be_count_q[v] == be_head_q[v].words && be_head_q[v].dst == TileIdW'(TileId);
+
+    // a packet longer than the storage ends like one past its length
+    assign past_end = be_count_q[v] == be_head_q[v].words ||
+                      be_count_q[v] == WordsW'(MaxWords) || flit.poison;
+
+    assign copy_push[v] = copy_busy_q && copy_vc_q == 1'(v);
+    assign copy_done[v] = copy_push[v] && copy_index_q == be_head_q[v].words;
+
+    always_comb begin
+      vc_pop[v]    = 1'b0;
+      reject[v]    = 1'b0;
+      drop_flit[v] = 1'b0;
+      if (grant[v]) begin
+        unique case (be_state_q[v])
+          BeIdle: begin
+            vc_pop[v]    = 1'b1;
+            drop_flit[v] = !take[v];
+          end
+          BeAccept: begin
+            if (flit.head) begin
+              reject[v] = 1'b1;
+            end else if (flit.tail) begin
+              vc_pop[v] = 1'b1;
+              reject[v] = !good;
+            end else if (past_end) begin
+              vc_pop[v]    = 1'b1;
+              drop_flit[v] = 1'b1;
+            end else begin
+              vc_pop[v] = 1'b1;
+            end
+          end
+          BeDrop: begin
+            vc_pop[v]    = 1'b1;
+            drop_flit[v] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        be_state_q[v] <= BeIdle;
+        be_head_q[v]  <= '0;
+        be_count_q[v] <= '0;
+        be_crc_q[v]   <= '0;
+        be_left_q[v]  <= '0;
+        be_words_q[v] <= '0;
+      end else begin
+        if (copy_push[v]) begin
+          be_left_q[v] <= be_left_q[v] - 1'b1;
+        end
+        if (copy_done[v]) begin
+          be_state_q[v] <= BeIdle;
+        end
+        if (grant[v]) begin
+          unique case (be_state_q[v])
+            BeIdle: begin
+              if (take[v]) begin
+                be_state_q[v]    <= BeAccept;
+                be_head_q[v]     <= flit_head;
+                be_count_q[v]    <= '0;
+                be_crc_q[v]      <= crc_next;
+                be_left_q[v]     <= RoomW'(flit_head.words) + RoomW'(1);
+                be_words_q[v][0] <= {32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, 1'(v),
+                                     flit_head.src};
+              end else if (drop_head[v] && !flit.tail) begin
+                be_state_q[v] <= BeDrop;
+              end
+            end
+            BeAccept: begin
+              if (flit.head || (flit.tail && !good)) begin
+                be_state_q[v] <= BeIdle;
+                be_left_q[v]  <= '0;
+              end else if (flit.tail) begin
+                be_state_q[v] <= BeFull;
+              end else if (past_end) begin
+                be_state_q[v] <= BeDrop;
+                be_left_q[v]  <= '0;
+              end else begin
+                be_count_q[v] <= be_count_q[v] + 1'b1;
+                be_crc_q[v]   <= crc_next;
+                for (int k = 1; k <= int'(MaxWords); k++) begin
+                  if (be_count_q[v] == WordsW'(k - 1)) begin
+                    be_words_q[v][k] <= flit.data;
+                  end
+                end
+              end
+            end
+            BeDrop: begin
+              if (flit.tail) begin
+                be_state_q[v] <= BeIdle;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    assign in_credit_o.credit[v] = vc_pop[v];
+  end
+
+  // one VC acts per tick, alternating when both can
   always_comb begin
-    if (be_state_q != BeIdle) begin
-      sel_vc = be_vc_q;
-    end else if (vc_valid[~be_last_vc_q]) begin
-      sel_vc = ~be_last_vc_q;
+    grant = '0;
+    if (act[0] && act[1]) begin
+      grant[~be_last_vc_q] = 1'b1;
     end else begin
-      sel_vc = be_last_vc_q;
+      grant = act;
     end
   end
 
-  assign sel_valid = vc_valid[sel_vc];
-  assign flit = vc_flit[sel_vc];
-  assign flit_head = ppn_head_t'(flit.data);
-  assign need = RecvPtrW'(flit_head.words) + 1'b1;
-  assign room = rq_free_i >= need;
-  assign stray = be_state_q == BeIdle && sel_valid && !flit.head;
-  assign accept_head = be_state_q == BeIdle && sel_valid && flit.head && tile_up_i && room;
-  assign drop_head = be_state_q == BeIdle && sel_valid && flit.head && !accept_head &&
-                     (!tile_up_i || drop_mode_q || stall_q > {1'b0, be_stall_limit_i});
-
-  ppn_crc32 u_be_crc (
-      .crc_i (accept_head ? CrcInit : be_crc_q),
-      .data_i(accept_head ? crc_head(flit.data) : flit.data),
-      .crc_o (be_crc_out)
-  );
-
-  assign be_good = !flit.poison && flit.data == {32'd0, ~be_crc_q} &&
-                   be_count_q == be_head_q.words && be_head_q.dst == TileIdW'(TileId);
-
-  always_comb begin
-    vc_pop      = '0;
-    rq_push_o   = 1'b0;
-    rq_data_o   = '0;
-    rq_commit_o = 1'b0;
-    rq_abort_o  = 1'b0;
-    drop_flit   = 1'b0;
-    if (stray || drop_head) begin
-      vc_pop[sel_vc] = 1'b1;
-      drop_flit      = 1'b1;
-    end else if (accept_head) begin
-      vc_pop[sel_vc] = 1'b1;
-      rq_push_o      = 1'b1;
-      rq_data_o      = {32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, sel_vc, flit_head.src};
-    end else if (be_state_q == BeDrop && sel_valid) begin
-      vc_pop[sel_vc] = 1'b1;
-      drop_flit      = 1'b1;
-    end else if (be_state_q == BeAccept && sel_valid) begin
-      if (flit.head) begin
-        rq_abort_o = 1'b1;
-      end else if (flit.tail) begin
-        vc_pop[sel_vc] = 1'b1;
-        rq_commit_o    = be_good;
-        rq_abort_o     = !be_good;
-      end else if (be_count_q == be_head_q.words || flit.poison) begin
-        vc_pop[sel_vc] = 1'b1;
-        rq_abort_o     = 1'b1;
-        drop_flit      = 1'b1;
-      end else begin
-        vc_pop[sel_vc] = 1'b1;
-        rq_push_o      = 1'b1;
-        rq_data_o      = flit.data;
+  // stall limit and drop mode are shared by the two VCs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      be_last_vc_q <= 1'b0;
+      drop_mode_q  <= 1'b0;
+      stall_q      <= '0;
+    end else begin
+      if (|grant) begin
+        be_last_vc_q <= grant[1];
+      end
+      if (|(grant & take)) begin
+        drop_mode_q <= 1'b0;
+        stall_q     <= '0;
+      end else if (|(grant & drop_head)) begin
+        drop_mode_q <= tile_up_i;
+        stall_q     <= '0;
+      end else if (|waiting && !stall_over) begin
+        stall_q <= stall_q + 1'b1;
       end
     end
   end
 
+  // packets are copied in the order their tails arrived
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      be_state_q   <= BeIdle;
-      be_vc_q      <= 1'b0;
-      be_last_vc_q <= 1'b0;
-      drop_mode_q  <= 1'b0;
-      stall_q      <= '0;
-      be_head_q    <= '0;
-      be_count_q   <= '0;
-      be_crc_q     <= '0;
-    end else begin
-      unique case (be_state_q)
-        BeIdle: begin
-          if (accept_head) begin
-            be_state_q   <= BeAccept;
-            be_vc_q      <= sel_vc;
-            be_last_vc_q <= sel_vc;
-            be_head_q    <= flit_head;
-            be_count_q   <= '0;
-            be_crc_q     <= be_crc_out;
-            drop_mode_q  <= 1'b0;
-            stall_q      <= '0;
-          end else if (drop_head) begin
-            be_state_q   <= flit.tail ? BeIdle : BeDrop;
-            be_vc_q      <= sel_vc;
-            be_last_vc_q <= sel_vc;
-            drop_mode_q  <= tile_up_i;
-            stall_q      <= '0;
-          end else if (sel_valid && flit.head && stall_q <= {1'b0, be_stall_limit_i}) begin
-            stall_q <= stall_q + 1'b1;
-          end
-        end
-        BeAccept: begin
-          if (sel_valid) begin
-            if (flit.head) begin
-              be_state_q <= BeIdle;
-            end else if (flit.tail) begin
-              be_state_q <= BeIdle;
-            end else if (be_count_q == be_head_q.words || flit.poison) begin
-              be_state_q <= BeDrop;
-            end else begin
-              be_count_q <= be_count_q + 1'b1;
-              be_crc_q   <= be_crc_out;
-            end
-          end
-        end
-        BeDrop: begin
-          if (sel_valid && flit.tail) begin
-            be_state_q <= BeIdle;
-          end
-        end
-        default: be_state_q <= BeIdle;
-      endcase
+      copy_busy_q  <= 1'b0;
+      copy_vc_q    <= 1'b0;
+      copy_index_q <= '0;
+    end else if (copy_busy_q) begin
+      if (|copy_done) begin
+        copy_busy_q <= 1'b0;
+      end
+      copy_index_q <= copy_index_q + 1'b1;
+    end else if (|full) begin
+      copy_busy_q  <= 1'b1;
+      copy_vc_q    <= full[1] && !full[0];
+      copy_index_q <= '0;
     end
   end
 
-  assign be_drop_o   = drop_flit | overflow;
+  assign rq_push_o   = copy_busy_q;
+  assign rq_data_o   = be_words_q[copy_vc_q][copy_index_q];
+  assign rq_commit_o = |copy_done;
+
+  assign be_drop_o   = |drop_flit || overflow;
 
   // a queued packet discarded whole: bad tail, or a head in place of its tail
-  assign be_reject_o = rq_abort_o && !drop_flit;
+  assign be_reject_o = |reject;
 
 `ifndef SYNTHESIS
   // RX publish only after a good tail four ticks earlier
@@ -508,8 +581,11 @@ module ppn_ni_eject #(
                    arrival_end_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rq_push_o |-> rq_free_i != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_commit_o && rq_abort_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) be_reject_o |-> be_state_q == BeAccept);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   RoomW'(rq_free_i) >= be_left_q[0] + be_left_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_busy_q |-> !(&full));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy_q |-> full[copy_vc_q]);
 `endif
 
 endmodule
