@@ -2173,6 +2173,49 @@ module tb_ni;
     be_stall_limit = 16'(Cfg.be_stall_limit);
   endtask
 
+  // a packet left open on one VC must not hold back the other VC
+  task automatic phase_be_other_vc();
+    arrival_t open_packet;
+    bit got;
+    word_t v;
+    logic [1:0] r;
+    int unsigned vc = rnd(2);
+    int unsigned drops_before = be_drop_count;
+    int unsigned rejects_before = be_reject_count;
+    be_rx_sent = {};
+    be_missing_flits = 0;
+
+    // tail lost on one VC, a whole packet on the other
+    open_packet = make_be_arrival(1 + rnd(8), vc, 1'b1);
+    void'(open_packet.flits.pop_back());
+    be_arrivals.push_back(open_packet);
+    be_arrivals.push_back(make_be_arrival(1 + rnd(8), 1 - vc, 1'b0));
+    wait_be_delivered();
+    wait_noc(100);
+    reg_read(16'h1180, v, r);
+    if (v != 64'd1) fail($sformatf("BE_RX_COUNT %0d behind a packet open on VC %0d", v, vc));
+    be_read_check(got);
+    if (!got) fail($sformatf("BE packet on VC %0d not queued while VC %0d is open", 1 - vc, vc));
+    be_rx_read++;
+    if (be_reject_count != rejects_before || be_drop_count != drops_before) begin
+      fail($sformatf("BE rejects %0d, drops %0d for a packet on the other VC",
+                     be_reject_count - rejects_before, be_drop_count - drops_before));
+    end
+
+    // the next head on the open VC rejects the open packet once
+    be_arrivals.push_back(make_be_arrival(1 + rnd(8), vc, 1'b0));
+    wait_be_delivered();
+    wait_noc(100);
+    be_read_check(got);
+    if (!got) fail($sformatf("BE packet on VC %0d not queued after the open one", vc));
+    be_rx_read++;
+    if (be_reject_count - rejects_before != 1 || be_drop_count != drops_before) begin
+      fail($sformatf("BE rejects %0d, drops %0d after a head in place of a tail",
+                     be_reject_count - rejects_before, be_drop_count - drops_before));
+    end
+    if (be_rx_sent.size() != 0 || be_missing_flits != 0) fail("BE packets missing");
+  endtask
+
   task automatic phase_tile_reset();
     bit got;
     // one packet through the receive queue first, so the drop below is due to the reset alone
@@ -2968,6 +3011,7 @@ module tb_ni;
     $display("tb_ni: %0d messages with a missing flit, none published", gap_messages);
     phase_be(120);
     phase_be_stall();
+    for (int i = 0; i < 4; i++) phase_be_other_vc();
     $display("tb_ni: BE phases done, %0d sent, %0d received, %0d flits dropped", be_tx_seen,
              be_rx_read, be_drop_count);
     phase_tile_reset();
