@@ -1002,7 +1002,8 @@ nothing, even if a packet arrives meanwhile. A BE_RX read cut off by a tile
 reset may already have removed its packet.
 
 Packets keep their order within a VC, and the two VCs may overtake each
-other. A packet with a bad CRC, a poisoned flit, a wrong length or another
+other. The receive queue holds packets in the order in which their tails
+reached the ejector. A packet with a bad CRC, a poisoned flit, a wrong length or another
 destination is discarded at the ejector, so the poisoned bit of a descriptor
 is always zero.
 

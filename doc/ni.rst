@@ -18,7 +18,7 @@ module                 contents
 ``ppn_ni_txbuf``       TX buffer RAM (``ppn_ram_sp`` 256x64), published copy per buffer
 ``ppn_ni_rxbuf``       RX buffer RAM (``ppn_ram_1r1w`` 256x64), status, publication
 ``ppn_ni_inject``      TT and BE injection, CRC, credits toward the router
-``ppn_ni_eject``       TT checks, arrival reports, publication, BE VC buffers and drain
+``ppn_ni_eject``       TT checks, arrival reports, publication, BE reassembly
 ``ppn_ni_beq``         packet queue with commit and roll-back, used for both BE queues
 ``ppn_ni_pkg``         address map and internal command types
 =====================  ================================================================
@@ -246,18 +246,29 @@ field       meaning
 A message whose head never arrives gives no report. A NoC reset drops the
 reports of messages still open.
 
-BE flits enter two ``vc_depth`` FIFOs, and each pop returns a credit. The
-drain moves one packet at a time into the receive queue, alternating VCs at
-packet boundaries. A head needs room for ``words + 1`` entries. A head that
-waits more than ``be_stall_limit_i`` cycles is dropped and sets drop mode.
-In drop mode every head that finds no room is dropped at once, and the first
-head that finds room clears it. While the tile side is in reset every head is
-dropped. A dropped packet pulses ``be_drop_o`` once per flit. A packet whose
-tail shows a bad CRC, a poisoned tail, too few words or another destination,
-or whose tail is replaced by a new head, is rolled back with one
-``be_reject_o`` pulse. A poisoned payload flit or a flit past the packet's
-length rolls the packet back and pulses ``be_drop_o`` for that flit and every
-later flit of the packet.
+BE flits enter two ``vc_depth`` FIFOs, and each pop returns a credit. Each VC
+has its own reassembly state and a staging buffer of ``MaxWords + 1`` words,
+so a packet left open on one VC never holds back the other. One VC pops per
+cycle, and the two alternate when both can. A head needs room in the receive
+queue for ``words + 1`` entries on top of the entries still reserved by the
+other VC's packet, and the reservation is held until that packet has been
+copied or discarded. A head that waits more than ``be_stall_limit_i`` cycles
+is dropped and sets drop mode. The stall count and drop mode are shared by
+the two VCs. In drop mode every head that finds no room is dropped at once,
+and the first head that finds room clears it. While the tile side is in reset
+every head is dropped. A dropped packet pulses ``be_drop_o`` once per flit.
+
+A packet whose tail is good is copied whole from its staging buffer into the
+receive queue, descriptor first, at one entry per cycle, and committed with
+its last word. Packets are copied in the order in which their tails arrived,
+so the receive queue holds them in order of completion, and the VC waits for
+the copy before it takes its next head. A packet whose tail shows a bad CRC, a
+poisoned tail, too few words or another destination, or whose tail is
+replaced by a new head on the same VC, is discarded from its staging buffer
+with one ``be_reject_o`` pulse. A poisoned payload flit, a flit past the
+packet's length or a ninth payload word discards the packet and pulses
+``be_drop_o`` for that flit and every later flit of the packet. Nothing is
+rolled back in the receive queue itself.
 
 Tile idle
 ---------
@@ -317,7 +328,11 @@ back-to-back arrivals to one buffer, TX reads of every burst type, the error
 responses, the registers and interrupt, BE send and receive with drops after
 the stall limit, and a tile reset and a NoC reset in mid-traffic with an
 access right after each. A directed case cuts a 256-beat read and a half-written
-burst with a NoC reset and requires SLVERR for both. Another sends
+burst with a NoC reset and requires SLVERR for both. One case leaves a BE
+packet open on one VC without its tail and sends a whole packet on the other
+VC, which must be queued with BE_RX_COUNT at one and no reject or drop
+counted. The next head on the first VC must then reject the open packet once
+and be queued itself. Another sends
 back-to-back eight-word messages to one RX buffer and reads the buffer
 meanwhile with WRAP bursts of 2, 4 and 8 beats and with INCR and FIXED bursts,
 from random start words. Every read must return the words of exactly one

@@ -289,13 +289,6 @@ and the layout flow with its port budgets. No power figure is claimed.
   is compared with the model's count only in `firmware_sequence`, whose
   fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
   and not compared.
-- `count_be_other_vc` fails (dv/known_failures.txt). After a BE packet loses
-  its tail on the eject link, a packet to the same tile on the other VC does
-  not arrive within 5,000 cycles, where the interface specification (BE
-  queues) has it queued as usual. It arrives once a head on the first VC
-  rejects the open packet, and BE_REJECTS counts that packet once, as
-  specified. The 5,000-cycle wait also runs the test past its agreement
-  window, so it reports the diagnosis of cycle 14 as read too late as well.
 - FAULT_LOG returns bits 20:0 of the cycle count with each entry, so
   firmware must read the log within 2^21 schedule cycles of an entry to
   know its cycle without doubt (interface specification, Fault log).
