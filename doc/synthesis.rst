@@ -222,23 +222,25 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the RTL of commit
-bc599c6, the first run with the registers described under Worst paths. The
-RTL changes after that commit were not synthesized at full size.
+5ea1276, with the reset synchronizers and the monitor's RX walk of this
+release. The ejector's per-VC packet state came after that commit and was not
+synthesized at full size (see the README's known issues).
 
 =================================================  ===========================================
 figure                                             value
 =================================================  ===========================================
-cells, macros included                             2,644,663
-area, macros included                              527,425 um2
+cells, macros included                             2,644,710
+area, macros included                              527,458 um2
 macros                                             96: 48 ``fakeram7_2048x39``,
                                                    16 ``fakeram_256x64``,
                                                    32 ``fakeregfile_128x64``
-worst setup slack, ``clk_noc``                     +488 ps (``apb_req.psel`` to ``apb_rsp.pslverr``)
-worst setup slack, every ``aclk_t``                +813 ps (``axi_req[t]`` to ``axi_rsp[t]``)
-worst register-to-register slack                   +942 ps (``clk_noc``)
+worst setup slack, ``clk_noc``                     +459 ps (``apb_req.psel`` to ``apb_rsp.pslverr``)
+worst setup slack, every ``aclk_t``                +900 ps (``axi_req[t]`` to ``axi_rsp[t]``)
+worst register-to-register slack                   +947 ps (``clk_noc``)
 endpoints with negative slack                      none
-run time (wall clock)                              26 min Yosys, 7 min OpenSTA, 32 min in all
-peak memory                                        10.5 GB (OpenSTA)
+run time (wall clock)                              33 min Yosys, 8 min OpenSTA, 41 min in all,
+                                                   beside layouts and test builds
+peak memory                                        10.6 GB (OpenSTA)
 =================================================  ===========================================
 
 The macro count is the one the architecture gives for sixteen tiles.
@@ -257,13 +259,13 @@ Cells and area per unit below.
 ====================  =========  ===================  ===================  ==========================
 unit                  instances  cells, one instance  area, one (um2)      cells, all instances
 ====================  =========  ===================  ===================  ==========================
-``ppn_router``        16         29,109 to 29,743     3,836 to 3,868       472,913
-``ppn_ni``            16         94,234 to 95,497     13,519 to 13,780     1,511,986
+``ppn_router``        16         29,109 to 29,743     3,836 to 3,868       472,961
+``ppn_ni``            16         94,268 to 95,531     13,522 to 13,783     1,512,656
 ``ppn_time``          16         1,443 to 3,627       198 to 464           55,848
 ``ppn_pwr``           16         453                  61                   7,248
 ``ppn_diag``          1          91,238               11,519               91,238
 ``ppn_recover``       1          3,114                418                  3,114
-``ppn_regs``          1          52,482               7,028                52,482
+``ppn_regs``          1          52,288               7,014                52,288
 ====================  =========  ===================  ===================  ==========================
 
 The sixteen NIs hold 57% of the cells.
@@ -276,9 +278,9 @@ nets. The least margins are on paths that cross the port budgets or several
 units in one cycle. These are where registers are wanted before layout adds
 wire delay. The table is from the run of commit 17cc438, which predates the
 registers on the first, second, fourth and fifth paths described below, so
-those rows give the paths as they were then. In the run of bc599c6 the least
-margins are +488 ps from ``PSEL`` through the registered checks to
-``PSLVERR``, +813 ps from the AXI write address to ``AWREADY``, and +942 ps
+those rows give the paths as they were then. In the run of 5ea1276 the least
+margins are +459 ps from ``PSEL`` through the registered checks to
+``PSLVERR``, +900 ps from an AXI request to its response port, and +947 ps
 from ``running_q`` of the time base to the registered injection command.
 
 ==========  ==========  ======================================  ===============================================
@@ -597,14 +599,15 @@ inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
 ``make netlist-check`` with its default list was run on the netlists of
 ``make pnr UNIT=<unit> PNR_TARGET=synth`` for every layout unit: the nine
 units that are laid out whole and the eighteen layout units of ``ppn_ni``,
-``ppn_diag`` and ``ppn_regs``. The RTL was that of commit ad59901, and of
-64d2100 for ``ppn_mon``. Every one of them passes.
+``ppn_diag`` and ``ppn_regs``. The RTL was that of commit ad59901, of
+64d2100 for ``ppn_mon`` and of 714c3b9 for ``ppn_ni_eject``. Every one of
+them passes.
 
 =============================================================  =======  =====================
 netlists                                                       result   control fields left X
 =============================================================  =======  =====================
 the nine units laid out whole                                  PASS     0 of 71
-the seven layout units of ``ppn_ni``                           PASS     0 of 46
+the seven layout units of ``ppn_ni``                           PASS     0 of 45
 the five layout units of ``ppn_diag``                          PASS     0 of 16
 the six layout units of ``ppn_regs``                           PASS     0 of 35
 =============================================================  =======  =====================

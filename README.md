@@ -178,9 +178,9 @@ the make target given.
 | layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) |
 | layout of ppn_mon, as above | as above | PASS: 19,115 cells, 2,276.1 um2, setup +141.3 ps (WC) and +683.1 ps (BC), hold +44.8 ps (WC) and +18.9 ps (BC), 16,901 of 16,901 nets routed, 0 DRC violations, with the RX walk asking for its next read from the response's pointer alone | `make pnr UNIT=ppn_mon` (tree of commit 64d2100) |
 | top-level test on netlists | one top-level test passes | `tt_latency` and `cold_start` pass with u_pwr, u_agent, u_time, u_guard, u_sched, u_router and the eight layout-unit instances of u_ni of tile 0, and the manager's u_recover, u_mgr and the layout units of u_regs and u_diag, from their synthesis netlists, every other instance from RTL; `tt_latency` checked 7,131 RX reads against the formula, 0 mismatches, 5,353 BE packets, none lost (build 1,567 s, run 95 s) | `make netlist-test NETLIST_TEST=tt_latency SEED=1`, then its binary with `+TEST=cold_start`; `cold_start` also by `make netlist-test SEED=1` with the same 26 units named in NETLIST_UNITS (RTL of commit bc599c6, netlist test of commit f73da47) |
-| reset from X in Icarus | every control output known after reset | 0 of 162 control fields left X in the synthesis netlists of ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check UNIT="..."` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit bc599c6, control list of commit fbbc296) |
-| cells, area (macros included) | none given | 2,644,663 cells, 527,425 um2, 96 RAM macros; 32 minutes, 10.5 GB | `make synth` (RTL of commit bc599c6) |
-| worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +488 ps, every aclk +813 ps, register to register +942 ps, no failing endpoint | `make synth` (RTL of commit bc599c6) |
+| reset from X in Icarus | every control output known after reset | 0 of 167 control fields left X in the synthesis netlists of the 27 layout units: ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_mon, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit ad59901, of 64d2100 for ppn_mon and of 714c3b9 for ppn_ni_eject) |
+| cells, area (macros included) | none given | 2,644,710 cells, 527,458 um2, 96 RAM macros; 41 minutes beside layouts and test builds, 10.6 GB | `make synth` (RTL of commit 5ea1276, before the ejector's per-VC packet state) |
+| worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +459 ps, every aclk +900 ps, register to register +947 ps, no failing endpoint | `make synth` (RTL of commit 5ea1276) |
 
 The latency formula and its fixed delays are in doc/interface.rst, section
 "Scheduled transmission and latency". doc/synthesis.rst gives the worst paths
@@ -258,11 +258,13 @@ and the layout flow with its port budgets. No power figure is claimed.
   port's reset input rises, and it waits through the two cycles of the
   reset synchronizer. No test starts an access in the first cycle after the
   release inside the block (interface specification, Clocks and resets).
-- `make synth` ran on the RTL of bc599c6, and the RTL changes after that
-  commit were not synthesized at full size. The reset
-  check of its ppn_top netlist in Icarus (`make netlist-check UNIT=ppn_top`)
-  was stopped by the kernel at 11.2 GB while compiling, and the whole
-  netlist has not been simulated in Verilator.
+- `make synth` ran on the RTL of 5ea1276. The ejector's per-VC packet
+  state, merged after it, adds about 1,150 flops to each NI and was
+  synthesized only in the netlist of ppn_ni_eject (15,249 cells), not at
+  full size. The reset check of the ppn_top netlist of an earlier run in Icarus
+  (`make netlist-check UNIT=ppn_top`) was stopped by the kernel at 11.2 GB
+  while compiling, and the whole netlist has not been simulated in
+  Verilator.
 - `make netlist-test` takes 26 unit and layout-unit netlists, but not
   ppn_mon, and not the whole ppn_ni, ppn_diag and ppn_regs. So the NI's
   clock-crossing FIFOs and synchronizers, the register block's APB decode
