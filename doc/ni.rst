@@ -19,7 +19,7 @@ module                 contents
 ``ppn_ni_rxbuf``       RX buffer RAM (``ppn_ram_1r1w`` 256x64), status, publication
 ``ppn_ni_inject``      TT and BE injection, CRC, credits toward the router
 ``ppn_ni_eject``       TT checks, arrival reports, publication, BE reassembly
-``ppn_ni_beq``         packet queue with commit and roll-back, used for both BE queues
+``ppn_ni_beq``         packet queue with commit for both BE queues, roll-back on send
 ``ppn_ni_pkg``         address map and internal command types
 =====================  ================================================================
 

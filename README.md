@@ -286,6 +286,12 @@ and the layout flow with its port budgets. No power figure is claimed.
   is compared with the model's count only in `firmware_sequence`, whose
   fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
   and not compared.
+- The ejector stores a BE packet whole in a staging buffer of its VC and
+  then copies it into the receive queue at one word per cycle, and that VC
+  takes its next head only after the copy. By reading the RTL, a stream on
+  one VC alone therefore reaches the receive queue at about half the link
+  rate, and each packet waits its length plus two cycles more than before
+  the change. No test measures BE throughput at the ejector.
 - FAULT_LOG returns bits 20:0 of the cycle count with each entry, so
   firmware must read the log within 2^21 schedule cycles of an entry to
   know its cycle without doubt (interface specification, Fault log).
