@@ -154,11 +154,11 @@ the make target given.
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
 | fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly within four cycles (links after two, but three misrouted links after four, as the model also names them), none ambiguous or missed, every run agreeing with the model; 480 s in eight shards side by side after a 197 s build | `make test TEST=fault_sweep SEED=1` |
-| top-level, unit and model tests | every test passes | 57 top-level tests, 16 unit tests and the model test pass, none known to fail; the fault sweep is run on its own (row above) | `make test COVERAGE=1` (seed 1), in the eight-core CI run below |
-| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 96.7% of lines and 97.5% of branches of rtl/; the lowest directory rtl/ni at 91.1% of lines, rtl/diag at 95.1% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage`, in the eight-core CI run below |
-| formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded, with start-up syncs among their TT flits; the mesh cover task reaches its seven covers within 13 cycles. 406 s with 565 s of processor time on eight jobs at a load average of about 11 from other work; 361 s with 491 s on two cores at a load average of about 9 | `make formal FORMAL_JOBS=8`; `taskset -c 6,7 make formal FORMAL_JOBS=2` |
-| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 387 s on eight cores | `make mutants COVERAGE=1`, in the eight-core CI run below |
-| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | eight cores: passes in 21.6 minutes with 6,158 s of processor time (lint 50 s, elab 47 s, test 675 s, coverage 0 s, formal 131 s, mutants 387 s), the machine otherwise idle but for one 69 s test run. Two cores: passes in 71.4 minutes with 8,238 s of processor time (lint 57 s, elab 72 s, test 2,930 s, coverage 0 s, formal 289 s, mutants 934 s) on commit f7b9579, with layouts and test builds on the other six cores | `bash .ci/run` (commit 8b49cfe, the RTL and tests of this README); `JOBS=2 taskset -c 0,1 bash .ci/run` (commit f7b9579) |
+| top-level, unit and model tests | every test passes | 61 top-level tests, 18 unit tests and the model test pass, none known to fail; the fault sweep is run on its own (row above) | `make test COVERAGE=1` (seed 1), in the CI run below |
+| coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 97.1% of lines and 97.6% of branches of rtl/; the lowest directory rtl/ni at 91.9% of lines, rtl/diag at 95.1% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage`, in the CI run below |
+| formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded, with start-up syncs among their TT flits; the mesh cover task reaches its seven covers within 13 cycles. 195 s on six jobs in the CI run below; 361 s with 491 s of processor time on two cores at a load average of about 9, on an earlier tree with the same proofs | `make formal FORMAL_JOBS=6`, in the CI run below; `taskset -c 6,7 make formal FORMAL_JOBS=2` (an earlier tree) |
+| mutants | 30 one-line faults killed, at most two proved equivalent | 28 of 30 rows killed by their tests; M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv); 448 s on six cores | `make mutants COVERAGE=1`, in the CI run below |
+| CI, `.ci/run` on a clean clone | about 30 minutes on eight cores; within 90 minutes on two | six cores: passes in 26.7 minutes with 6,790 s of processor time (lint 35 s, elab 51 s, test 868 s, coverage 1 s, formal 195 s, mutants 448 s) and 3.4 GB of peak memory, with a layout and a full-size synthesis on the other two cores. Two cores: passed in 71.4 minutes on commit f7b9579 and has not been timed since (known issues) | `JOBS=6 taskset -c 0-5 bash .ci/run` (commit 714c3b9, the RTL and tests of this README); `JOBS=2 taskset -c 0,1 bash .ci/run` (commit f7b9579) |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) |
 | layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) |
 | layout of ppn_recover, as above | as above | PASS: 5,560 cells, 563.6 um2, setup +1,030 ps (WC) and +1,602 ps (BC), hold +15.6 ps (WC) and +6.0 ps (BC), 5,048 of 5,048 nets routed, 0 DRC violations | `make pnr UNIT=ppn_recover` (tree of commit 6b354df) |
@@ -208,21 +208,13 @@ and the layout flow with its port budgets. No power figure is claimed.
   before the answer, against the LPI rules; the clock controller should be
   reset with rst_noc_n (power controller document, section Reset).
 - The two-core CI figure (71.4 minutes) was taken on commit f7b9579, with
-  other work on the machine's other six cores. The commits after it add the
-  split diagnosis counting, the error counters with three top-level tests,
-  the register header check and the corrected late-start and stop tests,
-  and `.ci/run` has not been timed on two cores since. On this tree the
-  eight-core run took 6,158 s of processor time, against 8,238 s in the
-  two-core run. `make formal` now runs the mesh cover task as well, which
-  adds about 105 s on two cores (`taskset -c 6,7 make formal FORMAL_JOBS=2`
-  took 361 s, and 256 s with `FORMAL_MESH_RUNS="mesh:tt mesh:link
-  mesh:cut"`). The last run on the tree of b8032ac, whose RTL and tests are
-  those of this README, was `JOBS=4 bash .ci/run` beside layouts and
-  netlist builds: it passed in 35.4 minutes (lint 31 s, elab 46 s, test
-  1,254 s with 74 tests passed, coverage 96.7% of lines and 97.5% of
-  branches with 66 of 66 cover points, formal 299 s, mutants 494 s with 28
-  killed and 2 proved equivalent). Neither a clean eight-core nor a
-  two-core run was made on this tree.
+  other work on the machine's other six cores, and `.ci/run` has not been
+  timed on two cores since. The last run of this tree took 6,790 s of
+  processor time on six cores, against 8,238 s in that two-core run, and
+  tests have been added since. A two-core
+  run of an earlier tree of this release was stopped when the kernel ended
+  a compiler job for lack of memory beside two layouts, so it gave no
+  figure. No clean eight-core run was made on this tree.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
