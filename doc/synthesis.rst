@@ -756,9 +756,11 @@ Cells and area per unit
 list the flat synthesis of each unit alone, by ``make pnr UNIT=<unit>
 PNR_TARGET=synth``, with the platform's RVT cells of the slow corner. Area
 includes the fake macros. The figures were measured on the tree of commit
-bc599c6, except those of ``ppn_ni``, ``ppn_mon``, ``ppn_diag`` and
-``ppn_regs``, which were not synthesized whole again and are those of the RTL
-of commit 83be9bd.
+bc599c6 and again, with the same counts, on that of ad59901, except those of
+``ppn_mon`` (RTL of 64d2100) and ``ppn_ni_eject`` (RTL of 714c3b9), and those
+of ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were not synthesized whole
+again and are those of the RTL of commit 83be9bd. Results above gives the
+three as ``make synth`` keeps them.
 
 ===================  =================  ======  ==========  ========================  ==================================================
 unit                 function           cells   area (um2)  macros                    make target
@@ -769,7 +771,7 @@ unit                 function           cells   area (um2)  macros              
 ``ppn_sched``        scheduler          6,424   7,616.5     2 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_sched PNR_TARGET=synth``
 ``ppn_guard``        guardian           3,540   3,846.8     1 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_guard PNR_TARGET=synth``
 ``ppn_time``         time base          1,436   198.9                                 ``make pnr UNIT=ppn_time PNR_TARGET=synth``
-``ppn_mon``          monitor            15,434  2,094.3                               ``make pnr UNIT=ppn_mon PNR_TARGET=synth``
+``ppn_mon``          monitor            15,315  2,077.8                               ``make pnr UNIT=ppn_mon PNR_TARGET=synth``
 ``ppn_agree_agent``  agreement agent    629     88.8                                  ``make pnr UNIT=ppn_agree_agent PNR_TARGET=synth``
 ``ppn_pwr``          power controller   498     65.7                                  ``make pnr UNIT=ppn_pwr PNR_TARGET=synth``
 ``ppn_diag``         diagnosis          73,893  9,352.0                               ``make pnr UNIT=ppn_diag PNR_TARGET=synth``
@@ -810,7 +812,7 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ``ppn_ni_beq``            ``ppn_ni``    2          18,821  2,255.6                               ``make pnr UNIT=ppn_ni_beq PNR_TARGET=synth``
 ``ppn_ni_exec``           ``ppn_ni``    1          10,796  1,466.7                               ``make pnr UNIT=ppn_ni_exec PNR_TARGET=synth``
 ``ppn_ni_inject``         ``ppn_ni``    1          5,411   631.6                                 ``make pnr UNIT=ppn_ni_inject PNR_TARGET=synth``
-``ppn_ni_eject``          ``ppn_ni``    1          9,166   1,231.1                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
+``ppn_ni_eject``          ``ppn_ni``    1          15,249  2,101.2                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
 ``ppn_diag_intake``       ``ppn_diag``  1          1,625   168.0                                 ``make pnr UNIT=ppn_diag_intake PNR_TARGET=synth``
 ``ppn_diag_queue``        ``ppn_diag``  1          12,246  1,638.4                               ``make pnr UNIT=ppn_diag_queue PNR_TARGET=synth``
 ``ppn_diag_charge``       ``ppn_diag``  1          16,307  2,017.8                               ``make pnr UNIT=ppn_diag_charge PNR_TARGET=synth``

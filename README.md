@@ -131,14 +131,18 @@ make                              # make lint, make elab and make test
 `make test` leaves out the tests marked `long` in dv/tb/tests.txt; today that
 is `fault_sweep`, which `make test TEST=fault_sweep` runs in eight shards side
 by side. The layout is made unit by unit, because the whole block has about
-2.5 million cells. Units past 40,000 cells are laid out at their submodules,
+2.6 million cells. Units past 40,000 cells are laid out at their submodules,
 whose cells are given in doc/synthesis.rst, section "Cells and area per unit":
 
-| unit | cells | layout units |
+| unit | cells, one instance | layout units |
 |---|---|---|
-| ppn_ni | 77,622 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject |
-| ppn_regs | 42,973 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
-| ppn_diag | 73,893 | ppn_diag_intake (1,625), ppn_diag_queue (12,246), ppn_diag_charge (16,307), ppn_diag_counters (17,951, twice), ppn_diag_eval (23,376) |
+| ppn_ni | 94,268 to 95,531 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject |
+| ppn_regs | 52,288 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
+| ppn_diag | 91,238 | ppn_diag_intake (1,625), ppn_diag_queue (12,246), ppn_diag_charge (16,307), ppn_diag_counters (17,951, twice), ppn_diag_eval (23,376) |
+
+The unit counts are those of `make synth` on the RTL of 5ea1276, before
+the ejector's per-VC packet state, and the layout units' counts are those of
+their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 
 ## Measured results
 
@@ -264,10 +268,11 @@ and the layout flow with its port budgets. No power figure is claimed.
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
   beside it.
-- ppn_ni, ppn_diag, ppn_regs and ppn_mon were not synthesized whole on this
-  tree, so their cell counts are those of 83be9bd, from before the diagnosis
-  rework and the error counters. The layout units of the first three were
-  synthesized on this tree. The ppn_regs count was taken with RecordsW at
+- ppn_ni, ppn_diag and ppn_regs were not synthesized alone on this tree,
+  so doc/synthesis.rst gives their standalone counts from the RTL of
+  83be9bd, before the diagnosis rework and the error counters. Their counts
+  as `make synth` keeps them, in the table above, are current up to the
+  ejector change. The standalone ppn_regs count was taken with RecordsW at
   its default of 4, while ppn_top sets 5, which `make pnr` now uses for
   ppn_regs and ppn_regs_mgr so that their netlists have the block's records
   port.
