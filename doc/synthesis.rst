@@ -881,7 +881,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383   0
 ``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517   0
 ``ppn_router``            e3ba9e5  28583  3710.6      +707.7    +49.8    +1422.3   +19.7    0 of 27549  0
-``ppn_ni_inject``         84b8453  9939   844.6       +440.5    +26.8    +805.9    +15.9    0 of 8539   0
+``ppn_ni_inject``         7814a5b  9939   844.6       +440.5    +26.8    +805.9    +15.9    0 of 8539   0
 ``ppn_time``              bc599c6  2552   256.0       +313.8    +59.1    +775.3    +25.4    0 of 1985   0
 ``ppn_ni_rxbuf``          bc599c6  15610  2457.9      +294.3    +49.3    +724.9    +9.6     0 of 14908  0
 ``ppn_ni_beq``            bc599c6  18775  2278.4      +62.4     +46.1    +642.1    +21.2    0 of 17779  0
@@ -889,9 +889,9 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_mon``               64d2100  19115  2276.1      +141.3    +44.8    +683.1    +18.9    0 of 16901  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
-``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router`` and ``ppn_mon`` were laid out
-with the hold repair after detailed routing, which found no hold violation in
-the last two. The other layouts were made before it and have not been run
+``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon`` and
+``ppn_ni_inject`` were laid out with the hold repair after detailed routing,
+which found no hold violation in the last three. The other layouts were made before it and have not been run
 again. Their final hold slack, taken from the same extraction as the one the
 repair reads, is at least 2 ps at both corners, so the repair would add no
 cell and leave their layouts as routed. That follows from the script and was
@@ -913,10 +913,9 @@ flits. Detailed routing peaked at 8.7 GB and took 51 minutes on two cores.
 Its earlier pass, on the tree of 9f038de before those counts, had 28,174
 cells and a hold slack of +2.1 ps at BC.
 
-The layout units were run from the tree of the commit in the RTL column, whose
-RTL is that of 9f038de, except ``ppn_ni_inject``, whose tree 84b8453 has the
-split diagnosis counting and the same NI. ``ppn_ni_inject`` passes at its
-first run. Its die is set by its port bits, and detailed routing peaked at
+``ppn_ni_inject`` passes on the tree of 7814a5b with exactly the figures of
+its first layout on the tree of 84b8453, because its RTL has not changed
+since. Its die is set by its port bits, and detailed routing peaked at
 8.7 GB. ``ppn_ni_axi`` passes with the hold margin of the
 configuration. Its first run, without it, failed the removal check at BC by
 0.7 ps from ``aresetn_i`` to ``cur_len_q[7]``, with 2,395 cells and every

@@ -175,7 +175,7 @@ the make target given.
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) |
 | layout of ppn_router, as above | as above | PASS: 28,583 cells, 3,710.6 um2, setup +707.7 ps (WC) and +1,422.3 ps (BC), hold +49.8 ps (WC) and +19.7 ps (BC), 27,549 of 27,549 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit e3ba9e5, with the BE discard counts) |
-| layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_inject` (tree of commit 84b8453) |
+| layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) |
 | layout of ppn_time, as above | as above | PASS: 2,552 cells, 256.0 um2, setup +314 ps (WC) and +775 ps (BC), hold +59.1 ps (WC) and +25.4 ps (BC), 1,985 of 1,985 nets routed, 0 DRC violations | `make pnr UNIT=ppn_time` (tree of commit bc599c6) |
 | layout of ppn_ni_rxbuf, as above | as above | PASS: 15,610 cells, 2,457.9 um2, setup +294 ps (WC) and +725 ps (BC), hold +49.3 ps (WC) and +9.6 ps (BC), 14,908 of 14,908 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_rxbuf` (tree of commit bc599c6) |
 | layout of ppn_ni_beq, as above | as above | PASS: 18,775 cells, 2,278.4 um2, setup +62 ps (WC) and +642 ps (BC), hold +46.1 ps (WC) and +21.2 ps (BC), 17,779 of 17,779 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_beq` (tree of commit bc599c6; detailed routing and the later steps rerun in the same build folder after two runs were stopped for memory) |
@@ -224,8 +224,6 @@ and the layout flow with its port budgets. No power figure is claimed.
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
   ppn_ni_inject, ppn_regs_scrub, ppn_regs_route_check and
   ppn_regs_fault_log pass at both corners, each on the tree its row names.
-  ppn_ni_inject was laid out before the ejector gained its BE reject count,
-  and has not been laid out since.
 - The flow repairs hold once more after detailed routing, on extracted
   parasitics, and routes the changed nets again (doc/synthesis.rst, section
   Layout). ppn_guard and ppn_ni_txbuf pass with it, and failed without it on
@@ -235,8 +233,8 @@ and the layout flow with its port budgets. No power figure is claimed.
   made before this step and have not been run again. Their final hold slack
   is at least 2 ps at both corners, the repair's target, so the step would
   add no cell to them and leave them as routed. That follows from the script
-  and was not checked by a run. In the layouts of ppn_router and ppn_mon it
-  found no hold violation. The step pads the RAM inputs and leaves the
+  and was not checked by a run. In the layouts of ppn_router, ppn_mon and
+  ppn_ni_inject it found no hold violation. The step pads the RAM inputs and leaves the
   delay buffers on the RAM's clock branch, and it times the nets it changes
   on global-route estimates, with its 2 ps target as the only allowance.
 - These layout units have no result yet, because their detailed routing
