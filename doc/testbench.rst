@@ -194,6 +194,14 @@ test                   expected counts other than zero
                        words
 =====================  ==============================================================
 
+Each comparison fails when its expectation is wrong. As deliberate test bugs, a
+copy of the testbench was built with one expected count changed by one at one
+tile in each of ``be_transient``, ``fault_master_tile``, ``firmware_sequence``,
+``count_be_fence_cut``, ``diag_router_fault``, ``transient_tile``,
+``transient_link``, ``fence_late_reports``, ``fence_clear_refault``,
+``pwr_accept`` and ``scrub``, and each of these tests then failed at seed 1 on
+the counter that was changed, naming its tile. The copy is not kept.
+
 Tests
 -----
 
