@@ -222,25 +222,23 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the RTL of commit
-5ea1276, with the reset synchronizers and the monitor's RX walk of this
-release. The ejector's per-VC packet state came after that commit and was not
-synthesized at full size (see the README's known issues).
+714c3b9, the RTL of this release.
 
 =================================================  ===========================================
 figure                                             value
 =================================================  ===========================================
-cells, macros included                             2,644,710
-area, macros included                              527,458 um2
+cells, macros included                             2,750,420
+area, macros included                              542,771 um2
 macros                                             96: 48 ``fakeram7_2048x39``,
                                                    16 ``fakeram_256x64``,
                                                    32 ``fakeregfile_128x64``
-worst setup slack, ``clk_noc``                     +459 ps (``apb_req.psel`` to ``apb_rsp.pslverr``)
-worst setup slack, every ``aclk_t``                +900 ps (``axi_req[t]`` to ``axi_rsp[t]``)
+worst setup slack, ``clk_noc``                     +442 ps (``apb_req.psel`` to ``apb_rsp.pready``)
+worst setup slack, every ``aclk_t``                +872 ps (``axi_req[t]`` to ``axi_rsp[t]``)
 worst register-to-register slack                   +947 ps (``clk_noc``)
 endpoints with negative slack                      none
-run time (wall clock)                              33 min Yosys, 8 min OpenSTA, 41 min in all,
-                                                   beside layouts and test builds
-peak memory                                        10.6 GB (OpenSTA)
+run time (wall clock)                              37 min Yosys, 9 min OpenSTA, 46 min in all,
+                                                   beside layouts and test runs
+peak memory                                        11.0 GB (OpenSTA)
 =================================================  ===========================================
 
 The macro count is the one the architecture gives for sixteen tiles.
@@ -259,16 +257,16 @@ Cells and area per unit below.
 ====================  =========  ===================  ===================  ==========================
 unit                  instances  cells, one instance  area, one (um2)      cells, all instances
 ====================  =========  ===================  ===================  ==========================
-``ppn_router``        16         29,109 to 29,743     3,836 to 3,868       472,961
-``ppn_ni``            16         94,268 to 95,531     13,522 to 13,783     1,512,656
+``ppn_router``        16         29,137 to 29,743     3,839 to 3,868       473,005
+``ppn_ni``            16         100,820 to 101,969   14,470 to 14,718     1,618,190
 ``ppn_time``          16         1,443 to 3,627       198 to 464           55,848
 ``ppn_pwr``           16         453                  61                   7,248
 ``ppn_diag``          1          91,238               11,519               91,238
 ``ppn_recover``       1          3,114                418                  3,114
-``ppn_regs``          1          52,288               7,014                52,288
+``ppn_regs``          1          52,374               7,017                52,374
 ====================  =========  ===================  ===================  ==========================
 
-The sixteen NIs hold 57% of the cells.
+The sixteen NIs hold 59% of the cells.
 
 Worst paths
 -----------
@@ -278,9 +276,9 @@ nets. The least margins are on paths that cross the port budgets or several
 units in one cycle. These are where registers are wanted before layout adds
 wire delay. The table is from the run of commit 17cc438, which predates the
 registers on the first, second, fourth and fifth paths described below, so
-those rows give the paths as they were then. In the run of 5ea1276 the least
-margins are +459 ps from ``PSEL`` through the registered checks to
-``PSLVERR``, +900 ps from an AXI request to its response port, and +947 ps
+those rows give the paths as they were then. In the run of 714c3b9 the least
+margins are +442 ps from ``PSEL`` to ``PREADY``, +872 ps from an AXI request
+to its response port, and +947 ps
 from ``running_q`` of the time base to the registered injection command.
 
 ==========  ==========  ======================================  ===============================================
@@ -758,7 +756,7 @@ PNR_TARGET=synth``, with the platform's RVT cells of the slow corner. Area
 includes the fake macros. The figures were measured on the tree of commit
 bc599c6 and again, with the same counts, on that of ad59901, except those of
 ``ppn_mon`` (RTL of 64d2100) and ``ppn_ni_eject`` (RTL of 714c3b9), and those
-of ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were not synthesized whole
+of ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were not synthesized alone
 again and are those of the RTL of commit 83be9bd. Results above gives the
 three as ``make synth`` keeps them.
 

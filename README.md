@@ -118,7 +118,7 @@ make model-test                   # the C model's self-test alone (part of make 
 make model-cases                  # rewrites the generated cases of dv/tests/cases from the model
 make model-sweep                  # the model's own prediction of the fault sweep (not in CI)
 make model-transients             # one-flit faults of every kind and site in the model, about 4 minutes (not in CI)
-make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 35 min and 10.5 GB)
+make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 45 min and 11 GB)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
 make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both corners (not in CI)
 make pnr-summary                  # one line per unit from the layouts made so far
@@ -136,13 +136,12 @@ whose cells are given in doc/synthesis.rst, section "Cells and area per unit":
 
 | unit | cells, one instance | layout units |
 |---|---|---|
-| ppn_ni | 94,268 to 95,531 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject |
-| ppn_regs | 52,288 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
+| ppn_ni | 100,820 to 101,969 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject |
+| ppn_regs | 52,374 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
 | ppn_diag | 91,238 | ppn_diag_intake (1,625), ppn_diag_queue (12,246), ppn_diag_charge (16,307), ppn_diag_counters (17,951, twice), ppn_diag_eval (23,376) |
 
-The unit counts are those of `make synth` on the RTL of 5ea1276, before
-the ejector's per-VC packet state, and the layout units' counts are those of
-their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
+The unit counts are those of `make synth`, and the layout units' counts are
+those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 
 ## Measured results
 
@@ -153,11 +152,11 @@ the make target given.
 | figure | specification | measured | make target |
 |---|---|---|---|
 | latency, 7 routers and 10 flits | at most 36 ticks | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` |
-| jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,131 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` |
-| BE packets lost in that run (5,353 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
+| jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,143 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` |
+| BE packets lost in that run (5,251 sent) | none unless counted in BE_DROPS | none | `make test TEST=tt_latency SEED=1` |
 | latency, twelve-hop detour, 13 routers and 10 flits | formula | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one cycle of the agreed event, no message lost, duplicated or under mixed modes | 17 switches, each on one boundary at every tile; 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` |
-| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly within four cycles (links after two, but three misrouted links after four, as the model also names them), none ambiguous or missed, every run agreeing with the model; 480 s in eight shards side by side after a 197 s build | `make test TEST=fault_sweep SEED=1` |
+| fault sweep, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% detected within two cycles, at least 90% localized exactly within eight, the rest in groups of at most three | 320 of 320 detected in the fault's first cycle, 320 of 320 named exactly within four cycles (links after two, but three misrouted links after four, as the model also names them), none ambiguous or missed, every run agreeing with the model; 1,151 s with four shards at a time after a 520 s build, beside other work | `make test TEST=fault_sweep SEED=1 JOBS=4` |
 | top-level, unit and model tests | every test passes | 61 top-level tests, 18 unit tests and the model test pass, none known to fail; the fault sweep is run on its own (row above) | `make test COVERAGE=1` (seed 1), in the CI run below |
 | coverage | 90% of lines and branches of the RTL and of every unit directory, every cover point of the plan | 97.1% of lines and 97.6% of branches of rtl/; the lowest directory rtl/ni at 91.9% of lines, rtl/diag at 95.1% of branches; 66 of 66 cover points hit, the NoC reset and each tile's reset alone in mid-traffic with an access on the first edge after it among them | `make test COVERAGE=1` then `make coverage`, in the CI run below |
 | formal | proofs as listed in the testbench document; the 2x2 mesh proofs of no collision, guardian cut-off and credit safety | nine proofs pass: guardian bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded, with start-up syncs among their TT flits; the mesh cover task reaches its seven covers within 13 cycles. 195 s on six jobs in the CI run below; 361 s with 491 s of processor time on two cores at a load average of about 9, on an earlier tree with the same proofs | `make formal FORMAL_JOBS=6`, in the CI run below; `taskset -c 6,7 make formal FORMAL_JOBS=2` (an earlier tree) |
@@ -183,8 +182,8 @@ the make target given.
 | layout of ppn_mon, as above | as above | PASS: 19,115 cells, 2,276.1 um2, setup +141.3 ps (WC) and +683.1 ps (BC), hold +44.8 ps (WC) and +18.9 ps (BC), 16,901 of 16,901 nets routed, 0 DRC violations, with the RX walk asking for its next read from the response's pointer alone | `make pnr UNIT=ppn_mon` (tree of commit 64d2100) |
 | top-level test on netlists | one top-level test passes | `tt_latency` and `cold_start` pass with u_pwr, u_agent, u_time, u_guard, u_sched, u_router and the eight layout-unit instances of u_ni of tile 0, and the manager's u_recover, u_mgr and the layout units of u_regs and u_diag, from their synthesis netlists, every other instance from RTL; `tt_latency` checked 7,131 RX reads against the formula, 0 mismatches, 5,353 BE packets, none lost (build 1,567 s, run 95 s) | `make netlist-test NETLIST_TEST=tt_latency SEED=1`, then its binary with `+TEST=cold_start`; `cold_start` also by `make netlist-test SEED=1` with the same 26 units named in NETLIST_UNITS (RTL of commit bc599c6, netlist test of commit f73da47) |
 | reset from X in Icarus | every control output known after reset | 0 of 167 control fields left X in the synthesis netlists of the 27 layout units: ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_mon, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit ad59901, of 64d2100 for ppn_mon and of 714c3b9 for ppn_ni_eject) |
-| cells, area (macros included) | none given | 2,644,710 cells, 527,458 um2, 96 RAM macros; 41 minutes beside layouts and test builds, 10.6 GB | `make synth` (RTL of commit 5ea1276, before the ejector's per-VC packet state) |
-| worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +459 ps, every aclk +900 ps, register to register +947 ps, no failing endpoint | `make synth` (RTL of commit 5ea1276) |
+| cells, area (macros included) | none given | 2,750,420 cells, 542,771 um2, 96 RAM macros; 46 minutes beside layouts and test runs, 11.0 GB | `make synth` |
+| worst setup slack at 333 MHz, slow corner, before placement | no negative slack | clk_noc +442 ps, every aclk +872 ps, register to register +947 ps, no failing endpoint | `make synth` |
 
 The latency formula and its fixed delays are in doc/interface.rst, section
 "Scheduled transmission and latency". doc/synthesis.rst gives the worst paths
@@ -252,12 +251,9 @@ and the layout flow with its port budgets. No power figure is claimed.
   port's reset input rises, and it waits through the two cycles of the
   reset synchronizer. No test starts an access in the first cycle after the
   release inside the block (interface specification, Clocks and resets).
-- `make synth` ran on the RTL of 5ea1276. The ejector's per-VC packet
-  state, merged after it, adds about 1,150 flops to each NI and was
-  synthesized only in the netlist of ppn_ni_eject (15,249 cells), not at
-  full size. The reset check of the ppn_top netlist of an earlier run in Icarus
-  (`make netlist-check UNIT=ppn_top`) was stopped by the kernel at 11.2 GB
-  while compiling, and the whole netlist has not been simulated in
+- The reset check of the ppn_top netlist of an earlier `make synth` in
+  Icarus (`make netlist-check UNIT=ppn_top`) was stopped by the kernel at
+  11.2 GB while compiling, and the whole netlist has not been simulated in
   Verilator.
 - `make netlist-test` takes 26 unit and layout-unit netlists, but not
   ppn_mon, and not the whole ppn_ni, ppn_diag and ppn_regs. So the NI's
@@ -269,8 +265,7 @@ and the layout flow with its port budgets. No power figure is claimed.
 - ppn_ni, ppn_diag and ppn_regs were not synthesized alone on this tree,
   so doc/synthesis.rst gives their standalone counts from the RTL of
   83be9bd, before the diagnosis rework and the error counters. Their counts
-  as `make synth` keeps them, in the table above, are current up to the
-  ejector change. The standalone ppn_regs count was taken with RecordsW at
+  as `make synth` keeps them, in the table above, are current. The standalone ppn_regs count was taken with RecordsW at
   its default of 4, while ppn_top sets 5, which `make pnr` now uses for
   ppn_regs and ppn_regs_mgr so that their netlists have the block's records
   port.
