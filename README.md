@@ -214,10 +214,10 @@ and the layout flow with its port budgets. No power figure is claimed.
   other work on the machine's other six cores, and `.ci/run` has not been
   timed on two cores since. The last run of this tree took 6,790 s of
   processor time on six cores, against 8,238 s in that two-core run, and
-  tests have been added since. A two-core
-  run of an earlier tree of this release was stopped when the kernel ended
-  a compiler job for lack of memory beside two layouts, so it gave no
-  figure. No clean eight-core run was made on this tree.
+  tests have been added since. A two-core run of an earlier tree of this
+  release was stopped when the kernel ended a compiler job for lack of
+  memory beside two layouts, so it gave no figure. No clean eight-core run
+  was made on this tree.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
@@ -233,9 +233,10 @@ and the layout flow with its port budgets. No power figure is claimed.
   is at least 2 ps at both corners, the repair's target, so the step would
   add no cell to them and leave them as routed. That follows from the script
   and was not checked by a run. In the layouts of ppn_router, ppn_mon and
-  ppn_ni_inject it found no hold violation. The step pads the RAM inputs and leaves the
-  delay buffers on the RAM's clock branch, and it times the nets it changes
-  on global-route estimates, with its 2 ps target as the only allowance.
+  ppn_ni_inject it found no hold violation. The step pads the RAM inputs
+  and leaves the delay buffers on the RAM's clock branch, and it times the
+  nets it changes on global-route estimates, with its 2 ps target as the
+  only allowance.
 - These layout units have no result yet, because their detailed routing
   did not fit in memory beside other work: ppn_regs_counters was stopped
   four times in detailed routing, the last time at 8.5 GB and still
@@ -265,17 +266,21 @@ and the layout flow with its port budgets. No power figure is claimed.
 - ppn_ni, ppn_diag and ppn_regs were not synthesized alone on this tree,
   so doc/synthesis.rst gives their standalone counts from the RTL of
   83be9bd, before the diagnosis rework and the error counters. Their counts
-  as `make synth` keeps them, in the table above, are current. The standalone ppn_regs count was taken with RecordsW at
-  its default of 4, while ppn_top sets 5, which `make pnr` now uses for
-  ppn_regs and ppn_regs_mgr so that their netlists have the block's records
-  port.
+  as `make synth` keeps them, in the table above, are current. The
+  standalone ppn_regs count was taken with RecordsW at its default of 4,
+  while ppn_top sets 5, which `make pnr` now uses for ppn_regs and
+  ppn_regs_mgr so that their netlists have the block's records port.
 - SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS are compared at the
   end of every top-level test but `model_rules`, which runs no network, and
   `fault_sweep`, which compares none of them although its corrupt and
   misroute runs refuse heads. ROUTE_ERRORS under a fault that bends a route
   is compared with the model's count only in `firmware_sequence`, whose
   fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
-  and not compared.
+  and not compared. MON_OVERRUNS is not compared by the top-level tests.
+  That no expectation is armed late or overrun at the shipped schedules was
+  checked for tt_latency, mode_switch, transient_link, scrub and one
+  fault_sweep shard with a probe outside the repository, and the densest
+  legal RX list is checked in the monitor's unit test.
 - The ejector stores a BE packet whole in a staging buffer of its VC and
   then copies it into the receive queue at one word per cycle, and that VC
   takes its next head only after the copy. By reading the RTL, a stream on
