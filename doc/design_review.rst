@@ -5,12 +5,13 @@ The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
-one. Rows M1 to M14 are faults found later. M1 to M3, M5 and M6 lie in the
+one. Rows M1 to M15 are faults found later. M1 to M3, M5 and M6 lie in the
 diagnosis unit and the C model, M4 lies in the NI and M7 in the time base and
 scheduler. M6 was found by reading the RTL against the C model, and M8 to M10
 by reading the interface specification against the RTL. M11 and M12 were
-found in layout, M13 in the formal harness and M14 by reading the RTL
-against the interface specification. A test that fails
+found in layout, M13 in the formal harness, M14 by reading the RTL
+against the interface specification and M15 by a top-level test written
+from the specification. A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -332,3 +333,14 @@ test TEST=fault_sweep``.
      - ``tb_rst_sync``, ``noc_reset``, ``tile_reset``, ``pwr_tile_reset``,
        ``cold_start``, and ``tt_latency`` for the arrival stamps against the
        time base
+   * - M15
+     - The ejector kept one BE packet state for both VCs and the receive
+       queue took one packet at a time, so a packet whose tail was lost held
+       the other VC until a head arrived on its own VC, and BE delivery to
+       the tile could wait without bound.
+     - high
+     - ``ppn_ni_eject`` keeps state, CRC and a staging buffer per VC and
+       copies whole packets into the receive queue in the order their tails
+       arrived. A VC waits for its copy before its next head.
+     - ``tb_ni`` (a packet on each VC with one tail missing);
+       top-level ``count_be_other_vc``
