@@ -41,7 +41,8 @@ Firmware loads and switches schedules through one APB4 port.
 - TT path bufferless, two cycles per router, absolute priority at every
   output, collisions detected.
 - BE wormhole switching with two virtual channels of four flits, credits,
-  recovery from a lost flit.
+  recovery from a lost flit, and reassembly per VC at the ejector, so a
+  packet cut on one VC never holds the other.
 - Per-tile linked schedules in two SECDED-protected banks of 1,024 entries,
   bank commit at a named cycle, injection on the exact global tick.
 - Injection guardian with its own SECDED-protected copy of the transmit
@@ -49,6 +50,8 @@ Firmware loads and switches schedules through one APB4 port.
 - 64-bit global time in every tile, started by a compensated sync broadcast
   and rechecked every cycle; a tile that missed its start-up sync is brought
   in by RESYNC and joins through the next decision it hears.
+- Every reset asserted asynchronously and released through a two-flop
+  synchronizer on its own clock.
 - Tile side: AXI4 slave with INCR, FIXED and WRAP bursts behind asynchronous
   FIFOs; TX buffers published whole, RX buffers read atomically.
 - Receive monitor in every tile: each expected message gets one result (good,
