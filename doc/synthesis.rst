@@ -878,6 +878,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041   0
 ``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383   0
 ``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517   0
+``ppn_regs_mgr``          a697ad3  17318  2039.7      +79.5     +20.6    +597.9    +20.5    0 of 16183  0
 ``ppn_router``            e3ba9e5  28583  3710.6      +707.7    +49.8    +1422.3   +19.7    0 of 27549  0
 ``ppn_ni_inject``         7814a5b  9939   844.6       +440.5    +26.8    +805.9    +15.9    0 of 8539   0
 ``ppn_time``              bc599c6  2552   256.0       +313.8    +59.1    +775.3    +25.4    0 of 1985   0
@@ -887,9 +888,9 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_mon``               64d2100  19115  2276.1      +141.3    +44.8    +683.1    +18.9    0 of 16901  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
-``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon`` and
-``ppn_ni_inject`` were laid out with the hold repair after detailed routing,
-which found no hold violation in the last three. The other layouts were made before it and have not been run
+``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
+``ppn_ni_inject`` and ``ppn_regs_mgr`` were laid out with the hold repair
+after detailed routing, which found no hold violation in the last four. The other layouts were made before it and have not been run
 again. Their final hold slack, taken from the same extraction as the one the
 repair reads, is at least 2 ps at both corners, so the repair would add no
 cell and leave their layouts as routed. That follows from the script and was
@@ -939,6 +940,11 @@ clock-tree synthesis with +0.7 ps on ``ce_in``. In its final report the path
 from ``inj_req_i`` through an input buffer and one OR gate arrived at
 92.5 ps, while the RAM's clock pin, behind two delay buffers, was at 57.2 ps
 and needed the data until 107.2 ps, a slack of -14.8 ps.
+
+``ppn_regs_mgr`` passes on the tree of a697ad3, whose RTL of the unit is
+that of the release. Its detailed routing was stopped four times for memory
+beside other work, and the passing run repeated it and the later steps in
+the same build folder, peaking at 7.2 GB.
 
 ``ppn_regs_scrub``, ``ppn_regs_route_check`` and ``ppn_regs_fault_log`` pass
 with the hold margin. ``ppn_regs_fault_log`` was run in two steps, to global

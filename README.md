@@ -176,6 +176,7 @@ the make target given.
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) |
+| layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README; detailed routing and the later steps rerun in the same build folder after runs stopped for memory) |
 | layout of ppn_router, as above | as above | PASS: 28,583 cells, 3,710.6 um2, setup +707.7 ps (WC) and +1,422.3 ps (BC), hold +49.8 ps (WC) and +19.7 ps (BC), 27,549 of 27,549 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit e3ba9e5, with the BE discard counts) |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) |
 | layout of ppn_time, as above | as above | PASS: 2,552 cells, 256.0 um2, setup +314 ps (WC) and +775 ps (BC), hold +59.1 ps (WC) and +25.4 ps (BC), 1,985 of 1,985 nets routed, 0 DRC violations | `make pnr UNIT=ppn_time` (tree of commit bc599c6) |
@@ -224,7 +225,7 @@ and the layout flow with its port budgets. No power figure is claimed.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
-  ppn_ni_inject, ppn_regs_scrub, ppn_regs_route_check and
+  ppn_ni_inject, ppn_regs_mgr, ppn_regs_scrub, ppn_regs_route_check and
   ppn_regs_fault_log pass at both corners, each on the tree its row names.
 - The flow repairs hold once more after detailed routing, on extracted
   parasitics, and routes the changed nets again (doc/synthesis.rst, section
@@ -235,16 +236,16 @@ and the layout flow with its port budgets. No power figure is claimed.
   made before this step and have not been run again. Their final hold slack
   is at least 2 ps at both corners, the repair's target, so the step would
   add no cell to them and leave them as routed. That follows from the script
-  and was not checked by a run. In the layouts of ppn_router, ppn_mon and
-  ppn_ni_inject it found no hold violation. The step pads the RAM inputs
+  and was not checked by a run. In the layouts of ppn_router, ppn_mon,
+  ppn_ni_inject and ppn_regs_mgr it found no hold violation. The step pads the RAM inputs
   and leaves the delay buffers on the RAM's clock branch, and it times the
   nets it changes on global-route estimates, with its 2 ps target as the
   only allowance.
 - These layout units have no result yet, because their detailed routing
   did not fit in memory beside other work: ppn_regs_counters was stopped
   four times in detailed routing, the last time at 8.5 GB and still
-  growing, ppn_regs_mgr four times (at up to 7 GB, with 68 violations left
-  in its last run), and ppn_diag_queue and ppn_diag_charge twice each.
+  growing, and ppn_diag_queue and ppn_diag_charge three times each (the
+  last runs were still routing when this README was written).
   ppn_ni_eject, ppn_regs_commit, ppn_diag_intake, ppn_diag_counters and
   ppn_diag_eval have not been laid out. Detailed routing took 8.7 GB for
   ppn_router and 10.1 GB for ppn_mon (142 um die). The dies of
