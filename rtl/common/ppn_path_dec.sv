@@ -3,13 +3,13 @@ module ppn_path_dec
 #(
     parameter ppn_cfg_t Cfg = PpnDefaultCfg
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                valid_i,
-    input  logic [TileIdW-1:0]  src_i,
-    input  logic [ RouteW-1:0]  route_i,
-    output logic                valid_o,
-    output logic [ MaxRes-1:0]  path_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               valid_i,
+    input  logic [TileIdW-1:0] src_i,
+    input  logic [ RouteW-1:0] route_i,
+    output logic               valid_o,
+    output logic [ MaxRes-1:0] path_o
 );
 
   localparam int unsigned NumTiles = num_tiles(Cfg);
@@ -25,8 +25,8 @@ module ppn_path_dec
   } walk_t;
 
   typedef struct packed {
-    walk_t                   walk;
-    logic                    moved;
+    walk_t                     walk;
+    logic                      moved;
     logic [$clog2(MaxRes)-1:0] link;
     logic [$clog2(MaxRes)-1:0] router;
   } hop_t;
@@ -39,23 +39,27 @@ module ppn_path_dec
     result.walk = walk;
     if (!walk.done && !walk.off_mesh) begin
       tile = int'(walk.y) * Cfg.mesh_x + int'(walk.x);
-      unique case (ppn_port_e'({1'b0, walk.heading}))
+      unique case (ppn_port_e'({
+        1'b0, walk.heading
+      }))
         PortNorth: result.walk.off_mesh = walk.y == 0;
-        PortEast: result.walk.off_mesh = int'(walk.x) == Cfg.mesh_x - 1;
+        PortEast:  result.walk.off_mesh = int'(walk.x) == Cfg.mesh_x - 1;
         PortSouth: result.walk.off_mesh = int'(walk.y) == Cfg.mesh_y - 1;
-        default: result.walk.off_mesh = walk.x == 0;
+        default:   result.walk.off_mesh = walk.x == 0;
       endcase
       if (!result.walk.off_mesh) begin
         result.moved = 1'b1;
-        result.link = $bits(result.link)'(link_res_id(Cfg, tile, int'(walk.heading)));
-        unique case (ppn_port_e'({1'b0, walk.heading}))
+        result.link  = $bits(result.link)'(link_res_id(Cfg, tile, int'(walk.heading)));
+        unique case (ppn_port_e'({
+          1'b0, walk.heading
+        }))
           PortNorth: result.walk.y = walk.y - 1'b1;
-          PortEast: result.walk.x = walk.x + 1'b1;
+          PortEast:  result.walk.x = walk.x + 1'b1;
           PortSouth: result.walk.y = walk.y + 1'b1;
-          default: result.walk.x = walk.x - 1'b1;
+          default:   result.walk.x = walk.x - 1'b1;
         endcase
-        result.router = $bits(result.router)'(RouterResBase + int'(result.walk.y) * Cfg.mesh_x
-                                             + int'(result.walk.x));
+        result.router = $bits(result.router)
+            '(RouterResBase + int'(result.walk.y) * Cfg.mesh_x + int'(result.walk.x));
         if (code == TurnEject) begin
           result.walk.done = 1'b1;
         end else begin
@@ -83,7 +87,7 @@ module ppn_path_dec
     path_mid = '0;
     if (int'(src_i) < NumTiles) begin
       path_mid[$clog2(MaxRes)'(src_i)] = 1'b1;
-      path_mid[RouterResBase + int'(src_i)] = 1'b1;
+      path_mid[RouterResBase+int'(src_i)] = 1'b1;
     end
     walk_mid = walk_start;
     for (int code = 1; code <= FirstHalf; code++) begin
@@ -91,7 +95,7 @@ module ppn_path_dec
       step = hop(walk_mid, route_i[2*code+:2]);
       walk_mid = step.walk;
       if (step.moved) begin
-        path_mid[step.link] = 1'b1;
+        path_mid[step.link]   = 1'b1;
         path_mid[step.router] = 1'b1;
       end
     end
@@ -125,7 +129,7 @@ module ppn_path_dec
       step = hop(walk_end, route_q[2*code+:2]);
       walk_end = step.walk;
       if (step.moved) begin
-        path_end[step.link] = 1'b1;
+        path_end[step.link]   = 1'b1;
         path_end[step.router] = 1'b1;
       end
     end
@@ -134,7 +138,7 @@ module ppn_path_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
-      path_o <= '0;
+      path_o  <= '0;
     end else begin
       valid_o <= valid_q;
       if (valid_q) begin

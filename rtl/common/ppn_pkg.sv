@@ -21,41 +21,41 @@ package ppn_pkg;
   } ppn_cfg_t;
 
   localparam ppn_cfg_t PpnDefaultCfg = '{
-    mesh_x: 4,
-    mesh_y: 4,
-    mgr_tile_a: 5,
-    mgr_tile_b: 10,
-    time_master: 0,
-    vc_depth: 4,
-    msg_bufs: 16,
-    bank_entries: 1024,
-    guard_windows: 1024,
-    be_send_flits: 32,
-    be_recv_flits: 32,
-    afifo_depth: 16,
-    guard_cut_cycles: 2,
-    be_stall_limit: 1024,
-    sync_spacing: 40,
-    start_lead: 1024
+      mesh_x: 4,
+      mesh_y: 4,
+      mgr_tile_a: 5,
+      mgr_tile_b: 10,
+      time_master: 0,
+      vc_depth: 4,
+      msg_bufs: 16,
+      bank_entries: 1024,
+      guard_windows: 1024,
+      be_send_flits: 32,
+      be_recv_flits: 32,
+      afifo_depth: 16,
+      guard_cut_cycles: 2,
+      be_stall_limit: 1024,
+      sync_spacing: 40,
+      start_lead: 1024
   };
 
   localparam ppn_cfg_t PpnFormalCfg = '{
-    mesh_x: 2,
-    mesh_y: 2,
-    mgr_tile_a: 0,
-    mgr_tile_b: 3,
-    time_master: 0,
-    vc_depth: 4,
-    msg_bufs: 16,
-    bank_entries: 1024,
-    guard_windows: 1024,
-    be_send_flits: 32,
-    be_recv_flits: 32,
-    afifo_depth: 16,
-    guard_cut_cycles: 2,
-    be_stall_limit: 1024,
-    sync_spacing: 40,
-    start_lead: 256
+      mesh_x: 2,
+      mesh_y: 2,
+      mgr_tile_a: 0,
+      mgr_tile_b: 3,
+      time_master: 0,
+      vc_depth: 4,
+      msg_bufs: 16,
+      bank_entries: 1024,
+      guard_windows: 1024,
+      be_send_flits: 32,
+      be_recv_flits: 32,
+      afifo_depth: 16,
+      guard_cut_cycles: 2,
+      be_stall_limit: 1024,
+      sync_spacing: 40,
+      start_lead: 256
   };
 
   function automatic int unsigned num_tiles(ppn_cfg_t cfg);
@@ -266,19 +266,19 @@ package ppn_pkg;
 
   // time base view shared inside a tile
   typedef struct packed {
-    logic             running;
-    logic             boundary;
-    logic [TickW-1:0] tick;
+    logic              running;
+    logic              boundary;
+    logic [TickW-1:0]  tick;
     logic [CycleW-1:0] cycle;
-    logic [TimeW-1:0] now;
+    logic [TimeW-1:0]  now;
   } ppn_time_t;
 
   // config bus
   typedef enum logic [2:0] {
-    CfgSched      = 3'd0,
-    CfgWindow     = 3'd1,
-    CfgRoute      = 3'd2,
-    CfgGuardRoot  = 3'd3
+    CfgSched     = 3'd0,
+    CfgWindow    = 3'd1,
+    CfgRoute     = 3'd2,
+    CfgGuardRoot = 3'd3
   } ppn_cfg_target_e;
 
   typedef struct packed {
@@ -298,16 +298,16 @@ package ppn_pkg;
 
   // control broadcast, registered to every tile with equal latency
   typedef struct packed {
-    logic                 start;
-    logic                 bank;
-    logic                 commit;
-    logic [CycleW-1:0]    commit_cycle;
-    logic [TickW-1:0]     cycle_last0;
-    logic [TickW-1:0]     cycle_last1;
-    logic [MaxTiles-1:0]  resync;
-    logic [MaxTiles-1:0]  guard_clear;
-    logic [3:0]           guard_cut_cycles;
-    logic [15:0]          be_stall_limit;
+    logic                start;
+    logic                bank;
+    logic                commit;
+    logic [CycleW-1:0]   commit_cycle;
+    logic [TickW-1:0]    cycle_last0;
+    logic [TickW-1:0]    cycle_last1;
+    logic [MaxTiles-1:0] resync;
+    logic [MaxTiles-1:0] guard_clear;
+    logic [3:0]          guard_cut_cycles;
+    logic [15:0]         be_stall_limit;
   } ppn_ctl_t;
 
   // BE flits dropped at one tile in one tick: five router inputs and the ejector
@@ -318,32 +318,32 @@ package ppn_pkg;
 
   // per-tile status toward ppn_regs
   typedef struct packed {
-    logic              running;
-    logic              bank_valid;
-    logic              bank;
-    logic [ModeW-1:0]  mode;
-    logic              time_valid;
-    logic              fail_silent;
-    logic              tt_stopped;
-    logic              cut_off;
-    logic              overrun;
-    logic              ecc_fatal;
-    logic              ecc_corrected_entry;
-    logic              ecc_corrected_window;
-    logic              guard_event;
-    logic              collision;
-    logic              be_drop;
-    logic [DropCountW-1:0] be_drops;
-    logic              route_error;
-    logic [1:0]        sched_errors;
+    logic                     running;
+    logic                     bank_valid;
+    logic                     bank;
+    logic [ModeW-1:0]         mode;
+    logic                     time_valid;
+    logic                     fail_silent;
+    logic                     tt_stopped;
+    logic                     cut_off;
+    logic                     overrun;
+    logic                     ecc_fatal;
+    logic                     ecc_corrected_entry;
+    logic                     ecc_corrected_window;
+    logic                     guard_event;
+    logic                     collision;
+    logic                     be_drop;
+    logic [DropCountW-1:0]    be_drops;
+    logic                     route_error;
+    logic [1:0]               sched_errors;
     logic [DiscardCountW-1:0] be_discards;
-    logic              be_reject;
-    logic              mon_fail;
-    logic              mon_overrun;
-    logic              decision_lost;
-    logic              pwr_deny;
-    logic              pwr_timeout;
-    logic              quiescent;
+    logic                     be_reject;
+    logic                     mon_fail;
+    logic                     mon_overrun;
+    logic                     decision_lost;
+    logic                     pwr_deny;
+    logic                     pwr_timeout;
+    logic                     quiescent;
   } ppn_tile_stat_t;
 
   // start-up sync request from ppn_time to the injector
@@ -355,12 +355,12 @@ package ppn_pkg;
 
   // sync message handed from the ejector to ppn_time on its publish tick
   typedef struct packed {
-    logic             valid;
-    logic             startup;
-    logic [3:0]       hops;
+    logic              valid;
+    logic              startup;
+    logic [3:0]        hops;
     logic [WordsW-1:0] words;
-    logic [DataW-1:0] word0;
-    logic [DataW-1:0] word1;
+    logic [DataW-1:0]  word0;
+    logic [DataW-1:0]  word1;
   } ppn_sync_rx_t;
 
   // monitor results, also the RX status class code
@@ -458,30 +458,30 @@ package ppn_pkg;
   } ppn_axi_ax_t;
 
   typedef struct packed {
-    logic                 aw_valid;
-    ppn_axi_ax_t          aw;
-    logic                 w_valid;
-    logic [DataW-1:0]     w_data;
-    logic [DataW/8-1:0]   w_strb;
-    logic                 w_last;
-    logic                 b_ready;
-    logic                 ar_valid;
-    ppn_axi_ax_t          ar;
-    logic                 r_ready;
+    logic               aw_valid;
+    ppn_axi_ax_t        aw;
+    logic               w_valid;
+    logic [DataW-1:0]   w_data;
+    logic [DataW/8-1:0] w_strb;
+    logic               w_last;
+    logic               b_ready;
+    logic               ar_valid;
+    ppn_axi_ax_t        ar;
+    logic               r_ready;
   } ppn_axi_req_t;
 
   typedef struct packed {
-    logic                 aw_ready;
-    logic                 w_ready;
-    logic                 b_valid;
-    logic [AxiIdW-1:0]    b_id;
-    logic [1:0]           b_resp;
-    logic                 ar_ready;
-    logic                 r_valid;
-    logic [AxiIdW-1:0]    r_id;
-    logic [DataW-1:0]     r_data;
-    logic [1:0]           r_resp;
-    logic                 r_last;
+    logic              aw_ready;
+    logic              w_ready;
+    logic              b_valid;
+    logic [AxiIdW-1:0] b_id;
+    logic [1:0]        b_resp;
+    logic              ar_ready;
+    logic              r_valid;
+    logic [AxiIdW-1:0] r_id;
+    logic [DataW-1:0]  r_data;
+    logic [1:0]        r_resp;
+    logic              r_last;
   } ppn_axi_rsp_t;
 
   localparam logic [1:0] AxiBurstFixed = 2'b00;
@@ -522,7 +522,8 @@ package ppn_pkg;
   endfunction
 
   // mesh geometry: the tile beyond a port (num_tiles when off the mesh), and the port facing back
-  function automatic int unsigned mesh_neighbour(ppn_cfg_t cfg, int unsigned tile, int unsigned port);
+  function automatic int unsigned mesh_neighbour(ppn_cfg_t cfg, int unsigned tile,
+                                                 int unsigned port);
     int unsigned x;
     int unsigned y;
     x = tile % cfg.mesh_x;

@@ -37,6 +37,7 @@ module ppn_sync #(
   localparam int unsigned HistoryW = $clog2(Stages + 1);
 
   logic [HistoryW-1:0] history_q;
+  logic                settled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,9 +47,10 @@ module ppn_sync #(
     end
   end
 
+  assign settled = history_q == HistoryW'(Stages);
+
   assert property (!rst_ni |=> q_o == ResetValue);
-  assert property (disable iff (!rst_ni)
-                   history_q == HistoryW'(Stages) && $changed(q_o) |-> q_o == $past(d_i, Stages));
+  assert property (disable iff (!rst_ni) settled && $changed(q_o) |-> q_o == $past(d_i, Stages));
 `endif
 
 endmodule

@@ -4,33 +4,33 @@ module ppn_diag_eval
 #(
     parameter ppn_cfg_t Cfg = PpnDefaultCfg
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // the evaluation ticks and the manual fence are used elsewhere
-    input  ppn_mgr_cfg_t                         cfg_i,
+    input  ppn_mgr_cfg_t                               cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                 eval_i,
-    input  logic            [MaxRes-1:0]         good_i,
-    input  logic            [MaxTiles-1:0]       stopped_i,
-    input  logic            [MaxTiles-1:0]       silent_i,
-    input  logic            [MaxRes-1:0]         fence_i,
-    input  logic            [MaxRes-1:0]         lifted_i,
-    input  logic                                 snap_i,
-    output logic                                 hold_o,
-    output logic                                 ready_o,
-    output logic            [MaxTiles-1:0]       cand_o,
-    input  logic            [MaxRes-1:0][SuspW-1:0] count_i,
-    input  logic            [MaxRes-1:0][SuspW-1:0] count_cand_i,
-    input  logic            [MaxRes-1:0][     1:0] cls_i,
+    input  logic                                       eval_i,
+    input  logic            [  MaxRes-1:0]             good_i,
+    input  logic            [MaxTiles-1:0]             stopped_i,
+    input  logic            [MaxTiles-1:0]             silent_i,
+    input  logic            [  MaxRes-1:0]             fence_i,
+    input  logic            [  MaxRes-1:0]             lifted_i,
+    input  logic                                       snap_i,
+    output logic                                       hold_o,
+    output logic                                       ready_o,
+    output logic            [MaxTiles-1:0]             cand_o,
+    input  logic            [  MaxRes-1:0][ SuspW-1:0] count_i,
+    input  logic            [  MaxRes-1:0][ SuspW-1:0] count_cand_i,
+    input  logic            [  MaxRes-1:0][       1:0] cls_i,
     input  logic            [MaxTiles-1:0][MaxRes-1:0] source_i,
-    input  logic            [MaxTiles-1:0]       source_any_i,
-    input  logic            [ResIdW-1:0]         susp_addr_i,
-    output logic            [ SuspW-1:0]         susp_o,
-    output ppn_diag_name_t                       named_o,
-    output ppn_diag_group_t                      group_o,
-    output logic            [MaxRes-1:0]         charged_o,
-    output logic                                 charged_valid_o
+    input  logic            [MaxTiles-1:0]             source_any_i,
+    input  logic            [  ResIdW-1:0]             susp_addr_i,
+    output logic            [   SuspW-1:0]             susp_o,
+    output ppn_diag_name_t                             named_o,
+    output ppn_diag_group_t                            group_o,
+    output logic            [  MaxRes-1:0]             charged_o,
+    output logic                                       charged_valid_o
 );
 
   localparam logic [MaxRes-1:0] Present = res_present(Cfg);
@@ -195,7 +195,7 @@ module ppn_diag_eval
   assign group_now = above && top[1].valid && lead2 < margin_q;
   assign three = top[2].valid && lead3 < margin_q;
 
-  ppn_diag_name_t result_name;
+  ppn_diag_name_t  result_name;
   ppn_diag_group_t result_group;
 
   always_comb begin
@@ -283,7 +283,7 @@ module ppn_diag_eval
   logic [MaxTiles-1:0] vouch_src;
   logic [MaxRes-1:0] vouched;
 
-  assign discount = (cand_q & source_any_i & ~stopped_all) == '0;
+  assign discount  = (cand_q & source_any_i & ~stopped_all) == '0;
   assign vouch_src = discount ? stopped_all & ~cand_q : stopped_all;
 
   always_comb begin
@@ -320,11 +320,15 @@ module ppn_diag_eval
 
   // results wait for their output tick, exactly DiagEvalTicks after the evaluation tick
   assign result_head = result_q[result_rd_q[SlotPtrW-2:0]];
-  assign result_out = result_rd_q != result_wr_q && result_head.due == now_q;
+  assign result_out  = result_rd_q != result_wr_q && result_head.due == now_q;
 
   always_ff @(posedge clk_i) begin
     if (decide_q) begin
-      result_q[result_wr_q[SlotPtrW-2:0]] <= '{name: result_name, group: result_group, due: due_q};
+      result_q[result_wr_q[SlotPtrW-2:0]] <= '{
+          name: result_name,
+          group: result_group,
+          due: due_q
+      };
     end
   end
 
@@ -375,7 +379,7 @@ module ppn_diag_eval
         for (int r = 0; r < MaxRes; r++) begin
           count_q[r] <= discount ? count_i[r] - count_cand_i[r] : count_i[r];
         end
-        cls_q       <= cls_i;
+        cls_q <= cls_i;
         for (int r = 0; r < MaxRes; r++) begin
           charged_q[r] <= count_i[r] != '0;
         end
@@ -404,7 +408,7 @@ module ppn_diag_eval
       end
       decide_q <= merge_q && merge_lane_q == LastLane && merge_slot_q == LastSlot;
 
-      clear_q <= decide_q && name_now;
+      clear_q  <= decide_q && name_now;
       if (decide_q) begin
         keep_q <= top[0].id;
       end
@@ -538,11 +542,11 @@ module ppn_diag_eval
 
   assign ready_o = !(walk_q || w1_valid_q || w2_valid_q || w3_valid_q || merge_q || decide_q
       || clear_q);
-  assign cand_o          = cand_q;
-  assign susp_o          = susp_read_q;
-  assign named_o         = named_q;
-  assign group_o         = group_q;
-  assign charged_o       = charged_q;
+  assign cand_o = cand_q;
+  assign susp_o = susp_read_q;
+  assign named_o = named_q;
+  assign group_o = group_q;
+  assign charged_o = charged_q;
   assign charged_valid_o = charged_valid_q;
 
 `ifndef SYNTHESIS

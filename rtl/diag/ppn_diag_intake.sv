@@ -9,15 +9,15 @@ module ppn_diag_intake
     input  logic                                open_i,
     input  logic                                boundary_i,
     input  logic                                eval_i,
-    input  logic             [    MaxRes-1:0]   fence_i,
-    input  logic             [QueueFreeW-1:0]   free_i,
+    input  logic             [      MaxRes-1:0] fence_i,
+    input  logic             [  QueueFreeW-1:0] free_i,
     output logic                                push_a_o,
     output logic                                push_b_o,
     output ppn_diag_entry_t                     entry_a_o,
     output ppn_diag_entry_t                     entry_b_o,
-    output logic             [    MaxRes-1:0]   good_o,
-    output logic             [  MaxTiles-1:0]   stopped_o,
-    output logic             [  MaxTiles-1:0]   silent_o,
+    output logic             [      MaxRes-1:0] good_o,
+    output logic             [    MaxTiles-1:0] stopped_o,
+    output logic             [    MaxTiles-1:0] silent_o,
     output ppn_diag_events_t                    events_o,
     output logic             [RecordCountW-1:0] records_o
 );
@@ -26,11 +26,11 @@ module ppn_diag_intake
   localparam logic [FieldW-1:0] MaxRecords = FieldW'(ReportRecords);
 
   typedef struct packed {
-    logic [DataW-22:0]   spare;
-    logic                stopped;
-    logic [FieldW-1:0]   records;
-    logic [7:0]          overflow;
-    logic [CtxW-1:0]     events;
+    logic [DataW-22:0] spare;
+    logic              stopped;
+    logic [FieldW-1:0] records;
+    logic [7:0]        overflow;
+    logic [CtxW-1:0]   events;
   } word0_t;
 
   logic [MaxTiles-1:0] taken_q;
@@ -103,7 +103,7 @@ module ppn_diag_intake
         end
       end
 
-      events_q.valid  <= take_a || take_b;
+      events_q.valid <= take_a || take_b;
       events_q.events <= (take_a ? word0_a.events : '0) | (take_b ? word0_b.events : '0);
       records_q <= RecordCountW'(take_a ? count_a : '0) + RecordCountW'(take_b ? count_b : '0);
     end

@@ -47,13 +47,13 @@ module ppn_mon_walk
   assign port_free  = !pend_q || rx_rsp_valid_i;
 
   // header root or list entry
-  logic            root_null;
-  logic            root_bad;
-  logic            next_null;
-  logic            next_bad;
-  logic [ TickW:0] head_due;
-  logic            late;
-  logic            bad;
+  logic           root_null;
+  logic           root_bad;
+  logic           next_null;
+  logic           next_bad;
+  logic [TickW:0] head_due;
+  logic           late;
+  logic           bad;
 
   assign root_null = !rsp_header.valid || rsp_header.rx_root == PtrNull;
   assign root_bad  = rsp_header.rx_root < PtrW'(FirstListEntry);

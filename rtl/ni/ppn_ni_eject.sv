@@ -325,49 +325,49 @@ module ppn_ni_eject #(
 
   localparam int unsigned RoomW = RecvPtrW + 1;
 
-  be_state_e                   be_state_q   [NumVc];
+  be_state_e                         be_state_q   [NumVc];
   // only destination and length of a BE head are checked
   /* verilator lint_off UNUSEDSIGNAL */
-  ppn_head_t                   be_head_q    [NumVc];
+  ppn_head_t                         be_head_q    [NumVc];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [     WordsW-1:0] be_count_q   [NumVc];
-  logic      [           31:0] be_crc_q     [NumVc];
-  logic      [       RoomW-1:0] be_left_q    [NumVc];
-  logic      [MaxWords:0][DataW-1:0] be_words_q [NumVc];
-  logic                        be_last_vc_q;
-  logic                        drop_mode_q;
-  logic      [           16:0] stall_q;
+  logic      [WordsW-1:0]            be_count_q   [NumVc];
+  logic      [      31:0]            be_crc_q     [NumVc];
+  logic      [ RoomW-1:0]            be_left_q    [NumVc];
+  logic      [MaxWords:0][DataW-1:0] be_words_q   [NumVc];
+  logic                              be_last_vc_q;
+  logic                              drop_mode_q;
+  logic      [      16:0]            stall_q;
 
-  logic      [      NumVc-1:0] take;
-  logic      [      NumVc-1:0] drop_head;
-  logic      [      NumVc-1:0] waiting;
-  logic      [      NumVc-1:0] act;
-  logic      [      NumVc-1:0] grant;
-  logic      [      NumVc-1:0] full;
-  logic      [      NumVc-1:0] copy_push;
-  logic      [      NumVc-1:0] copy_done;
-  logic      [      NumVc-1:0] reject;
-  logic      [      NumVc-1:0] drop_flit;
-  logic                        stall_over;
+  logic      [ NumVc-1:0]            take;
+  logic      [ NumVc-1:0]            drop_head;
+  logic      [ NumVc-1:0]            waiting;
+  logic      [ NumVc-1:0]            act;
+  logic      [ NumVc-1:0]            grant;
+  logic      [ NumVc-1:0]            full;
+  logic      [ NumVc-1:0]            copy_push;
+  logic      [ NumVc-1:0]            copy_done;
+  logic      [ NumVc-1:0]            reject;
+  logic      [ NumVc-1:0]            drop_flit;
+  logic                              stall_over;
 
   // copy of whole packets into the receive queue
-  logic                        copy_busy_q;
-  logic                        copy_vc_q;
-  logic      [     WordsW-1:0] copy_index_q;
+  logic                              copy_busy_q;
+  logic                              copy_vc_q;
+  logic      [WordsW-1:0]            copy_index_q;
 
   assign stall_over = stall_q > {1'b0, be_stall_limit_i};
 
   for (genvar v = 0; v < int'(NumVc); v++) begin : g_be
     // class and VC of a queued flit are known from the VC it sits in
     /* verilator lint_off UNUSEDSIGNAL */
-    ppn_flit_t            flit;
+    ppn_flit_t             flit;
     /* verilator lint_on UNUSEDSIGNAL */
-    ppn_head_t            flit_head;
-    logic     [RoomW-1:0] need;
-    logic                 idle;
-    logic                 good;
-    logic                 past_end;
-    logic     [     31:0] crc_next;
+    ppn_head_t             flit_head;
+    logic      [RoomW-1:0] need;
+    logic                  idle;
+    logic                  good;
+    logic                  past_end;
+    logic      [     31:0] crc_next;
 
     assign flit = vc_flit[v];
     assign flit_head = ppn_head_t'(flit.data);
@@ -448,13 +448,14 @@ module ppn_ni_eject #(
           unique case (be_state_q[v])
             BeIdle: begin
               if (take[v]) begin
-                be_state_q[v]    <= BeAccept;
-                be_head_q[v]     <= flit_head;
-                be_count_q[v]    <= '0;
-                be_crc_q[v]      <= crc_next;
-                be_left_q[v]     <= RoomW'(flit_head.words) + RoomW'(1);
-                be_words_q[v][0] <= {32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, 1'(v),
-                                     flit_head.src};
+                be_state_q[v] <= BeAccept;
+                be_head_q[v] <= flit_head;
+                be_count_q[v] <= '0;
+                be_crc_q[v] <= crc_next;
+                be_left_q[v] <= RoomW'(flit_head.words) + RoomW'(1);
+                be_words_q[v][0] <= {
+                  32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, 1'(v), flit_head.src
+                };
               end else if (drop_head[v] && !flit.tail) begin
                 be_state_q[v] <= BeDrop;
               end

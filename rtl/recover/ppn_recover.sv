@@ -4,24 +4,24 @@ module ppn_recover
 #(
     parameter ppn_cfg_t Cfg = PpnDefaultCfg
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  ppn_diag_name_t                      named_i,
-    input  ppn_diag_group_t                     group_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  ppn_diag_name_t                         named_i,
+    input  ppn_diag_group_t                        group_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the manual fence fields are used here
-    input  ppn_mgr_cfg_t                        cfg_i,
+    input  ppn_mgr_cfg_t                           cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            [MaxRes-1:0][CtxW-1:0] event_table_i,
-    input  logic            [  TickW:0]         cycle_i,
-    output logic            [MaxRes-1:0]        fence_o,
-    output logic            [  CtxW-1:0]        fault_field_o,
-    output ppn_log_t                            log_o,
-    output logic                                fenced_o,
-    output logic                                ambiguous_o,
-    output logic                                refused_o,
-    output ppn_diag_name_t                      named_o,
-    output ppn_diag_group_t                     group_o
+    input  logic            [   TickW:0]           cycle_i,
+    output logic            [MaxRes-1:0]           fence_o,
+    output logic            [  CtxW-1:0]           fault_field_o,
+    output ppn_log_t                               log_o,
+    output logic                                   fenced_o,
+    output logic                                   ambiguous_o,
+    output logic                                   refused_o,
+    output ppn_diag_name_t                         named_o,
+    output ppn_diag_group_t                        group_o
 );
 
   localparam logic [MaxRes-1:0] Present = res_present(Cfg);
@@ -69,12 +69,14 @@ module ppn_recover
 
   assign manual_ok = int'(cfg_i.fence_id) < MaxRes && (manual_bit & Present) != '0;
   assign with_name = fence_q | name_bit;
-  assign name_refused = named_i.valid
-      && both_cut({with_name[RouterB], with_name[TileB], with_name[RouterA], with_name[TileA]});
+  assign name_refused = named_i.valid && both_cut(
+      {with_name[RouterB], with_name[TileB], with_name[RouterA], with_name[TileA]}
+  );
   assign fence_named = (named_i.valid && !name_refused) ? with_name : fence_q;
   assign with_manual = fence_named | manual_bit;
-  assign manual_refused = cfg_i.fence_set && manual_ok
-      && both_cut({with_manual[RouterB], with_manual[TileB], with_manual[RouterA], with_manual[TileA]});
+  assign manual_refused = cfg_i.fence_set && manual_ok && both_cut(
+      {with_manual[RouterB], with_manual[TileB], with_manual[RouterA], with_manual[TileA]}
+  );
 
   always_comb begin
     fence_next = fence_named;
@@ -176,7 +178,7 @@ module ppn_recover
     pushes = '0;
     for (int i = 0; i < LogNew; i++) begin
       slot[i] = pushes;
-      pushes = pushes + SlotW'(entry[i].valid);
+      pushes  = pushes + SlotW'(entry[i].valid);
     end
   end
 
@@ -216,8 +218,9 @@ module ppn_recover
   // assertions sample the reset on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   a_attachment_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !both_cut({fence_o[RouterB], fence_o[TileB], fence_o[RouterA], fence_o[TileA]}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !both_cut(
+      {fence_o[RouterB], fence_o[TileB], fence_o[RouterA], fence_o[TileA]}
+  ));
   a_log_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       LogPtrW'(pushes) + log_used <= LogPtrW'(LogDepth));

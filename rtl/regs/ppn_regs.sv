@@ -229,9 +229,9 @@ module ppn_regs
   logic         [         31:0] global_rdata;
   logic         [         31:0] wdata;
 
-  assign setup      = state_q == ApbIdle && apb_req_i.psel;
-  assign access     = state_q == ApbAccess && apb_req_i.psel && apb_req_i.penable;
-  assign wdata      = apb_req_i.pwdata;
+  assign setup  = state_q == ApbIdle && apb_req_i.psel;
+  assign access = state_q == ApbAccess && apb_req_i.psel && apb_req_i.penable;
+  assign wdata  = apb_req_i.pwdata;
 
   // global map
   always_comb begin
@@ -416,12 +416,12 @@ module ppn_regs
   // access sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= ApbIdle;
-      decode_q  <= '0;
+      state_q <= ApbIdle;
+      decode_q <= '0;
       cfg_req_q <= '0;
-      rdata_q   <= '0;
-      error_q   <= 1'b0;
-      strobe_bad_q   <= 1'b0;
+      rdata_q <= '0;
+      error_q <= 1'b0;
+      strobe_bad_q <= 1'b0;
       fence_id_bad_q <= 1'b0;
     end else begin
       cfg_req_q.valid <= 1'b0;
@@ -435,9 +435,9 @@ module ppn_regs
           // an access phase held across a reset is taken as its own setup phase; PWDATA and
           // PSTRB are stable from here, so their checks are registered with the decode
           if (setup) begin
-            decode_q       <= decode;
-            state_q        <= ApbAccess;
-            strobe_bad_q   <= decode.write && apb_req_i.pstrb != 4'hF;
+            decode_q <= decode;
+            state_q <= ApbAccess;
+            strobe_bad_q <= decode.write && apb_req_i.pstrb != 4'hF;
             fence_id_bad_q <= decode.offset inside {RegFenceSet, RegFenceClear}
                            && 32'(apb_req_i.pwdata[ResIdW-1:0]) >= MaxRes;
           end
@@ -678,26 +678,26 @@ module ppn_regs
   ppn_regs_counters #(
       .Cfg(Cfg)
   ) u_counters (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tile_stat_i     (tile_stat_i),
-      .clear_i         (counter_clear),
-      .clear_tile_i    (decode_q.tile),
-      .clear_index_i   (decode_q.index[CounterIndexW-1:0]),
-      .read_tile_i     (decode_q.tile),
-      .read_index_i    (decode_q.index[CounterIndexW-1:0]),
-      .read_count_o    (counter_value),
-      .read_status_o   (tile_status),
-      .read_quiescent_o(tile_quiescent),
-      .running_o       (tiles_running),
-      .stopped_o       (tiles_stopped),
-      .cut_off_o       (tiles_cut_off),
-      .fail_silent_o   (tiles_fail_silent),
-      .stopped_rise_o  (stopped_rise),
-      .cut_off_rise_o  (cut_off_rise),
-      .power_event_o   (power_event),
-      .mon_overrun_o   (mon_overrun),
-      .decision_lost_o (decision_lost),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_stat_i       (tile_stat_i),
+      .clear_i           (counter_clear),
+      .clear_tile_i      (decode_q.tile),
+      .clear_index_i     (decode_q.index[CounterIndexW-1:0]),
+      .read_tile_i       (decode_q.tile),
+      .read_index_i      (decode_q.index[CounterIndexW-1:0]),
+      .read_count_o      (counter_value),
+      .read_status_o     (tile_status),
+      .read_quiescent_o  (tile_quiescent),
+      .running_o         (tiles_running),
+      .stopped_o         (tiles_stopped),
+      .cut_off_o         (tiles_cut_off),
+      .fail_silent_o     (tiles_fail_silent),
+      .stopped_rise_o    (stopped_rise),
+      .cut_off_rise_o    (cut_off_rise),
+      .power_event_o     (power_event),
+      .mon_overrun_o     (mon_overrun),
+      .decision_lost_o   (decision_lost),
       .entry_corrected_o (entries_corrected),
       .window_corrected_o(windows_corrected)
   );
@@ -746,21 +746,21 @@ module ppn_regs
   ppn_regs_scrub #(
       .Cfg(Cfg)
   ) u_scrub (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .write_i    (global_write),
-      .offset_i   (decode_q.offset),
-      .wdata_i    (wdata),
-      .rdata_o    (scrub_rdata),
-      .bus_free_i (scrub_bus_free),
-      .issue_o    (scrub_issue),
-      .req_o      (scrub_req),
-      .busy_o     (scrub_busy),
-      .ack_i      (cfg_rsp_i.ack),
-      .err_i      (cfg_rsp_i.err),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (global_write),
+      .offset_i          (decode_q.offset),
+      .wdata_i           (wdata),
+      .rdata_o           (scrub_rdata),
+      .bus_free_i        (scrub_bus_free),
+      .issue_o           (scrub_issue),
+      .req_o             (scrub_req),
+      .busy_o            (scrub_busy),
+      .ack_i             (cfg_rsp_i.ack),
+      .err_i             (cfg_rsp_i.err),
       .entry_corrected_i (entries_corrected),
       .window_corrected_i(windows_corrected),
-      .fatal_o    (scrub_fatal)
+      .fatal_o           (scrub_fatal)
   );
 
 `ifndef SYNTHESIS

@@ -134,17 +134,17 @@ module ppn_regs_commit
   // commit margin against the cycle of the next tick, which is the access tick of a write
   // whose setup phase is now; PWDATA is stable from the setup phase, so only flags reach the
   // access tick
-  logic              check_wrap;
-  logic [      31:0] check_base;
+  logic        check_wrap;
+  logic [31:0] check_base;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the sign of the margin is used
-  logic [      31:0] check_margin;
+  logic [31:0] check_margin;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              margin_ok_q;
-  logic              behind_q;
+  logic        margin_ok_q;
+  logic        behind_q;
 
-  assign check_wrap = view_running_d && view_tick_d >= view_last_d;
-  assign check_base = view_cycle_d[31:0] + 32'(check_wrap);
+  assign check_wrap   = view_running_d && view_tick_d >= view_last_d;
+  assign check_base   = view_cycle_d[31:0] + 32'(check_wrap);
 
   // n - 2 - cycle, signed, so a target behind the count reads negative
   assign check_margin = check_cycle_i - 32'd2 - check_base;
@@ -160,10 +160,10 @@ module ppn_regs_commit
   end
 
   // commit decision on the completion tick
-  logic        start_accept;
-  logic        switch_accept;
-  logic        start_done;
-  logic        switch_done;
+  logic start_accept;
+  logic switch_accept;
+  logic start_done;
+  logic switch_done;
 
   assign start_accept = commit_write_i && state_q == NetStopped && bank_ready_i[bank_sel_i];
   assign switch_accept = commit_write_i && state_q == NetRunning && !pending_q

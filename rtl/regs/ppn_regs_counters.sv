@@ -8,7 +8,7 @@ module ppn_regs_counters
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  ppn_tile_stat_t                tile_stat_i     [MaxTiles],
+    input  ppn_tile_stat_t                tile_stat_i       [MaxTiles],
     // clear one counter of one tile
     input  logic                          clear_i,
     input  logic           [ TileIdW-1:0] clear_tile_i,
@@ -51,21 +51,21 @@ module ppn_regs_counters
       end
     end else begin
       for (int t = 0; t < NumTiles; t++) begin
-        stat_q[t]                      <= tile_stat_i[t];
-        event_q[t][CountViolations]    <= AmountW'(tile_stat_i[t].guard_event);
-        event_q[t][CountBeDrops]       <= AmountW'(tile_stat_i[t].be_drops);
-        event_q[t][CountCollisions]    <= AmountW'(tile_stat_i[t].collision);
+        stat_q[t] <= tile_stat_i[t];
+        event_q[t][CountViolations] <= AmountW'(tile_stat_i[t].guard_event);
+        event_q[t][CountBeDrops] <= AmountW'(tile_stat_i[t].be_drops);
+        event_q[t][CountCollisions] <= AmountW'(tile_stat_i[t].collision);
         event_q[t][CountEccCorrected]  <= AmountW'(tile_stat_i[t].ecc_corrected_entry)
                                         + AmountW'(tile_stat_i[t].ecc_corrected_window);
-        event_q[t][CountMonFails]      <= AmountW'(tile_stat_i[t].mon_fail);
-        event_q[t][CountMonOverruns]   <= AmountW'(tile_stat_i[t].mon_overrun);
-        event_q[t][CountPwrDenies]     <= AmountW'(tile_stat_i[t].pwr_deny);
-        event_q[t][CountPwrTimeouts]   <= AmountW'(tile_stat_i[t].pwr_timeout);
+        event_q[t][CountMonFails] <= AmountW'(tile_stat_i[t].mon_fail);
+        event_q[t][CountMonOverruns] <= AmountW'(tile_stat_i[t].mon_overrun);
+        event_q[t][CountPwrDenies] <= AmountW'(tile_stat_i[t].pwr_deny);
+        event_q[t][CountPwrTimeouts] <= AmountW'(tile_stat_i[t].pwr_timeout);
         event_q[t][CountDecisionsLost] <= AmountW'(tile_stat_i[t].decision_lost);
-        event_q[t][CountSchedErrors]   <= AmountW'(tile_stat_i[t].sched_errors);
-        event_q[t][CountRouteErrors]   <= AmountW'(tile_stat_i[t].route_error);
-        event_q[t][CountBeDiscards]    <= tile_stat_i[t].be_discards;
-        event_q[t][CountBeRejects]     <= AmountW'(tile_stat_i[t].be_reject);
+        event_q[t][CountSchedErrors] <= AmountW'(tile_stat_i[t].sched_errors);
+        event_q[t][CountRouteErrors] <= AmountW'(tile_stat_i[t].route_error);
+        event_q[t][CountBeDiscards] <= tile_stat_i[t].be_discards;
+        event_q[t][CountBeRejects] <= AmountW'(tile_stat_i[t].be_reject);
       end
     end
   end

@@ -102,29 +102,29 @@ module ppn_sched
   logic                                        rx_fatal_q;
 
   ppn_sched_ctl u_ctl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ctl_i        (ctl_i),
-      .time_i       (time_i),
-      .time_next_i  (time_next_i),
-      .decide_i     (decide),
-      .decide_mode_i(decide_mode),
-      .decide_skip_i(decide_skip),
-      .overrun_i    (tx_overrun || br_overrun),
-      .fatal_i      (tx_fatal || br_fatal || rx_fatal_q),
-      .restart_o    (restart),
-      .cycle_start_o(cycle_start),
-      .fetch_bank_o (fetch_bank),
-      .cycle_last_o (cycle_last_o),
-      .running_o    (running_o),
-      .active_o     (active),
-      .waiting_o    (waiting),
-      .bank_o       (bank_o),
-      .bank_valid_o (bank_valid_o),
-      .mode_o       (mode_o),
-      .tt_stopped_o (tt_stopped_o),
-      .overrun_o    (overrun_o),
-      .ecc_fatal_o  (ecc_fatal_o),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctl_i              (ctl_i),
+      .time_i             (time_i),
+      .time_next_i        (time_next_i),
+      .decide_i           (decide),
+      .decide_mode_i      (decide_mode),
+      .decide_skip_i      (decide_skip),
+      .overrun_i          (tx_overrun || br_overrun),
+      .fatal_i            (tx_fatal || br_fatal || rx_fatal_q),
+      .restart_o          (restart),
+      .cycle_start_o      (cycle_start),
+      .fetch_bank_o       (fetch_bank),
+      .cycle_last_o       (cycle_last_o),
+      .running_o          (running_o),
+      .active_o           (active),
+      .waiting_o          (waiting),
+      .bank_o             (bank_o),
+      .bank_valid_o       (bank_valid_o),
+      .mode_o             (mode_o),
+      .tt_stopped_o       (tt_stopped_o),
+      .overrun_o          (overrun_o),
+      .ecc_fatal_o        (ecc_fatal_o),
       .cycle_start_ahead_o(cycle_start_ahead),
       .running_ahead_o    (running_ahead),
       .late_ahead_o       (late_ahead),
@@ -170,32 +170,32 @@ module ppn_sched
   );
 
   ppn_sched_tx u_tx (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (ctl_i.start),
-      .list_start_i (list_start && !restart),
-      .list_root_i  (list_root),
-      .list_bank_i  (list_bank),
-      .hold_i       (tt_stopped_o),
-      .cycle_start_i(cycle_start),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (ctl_i.start),
+      .list_start_i       (list_start && !restart),
+      .list_root_i        (list_root),
+      .list_bank_i        (list_bank),
+      .hold_i             (tt_stopped_o),
+      .cycle_start_i      (cycle_start),
       .cycle_start_ahead_i(cycle_start_ahead),
-      .time_i       (time_i),
-      .time_next_i  (time_next_i),
-      .mode_i       (mode_o),
-      .mode_ahead_i (mode_ahead),
-      .req_o        (tx_req),
-      .req_fast_o   (tx_fast),
-      .addr_o       (tx_addr),
-      .gnt_i        (tx_gnt),
-      .rsp_valid_i  (tx_rsp_valid),
-      .rsp_data_i   (walk_rsp_data),
-      .rsp_fatal_i  (walk_rsp_fatal),
+      .time_i             (time_i),
+      .time_next_i        (time_next_i),
+      .mode_i             (mode_o),
+      .mode_ahead_i       (mode_ahead),
+      .req_o              (tx_req),
+      .req_fast_o         (tx_fast),
+      .addr_o             (tx_addr),
+      .gnt_i              (tx_gnt),
+      .rsp_valid_i        (tx_rsp_valid),
+      .rsp_data_i         (walk_rsp_data),
+      .rsp_fatal_i        (walk_rsp_fatal),
       .inj_cmd_ahead_o    (tx_inj_cmd),
       .power_valid_ahead_o(tx_power_valid),
       .power_op_ahead_o   (tx_power_op),
       .power_level_ahead_o(tx_power_level),
-      .overrun_o    (tx_overrun),
-      .fatal_o      (tx_fatal)
+      .overrun_o          (tx_overrun),
+      .fatal_o            (tx_fatal)
   );
 
   // branch walk first, it runs against the cycle end; the next chain's first entry waits for
@@ -254,11 +254,11 @@ module ppn_sched
 
   // fires are registered a tick ahead of their instant, so the injector starts from a register;
   // a stopped tile starts no TT message, and a restart cancels a fire
-  ppn_inj_cmd_t inj_cmd_q;
-  logic         decision_slot_q;
-  logic         power_valid_q;
-  logic [1:0]   power_op_q;
-  logic [3:0]   power_level_q;
+  ppn_inj_cmd_t       inj_cmd_q;
+  logic               decision_slot_q;
+  logic               power_valid_q;
+  logic         [1:0] power_op_q;
+  logic         [3:0] power_level_q;
 
   assign fire_open = (running_ahead || cycle_start_ahead) && !late_ahead;
 

@@ -473,8 +473,7 @@ module ppn_sched_branch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    join_go |-> stopped_i && decision_heard_i);
   // a waiting tile decides by a heard decision only, and otherwise stays out
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   waiting_i && sample |-> join_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_i && sample |-> join_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    waiting_i && eval && sample |-> decision_ok_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

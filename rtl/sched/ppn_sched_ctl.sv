@@ -64,11 +64,11 @@ module ppn_sched_ctl
 
   // the first boundary after a start is cycle 0, or a later one when a resync set the time of a
   // tile that missed its start-up sync; such a tile waits stopped until a decision lets it join
-  assign cycle_zero = time_i.cycle == '0;
+  assign cycle_zero  = time_i.cycle == '0;
   assign first_start = bank_valid_q && !running_q && time_i.running && time_i.boundary;
-  assign late_begin = first_start && !cycle_zero;
+  assign late_begin  = first_start && !cycle_zero;
   assign cycle_start = (running_q && time_i.boundary) || first_start;
-  assign late_next = late_begin || (late_q && skip_next_q);
+  assign late_next   = late_begin || (late_q && skip_next_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,17 +168,17 @@ module ppn_sched_ctl
   assign tt_stopped_o  = tt_stopped_q;
 
   // the registers above one tick ahead, with the time base's next tick
-  logic              decide_take;
-  logic              running_ahead;
-  logic              cycle_start_ahead;
-  logic              late_begin_ahead;
-  logic              late_ahead;
-  logic [ModeW-1:0]  mode_ahead;
-  logic [ModeW-1:0]  mode_next_ahead;
-  logic              skip_ahead;
-  logic              skip_next_ahead;
-  logic              overrun_ahead;
-  logic              fatal_ahead;
+  logic             decide_take;
+  logic             running_ahead;
+  logic             cycle_start_ahead;
+  logic             late_begin_ahead;
+  logic             late_ahead;
+  logic [ModeW-1:0] mode_ahead;
+  logic [ModeW-1:0] mode_next_ahead;
+  logic             skip_ahead;
+  logic             skip_next_ahead;
+  logic             overrun_ahead;
+  logic             fatal_ahead;
 
   assign decide_take = decide_i && !restart_q;
 
@@ -209,10 +209,10 @@ module ppn_sched_ctl
 
   // a waiting tile fires nothing, decision slots and power entries included
   assign cycle_start_ahead_o = cycle_start_ahead;
-  assign running_ahead_o     = running_ahead;
+  assign running_ahead_o = running_ahead;
   assign late_ahead_o        = cycle_start_ahead ? late_begin_ahead || (late_ahead && skip_next_ahead)
                                                  : late_ahead;
-  assign mode_ahead_o        = cycle_start_ahead ? mode_next_ahead : mode_ahead;
+  assign mode_ahead_o = cycle_start_ahead ? mode_next_ahead : mode_ahead;
   assign tt_stopped_ahead_o  = overrun_ahead || fatal_ahead
                             || (cycle_start_ahead ? skip_next_ahead || late_begin_ahead
                                                   : skip_ahead);

@@ -37,8 +37,8 @@ module ppn_sched_tx
   localparam int unsigned Slots = 3;
   localparam int unsigned CountW = $clog2(Slots + 1);
 
-  ppn_msg_entry_t                slot_q       [Slots];
-  ppn_msg_entry_t                slot_d       [Slots];
+  ppn_msg_entry_t                slot_q          [Slots];
+  ppn_msg_entry_t                slot_d          [Slots];
   logic             [CountW-1:0] count_q;
   logic             [CountW-1:0] count_d;
   logic                          list_next_q;
@@ -232,15 +232,14 @@ module ppn_sched_tx
   assign ahead_power = ppn_power_entry_t'(ahead_entry);
 
   always_comb begin
-    inj_cmd_ahead_o          = '0;
-    inj_cmd_ahead_o.valid    = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryTx;
-    inj_cmd_ahead_o.dst      = ahead_entry.tile;
-    inj_cmd_ahead_o.port     = ahead_entry.port;
-    inj_cmd_ahead_o.route    = ahead_entry.route;
+    inj_cmd_ahead_o = '0;
+    inj_cmd_ahead_o.valid = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryTx;
+    inj_cmd_ahead_o.dst = ahead_entry.tile;
+    inj_cmd_ahead_o.port = ahead_entry.port;
+    inj_cmd_ahead_o.route = ahead_entry.route;
     inj_cmd_ahead_o.words_m1 = ahead_entry.words_m1;
-    inj_cmd_ahead_o.mode     = zero_fire_ahead ? mode_ahead_i : mode_i;
-    inj_cmd_ahead_o.seq      = zero_fire_ahead ? time_next_i.cycle[SeqW-1:0]
-                                               : time_i.cycle[SeqW-1:0];
+    inj_cmd_ahead_o.mode = zero_fire_ahead ? mode_ahead_i : mode_i;
+    inj_cmd_ahead_o.seq = zero_fire_ahead ? time_next_i.cycle[SeqW-1:0] : time_i.cycle[SeqW-1:0];
   end
 
   assign power_valid_ahead_o = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryPower;
