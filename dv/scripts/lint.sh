@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Verilator -Wall and slang on each shipped build; arguments are top:filelist pairs.
+# Every RTL file must also be as verible-verilog-format writes it.
 # The builds are linted side by side, JOBS at a time, and reported in argument order.
 set -u
 build=${BUILD:-build}
@@ -28,3 +29,14 @@ lint_one() {
 
 source "$(dirname "$0")/side_by_side.sh"
 side_by_side lint "$@"
+status=$?
+
+# formatting
+unformatted=0
+for file in $(find rtl -name '*.sv' | sort); do
+  if ! verible-verilog-format --verify "$file" > /dev/null 2>&1; then
+    echo "FAIL verible format $file"; unformatted=1
+  fi
+done
+if [ $unformatted -eq 0 ]; then echo "PASS verible format rtl"; else status=1; fi
+exit $status
