@@ -99,7 +99,14 @@ reset                         effect
                               ``AWREADY``, ``WREADY`` and ``ARREADY`` low while
                               the NoC side is in reset. Transactions already
                               accepted complete with SLVERR (reads return
-                              zero data). Both banks of every tile become
+                              zero data). A read can complete during the
+                              reset. A write completes after the reset, once
+                              the port has taken the rest of its data beats.
+                              EVENTS, IRQ_ENABLE and the sticky interrupt bits
+                              of every tile are cleared, the status words of
+                              every RX buffer read zero and both BE queues are
+                              emptied.
+                              Both banks of every tile become
                               unloaded (see Start and bank commit). Every
                               APB register, BE route, GUARD_ROOT entry and
                               counter returns to its reset value, the fault
@@ -116,8 +123,9 @@ three NoC cycles after the reset ends while both ends of the crossing leave
 reset. PREADY stays low while the NoC side is in reset. An APB
 access that the reset cuts off has no response, and if the master holds it
 through the reset, it is served again from its start after the release.
-``irq_noc`` is low during a NoC reset and ``irq_tile[t]`` during either reset
-of tile ``t``, and both stay low after it until firmware sets IRQ_ENABLE.
+``irq_noc`` is low during a NoC reset. ``irq_tile[t]`` is low during a reset
+of tile ``t``, and from the second ``aclk[t]`` edge after a NoC reset
+asserts. Both stay low after the reset until firmware sets IRQ_ENABLE.
 
 SRAM contents are not cleared by a reset, but they are not trusted after a NoC
 reset either. A NoC reset that asserts while a RAM write is in flight can
@@ -133,27 +141,37 @@ Top-level ports
 ``ppn_axi_rsp_t``) and ``apb_req_t`` and ``apb_rsp_t`` (default
 ``ppn_apb_req_t`` and ``ppn_apb_rsp_t``). ``N`` is the number of tiles.
 
-=================  ===  ======================  =========  ====================================
-port               dir  type                    clock      meaning
-=================  ===  ======================  =========  ====================================
-``clk_noc``        in   logic                   own        NoC clock
-``rst_noc_n``      in   logic                   async      NoC reset
-``apb_req``        in   ``apb_req_t``           NoC        APB4 request
-``apb_rsp``        out  ``apb_rsp_t``           NoC        APB4 response
-``irq_noc``        out  logic                   NoC        block interrupt, level
-``aclk``           in   logic [N-1:0]           own        tile clocks
-``aresetn``        in   logic [N-1:0]           async      tile resets
-``axi_req``        in   ``axi_req_t`` [N-1:0]   tile       AXI4 requests, 64-bit data
-``axi_rsp``        out  ``axi_rsp_t`` [N-1:0]   tile       AXI4 responses
-``irq_tile``       out  logic [N-1:0]           tile       tile interrupts, level
-``qreqn``          out  logic [N-1:0]           async      Q-channel request, high in Q_RUN
-``qacceptn``       in   logic [N-1:0]           async      Q-channel accept
-``qdeny``          in   logic [N-1:0]           async      Q-channel deny
-``qactive``        in   logic [N-1:0]           async      clock requested by the controller
-``perf_req``       out  logic [N-1:0]           async      performance request
-``perf_level``     out  logic [N-1:0][3:0]      async      requested level, zero after reset
-``perf_ack``       in   logic [N-1:0]           async      performance acknowledge
-=================  ===  ======================  =========  ====================================
+=================  ===  ======================  =============  ==============  ===============================
+port               dir  type                    clock          reset value     meaning
+=================  ===  ======================  =============  ==============  ===============================
+``clk_noc``        in   logic                   own                            NoC clock
+``rst_noc_n``      in   logic                   async                          NoC reset
+``apb_req``        in   ``apb_req_t``           ``clk_noc``                    APB4 request
+``apb_rsp``        out  ``apb_rsp_t``           ``clk_noc``    all zero        APB4 response
+``irq_noc``        out  logic                   ``clk_noc``    0               block interrupt, level
+``aclk``           in   logic [N-1:0]           own                            tile clocks
+``aresetn``        in   logic [N-1:0]           async                          tile resets
+``axi_req``        in   ``axi_req_t`` [N-1:0]   ``aclk[t]``                    AXI4 requests, 64-bit data
+``axi_rsp``        out  ``axi_rsp_t`` [N-1:0]   ``aclk[t]``    all zero        AXI4 responses
+``irq_tile``       out  logic [N-1:0]           ``aclk[t]``    0               tile interrupts, level
+``qreqn``          out  logic [N-1:0]           ``clk_noc``    1               Q-channel request, high in
+                                                                               Q_RUN
+``qacceptn``       in   logic [N-1:0]           async                          Q-channel accept
+``qdeny``          in   logic [N-1:0]           async                          Q-channel deny
+``qactive``        in   logic [N-1:0]           async                          clock requested by the
+                                                                               controller
+``perf_req``       out  logic [N-1:0]           ``clk_noc``    0               performance request
+``perf_level``     out  logic [N-1:0][3:0]      ``clk_noc``    0               requested level
+``perf_ack``       in   logic [N-1:0]           async                          performance acknowledge
+=================  ===  ======================  =============  ==============  ===============================
+
+An output's reset value is the value it takes at once when the reset of its
+clock domain asserts, and holds until that reset ends. The outputs on
+``clk_noc`` are reset by ``rst_noc_n`` and those on ``aclk[t]`` by
+``aresetn[t]``. A NoC reset alone also drives the READY members of every
+``axi_rsp`` low at once and ``irq_tile`` low within two ``aclk[t]`` edges (see
+Clocks and resets). The Q-channel and performance outputs come from flops on
+``clk_noc`` and are asynchronous to the tile's clock controller.
 
 The default structs have these members. A replacement type must have the
 same member names, and its ID and address may be wider.
@@ -180,10 +198,10 @@ two-flop synchronizer on ``aclk[t]``.
 
 The Q-channel and performance-level pins of tile ``t`` belong to its power
 controller, which is specified in the power controller document (sections
-Q-channel, Performance level, Timeouts and Reset). Out of reset ``qreqn`` is
-high and ``perf_req`` low, and each input passes a two-flop synchronizer. A
-NoC reset applies these values at once, so a tile's clock controller should
-be reset with ``rst_noc_n``, and ``rst_noc_n`` must never be asserted alone
+Q-channel, Performance level, Timeouts and Reset). Each of their inputs
+passes a two-flop synchronizer on ``clk_noc``. A NoC reset applies the reset
+values of their outputs at once, so a tile's clock controller should be reset
+with ``rst_noc_n``, and ``rst_noc_n`` must never be asserted alone
 while a tile's Q-channel is in Q_REQUEST.
 
 Links and flits
@@ -914,7 +932,8 @@ beats) or FIXED. An access that breaks a rule below ends with SLVERR and has
 no effect. A burst whose start address is in no region ends with DECERR:
 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1181 to 0x11FF and everything above
 0x1228. An unaligned start address inside a region ends with SLVERR. Words 10
-to 15 of an RX buffer's slot are outside the buffer and end with SLVERR.
+to 15 of an RX buffer's slot are outside the buffer, and a burst that touches
+them ends with SLVERR. A WRAP burst touches every word of its aligned block.
 Registers take single-beat accesses only, and a write to a read-only register
 ends with SLVERR. Unused register bits are ignored on write and read as zero.
 A read that ends with an error returns it on every beat with zero data, and a
@@ -960,8 +979,10 @@ published when the burst's last beat has been written, and B is returned after
 publication. Words a burst did not write are undefined in the new copy. The
 injector always sends the last published copy, and a message that has started
 is sent whole from one copy. Reads of a TX buffer return the last published
-copy. A FIXED write burst writes every beat into word 0, and a FIXED read of a
-TX or RX buffer returns its start word on every beat. Until its first
+copy. A read burst must stay inside the buffer's eight words, so a WRAP burst
+of 16 beats ends with SLVERR. A FIXED write burst writes every beat into word 0,
+and a FIXED read of a TX or RX buffer, of any length, returns its start word on
+every beat. Until its first
 publication after a NoC reset a TX buffer holds undefined data, and the
 injector sends that data if the schedule fires the buffer.
 
@@ -976,7 +997,9 @@ source tile (bits 23:20) and a publish counter (bits 63:32) that counts every
 publication into that buffer since reset. Word 9 is the arrival time. A read
 burst inside one buffer, of any burst type, returns words of one published
 message and its status, whatever arrives meanwhile. A burst that crosses a buffer boundary, and any
-write, ends with SLVERR. The NoC-side reset clears ``valid``.
+write, ends with SLVERR. A NoC reset clears words 8 and 9, the publish
+counter included, and words 0 to 7 are undefined until the buffer's first
+publication after it.
 
 BE queues
 ~~~~~~~~~
@@ -985,18 +1008,20 @@ A write burst to BE_TX carries one packet: beat 0 is a descriptor (destination
 in bits 3:0, VC in bit 4, payload words in bits 11:8, other bits ignored) and
 beats 1 to ``words`` the payload. The burst must have exactly ``words + 1``
 beats, and a descriptor with zero or more than eight words, or a destination
-that is the own tile or outside the mesh, ends with SLVERR. AW is held until
+that is the own tile or outside the mesh, ends with SLVERR. The burst is
+INCR or FIXED, and a WRAP burst ends with SLVERR. AW is held until
 the send queue has room for a packet of the largest size and the previous
 BE_TX burst has had its response. A single-beat read anywhere from 0x1000 to
 0x107F returns zero, and a longer read there ends with SLVERR. A write there
-at any address but 0x1000 ends with SLVERR, and so does any access from
-0x1108 to 0x117F.
+at any address but 0x1000 ends with SLVERR, and so does any write to BE_RX
+and any access from 0x1108 to 0x117F.
 
 A read burst at BE_RX returns the oldest packet, descriptor first (``valid``
 in bit 31, source in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in
 bit 12) and then its payload, beats past the packet return zero, and the
 packet is removed at the burst's end. The burst is INCR of up to 16 beats or
-FIXED of any length. The packet a BE_RX burst returns is fixed when the burst
+FIXED of any length, and any other read there ends with SLVERR. A FIXED burst
+returns the same beats as an INCR burst of its length. The packet a BE_RX burst returns is fixed when the burst
 starts: a burst that starts on an empty queue returns zeros and removes
 nothing, even if a packet arrives meanwhile. A BE_RX read cut off by a tile
 reset may already have removed its packet.
@@ -1076,11 +1101,14 @@ APB registers
 
 The APB port is APB4 with 32-bit data and word accesses. A write with
 ``PSTRB`` other than ``0xF``, and an access at an address that is not word
-aligned or in no register, ends with PSLVERR and has no effect. Reads of
-write-only registers return zero. Accesses complete without wait states,
-except those that go to a tile over the config bus (SCHED_ENTRY reads and
-writes at +8, WINDOW, BE_ROUTE and GUARD_ROOT), which hold PREADY low until
-the tile answers. Global registers:
+aligned or in no register, ends with PSLVERR and has no effect. PSTRB is not
+checked on reads. Reads of write-only registers return zero, and PRDATA is zero
+whenever PSLVERR is set, except for a read of an uncorrectable entry or window
+(Tile windows), whose PRDATA is not defined. Accesses complete without wait
+states, except those that go to a tile over the config bus (every SCHED_ENTRY
+read, SCHED_ENTRY writes at +8, and every WINDOW, BE_ROUTE and GUARD_ROOT
+access), which hold PREADY low until the tile answers. APB has one transfer at
+a time, so two register requests never meet. Global registers:
 
 =======  ==================  ====  =========================================================
 offset   name                type  contents
@@ -1152,19 +1180,25 @@ offset   name                type  contents
 =======  ==================  ====  =========================================================
 
 A CW register is a saturating counter that resets to zero. A write of any
-value clears it, and the events of the tick of the clear are the first counts
-after it. RW registers reset to zero unless the table gives another value,
+value clears it. The clear discards exactly the count that a read completing
+on the same tick returns, and every event not yet in that count, those of the
+tick of the clear included, counts after it. RW registers reset to zero unless the table gives another value,
 and GUARD_LIMIT and BE_STALL_LIMIT reset to ``guard_cut_cycles`` and
 ``be_stall_limit``.
 
 ACTIVE_VALID always equals RUNNING, and ACTIVE_BANK reads zero while RUNNING is
 clear. LOADED\ ``b`` is set while bank ``b`` is loaded on every tile. The
 cycle, tick and time registers show the lowest-numbered tile whose time is
-valid, as of the tick on which the read completes. EPOCH is the time master's
+valid, or tile 0 while no tile's time is valid, as of the tick on which the
+read completes. EPOCH is the time master's
 ``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and is checked
 only at a start or commit. A write to a read-only register ends with PSLVERR.
 The two staged words of SCHED_ENTRY are shared by every tile and entry, and a
-write at +C ends with PSLVERR. A bank becomes loaded on an error-free entry
+write at +C ends with PSLVERR. While the bank in SCHED_BANK_SEL is protected
+(Start and bank commit), a write at +0 or +4 ends with PSLVERR as well and
+leaves the staged word unchanged. A COMMIT_AT_CYCLE write with a PSTRB other
+than ``0xF`` ends with PSLVERR like any such write, but it is not a commit,
+so it sets no COMMIT_REFUSED. A bank becomes loaded on an error-free entry
 write at +8 or window write. GUARD_ROOT and BE_ROUTE writes do not load it.
 Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
 BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write. PWR_TIMEOUT
@@ -1195,7 +1229,8 @@ The fault log holds up to 16 entries from recovery, at most one new entry per
 tick. A read of FAULT_LOG returns the oldest entry and removes it. A read of an
 empty log returns zero and removes nothing. An entry that arrives while the log
 is full is dropped and counted in FAULT_LOG_COUNT bits 23:16, which stop at 255
-and clear on a write of FAULT_LOG_COUNT. The entry's class is the monitor
+and clear on a write of FAULT_LOG_COUNT by the rule of a CW register. The
+write leaves the entries in the log. The entry's class is the monitor
 result of a named resource (1 omission, 2 corruption, 3 delay, 4 misroute), 5
 for each member of a new ambiguity group, 6 for a fence refused to keep a
 manager attachment and 7 for a manual fence. Its cycle field holds bits 20:0 of
@@ -1283,8 +1318,8 @@ offset            name               contents
 0x5138            BE_REJECTS         count of BE packets discarded whole at the ejector
 ================  =================  ====================================================
 
-A read of an entry returns the corrected data, and a read of an uncorrectable
-entry ends with PSLVERR. A read at +C returns the stored check bits and never
+A read of an entry or window returns the corrected data, and a read of an
+uncorrectable entry or window ends with PSLVERR. A read at +C returns the stored check bits and never
 ends with an error. Both entry and window accesses wait (PREADY low) while the
 walkers use the RAM. BE routes are not banked. A BE_ROUTE write is refused with
 PSLVERR, and changes nothing, if the route leaves the mesh, has no eject among
@@ -1297,8 +1332,7 @@ the BE routes before the tiles send BE traffic.
 
 The counters from GUARD_VIOLATIONS to DECISIONS_LOST and from SCHED_ERRORS to
 BE_REJECTS are 16 bits wide, reset to zero, saturate and clear on a write of
-any value. The events of the tick of a clear are the first counts after it.
-BE_DROPS, BE_DISCARDS, ECC_CORRECTED and SCHED_ERRORS can add more than one
+any value, by the rule of a CW register (APB registers). BE_DROPS, BE_DISCARDS, ECC_CORRECTED and SCHED_ERRORS can add more than one
 on a tick, and the other counters at most one. ROUTE_ERRORS counts ticks, so
 heads refused by several inputs of the router on one tick count once.
 TILE_STAT and PWR_STATE are read-only.
@@ -1337,7 +1371,8 @@ TX entry fired while the previous TT message is    The later entry sends nothing
 still being sent                                   source rule 1).
 BE packets on both VCs at the ejector              One packet at a time. When both VCs hold a head,
                                                    the VC other than the one served last goes first.
-walker and APB on the bank RAM                     The walker goes first and PREADY stays low.
+walker and an APB or scrub access on a bank or     The scheduler's or guardian's walker goes first. The
+window RAM                                         access waits, with PREADY low for an APB access.
 scrub read and APB access on the config bus        APB goes first. The scrub waits for a waiting APB
                                                    access, and an APB access waits for the answer to
                                                    a scrub read already sent.
@@ -1350,14 +1385,35 @@ FAULT_EVENT write while its resource is fenced     The fault field takes the new
                                                    tick after the write completes, and the context
                                                    on the next decision slot.
 COMMIT_AT_CYCLE while a commit is pending          Refused.
+COMMIT_AT_CYCLE and writes into the bank it names  APB serializes them. A write that completed before
+                                                   the commit write is in the bank. From the commit
+                                                   write until ACTIVE_BANK changes, a write into the
+                                                   bank ends with PSLVERR.
 FAULT_LOG read and a new log entry on one tick     Both take effect. The read returns the entry that
                                                    was oldest before that tick, so a full log keeps
                                                    the new entry, and a read of an empty log returns
                                                    zero while the new entry stays.
 counter read and a counted event on one tick       The read returns the count before the event.
 counter clear and a counted event on one tick      The event is the first count after the clear.
+FAULT_LOG_COUNT write and a dropped log entry on   The drop is the first count after the clear.
+one tick
 IRQ_STATUS write of one and an event of that bit   The bit stays set, on the APB and the tile port.
 GUARD_CLEAR and a cut-off cause on one tick        The cause wins and the tile stays cut off.
+GUARD_LIMIT write while violation cycles are       The count is kept and is compared with the new limit
+being counted                                      from the tick the limit reaches the tile.
+BE_STALL_LIMIT write while a BE head waits at the  The head's wait is kept and is compared with the new
+ejector                                            limit from the tick the limit reaches the tile, so a
+                                                   lower limit can drop it at once.
+PWR_TIMEOUT write while a power handshake phase    The phase is timed against the new value from the
+waits                                              tick after the write completes, so a lower value can
+                                                   end it at once and zero stops its timeout.
+BE_ROUTE write and a BE packet or start-up sync    Order free. The head takes the route that the table
+to that destination                                holds on the tick the head is injected.
+EVENTS write that reaches the NoC side on the      The report's sample takes the value before the
+cut-off tick                                       write.
+accesses on two tile ports, or on a tile port and  Order free. No buffer, queue or register is written
+the APB port                                       through two ports, and the values read through both
+                                                   (TILE_STATUS and TILE_STAT) are read-only.
 both report copies of a tile on one tick           Attachment A's copy is taken.
 two decision copies at one tile on one tick        Both are taken, so the decision is usable only if
                                                    their word 0 is equal.
