@@ -97,8 +97,8 @@ BE_TX read      one beat, returns zero
 BE_RX read      starts at 0x1100, INCR of at most 16 beats or FIXED of any length; beat
                 ``n`` is element ``n`` of the oldest packet
 registers       one beat; writes only to EVENTS, IRQ_STATUS and IRQ_ENABLE
-0x0400-0x07FF,  DECERR, as is every address from 0x1080 to 0x10FF, 0x1188 to 0x11FF and
-0x1230 and up   from 0x1230
+0x0400-0x07FF,  DECERR, as is every address from 0x1080 to 0x10FF, 0x1181 to 0x11FF and
+0x1229 and up   above 0x1228, aligned or not
 ==============  =======================================================================
 
 AW for BE_TX is held until the NoC side reports room for a packet of the
