@@ -1369,8 +1369,11 @@ TT message and BE packet at the injector           TT goes first. A BE packet al
                                                    its tail.
 TX entry fired while the previous TT message is    The later entry sends nothing (the image breaks
 still being sent                                   source rule 1).
-BE packets on both VCs at the ejector              One packet at a time. When both VCs hold a head,
-                                                   the VC other than the one served last goes first.
+BE packets on both VCs at the ejector              Both are reassembled at once. The ejector takes
+                                                   one flit per tick, from the VC other than the one
+                                                   served last when both have one, and the packets
+                                                   enter the receive queue in the order of their
+                                                   tails.
 walker and an APB or scrub access on a bank or     The scheduler's or guardian's walker goes first. The
 window RAM                                         access waits, with PREADY low for an APB access.
 scrub read and APB access on the config bus        APB goes first. The scrub waits for a waiting APB
