@@ -1409,7 +1409,7 @@ ejector                                            limit from the tick the limit
                                                    lower limit can drop it at once.
 PWR_TIMEOUT write while a power handshake phase    The phase is timed against the new value from the
 waits                                              tick after the write completes, so a lower value can
-                                                   end it at once and zero stops its timeout.
+                                                   report its timeout at once, and zero disables it.
 BE_ROUTE write and a BE packet or start-up sync    Order free. The head takes the route that the table
 to that destination                                holds on the tick the head is injected.
 EVENTS write that reaches the NoC side on the      The report's sample takes the value before the
