@@ -980,24 +980,25 @@ publication. Words a burst did not write are undefined in the new copy. The
 injector always sends the last published copy, and a message that has started
 is sent whole from one copy. Reads of a TX buffer return the last published
 copy. A read burst must stay inside the buffer's eight words, so a WRAP burst
-of 16 beats ends with SLVERR. A FIXED write burst writes every beat into word 0,
-and a FIXED read of a TX or RX buffer, of any length, returns its start word on
-every beat. Until its first
-publication after a NoC reset a TX buffer holds undefined data, and the
-injector sends that data if the schedule fires the buffer.
+of 16 beats ends with SLVERR. A FIXED write burst writes every beat into word
+0, and a FIXED read of a TX or RX buffer, of any length, returns its start
+word on every beat. Until its first publication after a NoC reset a TX buffer
+holds undefined data, and the injector sends that data if the schedule fires
+the buffer.
 
 RX buffers
 ~~~~~~~~~~
 
-Words 0 to 7 of an RX buffer are the payload of the last published message
-and words 8 and 9 its status. Only messages that the monitor classifies good
-or delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit 0), class code
-(bits 3:1, the monitor's result, 0 good or 3 delay), ``words`` (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16),
-source tile (bits 23:20) and a publish counter (bits 63:32) that counts every
-publication into that buffer since reset. Word 9 is the arrival time. A read
-burst inside one buffer, of any burst type, returns words of one published
-message and its status, whatever arrives meanwhile. A burst that crosses a buffer boundary, and any
-write, ends with SLVERR. A NoC reset clears words 8 and 9, the publish
+Words 0 to 7 of an RX buffer are the payload of the last published message and
+words 8 and 9 its status. Only messages that the monitor classifies good or
+delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit
+0), class code (bits 3:1, the monitor's result, 0 good or 3 delay), ``words``
+(bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16), source tile (bits
+23:20) and a publish counter (bits 63:32) that counts every publication into
+that buffer since reset. Word 9 is the arrival time. A read burst inside one
+buffer, of any burst type, returns words of one published message and its
+status, whatever arrives meanwhile. A burst that crosses a buffer boundary,
+and any write, ends with SLVERR. A NoC reset clears words 8 and 9, the publish
 counter included, and words 0 to 7 are undefined until the buffer's first
 publication after it.
 
@@ -1008,23 +1009,23 @@ A write burst to BE_TX carries one packet: beat 0 is a descriptor (destination
 in bits 3:0, VC in bit 4, payload words in bits 11:8, other bits ignored) and
 beats 1 to ``words`` the payload. The burst must have exactly ``words + 1``
 beats, and a descriptor with zero or more than eight words, or a destination
-that is the own tile or outside the mesh, ends with SLVERR. The burst is
-INCR or FIXED, and a WRAP burst ends with SLVERR. AW is held until
-the send queue has room for a packet of the largest size and the previous
-BE_TX burst has had its response. A single-beat read anywhere from 0x1000 to
-0x107F returns zero, and a longer read there ends with SLVERR. A write there
-at any address but 0x1000 ends with SLVERR, and so does any write to BE_RX
-and any access from 0x1108 to 0x117F.
+that is the own tile or outside the mesh, ends with SLVERR. The burst is INCR
+or FIXED, and a WRAP burst ends with SLVERR. AW is held until the send queue
+has room for a packet of the largest size and the previous BE_TX burst has had
+its response. A single-beat read anywhere from 0x1000 to 0x107F returns zero,
+and a longer read there ends with SLVERR. A write there at any address but
+0x1000 ends with SLVERR, and so does any write to BE_RX and any access from
+0x1108 to 0x117F.
 
 A read burst at BE_RX returns the oldest packet, descriptor first (``valid``
 in bit 31, source in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in
 bit 12) and then its payload, beats past the packet return zero, and the
 packet is removed at the burst's end. The burst is INCR of up to 16 beats or
 FIXED of any length, and any other read there ends with SLVERR. A FIXED burst
-returns the same beats as an INCR burst of its length. The packet a BE_RX burst returns is fixed when the burst
-starts: a burst that starts on an empty queue returns zeros and removes
-nothing, even if a packet arrives meanwhile. A BE_RX read cut off by a tile
-reset may already have removed its packet.
+returns the same beats as an INCR burst of its length. The packet a BE_RX
+burst returns is fixed when the burst starts: a burst that starts on an empty
+queue returns zeros and removes nothing, even if a packet arrives meanwhile. A
+BE_RX read cut off by a tile reset may already have removed its packet.
 
 Packets keep their order within a VC, and the two VCs may overtake each
 other. The receive queue holds packets in the order in which their tails
@@ -1182,28 +1183,28 @@ offset   name                type  contents
 A CW register is a saturating counter that resets to zero. A write of any
 value clears it. The clear discards exactly the count that a read completing
 on the same tick returns, and every event not yet in that count, those of the
-tick of the clear included, counts after it. RW registers reset to zero unless the table gives another value,
-and GUARD_LIMIT and BE_STALL_LIMIT reset to ``guard_cut_cycles`` and
-``be_stall_limit``.
+tick of the clear included, counts after it. RW registers reset to zero unless
+the table gives another value, and GUARD_LIMIT and BE_STALL_LIMIT reset to
+``guard_cut_cycles`` and ``be_stall_limit``.
 
-ACTIVE_VALID always equals RUNNING, and ACTIVE_BANK reads zero while RUNNING is
-clear. LOADED\ ``b`` is set while bank ``b`` is loaded on every tile. The
+ACTIVE_VALID always equals RUNNING, and ACTIVE_BANK reads zero while RUNNING
+is clear. LOADED\ ``b`` is set while bank ``b`` is loaded on every tile. The
 cycle, tick and time registers show the lowest-numbered tile whose time is
 valid, or tile 0 while no tile's time is valid, as of the tick on which the
-read completes. EPOCH is the time master's
-``now`` on the tick its cycle 0 began. CYCLE_LEN resets to zero and is checked
-only at a start or commit. A write to a read-only register ends with PSLVERR.
-The two staged words of SCHED_ENTRY are shared by every tile and entry, and a
-write at +C ends with PSLVERR. While the bank in SCHED_BANK_SEL is protected
-(Start and bank commit), a write at +0 or +4 ends with PSLVERR as well and
-leaves the staged word unchanged. A COMMIT_AT_CYCLE write with a PSTRB other
-than ``0xF`` ends with PSLVERR like any such write, but it is not a commit,
-so it sets no COMMIT_REFUSED. A bank becomes loaded on an error-free entry
-write at +8 or window write. GUARD_ROOT and BE_ROUTE writes do not load it.
-Every setting carried to the tiles (cycle lengths, GUARD_LIMIT,
-BE_STALL_LIMIT) reaches them ``CtlLatency`` ticks after its write. PWR_TIMEOUT
-reaches the power controllers, and the diagnosis settings and EVAL_TICK reach
-diagnosis, on the tick after the write completes.
+read completes. EPOCH is the time master's ``now`` on the tick its cycle 0
+began. CYCLE_LEN resets to zero and is checked only at a start or commit. A
+write to a read-only register ends with PSLVERR. The two staged words of
+SCHED_ENTRY are shared by every tile and entry, and a write at +C ends with
+PSLVERR. While the bank in SCHED_BANK_SEL is protected (Start and bank
+commit), a write at +0 or +4 ends with PSLVERR as well and leaves the staged
+word unchanged. A COMMIT_AT_CYCLE write with a PSTRB other than ``0xF`` ends
+with PSLVERR like any such write, but it is not a commit, so it sets no
+COMMIT_REFUSED. A bank becomes loaded on an error-free entry write at +8 or
+window write. GUARD_ROOT and BE_ROUTE writes do not load it. Every setting
+carried to the tiles (cycle lengths, GUARD_LIMIT, BE_STALL_LIMIT) reaches them
+``CtlLatency`` ticks after its write. PWR_TIMEOUT reaches the power
+controllers, and the diagnosis settings and EVAL_TICK reach diagnosis, on the
+tick after the write completes.
 
 EVAL_TICK0 and EVAL_TICK1 follow the write rules of CYCLE_LEN0 and
 CYCLE_LEN1: a write to the register of the active bank, or of the target of a
@@ -1319,23 +1320,25 @@ offset            name               contents
 ================  =================  ====================================================
 
 A read of an entry or window returns the corrected data, and a read of an
-uncorrectable entry or window ends with PSLVERR. A read at +C returns the stored check bits and never
-ends with an error. Both entry and window accesses wait (PREADY low) while the
-walkers use the RAM. BE routes are not banked. A BE_ROUTE write is refused with
-PSLVERR, and changes nothing, if the route leaves the mesh, has no eject among
-codes 1 to 12, has a code other than zero after its eject, breaks west-first,
-does not end at tile ``d`` or has a bit above 25 set. The entries for the
-tile's own id and for ids beyond the mesh accept only zero. A NoC reset sets
-every BE route and GUARD_ROOT entry to zero. A BE packet sent over a route of
-zero is refused by the tile's own router as a route error, so firmware loads
-the BE routes before the tiles send BE traffic.
+uncorrectable entry or window ends with PSLVERR. A read at +C returns the
+stored check bits and never ends with an error. Both entry and window accesses
+wait (PREADY low) while the walkers use the RAM. BE routes are not banked. A
+BE_ROUTE write is refused with PSLVERR, and changes nothing, if the route
+leaves the mesh, has no eject among codes 1 to 12, has a code other than zero
+after its eject, breaks west-first, does not end at tile ``d`` or has a bit
+above 25 set. The entries for the tile's own id and for ids beyond the mesh
+accept only zero. A NoC reset sets every BE route and GUARD_ROOT entry to
+zero. A BE packet sent over a route of zero is refused by the tile's own
+router as a route error, so firmware loads the BE routes before the tiles send
+BE traffic.
 
 The counters from GUARD_VIOLATIONS to DECISIONS_LOST and from SCHED_ERRORS to
 BE_REJECTS are 16 bits wide, reset to zero, saturate and clear on a write of
-any value, by the rule of a CW register (APB registers). BE_DROPS, BE_DISCARDS, ECC_CORRECTED and SCHED_ERRORS can add more than one
-on a tick, and the other counters at most one. ROUTE_ERRORS counts ticks, so
-heads refused by several inputs of the router on one tick count once.
-TILE_STAT and PWR_STATE are read-only.
+any value, by the rule of a CW register (APB registers). BE_DROPS,
+BE_DISCARDS, ECC_CORRECTED and SCHED_ERRORS can add more than one on a tick,
+and the other counters at most one. ROUTE_ERRORS counts ticks, so heads
+refused by several inputs of the router on one tick count once. TILE_STAT and
+PWR_STATE are read-only.
 
 Ordering where requests meet
 ----------------------------
