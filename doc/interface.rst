@@ -962,9 +962,9 @@ offset              region              access
 0x1000              BE_TX               BE send queue, write only
 0x1100              BE_RX               BE receive queue, read pops
 0x1180              BE_RX_COUNT         packets waiting, RO
-0x1200              EVENTS              event levels, bits 7:0, RW
-0x1208              IRQ_STATUS          write one to clear
-0x1210              IRQ_ENABLE          RW
+0x1200              EVENTS              event levels, bits 7:0, RW, reset 0
+0x1208              IRQ_STATUS          bits 3:0 (Interrupts), reset 0
+0x1210              IRQ_ENABLE          bits 3:0, RW, reset 0
 0x1218              TILE_STATUS         RO
 0x1220              TIME                ``now``, RO
 0x1228              CYCLE               cycle count (63:20) and tick (19:0), RO
@@ -1081,8 +1081,9 @@ Bits 1 to 3 are sticky until written with one, and an event on the tick the
 write reaches the NoC side leaves the bit set. BE_RX follows the queue and
 ignores writes. RX_NEW is set only by publications into RX buffers, not by
 syncs or internal messages, and a status bit already high when a reset ends
-does not count as a rise. ``irq_tile`` is set when any bit is set in both
-IRQ_STATUS and IRQ_ENABLE. EVENTS, IRQ_ENABLE and the sticky bits are cleared
+does not count as a rise. ``irq_tile`` is set while any bit is set in both
+IRQ_STATUS and IRQ_ENABLE, and it follows that level on ``aclk[t]`` two or
+three edges late, through its synchronizer. EVENTS, IRQ_ENABLE and the sticky bits are cleared
 by either reset.
 
 =====  ==============================================
