@@ -169,7 +169,7 @@ The make targets:
 
 ```
 make                              # make lint, make elab and make test
-make lint                         # Verilator -Wall and slang on each shipped build (CI)
+make lint                         # Verilator -Wall and slang on each shipped build, Verible format of rtl/ (CI)
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net (CI)
 make test COVERAGE=1              # every unit, model and top-level test but the long ones, instrumented (CI)
 make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (CI)
@@ -238,7 +238,7 @@ Each row not met or not measured has a line under Known issues.
 | correctness invariants | every scheduled message arrives on its tick or is named in a fault report. Two scheduled flits never meet at one router output in a conflict-free schedule. Recovery BE routes obey the west-first turn model, and the model rejects any that do not | the agreement and latency tests check that every message of the cycle's mode leaves its eject link exactly once on its tick, and the fault tests compare diagnosis and recovery with the model's fault simulation. `mesh tt` proves no collision unbounded, and most tests end by requiring COLLISIONS zero at every tile. `model_rules` refuses `bad_be_westfirst.txt`, and `detour12` sees a route that goes north before west refused with PSLVERR. All pass | `make test COVERAGE=1` and `make formal FORMAL_JOBS=6`, in the CI run below | met |
 | top-level, unit and model tests | self-checking, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, assertions on | 61 top-level tests, 18 unit tests and the model test pass, none known to fail. The fault sweep is run on its own (rows above) | `make test COVERAGE=1` (seed 1), in the CI run below | met |
 | resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | the NoC reset and each tile's reset alone in mid-traffic, with an access on the first edge after the port's reset input rises, are among the 66 cover points hit. No test starts an access in the first cycle after the release inside the block | `make test COVERAGE=1` then `make coverage`, in the CI run below | met at the port, not measured at the release inside the block |
-| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes, 35 s | `make lint`, in the CI run below | met |
+| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason, RTL formatted with Verible | passes, 35 s. The Verible check was added after that run and passes with `make lint` on this tree | `make lint`, in the CI run below | met |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passes, 51 s | `make elab`, in the CI run below | met |
 | coverage | 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 97.1% of lines and 97.6% of branches of rtl/. The lowest directory is rtl/ni at 91.9% of lines, and rtl/diag at 95.1% of branches. 66 of 66 cover points hit | `make test COVERAGE=1` then `make coverage`, in the CI run below | met |
 | formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, a bounded proof stating its depth | nine proofs pass: guard bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded, with start-up syncs among their TT flits. The mesh cover task reaches its seven covers within 13 cycles. 195 s on six jobs in the CI run below. 361 s with 491 s of processor time on two cores at a load average of about 9, on an earlier tree with the same proofs | `make formal FORMAL_JOBS=6`, in the CI run below. `taskset -c 6,7 make formal FORMAL_JOBS=2` (an earlier tree) | met |
@@ -399,7 +399,6 @@ Tests and checks with gaps:
 - The register unit test compares the register offsets, the STATUS and
   interrupt bits and the ID value of sw/ppn_regs.h with its own register
   map, but not the header's field shifts, masks and reset values.
-- No make target or CI step checks that the RTL is formatted with Verible.
 - No top-level test runs an image with eight modes (the mode image has
   seven), and the scheduler's unit test runs four.
 - Two items of the test plan have no cover point. A scrub write-back dropped
