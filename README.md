@@ -123,7 +123,7 @@ review](doc/design_review.rst).
 
 ## Use
 
-Tools: Verilator 5, slang, Yosys with read_slang, SymbiYosys and eqy with
+Tools: Verilator 5, Verible, slang, Yosys with read_slang, SymbiYosys and eqy with
 Yices, Bitwuzla and ABC, Python 3, gcc, ccache and zlib. `make model` needs
 the Debian package rumur, and `make netlist-check` needs Icarus Verilog.
 `.ci/run` installs the Debian packages it needs and fails on a missing tool.
