@@ -277,30 +277,62 @@ The tail word holds the CRC-32 in bits 31:0, bits 63:32 zero. It is zlib's
 ``crc32`` (Ethernet polynomial, reflected, initial and final value
 ``0xFFFFFFFF``) over the head word with its route field taken as zero and
 then every payload word, each word as eight bytes in little-endian order.
+The route field is left out because every router rewrites it.
+
+A receiver finds a TT message's CRC good only when its tail word equals this
+value in all 64 bits, none of its flits is poisoned, and exactly ``words``
+payload flits (1 to 8) came between head and tail. A TT message that ends in
+any other way (a missing flit, a new head, a payload flit past ``words`` or a
+poisoned flit) has a bad CRC.
 
 Routers
 ~~~~~~~
 
-Router ports are 0 north, 1 east, 2 south, 3 west and 4 local. A TT flit spends
-exactly two cycles in a router and has absolute priority at every output. Two
-TT flits that want one output in one cycle collide. The lower port number wins,
-the other packet is dropped up to its tail, and the collision is counted in
-COLLISIONS of the router's tile, at most once per tick. A TT packet whose next
-flit is missing in the following cycle is closed at that input as truncated:
-nothing more of it is forwarded, and the output it held is released after
-forwarding a poisoned tail.
+Router ports are 0 north, 1 east, 2 south, 3 west and 4 local. Every flit is
+registered at the router's input (first stage) and at its output (second
+stage). A TT flit spends exactly two cycles in a router, is not buffered,
+needs no credit and has absolute priority at every output, so the flits of a
+TT packet leave each router on consecutive ticks.
+
+Two TT flits that want one output in one cycle collide. The lower port number
+wins, the other packet is dropped up to its tail, and the collision is counted
+in COLLISIONS of the router's tile, at most once per tick. Priority is decided
+flit by flit, so a head from a lower port also takes an output from a packet
+that already holds it, and the rest of that packet is dropped. A TT packet is
+closed at its input as truncated when its next flit is missing in the
+following cycle or a new TT head arrives there before its tail. Nothing more
+of it is forwarded, and a poisoned tail with zero data takes the place of the
+missing flit on the output it held, which is then released. The poisoned tail
+is sent only if no TT flit wants that output on that tick. Otherwise it is
+not sent, and the next router closes the packet in the same way. A TT head
+with a route error is dropped with the rest of its packet, and a TT flit that
+arrives outside a packet is dropped. Neither counts as a collision.
 
 BE packets use wormhole switching with two VCs of ``vc_depth`` flits per input.
-The VC is chosen by the sender and kept end to end. Output arbitration among
-BE inputs is round robin and its order is otherwise free. A BE flit that
-arrives at a full VC is dropped and counted. A BE head that arrives on a VC
-whose previous worm has no tail yet closes that worm with a poisoned tail
-first, and so does a worm whose input buffer has stayed empty, with no flit
-arriving, for ``BeWormTimeout`` (256) cycles. A worm blocked downstream keeps
-flits in its buffer and is never closed by the timeout. An output VC that has
-sent nothing for ``CreditResyncIdle`` (8) cycles and sees its downstream
-``empty`` level restores its full credit count, whether or not a worm holds
-it, so a lost flit costs one packet and no credit.
+The VC is chosen by the sender and kept end to end. A worm holds its output VC
+from the grant of its head until its tail is switched, and heads that wait
+for one output VC are granted round robin among the inputs. In each cycle an
+input offers one BE flit, from its two VCs in turn, and an output takes one of
+the inputs that offer it a flit, round robin. A BE flit leaves only with a
+credit for its VC and on a tick on which no TT flit or poisoned TT tail uses
+the output, and the order is otherwise free. An input returns one credit
+pulse, registered, for every flit that leaves a VC buffer, whether it is
+forwarded or discarded. A BE flit that arrives at a full VC is dropped and
+counted in BE_DROPS. A BE head that arrives on a VC whose previous worm has
+no tail yet closes that worm with a poisoned tail first, and so does a worm
+whose input buffer has stayed empty, with no flit arriving, for
+``BeWormTimeout`` (256) cycles. A worm blocked downstream keeps flits in its
+buffer and is never closed by the timeout. An output VC that has sent nothing
+for ``CreditResyncIdle`` (8) cycles and sees its downstream ``empty`` level
+restores its full credit count, whether or not a worm holds it, so a lost
+flit costs one packet and no credit.
+
+A fenced input takes no flit from its link, and a fenced output drives none.
+Flits that reach a fenced input are lost without a count, and so are TT flits
+switched toward a fenced output. BE flits switched toward a fenced output need
+no credit and are discarded and counted (Best-effort traffic). A fence on an
+input also closes the worm that is open on each of its VCs with a poisoned
+tail.
 
 Resources
 ---------
@@ -362,17 +394,33 @@ its time is not valid. Firmware starts it later by a resync (Late start).
 Per-cycle sync and lost time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The time master's schedule holds a TX entry to every tile with port 16 each
-cycle. Its payload word 0 is the master's ``now`` on the injection tick and
-word 1 holds the master's cycle count (bits 63:20) and tick (bits 19:0) on
-that tick. A receiver expects its ``now`` on the tick the sync is published to be
-word 0 plus ``L - i`` of the latency formula. A mismatch is a
-delay fault on that message. A tile declares its time lost only when the sync
-and every other timed arrival of that cycle disagree with local time. A tile
-that has lost time goes fail-silent: its guardian passes no TT or BE flit
-until firmware writes its bit in RESYNC, after which the next sync it accepts
-sets its time, tick and cycle count from the payload and it rejoins the
-schedule at the next cycle boundary. The time master's bit in RESYNC has no
+The time master's schedule holds a TX entry with port 16 to every other tile
+each cycle (``sync`` lines of the schedule text). Its payload word 0 is the
+master's ``now`` on the injection tick and word 1 holds the master's cycle
+count (bits 63:20) and tick (bits 19:0) on that tick. A receiver takes
+``hops`` and ``words`` from the head and does not check the source tile.
+
+A tile other than the time master whose time is valid checks every per-cycle
+sync that it accepts (CRC good, destination its own). Its ``now`` on the
+publish tick must equal word 0 plus ``L - i = 9 + 2 hops + words`` (Scheduled
+transmission and latency), and a mismatch is a delay fault on that message
+(Monitor and fault classes). On the last tick of every running cycle the tile
+declares its time lost if a sync of that cycle mismatched and no other
+arrival of that cycle was classified good. Every good data, probe, report or
+decision arrival therefore vouches for local time, and a cycle without a sync
+never loses it. From tick 0 of the next cycle its time is not valid
+(TILE_STATUS bit 5 clear) and it is fail-silent (bit 6 set). A fail-silent
+tile starts no TT message, and its guardian passes no TT or BE flit. A tile
+whose time is not valid ignores per-cycle syncs until it is resynced.
+
+Firmware resyncs a tile by writing its bit in RESYNC. The request reaches the
+tile ``CtlLatency`` (3) ticks after the write completes, and the tile takes
+the first per-cycle sync to it that is published on that tick or later,
+without checking it. From the second tick after that sync's publish tick the
+tile's ``now``, tick and cycle count equal the master's and its time is
+valid. A fail-silent tile rejoins the schedule at the next cycle boundary
+after that, or on that tick if it is tick 0. A resync of a tile whose time is
+valid sets its time in the same way. The time master's bit in RESYNC has no
 effect.
 
 Late start
@@ -536,10 +584,21 @@ the guardian's input. The NI presents the flits of a message fired on instant
 1``, ``length = F``. The model merges back-to-back messages into one
 window.
 
+On tick 0 of every cycle the guardian takes the cycle's mode and bank and
+reads the window at GUARD_ROOT. It then reads on in index order, at most one
+window per tick and two ahead, and stops after the window with ``last`` set.
+No window is open on ticks 0 and 1. A flit is checked only against the
+current window, and the next window becomes current on the tick that the
+current one ends (``start + length``). The windows of a mode must therefore
+follow in start order without overlap, and the walk keeps pace with windows
+of three ticks or more. A window of length zero never opens, and every window
+closes at the end of the cycle.
+
 Source rules
 ~~~~~~~~~~~~
 
-The C model refuses an image that breaks any of these rules.
+The C model refuses an image that breaks any of these rules and names the
+lowest-numbered rule that is broken.
 
 1. Consecutive TX instants of a tile are at least the earlier message's
    length in flits apart, and a power entry is at least two ticks from the
@@ -553,14 +612,22 @@ The C model refuses an image that breaks any of these rules.
 4. The branch instant is at least ``max(32, 16 + 4 n)`` ticks before the cycle
    end, where ``n`` is the number of entries in the mode's branch chain.
 5. Every report copy reaches its attachment before the diagnosis evaluation
-   tick, which comes before the first decision slot, and both decision copies
-   reach every tile before its branch instant.
-6. The two decision copies to a tile, and the two report copies from a tile,
-   share no link and no router except the end tile's own router.
-7. No two TT flits meet at one router output, across all tiles and all modes
-   that can run in the same cycle.
+   tick. The evaluation tick is before the cycle end and before the first
+   decision slot of every mode, and an image with report copies has one. Both
+   decision copies reach every tile before its branch instant. A mode with a
+   report copy has one from every tile to each attachment other than the
+   tile itself, and a mode with a decision copy has one from each attachment
+   to every tile other than the attachment itself.
+6. The two decision copies to a tile share no link and no router except that
+   tile's own router, and the two report copies from a tile share none except
+   the sending tile's own router.
+7. No two TT flits of one mode leave one router output on one tick, with
+   the flit ticks of Scheduled transmission and latency. Every message ends
+   within its cycle (rule 3) and every running tile runs the network's mode,
+   so flits of different modes never meet.
 8. At most 1,024 guard windows per bank and 1,016 list entries per bank.
-9. Every route stays in the mesh and has 1 to 12 hops. BE routes obey the
+9. Every route stays in the mesh, has 1 to 12 hops, never turns back and ends
+   at its destination, which is not its source. BE routes obey the
    west-first turn model: every west hop comes before every other hop.
 10. A cycle is at least ``MinCycleTicks`` (64) and at most 2^20 ticks.
 
@@ -571,17 +638,34 @@ A TX entry fires on its instant. A message of ``F`` flits over ``R`` routers
 (``R = hops + 1``) fired on tick ``i`` is published in the destination's RX
 buffer on tick
 
-``L = i + T_tx + 2 R + (F - 1) + T_rx``, with ``T_tx = 3`` and ``T_rx = 3``.
+``L = i + T_tx + 2 R + (F - 1) + T_rx``, with ``T_tx = 3`` and ``T_rx = 3``,
 
-Its head enters the source router's first stage on tick ``i + T_tx`` and
-leaves the destination router toward the ejector on tick ``i + T_tx + 2R - 1``.
-Seven routers and ten flits give 29 ticks against the specification's limit
-of 36. Best-effort load does not change ``L``. The arrival time in the RX
-status is ``now`` on tick ``L`` of the cycle, so for a message in cycle ``c``
-it is ``E + c * cycle_len + L`` while the cycle length is unchanged.
+so ``L - i = 9 + 2 hops + words``. The NI presents the head to the guardian on
+tick ``i + 1``, and the head enters the source router's first stage on tick
+``i + T_tx``. The other flits follow on consecutive ticks. Flit ``f`` (0 for
+the head) leaves router ``r`` of the path (0 for the source's router) on tick
+``i + T_tx + 2 r + 1 + f``, so the head leaves the destination router toward
+the ejector on tick ``i + T_tx + 2R - 1`` and the tail on ``L - 4``. The
+message is published four ticks after its tail reaches the ejector. Seven
+routers and ten flits give 29 ticks against the specification's limit of 36,
+as ``make test TEST=tt_latency SEED=1`` measures. Best-effort load does not
+change ``L``, because TT flits go first at the injector and at every router
+output and need no credit. The arrival time in the RX status is ``now`` on
+tick ``L`` of the cycle, so for a message in cycle ``c`` it is ``E + c *
+cycle_len + L`` while the cycle length is unchanged.
 
-A TX walker that finds an entry's instant already past stops TT transmission
-at its tile (status ``overrun``) and nothing is sent off its tick.
+Every TX entry sends ``words_m1 + 1`` payload words. A data message (port
+``p`` below 16) carries the first words of the copy of TX buffer ``p`` that
+was last published before its fire tick. Ports 16 to 19 give the kind of the
+message (Links and flits), and its payload is the one given for that kind
+under Per-cycle sync and lost time and under Reports and decisions, with zero
+in every further word. A TX entry sends nothing while its tile's TT
+transmission is stopped, while the tile is fail-silent, or while the tile's
+previous TT message is still being sent.
+
+A TX walker that reaches an entry on or after its instant, for example the
+second of two entries with one instant, stops TT transmission at its tile
+(status ``overrun``) and nothing is sent off its tick.
 
 Start and bank commit
 ---------------------
@@ -722,9 +806,11 @@ Reports and decisions
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every tile sends its report twice per cycle, one copy to each manager
-attachment, in the reserved slots of the schedule. A copy for an attachment's
-own tile is handed over inside the tile. A report sent in cycle ``c`` carries
-the results of cycle ``c - 1``.
+attachment, in the reserved slots of the schedule (TX entries with port 18). A
+copy for an attachment's own tile is handed over inside the tile. It reaches
+the manager on the tick after that tile's cut-off tick (below), or on the
+first later tick on which no report copy arrives at that tile from the
+network. A report sent in cycle ``c`` carries the results of cycle ``c - 1``.
 
 =================  ==========================================================
 payload bits       contents
@@ -741,16 +827,17 @@ payload bits       contents
                    ``144 + 30 i + 29`` to ``144 + 30 i``, unused ones zero
 =================  ==========================================================
 
-A record holds the class minus one (bits 1:0: 0 omission, 1 corruption,
-2 delay, 3 misroute), the source tile (bits 5:2) and route codes 0 to 11 of
-the expected route (bits 29:6, the thirteenth code is an implied eject).
-A record with route zero belongs to an arrival that matched no expectation,
-and its path is unknown. Records are kept in the order the results are decided.
-The cut-off tick is the tick on which the cycle's first report TX command
-fires. Both copies carry the one sample taken there. A stopped tile sends no
-report. A tile that rejoins sends, in its first running cycle, the report of
-its stopped cycle: no record, an empty good-path vector and the stopped bit
-set.
+A record holds the class minus one (bits 1:0: 0 omission, 1 corruption, 2
+delay, 3 misroute), the source tile (bits 5:2) and route codes 0 to 11 of the
+expected route (bits 29:6, the thirteenth code is an implied eject). A record
+with route zero belongs to an arrival that matched no expectation, and its
+path is unknown. Records are kept in the order the results are decided. The
+cut-off tick is the tick on which the cycle's first report TX entry fires
+while the tile's TT transmission is not stopped. Both copies carry the one
+sample taken there, whichever attachment the first copy goes to. A stopped
+tile sends no report. A tile that rejoins sends, in its first running cycle,
+the report of its stopped cycle: no record, an empty good-path vector and the
+stopped bit set.
 
 A decision has two payload words. Word 0 holds the cycle number the decision
 is for (bits 43:0), the network's mode in that cycle (bits 46:44) and the
@@ -912,15 +999,27 @@ zeroed and masked from that tick as above.
 Best-effort traffic
 -------------------
 
-A BE packet has the message format with kind 5. Its route comes from the
-sender's BE route table for its destination. The NI injects a packet only when
-it is complete in the send queue, on the VC the sender chose. The receiver
-puts it in the receive queue and raises IRQ_STATUS.BE_RX. A head that finds
-no room in the receive queue for its whole packet waits at the ejector, and
-the packet waits in the network behind it. A head that has waited more than
-BE_STALL_LIMIT ticks is dropped with its packet, and so is every later BE
-head that finds no room, until one finds room. BE packets for a tile whose
-tile side is in reset are dropped the same way. Dropped packets are credited.
+A BE packet has the message format with kind 5 and port 0 (Links and flits),
+and its ``seq`` and ``mode`` are zero. Its route is the sender's BE route
+table entry for its destination as it stands on the tick the head is injected,
+and ``hops`` is counted from that route. The NI sends the packets of its send
+queue in queue order, one at a time, on the VC that each descriptor names. It
+starts a packet only when the packet is complete in the send queue, and every
+flit waits for a credit of its VC, so a packet can pause in the middle. A TT
+message goes first (Ordering where requests meet). The guardian passes BE
+flits only while the tile runs and is neither cut off nor fail-silent
+(Guardian). The flits it blocks are credited and counted nowhere, so a packet
+that the NI sends before the tile runs, or while it is cut off or fail-silent,
+is lost without a count.
+
+The receiver puts a packet in the receive queue and raises IRQ_STATUS.BE_RX. A
+head that finds no room in the receive queue for its whole packet waits at the
+ejector, and the packet waits in the network behind it. A head that has waited
+more than BE_STALL_LIMIT ticks is dropped with its packet, and so is every
+later BE head that finds no room, until one finds room. The two VCs share one
+wait count, which adds one on every tick on which a head of either VC waits
+and restarts when a head is taken or dropped. BE packets for a tile whose tile
+side is in reset are dropped the same way. Dropped packets are credited.
 
 Tile AXI port
 -------------
@@ -1364,8 +1463,10 @@ BE_RX read and an arriving BE packet               The burst returns the packet 
                                                    queue when it starts, or zeros from an empty
                                                    queue, and removes only that packet.
 two BE_RX reads                                    In AR order, each with the next packet.
-two TT flits for one router output                 The lower input port wins. The loser is dropped to
-                                                   its tail and counted.
+two TT flits for one router output                 The lower input port wins, also against a packet
+                                                   that already holds the output. The loser is dropped
+                                                   to its tail and counted.
+poisoned TT tail and a TT flit for one output      The TT flit goes, and the tail is not sent.
 TT and BE flit for one output                      TT goes first and BE waits.
 BE flits for one output                            Round robin, otherwise order free.
 TT message and BE packet at the injector           TT goes first. A BE packet already started pauses
@@ -1373,6 +1474,12 @@ TT message and BE packet at the injector           TT goes first. A BE packet al
                                                    its tail.
 TX entry fired while the previous TT message is    The later entry sends nothing (the image breaks
 still being sent                                   source rule 1).
+two TX or power entries of a tile on one instant   The first in list order fires, and the second is an
+                                                   overrun (the image breaks source rule 1).
+start-up sync and a TX entry at the time master    They never meet, because the scheduler fires nothing
+                                                   before cycle 0. The default configuration sends the
+                                                   last start-up sync 561 ticks after the start, and
+                                                   cycle 0 begins ``start_lead`` (1024) ticks after it.
 BE packets on both VCs at the ejector              Both are reassembled at once. The ejector takes
                                                    one flit per tick, from the VC other than the one
                                                    served last when both have one, and the packets
@@ -1440,35 +1547,51 @@ Schedule text
 -------------
 
 ``load_image`` and the C model read the same text. Lines are
-whitespace-separated words, and ``#`` starts a comment.
+whitespace-separated words, at most 16 to a line, and ``#`` starts a comment.
 
 ========================================================  ==============================================
 line                                                      meaning
 ========================================================  ==============================================
-``cycle <ticks>``                                         cycle length of this image
-``mode <m>``                                              following lines belong to mode ``m``
-``tx <src> <instant> <dst> <port> <words> [<dirs>]``      TT data message; ``dirs`` is the hop list
-                                                          (e.g. ``WWN``); XY when omitted
-``sync <instant> <dst> [<dirs>]``                         per-cycle sync from the time master
-``probe <src> <instant> <dst> [<dirs>]``                  probe message, one payload word
-``report <src> <instant> <a|b> [<dirs>]``                 tile report copy to attachment A or B
-``decision <a|b> <instant> <dst> [<dirs>]``               decision copy
-``power <tile> <instant> quiesce|wake|perf <level>``      power entry
-``branch <instant> <mask> <match> <target>``              next entry of this mode's branch chain
-``beroute <src> <dst> <dirs>``                            BE route table entry (default XY)
-``eval <tick>``                                           diagnosis evaluation tick
+``cycle <ticks>``                                         cycle length of this image, exactly once
+``mode <m>``                                              following lines belong to mode ``m`` (0 to 7)
+``tx <src> <instant> <dst> <port> <words> [<dirs>]``      TT data message from TX buffer ``port`` (0 to
+                                                          15) to RX buffer ``port``, 1 to 8 words.
+                                                          ``dirs`` is the hop list (e.g. ``WWN``), XY
+                                                          when omitted
+``sync <instant> <dst> [<dirs>]``                         per-cycle sync from the time master, two words
+``probe <src> <instant> <dst> [<dirs>]``                  probe message, one word
+``report <src> <instant> <a|b> [<dirs>]``                 tile report copy to attachment A or B, eight
+                                                          words
+``decision <a|b> <instant> <dst> [<dirs>]``               decision copy, two words
+``power <tile> <instant> quiesce|wake|perf <level>``      power entry, ``level`` (0 to 15) with ``perf``
+                                                          only
+``branch <instant> <mask> <match> <target>``              next entry of this mode's branch chain,
+                                                          ``mask`` and ``match`` 0 to 255
+``beroute <src> <dst> <dirs>``                            BE route table entry (default XY), at most
+                                                          once for a pair of two different tiles
+``eval <tick>``                                           diagnosis evaluation tick, at most once
 ========================================================  ==============================================
 
-A mode without ``branch`` lines gets one unconditional branch to itself at
-``cycle - 32``. Numbers may be decimal or ``0x`` hexadecimal. Lines before
-the first ``mode`` line belong to mode 0, and ``cycle``, ``eval`` and
-``beroute`` apply to the whole image.
+Numbers are decimal or ``0x`` hexadecimal, without a sign, and hop letters
+are ``N``, ``E``, ``S`` and ``W`` in either case. Lines before the first
+``mode`` line belong to mode 0, a ``mode`` line may appear again to add lines
+to its mode, and ``cycle``, ``eval`` and ``beroute`` apply to the whole image.
+A mode is in the image when a line names it or belongs to it, and mode 0 must
+be in the image. A mode without ``branch`` lines gets one unconditional
+branch to itself at ``cycle - 32``. The last branch line of a mode must have
+mask and match zero, and every target must be a mode of the image. A line
+that breaks these rules, an unknown keyword, a missing or extra word, or a
+value out of range is a parse error, which the model reports with its line
+number. The source rules are checked after a text has parsed.
 
 The model assigns entry addresses from 8 upward in the order of the text. A
 message line makes a TX entry at its source and an RX entry at its
-destination, a branch line makes one entry on every tile, and default
-branches come last. Lists are sorted by instant, and ties keep text order.
-Windows follow mode order and merge when one starts where the previous one
-ends, up to 2,047 ticks. A mode in which a tile sends nothing gets one window
-of length zero with ``last`` set. A tile's GUARD_ROOT for a mode that is not
-in the image is zero.
+destination, a power line makes one entry at its tile, a branch line makes
+one entry on every tile, and default branches come last. TX and RX lists are
+sorted by instant with ties in text order, and a branch chain keeps text
+order. The header of every mode of the image has
+``valid`` set, and ``agreed`` set when the mode has a ``decision`` line.
+Headers of other modes are zero. Windows follow mode order and merge when one
+starts where the previous one ends, up to 2,047 ticks. A mode in which a tile
+sends nothing gets one window of length zero with ``last`` set. A tile's
+GUARD_ROOT for a mode that is not in the image is zero.

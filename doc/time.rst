@@ -143,5 +143,6 @@ then resynced, must be valid and equal to the master two ticks after the
 publish tick of the per-cycle sync they take, and must ignore a start-up sync
 sent after the resync.
 
-``timed_ok_i`` is tied to zero at the tile until the monitor is built, so a
-single mismatching sync is enough to make a tile fail-silent.
+At the tile ``timed_ok_i`` comes from the monitor, which pulses it for every
+arrival other than a sync that it classifies good, so a mismatching sync makes
+a tile fail-silent only in a cycle without such an arrival.
