@@ -228,7 +228,7 @@ Each row not met or not measured has a line under Known issues.
 | clocks, full-size block, slow corner, before placement | NoC clock and every tile AXI clock at 333 MHz, no negative slack | clk_noc +442 ps, every aclk +872 ps, register to register +947 ps, no failing endpoint | `make synth` (RTL of commit 714c3b9) | met |
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` | met |
 | jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,143 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` | met |
-| BE packets lost in that run (5,251 sent) | none given (the interface specification drops BE packets only with a count in BE_DROPS) | none | `make test TEST=tt_latency SEED=1` | met |
+| BE packets lost in that run (5,251 sent) | none given (the interface specification, sections Best-effort traffic and BE queues, says where a BE packet can be lost and which counter counts it) | none | `make test TEST=tt_latency SEED=1` | met |
 | latency, twelve-hop detour, 13 routers and 10 flits | the formula's tick | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` | met |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 switches, each on one boundary at every tile. 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
 | firmware sequence and fault log | the customer's APB sequence, and `apb_read(FAULT_LOG)` returns the resource id, the fault class and the cycle | `firmware_sequence` passes: one entry, valid, with the model's class, the link's id and the naming cycle, and a second read returns zero. The cycle field holds bits 20:0 of the cycle count | `make test COVERAGE=1` (seed 1), in the CI run below | met |
@@ -366,6 +366,16 @@ Waivers and bounded proofs:
 
 Tests and checks with gaps:
 
+- Lost time, fail-silent and the rejoin of a fail-silent tile after RESYNC
+  (interface specification, Per-cycle sync and lost time) run only in the
+  time base unit test (`tb_time`), with `timed_ok_i` driven by the test. The
+  top-level tests that read TILE_FAILSILENT require it to be zero, and RESYNC
+  is written at top level only for a tile that missed its start-up sync.
+- A BE packet that the NI sends while its guardian passes no BE flit
+  (before the tile runs, or while it is cut off or fail-silent) is lost and
+  counted in no register (interface specification, Best-effort traffic). The
+  top-level tests start BE traffic on a running network, and none checks
+  this case.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take about 12 minutes on eight cores.
 - The unit test of the diagnosis unit (`tb_diag`) has run at seeds 1 to 5
