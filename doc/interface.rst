@@ -640,19 +640,19 @@ buffer on tick
 
 ``L = i + T_tx + 2 R + (F - 1) + T_rx``, with ``T_tx = 3`` and ``T_rx = 3``,
 
-so ``L - i = 9 + 2 hops + words``. The NI presents the head to the guardian on
-tick ``i + 1``, and the head enters the source router's first stage on tick
-``i + T_tx``. The other flits follow on consecutive ticks. Flit ``f`` (0 for
-the head) leaves router ``r`` of the path (0 for the source's router) on tick
-``i + T_tx + 2 r + 1 + f``, so the head leaves the destination router toward
-the ejector on tick ``i + T_tx + 2R - 1`` and the tail on ``L - 4``. The
-message is published four ticks after its tail reaches the ejector. Seven
-routers and ten flits give 29 ticks against the specification's limit of 36,
-as ``make test TEST=tt_latency SEED=1`` measures. Best-effort load does not
-change ``L``, because TT flits go first at the injector and at every router
-output and need no credit. The arrival time in the RX status is ``now`` on
-tick ``L`` of the cycle, so for a message in cycle ``c`` it is ``E + c *
-cycle_len + L`` while the cycle length is unchanged.
+so ``L - i = 9 + 2 hops + words``. The head enters the source router's first
+stage on tick ``i + T_tx`` (Guard windows give the ticks at the guardian), and
+the other flits follow on consecutive ticks. Flit ``f`` (0 for the head)
+leaves router ``r`` of the path (0 for the source's router) on tick
+``i + T_tx + 2 r + 1 + f``, so the head leaves the destination router toward the ejector
+on tick ``i + T_tx + 2R - 1`` and the tail on ``L - 4``. The message is
+published four ticks after its tail reaches the ejector. Seven routers and ten
+flits give 29 ticks against the specification's limit of 36, as ``make test
+TEST=tt_latency SEED=1`` measures. Best-effort load does not change ``L``,
+because TT flits go first at the injector and at every router output and need
+no credit. The arrival time in the RX status is ``now`` on tick ``L`` of the
+cycle, so for a message in cycle ``c`` it is ``E + c * cycle_len + L`` while
+the cycle length is unchanged.
 
 Every TX entry sends ``words_m1 + 1`` payload words. A data message (port
 ``p`` below 16) carries the first words of the copy of TX buffer ``p`` that
@@ -1529,6 +1529,8 @@ accesses on two tile ports, or on a tile port and  Order free. No buffer, queue 
 the APB port                                       through two ports, and the values read through both
                                                    (TILE_STATUS and TILE_STAT) are read-only.
 both report copies of a tile on one tick           Attachment A's copy is taken.
+resync that sets a tile's time on the last tick    The resync wins. The tile's time is valid, and it
+of a cycle in which the tile would lose its time   does not become fail-silent.
 two decision copies at one tile on one tick        Both are taken, so the decision is usable only if
                                                    their word 0 is equal.
 FENCE_SET and FENCE_CLEAR                          They never meet, because APB accesses complete at
