@@ -408,10 +408,13 @@ transmission and latency), and a mismatch is a delay fault on that message
 declares its time lost if a sync of that cycle mismatched and no other
 arrival of that cycle was classified good. Every good data, probe, report or
 decision arrival therefore vouches for local time, and a cycle without a sync
-never loses it. From tick 0 of the next cycle its time is not valid
-(TILE_STATUS bit 5 clear) and it is fail-silent (bit 6 set). A fail-silent
-tile starts no TT message, and its guardian passes no TT or BE flit. A tile
-whose time is not valid ignores per-cycle syncs until it is resynced.
+never loses it. A tile whose TT transmission is stopped classifies no
+arrival (Monitor and fault classes), so in a stopped cycle a mismatching sync
+alone loses its time. From tick 0 of the next cycle the time of a tile that
+lost it is not valid (TILE_STATUS bit 5 clear), and the tile is fail-silent
+(bit 6 set). A fail-silent tile starts no TT message, and its guardian passes
+no TT or BE flit. A tile whose time is not valid ignores per-cycle syncs until
+it is resynced.
 
 Firmware resyncs a tile by writing its bit in RESYNC. The request reaches the
 tile ``CtlLatency`` (3) ticks after the write completes, and the tile takes
