@@ -1160,11 +1160,12 @@ uncounted. Every later flit of the packet is switched toward the fenced output
 and counts once in that router's BE_DISCARDS, up to and including its tail, or
 the poisoned tail with which the router closes the worm if the tail never
 arrives. The router therefore counts the packet's flits less those that left
-on the link. The router after the link forwards the flits it received, closes
-the worm with a poisoned tail once its input has stayed empty for
-``BeWormTimeout`` cycles and counts nothing. The destination's ejector counts
-the packet once in BE_REJECTS. A packet whose head had not left before the
-fence counts all its flits at the router that drives the link and nothing
+on the link. The router after the link forwards the flits it received and
+closes the worm on the tick the fence lands, by marking the last flit it took
+from the link as a poisoned tail, or by adding a poisoned tail when it holds
+none of the worm's flits, and it counts nothing. The destination's ejector
+counts the packet once in BE_REJECTS. A packet whose head had not left before
+the fence counts all its flits at the router that drives the link and nothing
 further on.
 
 Interrupts
