@@ -376,6 +376,13 @@ Tests and checks with gaps:
   counted in no register (interface specification, Best-effort traffic). The
   top-level tests start BE traffic on a running network, and none checks
   this case.
+- By reading the time base, a tile that is stopped, or whose only arrival
+  in a cycle is its sync, has no good arrival to keep its time, so a single
+  delayed or mismatching sync makes it fail-silent. The time base also
+  takes a sync from any source tile, not only from the time master.
+- The guardian's walk keeps up with transmit windows of three ticks or
+  more. Shorter windows back to back are not covered by the injection
+  guardian document and have not been tested.
 - fault_sweep is marked long and left out of CI's `make test`, because its
   320 runs take about 12 minutes on eight cores.
 - The unit test of the diagnosis unit (`tb_diag`) has run at seeds 1 to 5
