@@ -755,16 +755,16 @@ list the flat synthesis of each unit alone, by ``make pnr UNIT=<unit>
 PNR_TARGET=synth``, with the platform's RVT cells of the slow corner. Area
 includes the fake macros. The figures were measured on the tree of commit
 bc599c6 and again, with the same counts, on that of ad59901, except those of
-``ppn_mon`` (RTL of 64d2100) and ``ppn_ni_eject`` (RTL of 714c3b9), and those
-of ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were not synthesized alone
-again and are those of the RTL of commit 83be9bd. Results above gives the
+``ppn_mon`` (RTL of 64d2100), ``ppn_ni_eject`` (RTL of 714c3b9), and
+``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were synthesized alone on the
+tree of bddd38d, whose RTL is that of this release. Results above gives the
 three as ``make synth`` keeps them.
 
 ===================  =================  ======  ==========  ========================  ==================================================
 unit                 function           cells   area (um2)  macros                    make target
 ===================  =================  ======  ==========  ========================  ==================================================
 ``ppn_router``       router             25,454  3,449.9                               ``make pnr UNIT=ppn_router PNR_TARGET=synth``
-``ppn_ni``           network interface  77,622  11,942.8    1 ``fakeram_256x64``,     ``make pnr UNIT=ppn_ni PNR_TARGET=synth``
+``ppn_ni``           network interface  83,803  12,863.0    1 ``fakeram_256x64``,     ``make pnr UNIT=ppn_ni PNR_TARGET=synth``
                                                             2 ``fakeregfile_128x64``
 ``ppn_sched``        scheduler          6,424   7,616.5     2 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_sched PNR_TARGET=synth``
 ``ppn_guard``        guardian           3,540   3,846.8     1 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_guard PNR_TARGET=synth``
@@ -772,10 +772,10 @@ unit                 function           cells   area (um2)  macros              
 ``ppn_mon``          monitor            15,315  2,077.8                               ``make pnr UNIT=ppn_mon PNR_TARGET=synth``
 ``ppn_agree_agent``  agreement agent    629     88.8                                  ``make pnr UNIT=ppn_agree_agent PNR_TARGET=synth``
 ``ppn_pwr``          power controller   498     65.7                                  ``make pnr UNIT=ppn_pwr PNR_TARGET=synth``
-``ppn_diag``         diagnosis          73,893  9,352.0                               ``make pnr UNIT=ppn_diag PNR_TARGET=synth``
+``ppn_diag``         diagnosis          87,440  11,130.8                              ``make pnr UNIT=ppn_diag PNR_TARGET=synth``
 ``ppn_recover``      recovery           3,465   453.0                                 ``make pnr UNIT=ppn_recover PNR_TARGET=synth``
 ``ppn_agree_mgr``    agreement manager  1,322   117.0                                 ``make pnr UNIT=ppn_agree_mgr PNR_TARGET=synth``
-``ppn_regs``         registers          42,973  5,841.7                               ``make pnr UNIT=ppn_regs PNR_TARGET=synth``
+``ppn_regs``         registers          51,009  6,896.5                               ``make pnr UNIT=ppn_regs PNR_TARGET=synth``
 ===================  =================  ======  ==========  ========================  ==================================================
 
 Each tile holds one of each of the first eight units, and the last four are
@@ -785,8 +785,7 @@ units that take ``TileId`` are synthesized for tile 0. ``ppn_top`` sets
 ``RecordsW`` of ``ppn_regs`` to 5, and ``make pnr`` synthesizes ``ppn_regs``
 and ``ppn_regs_mgr`` with 5 (``VERILOG_TOP_PARAMS`` in
 ``syn/pnr_config.mk``), so that the netlist has the block's ``records_i``
-port. The figures of ``ppn_regs`` date from before that setting and are for
-its default of 4.
+port. The figures of ``ppn_regs`` are for 5.
 
 Layout units
 ~~~~~~~~~~~~
