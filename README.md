@@ -482,13 +482,6 @@ Limits of the design and the flow:
   synchronizers among it) is in none of the layouts. The other limits of the
   flow are listed in Synthesis, layout and netlist checks, section Known
   limits.
-- ppn_ni, ppn_diag and ppn_regs were not synthesized alone on this tree,
-  so Synthesis, layout and netlist checks gives their standalone counts from the RTL of
-  83be9bd, before the diagnosis rework and the error counters. Their counts
-  as `make synth` keeps them, in the table under Use, are current. The
-  standalone ppn_regs count was taken with RecordsW at its default of 4,
-  while ppn_top sets 5, which `make pnr` now uses for ppn_regs and
-  ppn_regs_mgr so that their netlists have the block's records port.
 
 Not in this release: dual-path replication of critical messages, a second
 time master with failover, a rate-constrained class with per-flow policing,
