@@ -885,6 +885,10 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_ni_beq``            bc599c6  18775  2278.4      +62.4     +46.1    +642.1    +21.2    0 of 17779  0
 ``ppn_ni_exec``           9ce9c4b  13015  1608.2      +243.0    +50.6    +752.2    +21.3    0 of 12334  0
 ``ppn_mon``               64d2100  19115  2276.1      +141.3    +44.8    +683.1    +18.9    0 of 16901  0
+``ppn_diag_queue``        6bb6dc9  13811  1772.7      +749.5    +36.1    +973.4    +16.1    0 of 13885  0
+``ppn_regs_counters``     6bb6dc9  30554  3787.9      +45.7     +54.2    +599.1    +18.7    0 of 29654  0
+``ppn_diag_charge``       6bb6dc9  18552  2146.5      +137.9    +48.2    +1229.0   +18.0    0 of 17902  0
+``ppn_diag_counters``     6bb6dc9  21050  2353.3      +352.7    +51.0    +1243.6   +21.2    0 of 20360  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
 ``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
@@ -898,6 +902,14 @@ not checked by a run.
 ``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass
 on the tree of 6b354df, with the input delays on a register leaf and the
 mended worst-path report.
+
+``ppn_diag_queue``, ``ppn_regs_counters``, ``ppn_diag_charge`` and
+``ppn_diag_counters`` pass on the tree of 6bb6dc9, the first two on a machine
+with no other work and the last two beside a CI run, after earlier runs of the
+first three were stopped for memory beside other builds. Detailed routing of
+``ppn_diag_charge`` peaked at 5.6 GB and of ``ppn_diag_counters`` at 7.3 GB, and at 4.5 GB in 21 minutes for ``ppn_diag_queue`` and at 8.8 GB in 38 minutes for ``ppn_regs_counters``,
+each on two cores. The worst setup slack of ``ppn_regs_counters`` at WC is
++45.7 ps.
 
 ``ppn_sched`` passes on its second attempt, on the tree of 9f038de without
 the hold margin. Its first attempt, with the input delays on the ideal edge,

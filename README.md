@@ -244,7 +244,7 @@ Each row not met or not measured has a line under Known issues.
 | formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, a bounded proof stating its depth | nine proofs pass: guard bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded, with start-up syncs among their TT flits. The mesh cover task reaches its seven covers within 13 cycles. 195 s on six jobs in the CI run below. 361 s with 491 s of processor time on two cores at a load average of about 9, on an earlier tree with the same proofs | `make formal FORMAL_JOBS=6`, in the CI run below. `taskset -c 6,7 make formal FORMAL_JOBS=2` (an earlier tree) | met |
 | mutants | 30 one-line RTL faults, each caught or proved equivalent, at most two waived | 28 of 30 rows killed by their tests. M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv). 448 s on six cores | `make mutants COVERAGE=1`, in the CI run below | met |
 | protocol models | agreement and bank commit model-checked in Murphi, a model past five minutes cut down | `agree` 859,082 states in 111 s and `commit_pipe` 1,382,016 states in 28 s, no error. Each of the seven runs with a rule undone found its counterexample within 15 s. The whole target took 3 min 21 s on two cores (Agreement and bank-commit models, section Results, which names no tree) | `make model` | met |
-| CI, `.ci/run` on a clean clone, six cores | aims at half an hour | passes in 26.7 minutes with 6,790 s of processor time (lint 35 s, elab 51 s, test 868 s, coverage 1 s, formal 195 s, mutants 448 s) and 3.4 GB of peak memory, with a layout and a full-size synthesis on the other two cores | `JOBS=6 taskset -c 0-5 bash .ci/run` (commit 714c3b9, the RTL and tests of this README) | met |
+| CI, `.ci/run` on a clean clone, six cores | aims at half an hour | passes in 22.5 minutes (lint 33 s, elab 51 s, test 761 s, coverage 0 s, formal 138 s, mutants 363 s) with 3.4 GB of peak memory, with two layouts on the other two cores | `JOBS=6 taskset -c 0-5 bash .ci/run` (commit 6bb6dc9, the RTL and tests of this README) | met |
 | CI, `.ci/run` on a clean clone, two cores | aims at half an hour | passed in 71.4 minutes on commit f7b9579 and has not been timed since | `JOBS=2 taskset -c 0,1 bash .ci/run` (commit f7b9579) | not met on that tree, not measured on this one |
 | cells, area (macros included) | the full-size design synthesized and timed | 2,750,420 cells, 542,771 um2, 96 RAM macros. 46 minutes beside layouts and test runs, 11.0 GB | `make synth` (RTL of commit 714c3b9) | met |
 | layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) | met |
@@ -264,15 +264,15 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) | met |
 | layout of ppn_ni_eject, as above | as above | no result yet | `make pnr UNIT=ppn_ni_eject` | not measured |
 | layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
-| layout of ppn_regs_counters, as above | as above | no result yet | `make pnr UNIT=ppn_regs_counters` | not measured |
+| layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) | met |
 | layout of ppn_regs_commit, as above | as above | no result yet | `make pnr UNIT=ppn_regs_commit` | not measured |
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) | met |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) | met |
 | layout of ppn_diag_intake, as above | as above | no result yet | `make pnr UNIT=ppn_diag_intake` | not measured |
-| layout of ppn_diag_queue, as above | as above | no result yet | `make pnr UNIT=ppn_diag_queue` | not measured |
-| layout of ppn_diag_charge, as above | as above | no result yet | `make pnr UNIT=ppn_diag_charge` | not measured |
-| layout of ppn_diag_counters, as above | as above | no result yet | `make pnr UNIT=ppn_diag_counters` | not measured |
+| layout of ppn_diag_queue, as above | as above | PASS: 13,811 cells, 1,772.7 um2, setup +749.5 ps (WC) and +973.4 ps (BC), hold +36.1 ps (WC) and +16.1 ps (BC), 13,885 of 13,885 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_queue` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
+| layout of ppn_diag_charge, as above | as above | PASS: 18,552 cells, 2,146.5 um2, setup +137.9 ps (WC) and +1,229.0 ps (BC), hold +48.2 ps (WC) and +18.0 ps (BC), 17,902 of 17,902 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_charge` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
+| layout of ppn_diag_counters, as above | as above | PASS: 21,050 cells, 2,353.3 um2, setup +352.7 ps (WC) and +1,243.6 ps (BC), hold +51.0 ps (WC) and +21.2 ps (BC), 20,360 of 20,360 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_eval, as above | as above | no result yet | `make pnr UNIT=ppn_diag_eval` | not measured |
 | top-level test on netlists | the synthesized netlist passes one top-level test | `tt_latency` and `cold_start` pass with u_pwr, u_agent, u_time, u_guard, u_sched, u_router and the eight layout-unit instances of u_ni of tile 0, and the manager's u_recover, u_mgr and the layout units of u_regs and u_diag, from their synthesis netlists, every other instance from RTL. `tt_latency` checked 7,131 RX reads against the formula, 0 mismatches, 5,353 BE packets, none lost (build 1,567 s, run 95 s) | `make netlist-test NETLIST_TEST=tt_latency SEED=1`, then its binary with `+TEST=cold_start`. `cold_start` also by `make netlist-test SEED=1` with the same 26 units named in NETLIST_UNITS (RTL of commit bc599c6, netlist test of commit f73da47) | met for the units named, not measured for ppn_mon and the whole ppn_top |
 | reset from X in Icarus | started from X, the netlist leaves reset with every control output known | 0 of 167 control fields left X in the synthesis netlists of the 27 layout units: ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_mon, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit ad59901, of 64d2100 for ppn_mon and of 714c3b9 for ppn_ni_eject) | met for the 27 layout units, not measured for ppn_top |
@@ -293,27 +293,24 @@ Targets not met or not measured:
 - The two-core CI figure (71.4 minutes) was taken on commit f7b9579, with
   other work on the machine's other six cores. It is over the half hour that
   CI aims at, and `.ci/run` has not been timed on two cores since. The last
-  run of this tree took 6,790 s of processor time on six cores, against
-  8,238 s in that two-core run, and tests have been added since. A two-core
+  six-core run, on this tree, took 22.5 minutes beside two layouts, and
+  tests have been added since the two-core run. A two-core
   run of an earlier tree of this release was stopped when the kernel ended a
   compiler job for lack of memory beside two layouts, so it gave no figure.
   No clean eight-core run was made on this tree.
 - Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
-  ppn_ni_inject, ppn_regs_mgr, ppn_regs_scrub, ppn_regs_route_check and
-  ppn_regs_fault_log pass at both corners, each on the tree its row names.
-- These layout units have no result yet, because their detailed routing
-  did not fit in memory beside other work: ppn_regs_counters was stopped
-  four times in detailed routing, the last time at 8.5 GB and still
-  growing, and ppn_diag_queue and ppn_diag_charge three times each (the
-  last runs were still routing when this README was written).
-  ppn_ni_eject, ppn_regs_commit, ppn_diag_intake, ppn_diag_counters and
-  ppn_diag_eval have not been laid out. Detailed routing took 8.7 GB for
-  ppn_router and 10.1 GB for ppn_mon (142 um die). The dies of
-  ppn_diag_intake (220 um), ppn_regs_commit (314 um) and ppn_diag_eval
-  (332 um) are larger, so those three are expected to need the machine to
-  themselves.
+  ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
+  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge
+  and ppn_diag_counters pass at both corners, each on the tree its row names.
+- These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
+  ppn_diag_intake and ppn_diag_eval. Their runs were stopped for memory
+  beside other work (ppn_diag_intake in detailed routing, ppn_regs_commit at
+  10.6 GB in placement) or not started. Their dies are set by their port
+  bits (156, 314, 220 and 332 um), and detailed routing took 10.1 GB for
+  ppn_mon on a 142 um die, so each is expected to need the machine to
+  itself.
 - The reset tests start their first access in the first cycle after the
   port's reset input rises, and it waits through the two cycles of the
   reset synchronizer. No test starts an access in the first cycle after the
