@@ -904,12 +904,13 @@ on the tree of 6b354df, with the input delays on a register leaf and the
 mended worst-path report.
 
 ``ppn_diag_queue``, ``ppn_regs_counters``, ``ppn_diag_charge`` and
-``ppn_diag_counters`` pass on the tree of 6bb6dc9, the first two on a machine
+``ppn_diag_counters`` pass on the tree of 6bb6dc9, the first two side by side
 with no other work and the last two beside a CI run, after earlier runs of the
-first three were stopped for memory beside other builds. Detailed routing of
-``ppn_diag_charge`` peaked at 5.6 GB and of ``ppn_diag_counters`` at 7.3 GB, and at 4.5 GB in 21 minutes for ``ppn_diag_queue`` and at 8.8 GB in 38 minutes for ``ppn_regs_counters``,
-each on two cores. The worst setup slack of ``ppn_regs_counters`` at WC is
-+45.7 ps.
+first three were stopped for memory beside other builds. Detailed routing on
+two cores peaked at 4.5 GB in 21 minutes for ``ppn_diag_queue``, 8.8 GB in
+38 minutes for ``ppn_regs_counters``, 5.6 GB for ``ppn_diag_charge`` and
+7.3 GB for ``ppn_diag_counters``. The worst setup slack of
+``ppn_regs_counters`` at WC is +45.7 ps.
 
 ``ppn_sched`` passes on its second attempt, on the tree of 9f038de without
 the hold margin. Its first attempt, with the input delays on the ideal edge,

@@ -305,9 +305,10 @@ Targets not met or not measured:
   ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge
   and ppn_diag_counters pass at both corners, each on the tree its row names.
 - These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
-  ppn_diag_intake and ppn_diag_eval. Their runs were stopped for memory
-  beside other work (ppn_diag_intake in detailed routing, ppn_regs_commit at
-  10.6 GB in placement) or not started. Their dies are set by their port
+  ppn_diag_intake and ppn_diag_eval. ppn_diag_intake was stopped for memory
+  in detailed routing beside other work, the runs of ppn_ni_eject and
+  ppn_regs_commit (10.6 GB in placement) ended when the machine was shut
+  down, and ppn_diag_eval has not been started. Their dies are set by their port
   bits (156, 314, 220 and 332 um), and detailed routing took 10.1 GB for
   ppn_mon on a 142 um die, so each is expected to need the machine to
   itself.
