@@ -892,9 +892,11 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
 ``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
-``ppn_ni_inject`` and ``ppn_regs_mgr`` were laid out with the hold repair
-after detailed routing, which found no hold violation in the last four. The other layouts were made before it and have not been run
-again. Their final hold slack, taken from the same extraction as the one the
+``ppn_ni_inject``, ``ppn_regs_mgr``, ``ppn_diag_queue``,
+``ppn_regs_counters``, ``ppn_diag_charge`` and ``ppn_diag_counters`` were
+laid out with the hold repair after detailed routing, which found no hold
+violation in the last eight. The other layouts were made before it and have
+not been run again. Their final hold slack, taken from the same extraction as the one the
 repair reads, is at least 2 ps at both corners, so the repair would add no
 cell and leave their layouts as routed. That follows from the script and was
 not checked by a run.
