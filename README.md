@@ -423,8 +423,9 @@ Tests and checks with gaps:
 - The flow repairs hold once more after detailed routing, on extracted
   parasitics, and routes the changed nets again (Synthesis, layout and
   netlist checks, section Layout). The layouts other than those of
-  ppn_guard, ppn_ni_txbuf, ppn_router, ppn_mon, ppn_ni_inject and
-  ppn_regs_mgr were made before this step and have not been run again.
+  ppn_guard, ppn_ni_txbuf, ppn_router, ppn_mon, ppn_ni_inject,
+  ppn_regs_mgr, ppn_diag_queue, ppn_regs_counters, ppn_diag_charge and
+  ppn_diag_counters were made before this step and have not been run again.
   Their final hold slack is at least 2 ps at both corners, the repair's
   target, so the step would add no cell and leave them as routed. That follows from the script and was not
   checked by a run. ppn_guard and ppn_ni_txbuf pass with the step and failed
