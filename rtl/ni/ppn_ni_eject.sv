@@ -319,21 +319,22 @@ module ppn_ni_eject #(
   typedef enum logic [1:0] {
     BeIdle,
     BeAccept,
-    BeDrop,
-    BeFull
+    BeDrop
   } be_state_e;
 
   localparam int unsigned RoomW = RecvPtrW + 1;
 
-  be_state_e                         be_state_q   [NumVc];
+  be_state_e                         be_state_q       [NumVc];
   // only destination and length of a BE head are checked
   /* verilator lint_off UNUSEDSIGNAL */
-  ppn_head_t                         be_head_q    [NumVc];
+  ppn_head_t                         be_head_q        [NumVc];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [WordsW-1:0]            be_count_q   [NumVc];
-  logic      [      31:0]            be_crc_q     [NumVc];
-  logic      [ RoomW-1:0]            be_left_q    [NumVc];
-  logic      [MaxWords:0][DataW-1:0] be_words_q   [NumVc];
+  logic      [WordsW-1:0]            be_count_q       [NumVc];
+  logic      [      31:0]            be_crc_q         [NumVc];
+  logic      [MaxWords:0][DataW-1:0] be_words_q       [NumVc];
+  logic      [ NumVc-1:0]            pending_q;
+  logic                              pending_first_q;
+  logic      [ RoomW-1:0]            reserved_q;
   logic                              be_last_vc_q;
   logic                              drop_mode_q;
   logic      [      16:0]            stall_q;
@@ -341,19 +342,27 @@ module ppn_ni_eject #(
   logic      [ NumVc-1:0]            take;
   logic      [ NumVc-1:0]            drop_head;
   logic      [ NumVc-1:0]            waiting;
+  logic      [ NumVc-1:0]            blocked;
   logic      [ NumVc-1:0]            act;
   logic      [ NumVc-1:0]            grant;
-  logic      [ NumVc-1:0]            full;
-  logic      [ NumVc-1:0]            copy_push;
-  logic      [ NumVc-1:0]            copy_done;
+  logic      [ NumVc-1:0]            complete;
+  logic      [ NumVc-1:0]            unreserve;
+  logic      [ NumVc-1:0]            store;
   logic      [ NumVc-1:0]            reject;
   logic      [ NumVc-1:0]            drop_flit;
+  logic      [WordsW-1:0]            head_words       [NumVc];
+  logic      [WordsW-1:0]            open_words       [NumVc];
   logic                              stall_over;
 
   // copy of whole packets into the receive queue
+  logic                              copy_start;
+  logic                              copy_start_vc;
+  logic      [WordsW-1:0]            copy_start_words;
+  logic                              copy_last;
   logic                              copy_busy_q;
   logic                              copy_vc_q;
   logic      [WordsW-1:0]            copy_index_q;
+  logic      [WordsW-1:0]            copy_words_q;
 
   assign stall_over = stall_q > {1'b0, be_stall_limit_i};
 
@@ -372,14 +381,19 @@ module ppn_ni_eject #(
     assign flit = vc_flit[v];
     assign flit_head = ppn_head_t'(flit.data);
     assign idle = be_state_q[v] == BeIdle;
-    assign need = RoomW'(flit_head.words) + RoomW'(1) + be_left_q[1-v];
-    assign full[v] = be_state_q[v] == BeFull;
+    assign need = RoomW'(flit_head.words) + RoomW'(1) + reserved_q;
+    assign head_words[v] = flit_head.words;
+    assign open_words[v] = be_head_q[v].words;
+
+    // a VC whose complete packet still waits for the copy takes no flit, except on the cycle its
+    // copy reads the descriptor, since every later word is read before the next packet writes it
+    assign blocked[v] = pending_q[v] && !(copy_start && copy_start_vc == 1'(v));
 
     assign take[v] = idle && vc_valid[v] && flit.head && tile_up_i && RoomW'(rq_free_i) >= need;
     assign drop_head[v] = idle && vc_valid[v] && flit.head && !take[v] &&
                           (!tile_up_i || drop_mode_q || stall_over);
     assign waiting[v] = idle && vc_valid[v] && flit.head && !take[v] && !drop_head[v];
-    assign act[v] = vc_valid[v] && !full[v] && !waiting[v];
+    assign act[v] = vc_valid[v] && !blocked[v] && !waiting[v];
 
     ppn_crc32 u_be_crc (
         .crc_i (idle ? CrcInit : be_crc_q[v]),
@@ -394,13 +408,13 @@ module ppn_ni_eject #(
     assign past_end = be_count_q[v] == be_head_q[v].words ||
                       be_count_q[v] == WordsW'(MaxWords) || flit.poison;
 
-    assign copy_push[v] = copy_busy_q && copy_vc_q == 1'(v);
-    assign copy_done[v] = copy_push[v] && copy_index_q == be_head_q[v].words;
-
     always_comb begin
       vc_pop[v]    = 1'b0;
       reject[v]    = 1'b0;
       drop_flit[v] = 1'b0;
+      complete[v]  = 1'b0;
+      unreserve[v] = 1'b0;
+      store[v]     = 1'b0;
       if (grant[v]) begin
         unique case (be_state_q[v])
           BeIdle: begin
@@ -410,14 +424,19 @@ module ppn_ni_eject #(
           BeAccept: begin
             if (flit.head) begin
               reject[v] = 1'b1;
+              unreserve[v] = 1'b1;
             end else if (flit.tail) begin
               vc_pop[v] = 1'b1;
               reject[v] = !good;
+              unreserve[v] = !good;
+              complete[v] = good;
             end else if (past_end) begin
               vc_pop[v]    = 1'b1;
               drop_flit[v] = 1'b1;
+              unreserve[v]   = 1'b1;
             end else begin
               vc_pop[v] = 1'b1;
+              store[v]  = 1'b1;
             end
           end
           BeDrop: begin
@@ -435,58 +454,44 @@ module ppn_ni_eject #(
         be_head_q[v]  <= '0;
         be_count_q[v] <= '0;
         be_crc_q[v]   <= '0;
-        be_left_q[v]  <= '0;
         be_words_q[v] <= '0;
-      end else begin
-        if (copy_push[v]) begin
-          be_left_q[v] <= be_left_q[v] - 1'b1;
-        end
-        if (copy_done[v]) begin
-          be_state_q[v] <= BeIdle;
-        end
-        if (grant[v]) begin
-          unique case (be_state_q[v])
-            BeIdle: begin
-              if (take[v]) begin
-                be_state_q[v] <= BeAccept;
-                be_head_q[v] <= flit_head;
-                be_count_q[v] <= '0;
-                be_crc_q[v] <= crc_next;
-                be_left_q[v] <= RoomW'(flit_head.words) + RoomW'(1);
-                be_words_q[v][0] <= {
-                  32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, 1'(v), flit_head.src
-                };
-              end else if (drop_head[v] && !flit.tail) begin
-                be_state_q[v] <= BeDrop;
-              end
+      end else if (grant[v]) begin
+        unique case (be_state_q[v])
+          BeIdle: begin
+            if (take[v]) begin
+              be_state_q[v] <= BeAccept;
+              be_head_q[v] <= flit_head;
+              be_count_q[v] <= '0;
+              be_crc_q[v] <= crc_next;
+              be_words_q[v][0] <= {
+                32'd0, 1'b1, 18'd0, 1'b0, flit_head.words, 3'd0, 1'(v), flit_head.src
+              };
+            end else if (drop_head[v] && !flit.tail) begin
+              be_state_q[v] <= BeDrop;
             end
-            BeAccept: begin
-              if (flit.head || (flit.tail && !good)) begin
-                be_state_q[v] <= BeIdle;
-                be_left_q[v]  <= '0;
-              end else if (flit.tail) begin
-                be_state_q[v] <= BeFull;
-              end else if (past_end) begin
-                be_state_q[v] <= BeDrop;
-                be_left_q[v]  <= '0;
-              end else begin
-                be_count_q[v] <= be_count_q[v] + 1'b1;
-                be_crc_q[v]   <= crc_next;
-                for (int k = 1; k <= int'(MaxWords); k++) begin
-                  if (be_count_q[v] == WordsW'(k - 1)) begin
-                    be_words_q[v][k] <= flit.data;
-                  end
+          end
+          BeAccept: begin
+            if (flit.head || flit.tail) begin
+              be_state_q[v] <= BeIdle;
+            end else if (past_end) begin
+              be_state_q[v] <= BeDrop;
+            end else begin
+              be_count_q[v] <= be_count_q[v] + 1'b1;
+              be_crc_q[v]   <= crc_next;
+              for (int k = 1; k <= int'(MaxWords); k++) begin
+                if (be_count_q[v] == WordsW'(k - 1)) begin
+                  be_words_q[v][k] <= flit.data;
                 end
               end
             end
-            BeDrop: begin
-              if (flit.tail) begin
-                be_state_q[v] <= BeIdle;
-              end
+          end
+          BeDrop: begin
+            if (flit.tail) begin
+              be_state_q[v] <= BeIdle;
             end
-            default: ;
-          endcase
-        end
+          end
+          default: ;
+        endcase
       end
     end
 
@@ -525,29 +530,79 @@ module ppn_ni_eject #(
     end
   end
 
-  // packets are copied in the order their tails arrived
+  // room held for open, complete and copying packets
+  logic [RoomW-1:0] reserve_add;
+  logic [RoomW-1:0] reserve_sub;
+
+  always_comb begin
+    reserve_add = '0;
+    reserve_sub = RoomW'(rq_push_o);
+    for (int v = 0; v < int'(NumVc); v++) begin
+      if (grant[v] && take[v]) begin
+        reserve_add = RoomW'(head_words[v]) + RoomW'(1);
+      end
+      if (unreserve[v]) begin
+        reserve_sub = reserve_sub + RoomW'(open_words[v]) + RoomW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + reserve_add - reserve_sub;
+    end
+  end
+
+  // complete packets wait for the copy in the order their tails arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= '0;
+      pending_first_q <= 1'b0;
+    end else begin
+      for (int v = 0; v < int'(NumVc); v++) begin
+        if (complete[v]) begin
+          pending_q[v] <= 1'b1;
+          if (!pending_q[1-v] || (copy_start && copy_start_vc == 1'(1 - v))) begin
+            pending_first_q <= 1'(v);
+          end
+        end else if (copy_start && copy_start_vc == 1'(v)) begin
+          pending_q[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // the descriptor goes out on the start cycle and the payload follows without a gap
+  assign copy_start = !copy_busy_q && |pending_q;
+  assign copy_start_vc = &pending_q ? pending_first_q : pending_q[1];
+  assign copy_start_words = be_head_q[copy_start_vc].words;
+  assign copy_last = copy_busy_q && copy_index_q == copy_words_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_busy_q  <= 1'b0;
       copy_vc_q    <= 1'b0;
       copy_index_q <= '0;
+      copy_words_q <= '0;
+    end else if (copy_start) begin
+      copy_busy_q  <= copy_start_words != '0;
+      copy_vc_q    <= copy_start_vc;
+      copy_index_q <= WordsW'(1);
+      copy_words_q <= copy_start_words;
     end else if (copy_busy_q) begin
-      if (|copy_done) begin
-        copy_busy_q <= 1'b0;
-      end
+      copy_busy_q  <= !copy_last;
       copy_index_q <= copy_index_q + 1'b1;
-    end else if (|full) begin
-      copy_busy_q  <= 1'b1;
-      copy_vc_q    <= full[1] && !full[0];
-      copy_index_q <= '0;
     end
   end
 
-  assign rq_push_o   = copy_busy_q;
-  assign rq_data_o   = be_words_q[copy_vc_q][copy_index_q];
-  assign rq_commit_o = |copy_done;
+  assign rq_push_o = copy_start || copy_busy_q;
+  assign rq_data_o = copy_start ? be_words_q[copy_start_vc][0] :
+                                  be_words_q[copy_vc_q][copy_index_q];
+  assign rq_commit_o = copy_last || (copy_start && copy_start_words == '0);
 
-  assign be_drop_o   = |drop_flit || overflow;
+  assign be_drop_o = |drop_flit || overflow;
 
   // a queued packet discarded whole: bad tail, or a head in place of its tail
   assign be_reject_o = |reject;
@@ -582,11 +637,50 @@ module ppn_ni_eject #(
                    arrival_end_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rq_push_o |-> rq_free_i != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   RoomW'(rq_free_i) >= be_left_q[0] + be_left_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) RoomW'(rq_free_i) >= reserved_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_busy_q |-> !(&full));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy_q |-> full[copy_vc_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(complete | unreserve));
+
+  // a packet reaches the queue only after its good tail, and only once
+  for (genvar v = 0; v < int'(NumVc); v++) begin : g_be_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        pending_q[v]
+    ) |-> $past(
+        complete[v]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     complete[v] |-> !pending_q[v] && be_state_q[v] == BeAccept);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pending_q[v] |-> be_state_q[v] == BeIdle);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pending_q[v] && !(copy_start && copy_start_vc == 1'(v)) |-> !grant[v]);
+
+    // a staged word is overwritten only after the copy has read it
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     grant[v] && take[v] && pending_q[v] |-> copy_start && copy_start_vc == 1'(v));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     store[v] && copy_busy_q && copy_vc_q == 1'(v) |-> be_count_q[v] < copy_index_q);
+  end
+
+  // the copy owns the write port, one word per cycle, and commits exactly words + 1 entries
+  logic [WordsW:0] copy_pushed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_pushed <= '0;
+    end else if (rq_commit_o) begin
+      copy_pushed <= '0;
+    end else begin
+      copy_pushed <= copy_pushed + (WordsW + 1)'(rq_push_o);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_commit_o |-> rq_push_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rq_commit_o |-> copy_pushed == (WordsW + 1)'(copy_busy_q ? copy_words_q : 0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start |-> copy_pushed == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   copy_busy_q |-> copy_words_q != '0 && copy_words_q <= WordsW'(MaxWords));
 `endif
 
 endmodule

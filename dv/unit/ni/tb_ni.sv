@@ -417,6 +417,7 @@ module tb_ni;
   int unsigned     be_tx_seen;
   int unsigned     be_missing_flits;
   int unsigned     be_rx_read;
+  int unsigned     be_rate_streams;
 
   // scheduler model
   bit              sched_on;
@@ -557,6 +558,23 @@ module tb_ni;
   word_t           be_words      [$];
   int unsigned     be_vc_seen;
   ppn_inj_cmd_t    inj_cmd_q;
+
+  // k-th pop on a VC is the k-th flit sent on it, so the tails are seen as the ejector takes them
+  always @(posedge clk) begin
+    if (rate_on) begin
+      for (int v = 0; v < 2; v++) begin
+        if (in_credit.credit[v]) begin
+          if (rate_tail_at[v].size() != 0 && rate_tail_at[v][0] == rate_popped[v]) begin
+            void'(rate_tail_at[v].pop_front());
+            rate_tail_order.push_back(v);
+          end
+          rate_popped[v]++;
+        end
+      end
+      if (dut.rq_commit) rate_commits.push_back(cyc);
+      if (in_flit.valid && rate_first_head == 0) rate_first_head = cyc;
+    end
+  end
 
   always @(posedge clk) begin
     inj_cmd_q <= inj_cmd;
@@ -806,6 +824,16 @@ module tb_ni;
   int unsigned in_credits       [ 2];
   bit          drive_on;
 
+  // BE stream at the link rate: one flit per cycle whenever a VC has a credit, VCs taken in turn
+  bit          rate_on;
+  ppn_flit_t   rate_flits       [2] [$];
+  int unsigned rate_turn;
+  int unsigned rate_popped      [2];
+  int unsigned rate_tail_at     [2] [$];
+  int unsigned rate_tail_order  [$];
+  longint unsigned rate_commits [$];
+  longint unsigned rate_first_head;
+
   function automatic int unsigned kind_of_port(input int unsigned port);
     return (port < 16) ? 0 : (port == 16) ? 1 : port - 15;
   endfunction
@@ -945,7 +973,17 @@ module tb_ni;
         end
       end
       // an idle entry in a TT arrival is a missing flit, and BE may use that cycle
-      if (!tt_busy) begin
+      if (rate_on) begin
+        for (int i = 0; i < 2; i++) begin
+          int unsigned v;
+          v = (rate_turn + i) % 2;
+          if (!f.valid && rate_flits[v].size() != 0 && in_credits[v] != 0) begin
+            f = rate_flits[v].pop_front();
+            in_credits[v]--;
+            rate_turn = 1 - v;
+          end
+        end
+      end else if (!tt_busy) begin
         if (!be_driving && be_arrivals.size() != 0) begin
           be_cur_arrival = be_arrivals.pop_front();
           be_driving = 1'b1;
@@ -2216,6 +2254,135 @@ module tb_ni;
     if (be_rx_sent.size() != 0 || be_missing_flits != 0) fail("BE packets missing");
   endtask
 
+  // BE packets at the link rate, on one VC or on both interleaved flit by flit; every packet
+  // must reach the receive queue whole, in the order the ejector took the tails, and at the link
+  // rate: the lag of each commit behind the tail's cycle in a stream of one flit per cycle must
+  // stay within the write time of two packets through the queue's one-entry port plus the
+  // four-cycle input pipeline, which a half-rate ejector exceeds by the second or third packet
+  task automatic phase_be_rate(input int unsigned words, input bit both);
+    arrival_t    sent           [2] [$];
+    int unsigned ideal_tail     [2] [$];
+    int unsigned ideal_order    [$];
+    int unsigned count;
+    int unsigned position;
+    int unsigned turn;
+    int unsigned index          [2];
+    int unsigned flits;
+    int unsigned next_of        [2];
+    longint unsigned first_commit;
+    int unsigned lag_limit;
+    int unsigned worst_lag;
+    real queue_rate;
+    real link_rate;
+    word_t v;
+    logic [1:0] r;
+
+    // as many packets as the queue holds, so that no head waits for room
+    count = Cfg.be_recv_flits / (words + 1);
+    if (count > 16) count = 16;
+    for (int vc = 0; vc < 2; vc++) begin
+      rate_flits[vc]   = {};
+      rate_tail_at[vc] = {};
+    end
+    rate_tail_order = {};
+    rate_commits = {};
+    rate_popped = '{0, 0};
+    rate_turn = 0;
+    for (int i = 0; i < int'(count); i++) begin
+      int unsigned vc;
+      arrival_t a;
+      vc = both ? i % 2 : 0;
+      a = make_be_arrival(words, vc, 1'b0);
+      sent[vc].push_back(a);
+      foreach (a.flits[j]) rate_flits[vc].push_back(a.flits[j]);
+      rate_tail_at[vc].push_back(rate_flits[vc].size() - 1);
+    end
+
+    // tail cycles of the same stream at one flit per cycle, relative to the first head
+    position = 0;
+    turn = 0;
+    index = '{0, 0};
+    flits = rate_flits[0].size() + rate_flits[1].size();
+    while (index[0] + index[1] < flits) begin
+      int unsigned vc;
+      vc = (index[turn] < rate_flits[turn].size()) ? turn : 1 - turn;
+      if (rate_flits[vc][index[vc]].tail) begin
+        ideal_tail[vc].push_back(position);
+        ideal_order.push_back(vc);
+      end
+      index[vc]++;
+      position++;
+      turn = 1 - vc;
+    end
+
+    rate_first_head = 0;
+    rate_on = 1'b1;
+    while (rate_flits[0].size() + rate_flits[1].size() != 0) wait_noc(1);
+    wait_noc(100);
+    rate_on = 1'b0;
+
+    // every packet whole and in the order its tail was taken
+    if (rate_commits.size() != count || rate_tail_order.size() != count) begin
+      fail($sformatf("BE stream of %0d words: %0d commits and %0d tails for %0d packets", words,
+                     rate_commits.size(), rate_tail_order.size(), count));
+    end
+    reg_read(16'h1180, v, r);
+    if (v != 64'(count)) fail($sformatf("BE_RX_COUNT %0d after %0d packets", v, count));
+    next_of = '{0, 0};
+    foreach (rate_tail_order[i]) begin
+      ax_t a;
+      word_t data[$];
+      logic [1:0] resp[$];
+      arrival_t e;
+      ppn_head_t h;
+      int unsigned vc;
+      vc = rate_tail_order[i];
+      e  = sent[vc][next_of[vc]++];
+      h  = ppn_head_t'(e.flits[0].data);
+      a  = '{addr: 16'h1100, len: 8'd8, size: 3'd3, burst: AxiBurstIncr, id: 4'(rnd(16))};
+      axi_read(a, data, resp);
+      foreach (resp[j]) if (resp[j] != AxiRespOkay) fail("BE_RX read response");
+      if (data[0] != word_t'({1'b1, 18'd0, 1'b0, 4'(words), 3'd0, 1'(vc), h.src})) begin
+        fail($sformatf("BE packet %0d of the stream: descriptor %h, expected VC %0d", i, data[0],
+                       vc));
+      end
+      for (int j = 1; j < 9; j++) begin
+        word_t expected;
+        expected = (j <= int'(words)) ? e.flits[j].data : '0;
+        if (data[j] != expected) begin
+          fail($sformatf("BE packet %0d of the stream: word %0d %h, expected %h", i, j, data[j],
+                         expected));
+        end
+      end
+      be_rx_read++;
+    end
+
+    // rate: lag of each commit behind its tail in the one-flit-per-cycle stream
+    lag_limit = 2 * (words + 1) + 4;
+    worst_lag = 0;
+    next_of = '{0, 0};
+    foreach (rate_tail_order[i]) begin
+      int unsigned vc;
+      longint signed lag;
+      vc  = rate_tail_order[i];
+      lag = longint'(rate_commits[i]) - longint'(rate_first_head) -
+            longint'(ideal_tail[vc][next_of[vc]++]);
+      if (lag > longint'(worst_lag)) worst_lag = int'(lag);
+    end
+    first_commit = rate_commits[0];
+    queue_rate = real'(count - 1) / real'(rate_commits[count-1] - first_commit);
+    link_rate  = real'(count - 1) /
+                 real'(ideal_tail[ideal_order[count-1]][$] - ideal_tail[ideal_order[0]][0]);
+    $display(
+        "tb_ni: BE stream of %0d packets of %0d words on %s: %.4f packets per cycle at the queue, %.4f at one flit per cycle, worst lag %0d cycles (limit %0d)",
+        count, words, both ? "both VCs" : "one VC", queue_rate, link_rate, worst_lag, lag_limit);
+    if (worst_lag > lag_limit) begin
+      fail($sformatf("BE stream of %0d words on %s: commit %0d cycles behind its tail", words,
+                     both ? "both VCs" : "one VC", worst_lag));
+    end
+    be_rate_streams++;
+  endtask
+
   task automatic phase_tile_reset();
     bit got;
     // one packet through the receive queue first, so the drop below is due to the reset alone
@@ -2939,6 +3106,8 @@ module tb_ni;
     sched_on = 1'b0;
     sched_sync_only = 1'b0;
     drive_on = 1'b0;
+    rate_on = 1'b0;
+    be_rate_streams = 0;
     ready_bias = 30;
     next_instant = 0;
     time_origin = '0;
@@ -3012,6 +3181,10 @@ module tb_ni;
     phase_be(120);
     phase_be_stall();
     for (int i = 0; i < 4; i++) phase_be_other_vc();
+    for (int w = 1; w <= 8; w++) begin
+      phase_be_rate(w, 1'b0);
+      phase_be_rate(w, 1'b1);
+    end
     $display("tb_ni: BE phases done, %0d sent, %0d received, %0d flits dropped", be_tx_seen,
              be_rx_read, be_drop_count);
     phase_tile_reset();
@@ -3041,7 +3214,7 @@ module tb_ni;
     $display("tb_ni: %0d cycles compared with the NI without report collection", plain_checked);
     if (tt_payload_checked < 50 || rx_publish_count < 100 || be_tx_seen < 10 || be_rx_read < 10 ||
         reset_errors == 0 || events_checked < 20 || irq_checked < 80 || window_reads < 60 ||
-        gap_messages < 40 || strict_checked < 3 || rx_withheld < 20) begin
+        gap_messages < 40 || strict_checked < 3 || rx_withheld < 20 || be_rate_streams != 16) begin
       fail("too little traffic was checked");
     end
     if (ends_good < 200 || ends_bad_crc < 10 || ends_poisoned < 10 || ends_wrong_dst < 10 ||
