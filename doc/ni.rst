@@ -250,25 +250,37 @@ BE flits enter two ``vc_depth`` FIFOs, and each pop returns a credit. Each VC
 has its own reassembly state and a staging buffer of ``MaxWords + 1`` words,
 so a packet left open on one VC never holds back the other. One VC pops per
 cycle, and the two alternate when both can. A head needs room in the receive
-queue for ``words + 1`` entries on top of the entries still reserved by the
-other VC's packet, and the reservation is held until that packet has been
-copied or discarded. A head that waits more than ``be_stall_limit_i`` cycles
-is dropped and sets drop mode. The stall count and drop mode are shared by
-the two VCs. In drop mode every head that finds no room is dropped at once,
-and the first head that finds room clears it. While the tile side is in reset
-every head is dropped. A dropped packet pulses ``be_drop_o`` once per flit.
+queue for ``words + 1`` entries on top of every entry already reserved, which
+is the room of the packets open, complete or being copied on either VC. A
+packet's reservation is returned entry by entry as its words are written into
+the queue, or at once when it is discarded. A head that waits more than
+``be_stall_limit_i`` cycles is dropped and sets drop mode. The stall count and
+drop mode are shared by the two VCs. In drop mode every head that finds no
+room is dropped at once, and the first head that finds room clears it. While
+the tile side is in reset every head is dropped. A dropped packet pulses
+``be_drop_o`` once per flit.
 
-A packet whose tail is good is copied whole from its staging buffer into the
-receive queue, descriptor first, at one entry per cycle, and committed with
-its last word. Packets are copied in the order in which their tails arrived,
-so the receive queue holds them in order of completion, and the VC waits for
-the copy before it takes its next head. A packet whose tail shows a bad CRC, a
-poisoned tail, too few words or another destination, or whose tail is
-replaced by a new head on the same VC, is discarded from its staging buffer
-with one ``be_reject_o`` pulse. A poisoned payload flit, a flit past the
-packet's length or a ninth payload word discards the packet and pulses
-``be_drop_o`` for that flit and every later flit of the packet. Nothing is
-rolled back in the receive queue itself.
+A packet whose tail is good is complete and waits for the queue's single
+write port. Complete packets are copied in the order in which their tails
+were popped, so the receive queue holds them in order of completion. A copy
+writes the descriptor on its first cycle and one payload word per cycle after
+it, with no gap between two copies, and commits with the last word. A VC whose
+complete packet has not started its copy pops nothing. It takes its next head
+at the earliest on the cycle its copy writes the descriptor. The copy reads
+word ``k`` of the staging buffer ``k`` cycles after it starts and never
+pauses, while the next packet writes word ``k`` no earlier than ``k`` cycles
+after its head, so every word is read before it is overwritten. A stream of
+packets on one VC therefore reaches the receive queue at the link rate of one
+flit per cycle. A packet is committed ``words + 2`` cycles after its tail is
+popped, or later when the other VC's copy holds the port.
+
+A packet whose tail shows a bad CRC, a poisoned tail, too few words or another
+destination, or whose tail is replaced by a new head on the same VC, is
+discarded from its staging buffer with one ``be_reject_o`` pulse. A poisoned
+payload flit, a flit past the packet's length or a ninth payload word discards
+the packet and pulses ``be_drop_o`` for that flit and every later flit of the
+packet. Nothing of a discarded packet reaches the receive queue, whose abort
+input is therefore tied off.
 
 Tile idle
 ---------
@@ -332,7 +344,16 @@ burst with a NoC reset and requires SLVERR for both. One case leaves a BE
 packet open on one VC without its tail and sends a whole packet on the other
 VC, which must be queued with BE_RX_COUNT at one and no reject or drop
 counted. The next head on the first VC must then reject the open packet once
-and be queued itself. Another sends
+and be queued itself. A rate case drives BE packets at one flit per cycle,
+whenever the VC has a credit, for each length from 1 to 8 words, first on one
+VC and then on both VCs interleaved flit by flit, so that two complete packets
+compete for the queue's write port. Each stream holds as many packets as the
+receive queue takes (at most 16). Every packet must be read back whole, in the
+order in which the ejector popped the tails, and every commit must follow its
+tail's cycle in the one-flit-per-cycle stream by at most ``2 (words + 1) + 4``
+cycles, the write time of two packets plus the input pipeline. An ejector
+that delivers at half the link rate exceeds that lag by the second or third
+packet. Another sends
 back-to-back eight-word messages to one RX buffer and reads the buffer
 meanwhile with WRAP bursts of 2, 4 and 8 beats and with INCR and FIXED bursts,
 from random start words. Every read must return the words of exactly one
@@ -394,3 +415,11 @@ FIFO term of ``tile_idle_o`` cannot change the level in the unit test: every
 FIFO entry belongs to an open transaction, so removing the term leaves the
 test passing. A report shorter than eight words is handed over with the
 missing words zero. A head whose ``words`` exceeds eight is never complete.
+
+A BE packet still reaches the receive queue ``words + 2`` cycles after its
+tail, because it is copied from the staging buffer. Writing the first open
+packet straight into the queue would save that time, but the packet must
+still be staged, because it has to be rolled back and copied later whenever
+the other VC completes a packet first. The rate case of ``tb_ni`` is bounded
+by the 32-entry receive queue, which it does not drain during a stream, so a
+stream of 8-word packets has only three packets.

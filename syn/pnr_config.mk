@@ -24,6 +24,8 @@ export SDC_FILE        = $(PPN_ROOT)/syn/constraints.sdc
 # 12 records), and the unit netlist must have the block's ports to stand in for it
 VERILOG_TOP_PARAMS_ppn_regs     = RecordsW 5
 VERILOG_TOP_PARAMS_ppn_regs_mgr = RecordsW 5
+# the ejector of a manager attachment collects reports and is the larger of the two
+VERILOG_TOP_PARAMS_ppn_ni_eject = CollectReports 1
 ifneq ($(VERILOG_TOP_PARAMS_$(UNIT)),)
   export VERILOG_TOP_PARAMS = $(VERILOG_TOP_PARAMS_$(UNIT))
 endif
