@@ -796,7 +796,10 @@ flow configuration accepts the name because the submodule's source is in the
 unit's file list. Every submodule below takes its default parameters in
 tile 0, so the standalone netlist is the one the unit instantiates.
 ``ppn_regs_mgr`` takes the ``RecordsW`` of 5 noted above, and its figures
-are for 5.
+are for 5. ``ppn_ni_eject`` was measured with ``CollectReports`` at 0 on the
+RTL of 714c3b9. With the BE copy that releases a VC's staging buffer when its
+copy starts, and with ``CollectReports`` at 1 as ``syn/pnr_config.mk`` now
+sets it, the same target gives 16,483 cells and 2,338.6 um2.
 ``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
 queue, and ``ppn_diag_counters`` twice, for resource ids 0 to 39 and 40 to 79.
 
@@ -1049,9 +1052,9 @@ Known limits
   out at their submodules. The logic that sits in the unit's own module, such
   as the clock-crossing FIFOs and synchronizers of ``ppn_ni``, is in none of
   these layouts.
-- A submodule is laid out with its default parameters. ``ppn_ni_eject`` then
-  has ``CollectReports`` at 0, and the ejector of a manager attachment, which
-  collects reports, is larger.
+- A submodule is laid out with its default parameters, except ``ppn_ni_eject``,
+  which takes ``CollectReports`` at 1 (``VERILOG_TOP_PARAMS`` in
+  ``syn/pnr_config.mk``), as in the larger ejector of a manager attachment.
 - The port budgets of a unit are assumptions about its neighbours in the
   tile, so a unit that passes alone can still fail in the tile on a path that
   crosses units without a register.

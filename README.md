@@ -327,12 +327,12 @@ Targets not met or not measured:
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
   beside it.
-- No test measures BE throughput at the ejector. The ejector stores a BE
-  packet whole in a staging buffer of its VC and then copies it into the
-  receive queue at one word per cycle, and that VC takes its next head only
-  after the copy. By reading the RTL, a stream on one VC alone therefore
-  reaches the receive queue at about half the link rate, and each packet
-  waits its length plus two cycles more than before the change.
+- A BE packet still reaches the receive queue its length plus two cycles
+  after its tail, because the ejector copies it from a staging buffer. A
+  stream on one VC reaches the queue at the link rate (tb_ni, rate case), but
+  that case is bounded by the 32-entry receive queue, which it does not drain,
+  so a stream of 8-word packets has three packets. No top-level test measures
+  BE throughput at the ejector.
 
 Waivers and bounded proofs:
 
@@ -476,7 +476,8 @@ Limits of the design and the flow:
   crosses units without a register. The asynchronous clock groups also cut
   the Gray-pointer and synchronizer paths, so the skew between pointer bits
   is not bounded before layout. ppn_ni_eject is synthesized alone with
-  `CollectReports` at 0, and the ejector of a manager attachment is larger. The logic in the modules of
+  `CollectReports` at 1, as in the larger ejector of a manager attachment,
+  and its layout is not yet measured that way. The logic in the modules of
   ppn_ni, ppn_diag and ppn_regs themselves (the NI's clock-crossing FIFOs and
   synchronizers among it) is in none of the layouts. The other limits of the
   flow are listed in Synthesis, layout and netlist checks, section Known
