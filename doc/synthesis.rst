@@ -799,7 +799,9 @@ tile 0, so the standalone netlist is the one the unit instantiates.
 are for 5. ``ppn_ni_eject`` was measured with ``CollectReports`` at 0 on the
 RTL of 714c3b9. With the BE copy that releases a VC's staging buffer when its
 copy starts, and with ``CollectReports`` at 1 as ``syn/pnr_config.mk`` now
-sets it, the same target gives 16,483 cells and 2,338.6 um2.
+sets it, the same target gives 16,483 cells and 2,338.6 um2, against 16,533
+cells and 2,347.4 um2 for the RTL of the previous copy (every VC waiting for
+its whole copy) with ``CollectReports`` at 1.
 ``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
 queue, and ``ppn_diag_counters`` twice, for resource ids 0 to 39 and 40 to 79.
 
