@@ -90,24 +90,25 @@ module ppn_regs_commit
       view_tick_q    <= '0;
       view_last_q    <= '0;
       view_cycle_q   <= '0;
-      view_now_q     <= '0;
+      view_now_q     <= TimeW'(1);
     end else begin
       view_valid_q   <= select_valid;
       view_running_q <= view_running_d;
       view_tick_q    <= view_tick_d;
       view_last_q    <= view_last_d;
       view_cycle_q   <= view_cycle_d;
-      view_now_q     <= tile_time_i[select].now;
+      view_now_q     <= tile_time_i[select].now + 1'b1;
     end
   end
 
   // step the one-tick-old view forward the way ppn_time does
+  // (now is stepped ahead of its register to keep the 64-bit carry off the output path)
   logic view_wrap;
 
   assign view_wrap = view_running_q && view_tick_q >= view_last_q;
   assign tick_o    = view_wrap ? '0 : view_tick_q + TickW'(view_running_q);
   assign cycle_o   = view_cycle_q + CycleW'(view_wrap);
-  assign now_o     = view_now_q + 1'b1;
+  assign now_o     = view_now_q;
 
   // state of the network
   net_state_e                state_q;
