@@ -355,12 +355,13 @@ package ppn_pkg;
 
   // sync message handed from the ejector to ppn_time on its publish tick
   typedef struct packed {
-    logic              valid;
-    logic              startup;
-    logic [3:0]        hops;
-    logic [WordsW-1:0] words;
-    logic [DataW-1:0]  word0;
-    logic [DataW-1:0]  word1;
+    logic               valid;
+    logic               startup;
+    logic [TileIdW-1:0] src;
+    logic [3:0]         hops;
+    logic [WordsW-1:0]  words;
+    logic [DataW-1:0]   word0;
+    logic [DataW-1:0]   word1;
   } ppn_sync_rx_t;
 
   // monitor results, also the RX status class code

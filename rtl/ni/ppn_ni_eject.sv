@@ -220,6 +220,7 @@ module ppn_ni_eject #(
     sync_rx_o         = '0;
     sync_rx_o.valid   = delay_out.publish & publishing.to_sync;
     sync_rx_o.startup = publishing.startup;
+    sync_rx_o.src     = publishing.info.src;
     sync_rx_o.hops    = publishing.hops;
     sync_rx_o.words   = publishing.info.words;
     sync_rx_o.word0   = publishing.word0;

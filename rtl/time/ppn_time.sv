@@ -69,9 +69,11 @@ module ppn_time
   // receive delay of a sync message, publish tick minus injection tick
   logic [DelayW-1:0] rx_delay;
   logic rx_take;
+  logic rx_from_master;
 
   assign rx_delay = FixedDelay + DelayW'({sync_rx_i.hops, 1'b0}) + DelayW'(sync_rx_i.words);
-  assign rx_take  = !IsMaster && sync_rx_i.valid;
+  assign rx_take = !IsMaster && sync_rx_i.valid;
+  assign rx_from_master = sync_rx_i.src == MasterId;
 
   // stage one: master's now and tick on the tick after publication
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,7 +84,8 @@ module ppn_time
       sync_word1_q   <= '0;
       sync_tick_q    <= '0;
     end else begin
-      sync_valid_q <= rx_take;
+      // the source compare feeds the valid bit alone and stays off the wide registers' enables
+      sync_valid_q <= rx_take && rx_from_master;
       if (rx_take) begin
         sync_startup_q <= sync_rx_i.startup;
         sync_now_q     <= sync_rx_i.word0 + TimeW'(rx_delay) + TimeW'(1);
@@ -333,6 +336,20 @@ module ppn_time
   assert property (@(posedge clk_i) disable iff (!rst_ni) sync_cmd_valid_q |=> !sync_cmd_valid_q || Cfg.sync_spacing == 1);
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_resync && !ctl_i.start |=>
                    !armed_q && !epoch_armed_q && valid_q && running_q);
+
+  // a sync from another tile neither sets nor checks local time
+  logic foreign_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreign_q <= 1'b0;
+    end else begin
+      foreign_q <= sync_rx_i.valid && sync_rx_i.src != MasterId;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) foreign_q |-> !set_time && !take_check);
+
   if (IsMaster) begin : g_master_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q && !fail_q);
   end else begin : g_receiver_checks

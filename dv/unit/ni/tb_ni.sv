@@ -995,14 +995,15 @@ module tb_ni;
           expect_sync = 1'b1;
           if (!sync_rx.valid || sync_rx.word0 != p.word0 || sync_rx.word1 != p.word1 ||
               sync_rx.words != 4'(p.msg.words) || sync_rx.hops != 4'(p.hops) ||
-              sync_rx.startup != p.startup) begin
+              sync_rx.startup != p.startup || sync_rx.src != TileIdW'(p.msg.src)) begin
             fail($sformatf(
-                 "sync hand-over %p, expected %h %h words %0d hops %0d",
+                 "sync hand-over %p, expected %h %h words %0d hops %0d source %0d",
                  sync_rx,
                  p.word0,
                  p.word1,
                  p.msg.words,
-                 p.hops
+                 p.hops,
+                 p.msg.src
                  ));
           end
           sync_rx_count++;
