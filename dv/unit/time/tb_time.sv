@@ -7,6 +7,7 @@ module tb_time;
   localparam int unsigned Ids[NumInst] = '{0, 1, 6, 9, 15};
   localparam int unsigned WatchdogCycles = 60_000;
   localparam int unsigned SyncWords = 2;
+  localparam logic [TileIdW-1:0] MasterId = TileIdW'(Cfg.time_master);
 
   logic clk;
   logic rst_n;
@@ -76,6 +77,11 @@ module tb_time;
   bit drop_startup[NumInst];
   bit set_on_sync[NumInst];
 
+  // syncs from tiles other than the master
+  bit foreign_cycle;
+  int unsigned foreign_sent;
+  int unsigned foreign_seen;
+
   task automatic fail(input string msg);
     $display("FAIL tb_time: %s (period %0d)", msg, period);
     $fatal(1, "tb_time failed");
@@ -116,6 +122,7 @@ module tb_time;
     d.msg = '0;
     d.msg.valid = 1'b1;
     d.msg.startup = startup;
+    d.msg.src = MasterId;
     d.msg.hops = 4'(hops);
     d.msg.words = WordsW'(SyncWords);
     d.msg.word0 = word0;
@@ -125,6 +132,24 @@ module tb_time;
     end
     d.msg.word1 = word1;
     pending.push_back(d);
+  endtask
+
+  // the same message from a random tile other than the master, which every receiver must ignore
+  task automatic send_foreign(input int unsigned inst, input bit startup, input logic [63:0] word0,
+                              input logic [63:0] word1, input int unsigned hops);
+    delivery_t d;
+    d.inst = inst;
+    d.due = period + sync_delay(hops, SyncWords);
+    d.msg = '0;
+    d.msg.valid = 1'b1;
+    d.msg.startup = startup;
+    d.msg.src = TileIdW'((Cfg.time_master + 1 + $urandom % (num_tiles(Cfg) - 1)) % num_tiles(Cfg));
+    d.msg.hops = 4'(hops);
+    d.msg.words = WordsW'(SyncWords);
+    d.msg.word0 = word0;
+    d.msg.word1 = word1;
+    pending.push_back(d);
+    foreign_sent++;
   endtask
 
   function automatic int unsigned last_of_cycle(longint unsigned cycle);
@@ -194,6 +219,8 @@ module tb_time;
     end
     for (int q = pending.size() - 1; q >= 0; q--) begin
       if (pending[q].due == period) begin
+        if (sync_rx[pending[q].inst].valid) fail("two syncs published on one tick");
+        if (pending[q].msg.src != MasterId) foreign_seen++;
         sync_rx[pending[q].inst] = pending[q].msg;
         pending.delete(q);
       end
@@ -309,6 +336,11 @@ module tb_time;
             valid_due[i] = pending[$].due + 2;
           end
         end
+        // taken as a check, this sync would mismatch and lose the tile its time
+        if (foreign_cycle && ref_tick == instant[i] + 40) begin
+          send_foreign(i, 1'b0, time_q[0].now + 64'd77, {
+                       time_q[0].cycle + CycleW'(3), time_q[0].tick + TickW'(9)}, 1 + $urandom % 12);
+        end
         if (ok_pulse[i] && ref_tick == instant[i] + 50) begin
           timed_ok[i] = 1'b1;
         end
@@ -335,6 +367,9 @@ module tb_time;
     switch_cycle = 3;
     ctl = '0;
     fixed_hops = 0;
+    foreign_cycle = 1'b0;
+    foreign_sent = 0;
+    foreign_seen = 0;
     cycle_last = TickW'(len0 - 1);
     for (int i = 0; i < NumInst; i++) begin
       sync_rx[i] = '0;
@@ -493,7 +528,68 @@ module tb_time;
     send_sync(2, 1'b1, time_q[0].now + 64'd500, time_q[0].now + 64'd900, 0);
     for (int c = 0; c < 3; c++) run_cycle(no_extra, no_ok, no_ok);
 
-    $display("tb_time: %0d checks, cycle lengths %0d and %0d", checks, len0, len1);
+    // syncs from other tiles: start-up syncs to armed tiles ahead of the master's, whose epoch
+    // would start cycle 0 early, with tile 6 also losing the master's and left unstarted
+    drop_startup[2] = 1'b1;
+    skip_compare[2] = 1'b1;
+    lost[2] = 1'b1;
+    start_network();
+    for (int i = 2; i < NumInst; i++) begin
+      send_foreign(i, 1'b1, time_q[0].now + 64'd500, time_q[0].now + 64'd600, 1);
+    end
+    run_until(ref_epoch + 60);
+    if (foreign_seen != NumInst - 2) fail("start-up syncs from other tiles not published");
+    if (time_q[2].running) fail("tile 6 started on a start-up sync from another tile");
+    for (int i = 1; i < NumInst; i++) begin
+      if (i != 2 && (!time_valid[i] || !time_q[i].running)) begin
+        fail($sformatf("tile %0d lost the restart to a sync from another tile", Ids[i]));
+      end
+    end
+
+    // wrong per-cycle syncs from other tiles while running, with no good arrival to vouch
+    foreign_cycle = 1'b1;
+    for (int c = 0; c < 2; c++) run_cycle(no_extra, no_ok, no_ok);
+    foreign_cycle = 1'b0;
+    while (pending.size() != 0) step();
+    repeat (3) step();
+    for (int i = 1; i < NumInst; i++) begin
+      if (i != 2 && (fail_silent[i] || !time_valid[i])) begin
+        fail($sformatf("tile %0d lost time to syncs from other tiles", Ids[i]));
+      end
+    end
+    if (time_q[2].running) fail("tile 6 started on a per-cycle sync from another tile");
+
+    // resync of every receiver, and a wrong sync from another tile published ahead of the
+    // master's; tile 6 must start on the master's sync alone
+    ctl.resync[Ids[1]] = 1'b1;
+    ctl.resync[Ids[2]] = 1'b1;
+    ctl.resync[Ids[3]] = 1'b1;
+    ctl.resync[Ids[4]] = 1'b1;
+    step();
+    ctl.resync = '0;
+    for (int i = 1; i < NumInst; i++) begin
+      send_foreign(i, 1'b0, time_q[0].now + 64'd300, {
+                   time_q[0].cycle + CycleW'(7), time_q[0].tick + TickW'(11)}, 1);
+    end
+    while (pending.size() != 0) step();
+    repeat (3) step();
+    if (time_q[2].running) fail("tile 6 resynced from another tile");
+    set_on_sync[2] = 1'b1;
+    run_cycle(no_extra, no_ok, no_ok);
+    run_until(period + 60);
+    if (set_on_sync[2]) fail("resync of tile 6 never took effect");
+    for (int c = 0; c < 2; c++) run_cycle(no_extra, no_ok, no_ok);
+    for (int i = 1; i < NumInst; i++) begin
+      if (!time_valid[i] || !time_q[i].running || fail_silent[i]) begin
+        fail($sformatf("tile %0d not running after the syncs from other tiles", Ids[i]));
+      end
+    end
+    if (foreign_seen != foreign_sent || foreign_sent != 4 * NumInst - 5) begin
+      fail($sformatf("%0d of %0d syncs from other tiles published", foreign_seen, foreign_sent));
+    end
+
+    $display("tb_time: %0d checks, %0d syncs from other tiles, cycle lengths %0d and %0d", checks,
+             foreign_seen, len0, len1);
     $display("PASS tb_time");
     $finish;
   end
