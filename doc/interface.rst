@@ -366,6 +366,12 @@ resets) and counts up by one on every ``clk_noc`` edge after that in every
 tile, and it is *valid* only at the time master and at tiles that have been
 synced.
 
+A tile accepts a sync message (kind 1, port 16) when its CRC is good, its
+destination is the tile itself and its source is the time master
+(``time_master``). A sync from any other tile, start-up or per-cycle, is not
+accepted. It does not start the tile, set its time on a resync or count as a
+mismatch in the per-cycle check.
+
 Start-up sync
 ~~~~~~~~~~~~~
 
@@ -380,16 +386,16 @@ the epoch ``E``, the master's ``now`` at the start plus ``start_lead``. The
 spacing of 40 ticks exceeds any path's duration (at most ``2 x 13 + 10``
 ticks), so no two of them meet at a router output.
 
-A receiver that accepts a start-up sync (CRC good, destination its own) sets
-its time so that its ``now`` equals the master's ``now`` from then on, and
-marks it valid. Because the delay of a message is fixed by the latency formula
-and the hop count in its head, that is always possible. Every tile then
-starts cycle 0, tick 0, mode 0, at ``now == E``. The guardian of every tile
-passes nothing before cycle 0 except, at the time master, these sync messages.
-A receiver's ``now`` equals the master's from the second tick after the sync
-is published. A tile whose start-up sync is lost, or whose sync carries an
-epoch that has already passed on arrival, does not start at the epoch and
-its time is not valid. Firmware starts it later by a resync (Late start).
+A receiver that accepts a start-up sync sets its time so that its ``now``
+equals the master's ``now`` from then on, and marks it valid. Because the
+delay of a message is fixed by the latency formula and the hop count in its
+head, that is always possible. Every tile then starts cycle 0, tick 0, mode 0,
+at ``now == E``. The guardian of every tile passes nothing before cycle 0
+except, at the time master, these sync messages. A receiver's ``now`` equals
+the master's from the second tick after the sync is published. A tile whose
+start-up sync is lost, or whose sync carries an epoch that has already passed
+on arrival, does not start at the epoch and its time is not valid. Firmware
+starts it later by a resync (Late start).
 
 Per-cycle sync and lost time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -398,30 +404,29 @@ The time master's schedule holds a TX entry with port 16 to every other tile
 each cycle (``sync`` lines of the schedule text). Its payload word 0 is the
 master's ``now`` on the injection tick and word 1 holds the master's cycle
 count (bits 63:20) and tick (bits 19:0) on that tick. A receiver takes
-``hops`` and ``words`` from the head and does not check the source tile.
+``hops`` and ``words`` from the head.
 
 A tile other than the time master whose time is valid checks every per-cycle
-sync that it accepts (CRC good, destination its own). Its ``now`` on the
-publish tick must equal word 0 plus ``L - i = 9 + 2 hops + words`` (Scheduled
-transmission and latency), and a mismatch is a delay fault on that message
-(Monitor and fault classes). On the last tick of every running cycle the tile
-declares its time lost if a sync of that cycle mismatched and no other
-arrival of that cycle was classified good. Every good data, probe, report or
-decision arrival therefore vouches for local time, and a cycle without a sync
-never loses it. A tile whose TT transmission is stopped classifies no
-arrival (Monitor and fault classes), so in a stopped cycle a mismatching sync
-alone loses its time. From tick 0 of the next cycle the time of a tile that
-lost it is not valid (TILE_STATUS bit 5 clear), and the tile is fail-silent
-(bit 6 set). A fail-silent tile starts no TT message, and its guardian passes
-no TT or BE flit. A tile whose time is not valid ignores per-cycle syncs until
-it is resynced.
+sync that it accepts. Its ``now`` on the publish tick must equal word 0 plus
+``L - i = 9 + 2 hops + words`` (Scheduled transmission and latency), and a
+mismatch is a delay fault on that message (Monitor and fault classes). On the
+last tick of every running cycle the tile declares its time lost if a sync of
+that cycle mismatched and no other arrival of that cycle was classified good.
+Every good data, probe, report or decision arrival therefore vouches for local
+time, and a cycle without a sync never loses it. A tile whose TT transmission
+is stopped classifies no arrival (Monitor and fault classes), so in a stopped
+cycle a mismatching sync alone loses its time. From tick 0 of the next cycle
+the time of a tile that lost it is not valid (TILE_STATUS bit 5 clear), and
+the tile is fail-silent (bit 6 set). A fail-silent tile starts no TT message,
+and its guardian passes no TT or BE flit. A tile whose time is not valid
+ignores per-cycle syncs until it is resynced.
 
 Firmware resyncs a tile by writing its bit in RESYNC. The request reaches the
 tile ``CtlLatency`` (3) ticks after the write completes, and the tile takes
-the first per-cycle sync to it that is published on that tick or later,
-without checking it. From the second tick after that sync's publish tick the
-tile's ``now``, tick and cycle count equal the master's and its time is
-valid. A fail-silent tile rejoins the schedule at the next cycle boundary
+the first per-cycle sync that it accepts and that is published on that tick or
+later, without checking it. From the second tick after that sync's publish
+tick the tile's ``now``, tick and cycle count equal the master's and its time
+is valid. A fail-silent tile rejoins the schedule at the next cycle boundary
 after that, or on that tick if it is tick 0. A resync of a tile whose time is
 valid sets its time in the same way. The time master's bit in RESYNC has no
 effect.
@@ -439,7 +444,8 @@ started. Firmware starts it in three steps:
 
 1. Firmware writes the tile's bit in RESYNC. The request reaches the tile
    ``CtlLatency`` (3) ticks after the write completes, and the tile takes the
-   first per-cycle sync to it that is published on that tick or later.
+   first per-cycle sync that it accepts and that is published on that tick or
+   later.
 2. That sync sets the tile's ``now``, tick and cycle count exactly as for a
    tile that lost time, and TILE_STATUS bit 5 sets. The tile's time equals
    the master's from the second tick after the publish tick on.
@@ -789,7 +795,10 @@ checks run in this order: corruption, then misroute (mode tag), then delay
 A tile decides at most one result per tick: an arrival's result two ticks
 after its publish tick, and omissions on the first free tick after their
 window closes. A sync is classified delay when the time base finds its time
-wrong (Per-cycle sync and lost time). Every good arrival other than a sync
+wrong (Per-cycle sync and lost time). The RX entry of every sync names the
+time master as its source, so a sync from another tile matches no expectation
+and is an unexpected misroute, recorded and reported like any other. The time
+base does not accept it (Time base). Every good arrival other than a sync
 vouches for local time. An RX walker that reads an entry on or after its
 on-time head tick logs a monitor overrun and checks nothing more in that
 cycle.

@@ -205,7 +205,8 @@ buffer. Syncs, reports and decisions are handed over whatever the class.
 port       kind    publication
 =========  ======  ================================================================
 0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 only
-16         1       ``sync_rx_o``
+16         1       ``sync_rx_o`` with ``src``, whatever the source (the time base
+                   takes a sync only from the time master)
 17         2       none: the monitor classifies the probe from the arrival report
 18         3       ``report_rx_o`` with ``src`` and every payload word, where
                    ``CollectReports`` is set

@@ -6,8 +6,8 @@ in the schedule cycle, the 44-bit cycle count and whether cycle 0 has begun.
 ``now`` counts up by one every ``clk_noc`` cycle from zero at the end of NoC
 reset. The time master (``Cfg.time_master``) starts the network and issues the
 start-up sync requests. Every other tile takes its time from the sync messages
-that its NI ejector hands over, checks it once per cycle and goes fail-silent
-when it has lost time.
+of the time master that its NI ejector hands over, checks it once per cycle and
+goes fail-silent when it has lost time.
 
 Ports
 -----
@@ -22,7 +22,8 @@ port                   dir  type                 meaning
 ``rst_ni``             in   logic                NoC reset, active low, asynchronous
 ``ctl_i``              in   ``ppn_ctl_t``        ``start`` pulse and ``resync[TileId]``
 ``cycle_last_i``       in   logic [19:0]         last tick of the running cycle, from ``ppn_sched``
-``sync_rx_i``          in   ``ppn_sync_rx_t``    sync message on its publish tick, from the ejector
+``sync_rx_i``          in   ``ppn_sync_rx_t``    sync message with its source tile, on its publish
+                                                 tick, from the ejector
 ``timed_ok_i``         in   logic                another timed arrival of this cycle matched
 ``sync_cmd_o``         out  ``ppn_sync_cmd_t``   start-up sync request to the injector (master only)
 ``time_o``             out  ``ppn_time_t``       ``running``, ``boundary``, ``tick``, ``cycle``, ``now``
@@ -70,9 +71,14 @@ register stages, so a receiver writes ``now``, and for a resync also
 ``tick`` and ``cycle``, at the end of the tick after the publish tick. Its
 ``now`` equals the master's from the second tick after the publish tick on.
 
+A sync from another tile is dropped at the first stage. The source compare
+drives only that stage's valid bit and not the enables of its wide registers,
+so it stays off the long paths.
+
 ====================================  ==========================================================
 sync at a receiver                    effect
 ====================================  ==========================================================
+source not the time master            ignored, whatever its kind and the tile's state
 start-up, tile armed                  ``now`` set, ``time_valid_o`` set, epoch taken from word 1
 start-up, tile not armed              ignored
 per-cycle, resync requested           ``now``, ``tick`` and ``cycle`` set from the payload,
@@ -123,6 +129,8 @@ Assertions
 * ``now`` increments by one on every tick that is not set by a sync.
 * Start-up sync requests never name the master, are spaced by
   ``sync_spacing`` and come only from the master.
+* A sync from a tile other than the master neither sets nor checks local
+  time.
 
 Verification
 ------------
@@ -142,6 +150,17 @@ that is already past. That tile and one whose start-up sync is dropped are
 then resynced, must be valid and equal to the master two ticks after the
 publish tick of the per-cycle sync they take, and must ignore a start-up sync
 sent after the resync.
+
+A final restart presents syncs from random tiles other than the master, each
+with a payload that would move the time if it were taken: start-up syncs to
+three armed tiles ahead of the master's, with an earlier epoch (one of the
+tiles also loses the master's start-up sync and stays unstarted), two running
+cycles with a wrong per-cycle sync to every receiver and no ``timed_ok_i``
+pulse, and a wrong sync to every receiver after a resync request, published
+ahead of the master's. Time, tick, cycle, ``running``, ``sync_mismatch_o``
+and ``fail_silent_o`` must stay as before, the unstarted tile must start on
+the master's sync alone, and the test fails unless all fifteen of these syncs
+were published.
 
 At the tile ``timed_ok_i`` comes from the monitor, which pulses it for every
 arrival other than a sync that it classifies good, so a mismatching sync makes

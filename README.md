@@ -376,8 +376,7 @@ Tests and checks with gaps:
   this case.
 - By reading the time base, a tile that is stopped, or whose only arrival
   in a cycle is its sync, has no good arrival to keep its time, so a single
-  delayed or mismatching sync makes it fail-silent. The time base also
-  takes a sync from any source tile, not only from the time master.
+  delayed or mismatching sync makes it fail-silent.
 - The guardian's walk keeps up with transmit windows of three ticks or
   more. Shorter windows back to back are not covered by the injection
   guardian document and have not been tested.
