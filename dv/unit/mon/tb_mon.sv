@@ -235,6 +235,7 @@ module tb_mon #(
   int unsigned seen_class[5];
   int unsigned seen_kind[CycleStopMid+1];
   int unsigned unexpected_count;
+  int unsigned foreign_syncs;
   int unsigned first_tick_heads;
   int unsigned timed_count;
   int unsigned spill_records;
@@ -898,6 +899,28 @@ module tb_mon #(
           v = VarGood;
         end
       end
+      // a sync from a tile other than the master comes first, inside the window of the master's
+      // sync, and must be unexpected and leave the expectation to the master's sync behind it
+      if (ex[i].port == 16 && v != VarWrongDstFirst &&
+          (cfg.kind == CycleUnexpected || (cfg.kind == CycleNormal && $urandom_range(1) == 0))) begin
+        arrival_t d;
+        d = a;
+        d.src = random_src();
+        d.h = a.h - int'(a.words) - 2;
+        d.last = d.h + d.words + 1;
+        d.e = d.last + 4;
+        if (d.h > 8 && link_free(base, d.h, d.last) && link_free(base, a.h, a.last)
+            && a.e < int'(len)) begin
+          for (int t = d.h; t <= int'(d.last); t++) begin
+            link_busy[base+t] = 1'b1;
+          end
+          arr.push_back(d);
+          unexpected_count++;
+          if (checking) begin
+            foreign_syncs++;
+          end
+        end
+      end
       if (!link_free(base, a.h, a.last) || a.e >= int'(len)) begin
         a = arrival_for(ex[i], eh, seq, cfg.mode);
         v = VarGood;
@@ -1484,13 +1507,15 @@ module tb_mon #(
         fail($sformatf("result class %0d never expected", k));
       end
     end
-    if (overflow_max != 255 || spill_records == 0 || timed_count == 0 || unexpected_count < 300) begin
+    if (overflow_max != 255 || spill_records == 0 || timed_count == 0 || unexpected_count < 300 ||
+        foreign_syncs == 0) begin
       fail($sformatf(
-           "coverage: overflow %0d, late records %0d, timed %0d, unexpected %0d",
+           "coverage: overflow %0d, late records %0d, timed %0d, unexpected %0d, foreign syncs %0d",
            overflow_max,
            spill_records,
            timed_count,
-           unexpected_count
+           unexpected_count,
+           foreign_syncs
            ));
     end
     for (int k = 0; k <= CycleStopMid; k++) begin
@@ -1514,7 +1539,8 @@ module tb_mon #(
            arms_on_last_tick
            ));
     end
-    $display("%s: %0d report checks, %0d reads, %0d timed_ok", Name, checks, reads, timed_count);
+    $display("%s: %0d report checks, %0d reads, %0d timed_ok, %0d syncs from other tiles", Name,
+             checks, reads, timed_count, foreign_syncs);
     $display("%s: %0d arms checked against their head ticks, %0d on the tick before the head",
              Name, arms_checked, arms_on_last_tick);
     $display("%s: %0d reads granted on the tick of a bad entry and dropped", Name, dropped_reads);
