@@ -368,8 +368,10 @@ numbers, wrong mode tags, wrong destinations inside the head window, a
 message for another tile with the expected source and port ahead of the
 on-time message in its window, bad CRC with and without a wrong destination,
 truncated messages, drops, duplicates, unexpected arrivals,
-syncs with and without a failed time check, five heads on consecutive ticks
-each cutting off the one before, an entry with its head on tick 7,
+syncs with and without a failed time check, a sync from a tile other than
+the master ahead of the master's sync inside its window, five heads on
+consecutive ticks each cutting off the one before, an entry with its head on
+tick 7,
 the densest list of the source rules (one-word messages with their heads
 three ticks apart from tick 7 to the rule 3 limit) after a start in which
 the header and the first entry each wait a tick, and again with a free port,
