@@ -83,6 +83,35 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
   set_input_delay -min $io_min -clock clk_noc {*}[tree_reference clk_noc] $handshake_inputs
   set_output_delay -max $io_max -clock clk_noc $handshake_outputs
   set_output_delay -min $io_min -clock clk_noc $handshake_outputs
+} elseif {[llength [get_ports -quiet wclk_i]] > 0} {
+  # a clock-crossing FIFO of ppn_ni laid out on its own, with a clock on either side
+  create_clock -name wclk -period $clk_period [get_ports wclk_i]
+  create_clock -name rclk -period $clk_period [get_ports rclk_i]
+
+  set write_inputs [get_ports {wrst_ni wvalid_i wdata_i*}]
+  set write_outputs [get_ports wready_o]
+  set read_inputs [get_ports {rrst_ni rready_i}]
+  set read_outputs [get_ports {rvalid_o rdata_o*}]
+  set_input_delay -max $io_max -clock wclk {*}[tree_reference wclk] $write_inputs
+  set_input_delay -min $io_min -clock wclk {*}[tree_reference wclk] $write_inputs
+  set_output_delay -max $io_max -clock wclk $write_outputs
+  set_output_delay -min $io_min -clock wclk $write_outputs
+  set_input_delay -max $io_max -clock rclk {*}[tree_reference rclk] $read_inputs
+  set_input_delay -min $io_min -clock rclk {*}[tree_reference rclk] $read_inputs
+  set_output_delay -max $io_max -clock rclk $read_outputs
+  set_output_delay -min $io_min -clock rclk $read_outputs
+
+  # Every path between the two clocks enters a synchronizer (a Gray pointer, the read
+  # side's up flag, a reset into the other side's reset synchronizer) or carries the
+  # stored word, which is written a write clock before the pointer that publishes it. Each is bounded to one period of the receiving
+  # clock, without clock latency, and has no hold check. This is -datapath_only, which
+  # OpenSTA spells -ignore_clock_latency with a false hold path.
+  foreach {launch capture} {wclk rclk rclk wclk} {
+    set period [get_property [get_clocks $capture] period]
+    set_max_delay -ignore_clock_latency $period -from [get_clocks $launch] \
+      -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 } else {
   # A unit laid out on its own has clk_i for clk_noc, and ppn_ni adds aclk_i for its tile
   # clock. Its ports take the same budgets as the block's ports, against the clock of

@@ -5,6 +5,14 @@ UNIT ?= ppn_router
 
 # the unit's file list is the one that holds its source, so a submodule can be laid out too
 UNIT_LIST := $(firstword $(shell grep -l '/$(UNIT).sv$$' $(filter-out %/ppn_top.f %/ppn_common.f,$(wildcard $(PPN_ROOT)/rtl/ppn_*.f))))
+
+# A clock-crossing FIFO of ppn_ni takes its payload as a type parameter, so each instance
+# is laid out through a wrapper in syn/afifo that fixes the type and depth.
+UNIT_WRAPPER := $(wildcard $(PPN_ROOT)/syn/afifo/$(UNIT).sv)
+ifneq ($(UNIT_WRAPPER),)
+  UNIT_LIST := $(PPN_ROOT)/rtl/ppn_ni.f
+endif
+
 ifeq ($(UNIT_LIST),)
   ifeq ($(filter rtl/common/$(UNIT).sv,$(shell cat $(PPN_ROOT)/rtl/ppn_common.f)),)
     $(error no file list holds the source of $(UNIT))
@@ -16,7 +24,7 @@ export DESIGN_NAME      = $(UNIT)
 export DESIGN_NICKNAME  = $(UNIT)
 
 export VERILOG_FILES = $(addprefix $(PPN_ROOT)/,$(shell cat $(PPN_ROOT)/rtl/ppn_common.f $(UNIT_LIST))) \
-                       $(PPN_ROOT)/syn/asap7_macros.sv
+                       $(UNIT_WRAPPER) $(PPN_ROOT)/syn/asap7_macros.sv
 export VERILOG_DEFINES = -D PPN_ASAP7_MACROS
 export SDC_FILE        = $(PPN_ROOT)/syn/constraints.sdc
 

@@ -34,3 +34,63 @@ foreach net [[ord::get_db_block] getNets] {
 puts $out "nets $nets"
 puts $out "unrouted $unrouted"
 close $out
+
+# Arrival spread at the first stage of each Gray-pointer synchronizer, from the latest
+# late arrival to the earliest early arrival over the pointer's bits. A first-stage flop
+# is one whose data starts on the other clock. The arrivals must include the launch
+# clock's tree, which the crossing exceptions leave out, so those are removed once the
+# slack above is written.
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+foreach launch $clock_names {
+  foreach capture $clock_names {
+    if {$launch ne $capture} {
+      unset_path_exceptions -from [get_clocks $launch] -to [get_clocks $capture]
+    }
+  }
+}
+
+proc worst_path {pin corner delay} {
+  return [lindex [find_timing_paths -corner $corner -to $pin -path_delay $delay \
+                    -unconstrained] 0]
+}
+
+proc path_arrival {path} {
+  return [get_property [lindex [get_property $path points] end] arrival]
+}
+
+set out [open $::env(REPORTS_DIR)/6_ppn_layout.rpt a]
+set syncs {}
+foreach pin [all_registers -data_pins] {
+  if {[regexp {^(.*_[rw]ptr_sync)\.} [get_full_name $pin] -> sync]} {
+    dict lappend syncs $sync $pin
+  }
+}
+foreach corner $::env(CORNERS) {
+  dict for {sync pins} $syncs {
+    set late {}
+    set early {}
+    foreach pin $pins {
+      set path [worst_path $pin $corner max]
+      if {$path eq ""} {
+        continue
+      }
+      set start [get_property $path startpoint_clock]
+      set end [get_property $path endpoint_clock]
+      if {$start eq "NULL" || $end eq "NULL" || [get_name $start] eq [get_name $end]} {
+        continue
+      }
+      lappend late [path_arrival $path]
+      lappend early [path_arrival [worst_path $pin $corner min]]
+    }
+    if {[llength $late] == 0} {
+      puts $out "skew $corner $sync none 0"
+      continue
+    }
+    set spread [expr {[tcl::mathfunc::max {*}$late] - [tcl::mathfunc::min {*}$early]}]
+    puts $out [format "skew %s %s %.1f %d" $corner $sync $spread [llength $late]]
+  }
+}
+close $out

@@ -10,6 +10,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ["WC", "BC"]
+WRAPPERS = Path(__file__).resolve().parent / "afifo"
 
 
 class Missing(Exception):
@@ -40,18 +41,23 @@ def metric(path, key):
     return values[key]
 
 
-def layout(reports, logs):
+def layout(unit, reports, logs):
     path = reports / "6_ppn_layout.rpt"
     if not path.exists():
         raise Missing(f"no {path.name}")
     slack = {}
     counts = {}
+    skew = {}
     for line in path.read_text().splitlines():
         fields = line.split()
         if len(fields) == 5 and fields[0] in ("setup", "hold") and fields[1] in CORNERS:
             slack[(fields[0], fields[1])] = (float(fields[2]), fields[3], fields[4])
         elif len(fields) == 2 and fields[0] in ("nets", "unrouted"):
             counts[fields[0]] = int(fields[1])
+        elif len(fields) == 5 and fields[0] == "skew" and fields[1] in CORNERS:
+            if fields[3] == "none":
+                raise Missing(f"no first-stage flop of {fields[2]} at {fields[1]}")
+            skew[(fields[1], fields[2])] = float(fields[3])
         else:
             raise Missing(f"unparsed line in {path.name}: {line}")
     for check in ("setup", "hold"):
@@ -60,12 +66,17 @@ def layout(reports, logs):
                 raise Missing(f"no {check} slack at {corner} in {path.name}")
     if set(counts) != {"nets", "unrouted"}:
         raise Missing(f"no net counts in {path.name}")
+    # a clock-crossing FIFO has a pointer synchronizer each way
+    if (WRAPPERS / f"{unit}.sv").exists():
+        for corner in CORNERS:
+            if len([key for key in skew if key[0] == corner]) != 2:
+                raise Missing(f"no pointer skew of both synchronizers at {corner} in {path.name}")
     if not (reports / "5_route_drc.rpt").exists():
         raise Missing("no 5_route_drc.rpt")
     drc = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     cells = int(metric(logs / "6_report.json", "finish__design__instance__count__stdcell"))
     area = float(metric(logs / "6_report.json", "finish__design__instance__area"))
-    return slack, counts, drc, cells, area
+    return slack, counts, skew, drc, cells, area
 
 
 def main():
@@ -85,7 +96,7 @@ def main():
             if args.stage == "synth":
                 print(f"PASS {unit:<18} synth cells {synth:>7} area_um2 {synth_area:>10.1f}")
                 continue
-            slack, counts, drc, cells, area = layout(reports, logs)
+            slack, counts, skew, drc, cells, area = layout(unit, reports, logs)
         except Missing as error:
             print(f"FAIL {unit}: {error}")
             failed = True
@@ -97,7 +108,11 @@ def main():
         figures = " ".join(f"{check}_{corner} {slack[(check, corner)][0]:+.1f}"
                            for corner in CORNERS for check in ("setup", "hold"))
         print(f"{'PASS' if good else 'FAIL'} {unit:<18} cells {cells:>7} area_um2 {area:>10.1f} "
-              f"{figures} unrouted {counts['unrouted']}/{counts['nets']} drc {drc}")
+              f"{figures} unrouted {counts['unrouted']}/{counts['nets']} drc {drc}"
+              + (f" skew {max(skew.values()):.1f}" if skew else ""))
+        if args.paths and skew:
+            for (corner, sync), value in sorted(skew.items()):
+                print(f"  skew {corner} {value:.1f} ps at the first stage of {sync}")
         if args.paths or not good:
             for (check, corner), (value, start, end) in sorted(slack.items()):
                 if args.paths or value < 0:

@@ -95,12 +95,15 @@ def netlist_ports(netlist, unit):
 
 
 def testbench(unit, ports, checks):
-    # a unit has clk_i and rst_ni, ppn_top has clk_noc and rst_noc_n, and the AXI side of
-    # the NI (ppn_ni_axi) has only aclk_i and aresetn_i; aclk is one bit per tile
-    main_clock = next((name for name in ("clk_i", "clk_noc", "aclk_i") if name in ports), None)
-    side_clock = next((name for name in ("aclk_i", "aclk") if name in ports and name != main_clock),
+    # a unit has clk_i and rst_ni, ppn_top has clk_noc and rst_noc_n, the AXI side of the
+    # NI (ppn_ni_axi) has only aclk_i and aresetn_i, and a clock-crossing FIFO has a write
+    # and a read side; aclk is one bit per tile
+    main_clock = next((name for name in ("clk_i", "clk_noc", "aclk_i", "wclk_i") if name in ports),
                       None)
-    resets = [name for name in ("rst_ni", "rst_noc_n", "aresetn_i", "aresetn") if name in ports]
+    side_clock = next((name for name in ("aclk_i", "aclk", "rclk_i")
+                       if name in ports and name != main_clock), None)
+    resets = [name for name in ("rst_ni", "rst_noc_n", "aresetn_i", "aresetn", "wrst_ni", "rrst_ni")
+              if name in ports]
     if not main_clock or not resets:
         raise ValueError("no clock or reset port")
     lines = ["`timescale 1ns/1ps", "module tb;"]
