@@ -18,10 +18,11 @@ pnr:
 	@bash syn/pnr.sh $(UNIT) $(BUILD)/pnr $(PNR_TARGET)
 
 # the layout units: ppn_ni, ppn_diag and ppn_regs are too large to lay out whole and are laid
-# out at their submodules
+# out at their submodules, and the clock-crossing FIFOs of ppn_ni through the wrappers in syn/afifo
 PNR_UNITS ?= ppn_router ppn_sched ppn_guard ppn_time ppn_mon ppn_agree_agent ppn_pwr \
 	ppn_recover ppn_agree_mgr $(PNR_SUBUNITS)
 PNR_SUBUNITS ?= ppn_ni_axi ppn_ni_txbuf ppn_ni_rxbuf ppn_ni_beq ppn_ni_exec ppn_ni_inject ppn_ni_eject \
+	ppn_afifo_wbeat ppn_afifo_rcmd ppn_afifo_b ppn_afifo_r \
 	ppn_diag_intake ppn_diag_queue ppn_diag_charge ppn_diag_counters ppn_diag_eval \
 	ppn_regs_mgr ppn_regs_counters ppn_regs_fault_log ppn_regs_commit ppn_regs_scrub ppn_regs_route_check
 # one line per unit from the reports of earlier make pnr runs
@@ -41,8 +42,9 @@ netlist-check:
 NETLIST_TEST ?= cold_start
 # units whose make pnr synthesis netlist replaces the RTL in tile 0, or everywhere for a
 # manager unit; NETLIST_CHOICES adds unit=netlist[:module][@Param=value,...] choices
-# ppn_ni, ppn_diag and ppn_regs come from their layout units, and ppn_mon stays RTL
-NETLIST_UNITS ?= $(filter-out ppn_mon,$(PNR_UNITS))
+# ppn_ni, ppn_diag and ppn_regs come from their layout units, and ppn_mon stays RTL, as do
+# the FIFO wrappers, which are not modules of the RTL
+NETLIST_UNITS ?= $(filter-out ppn_mon ppn_afifo_%,$(PNR_UNITS))
 NETLIST_CHOICES ?=
 
 # one top-level test with units from synthesis netlists and the rest from RTL
