@@ -13,6 +13,11 @@ ifneq ($(UNIT_WRAPPER),)
   UNIT_LIST := $(PPN_ROOT)/rtl/ppn_ni.f
 endif
 
+# a tile is synthesized whole for the netlist test, from the block's file list
+ifneq ($(filter rtl/top/$(UNIT).sv,$(shell cat $(PPN_ROOT)/rtl/ppn_top.f)),)
+  UNIT_LIST := $(PPN_ROOT)/rtl/ppn_top.f
+endif
+
 ifeq ($(UNIT_LIST),)
   ifeq ($(filter rtl/common/$(UNIT).sv,$(shell cat $(PPN_ROOT)/rtl/ppn_common.f)),)
     $(error no file list holds the source of $(UNIT))

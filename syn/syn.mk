@@ -43,7 +43,8 @@ NETLIST_TEST ?= cold_start
 # units whose make pnr synthesis netlist replaces the RTL in tile 0, or everywhere for a
 # manager unit; NETLIST_CHOICES adds unit=netlist[:module][@Param=value,...] choices
 # ppn_ni, ppn_diag and ppn_regs come from their layout units, and ppn_mon stays RTL, as do
-# the FIFO wrappers, which are not modules of the RTL
+# the FIFO wrappers, which are not modules of the RTL; NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"
+# takes tile 0 and the manager's two large units whole
 NETLIST_UNITS ?= $(filter-out ppn_mon ppn_afifo_%,$(PNR_UNITS))
 NETLIST_CHOICES ?=
 

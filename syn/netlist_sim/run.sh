@@ -28,9 +28,15 @@ model_c=()
 for file in "$root"/dv/model/*.c; do
   case $(basename "$file") in main.c | test_model.c) ;; *) model_c+=("$file") ;; esac
 done
+# the peak is that of the largest single process, the front end or one compiler job
+timer=()
+if [ -x /usr/bin/time ]; then
+  timer=(/usr/bin/time -f "%M" -o "$out/build.peak_kb")
+fi
+
 start=$(date +%s)
 echo "netlist-test: verilator build, log in $out/build.log"
-if ! (cd "$root" && verilator --binary --timing --assert --x-initial unique --x-assign unique \
+if ! (cd "$root" && "${timer[@]}" verilator --binary --timing --assert --x-initial unique --x-assign unique \
     -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps --top-module tb_top -j "$jobs" \
     -f "$out/src/files.f" -f dv/tb/tb.f "${model_c[@]}" dv/tb/tb_files.c \
     -CFLAGS -O1 -LDFLAGS -lz -Mdir "$out/obj" -o Vtb_top) > "$out/build.log" 2>&1; then
@@ -38,7 +44,11 @@ if ! (cd "$root" && verilator --binary --timing --assert --x-initial unique --x-
   echo "FAIL netlist-test: the testbench does not build"
   exit 1
 fi
-echo "netlist-test: built in $(( $(date +%s) - start )) s"
+peak=""
+if [ -s "$out/build.peak_kb" ]; then
+  peak=", largest process $(( $(tail -1 "$out/build.peak_kb") / 1024 )) MB"
+fi
+echo "netlist-test: built in $(( $(date +%s) - start )) s$peak"
 
 start=$(date +%s)
 (cd "$root" && "$out/obj/Vtb_top" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
