@@ -217,6 +217,39 @@ are removed on the handshake ports of ``ppn_pwr`` (``qacceptn_i``,
 ``perf_level_o``) for the reason given in the table above. Reset is timed in
 layout, with recovery and removal checks on.
 
+A clock-crossing FIFO laid out on its own (see Clock-crossing FIFOs under
+Layout) has a clock on each side. The SDC creates ``wclk`` on ``wclk_i`` and
+``rclk`` on ``rclk_i``, both with a period of 3000 ps, and times ``wrst_ni``,
+``wvalid_i``, ``wdata_i`` and ``wready_o`` against ``wclk`` and ``rrst_ni``,
+``rready_i``, ``rvalid_o`` and ``rdata_o`` against ``rclk``, with the budgets
+above. The two clocks are not put in asynchronous groups. Every path between
+them is bounded instead:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - exception
+     - reason
+   * - ``set_max_delay -ignore_clock_latency`` of one period of the
+       receiving clock and ``set_false_path -hold``, from ``wclk`` to
+       ``rclk`` and from ``rclk`` to ``wclk``
+     - A Gray pointer moves by one bit per clock of its side. Each bit must
+       reach the first stage of its synchronizer within one period of the
+       receiving clock, so that the bits of two successive pointer values
+       never arrive in the wrong order and the synchronizer samples at most
+       one changing bit. The other paths between the clocks enter a
+       synchronizer as well (the read side's up flag, and each reset into
+       the other side's reset synchronizer), or carry the stored word to
+       ``rdata_o``, which is written one write clock before the pointer that
+       publishes it. The clock latency is left out and hold is not checked,
+       which is ``-datapath_only`` in other tools. OpenSTA has no
+       ``-datapath_only`` option, so the SDC uses its equivalent.
+
+The exception applies only to these layout units. In ``ppn_top`` and
+``ppn_ni`` the asynchronous clock groups still cut the crossings, so
+``make synth`` does not bound them.
+
 
 Results
 -------
@@ -481,11 +514,78 @@ file under ``$(BUILD)/pnr``                                    contents
 ``<unit>.log``                                                 output of the flow
 ``logs/asap7/<unit>/base/``                                    logs and metrics (JSON) of every step
 ``reports/asap7/<unit>/base/synth_stat.txt``                   Yosys cell statistics
-``reports/asap7/<unit>/base/6_ppn_layout.rpt``                 slack per corner, unrouted nets
+``reports/asap7/<unit>/base/6_ppn_layout.rpt``                 slack per corner, unrouted nets, pointer skew
 ``reports/asap7/<unit>/base/5_route_drc.rpt``                  router DRC violations
 ``reports/asap7/<unit>/base/6_finish.rpt``                     the flow's final timing report
 ``results/asap7/<unit>/base/6_final.v``, ``6_final.gds``       layout netlist and GDS
 =============================================================  =============================================
+
+Clock-crossing FIFOs
+~~~~~~~~~~~~~~~~~~~~
+
+``ppn_ni`` crosses between ``clk_noc`` and its tile clock through four
+instances of ``ppn_afifo``, which takes its payload as a type parameter. Each
+instance is laid out through a wrapper in ``syn/afifo`` that fixes the
+payload type and takes ``afifo_depth`` of the default configuration, 16
+words with 5-bit pointers. The wrappers are flow files, not RTL.
+``syn/pnr_config.mk`` reads a wrapper with the file list of ``ppn_ni`` when
+``UNIT`` names it, and the SDC times it as described under Constraints.
+
+===================  ================  ==================  ====  ==========  ==========
+layout unit          instance          payload             bits  write side  read side
+===================  ================  ==================  ====  ==========  ==========
+``ppn_afifo_wbeat``  ``u_wbeat_fifo``  ``ppn_ni_wbeat_t``  79    ``aclk``    ``clk_noc``
+``ppn_afifo_rcmd``   ``u_rcmd_fifo``   ``ppn_ni_rcmd_t``   23    ``aclk``    ``clk_noc``
+``ppn_afifo_b``      ``u_b_fifo``      ``logic [1:0]``     2     ``clk_noc`` ``aclk``
+``ppn_afifo_r``      ``u_r_fifo``      ``ppn_ni_rbeat_t``  67    ``clk_noc`` ``aclk``
+===================  ================  ==================  ====  ==========  ==========
+
+Each unit holds the FIFO's storage, its two Gray-pointer synchronizers, the
+synchronizer of the read side's up flag and its two reset synchronizers. The
+other crossings of ``ppn_ni`` are three single-bit ``ppn_sync`` instances
+(``u_be_room_sync``, ``u_irq_sync``, ``u_idle_sync``) and two
+``ppn_rst_sync`` instances, which are not laid out.
+
+After the slack, ``syn/pnr_final.tcl`` writes the skew between the bits of
+each Gray pointer at each corner, on the same extracted design. It takes
+every synchronizer whose instance name ends in ``_wptr_sync`` or
+``_rptr_sync``, and in it the flip-flops whose data is launched by the other
+clock, which form the first stage. The skew is the latest late arrival at
+their data pins minus the earliest early arrival, over the bits of the
+pointer. Arrivals are measured from the ideal edge of the launching clock and
+include its clock tree. The crossing exceptions leave the clock latency out,
+so the script removes them before it measures, once the slack has been
+written. ``syn/pnr_summary.py`` prints the worst skew of a unit as ``skew``
+and fails a FIFO unit whose report lacks either synchronizer at either
+corner. The skew of the receiving clock between the first-stage flip-flops
+is not part of the figure.
+
+The figures below were measured by ``make pnr UNIT=<unit>`` on the tree of
+commit 293ce58, whose RTL is that of this release, and printed by ``make
+pnr-summary``. Slack and skew are in picoseconds. The skew is the worst of
+the two pointers at the two corners. Every unit passes when each net is
+routed, the router reports no DRC violation and no setup or hold slack is
+negative at WC or BC.
+
+===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
+unit                 cells      area (um2)  setup WC  hold WC  setup BC  hold BC  DRC  skew (ps)  make target
+===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
+``ppn_afifo_wbeat``  no result                                                                    ``make pnr UNIT=ppn_afifo_wbeat``
+``ppn_afifo_rcmd``   2,371      320.2       +1314.3   +46.0    +1737.8   +19.3    0    58.7       ``make pnr UNIT=ppn_afifo_rcmd``
+``ppn_afifo_b``      481        59.6        +1614.0   +49.9    +1879.5   +22.4    0    52.5       ``make pnr UNIT=ppn_afifo_b``
+``ppn_afifo_r``      no result                                                                    ``make pnr UNIT=ppn_afifo_r``
+===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
+
+The worst skew is at WC and on the write pointer in each unit. In
+``ppn_afifo_b`` its latest bit is the top bit, which synthesis takes from
+the binary pointer's register, since the top bits of a binary and a Gray
+count are equal, so the same register also drives the write side's logic.
+The period between two steps of a pointer is 3,000 ps. ``ppn_afifo_b`` and ``ppn_afifo_rcmd`` were
+laid out before the skew step removed the crossing exceptions, so their
+final stage was run again by ``make pnr`` after the flow's ``clean_finish``
+target had removed its results. That stage does not change the layout or
+the slack. Their runs took 4 and 8 minutes on two threads, with peaks of
+1.1 and 1.7 GB.
 
 Netlist checks
 --------------
@@ -574,10 +674,16 @@ layout unit               control outputs checked
 ``ppn_regs_scrub``        ``issue_o``, ``req_o.valid`` and ``write``, ``busy_o``,
                           ``fatal_o``
 ``ppn_regs_route_check``  ``valid_o``, ``ok_o``
+``ppn_afifo_wbeat``,      ``wready_o``, ``rvalid_o``
+``ppn_afifo_rcmd``,
+``ppn_afifo_b``,
+``ppn_afifo_r``
 ========================  ===============================================================
 
 ``ppn_ni_axi`` has only the tile clock and reset, so ``aclk_i`` takes the
-place of ``clk_i`` and ``aresetn_i`` that of ``rst_ni``.
+place of ``clk_i`` and ``aresetn_i`` that of ``rst_ni``. A clock-crossing
+FIFO has ``wclk_i`` at the period of ``clk_i`` and ``rclk_i`` at the period
+of ``aclk_i``, and ``wrst_ni`` and ``rrst_ni`` are released together.
 
 ``ppn_top`` is checked with ``UNIT=ppn_top``. It takes the netlist of
 ``make synth`` (``NETLIST_TOP``, by default in the build folder), drives
@@ -741,6 +847,25 @@ APB decode and read multiplexer of ``ppn_regs``, the glue of ``ppn_diag``)
 stays RTL. Tiles 1 to 15 are RTL, so the ejector that collects reports
 (``CollectReports`` at 1, tiles 5 and 10) has not run from a netlist.
 
+The test can also take tile 0 and the manager's two large units whole, which
+brings ``ppn_mon``, the crossings and glue of ``ppn_ni``, and the glue of
+``ppn_diag`` and ``ppn_regs`` into it:
+
+::
+
+   make pnr UNIT=ppn_diag PNR_TARGET=synth
+   make pnr UNIT=ppn_regs PNR_TARGET=synth
+   make pnr UNIT=ppn_tile PNR_TARGET=synth
+   make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs" NETLIST_TEST=tt_latency SEED=1 JOBS=2
+
+``syn/pnr_config.mk`` takes ``ppn_tile`` from the block's file list. Its
+netlist has the RTL default of ``TileId``, 0, and replaces tile 0 only, and
+every other instance stays RTL. In tile 0 the testbench's paths into the tile
+reach the RTL body beside the netlist, among them ``ni_flit``, which the
+fault and mode tests watch and force. ``syn/netlist_sim/run.sh`` prints the
+peak memory of the largest process of the build. This run has not been made.
+WHOLE_RESULTS
+
 The ``ppn_top`` netlist of ``make synth`` (commit bc599c6) did not fit the
 reset check: ``make netlist-check UNIT=ppn_top`` was stopped by the kernel
 after 63 s, at 11.2 GB, while Icarus compiled the 155 MB netlist, with
@@ -850,10 +975,12 @@ counting). The glue in ``ppn_diag`` ORs the per-source flags of the two
 counter slices.
 
 The layout units do not add up to their unit. Synthesized alone, a
-submodule keeps every output and cannot share logic with its neighbours, and
-the logic in the unit's own module (the clock-crossing FIFOs, synchronizers
-and reset synchronizers of ``ppn_ni``, the APB decode and read multiplexer
-of ``ppn_regs``, the glue of ``ppn_diag``) is in none of them.
+submodule keeps every output and cannot share logic with its neighbours.
+The four clock-crossing FIFOs of ``ppn_ni`` are laid out through wrappers
+(see Clock-crossing FIFOs under Layout). The rest of the logic in the unit's
+own module (the level and reset synchronizers and the glue of ``ppn_ni``, the
+APB decode and read multiplexer of ``ppn_regs``, the glue of ``ppn_diag``) is
+in none of the layout units.
 
 Layout results
 --------------
@@ -1038,17 +1165,21 @@ Known limits
   ``fakeregfile_128x64``, since the platform has no two-port model of it, and
   the single-port branches are simulated without overwrites, since the
   platform's model ORs a write into the old word.
-- The asynchronous clock groups also cut the Gray-pointer and synchronizer
-  paths, so the skew between pointer bits is not bounded before layout.
+- In ``make synth``, and in ``ppn_ni`` as a whole, the asynchronous clock
+  groups cut the Gray-pointer and synchronizer paths. Only the FIFO layout
+  units bound them, and their pointer skew is measured on the FIFO alone,
+  without the wires to its neighbours in ``ppn_ni`` and without the skew of
+  the receiving clock between the first-stage flip-flops.
 - The fake macros' Liberty files have one corner (0.7 V, 25 C), which is used
   at every corner.
 - High-fanout nets are unbuffered before placement and wires are ideal, so
   the slack above is an estimate ahead of layout.
 - No hold, recovery or removal check is made before placement.
 - ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` exceed 40,000 cells and are laid
-  out at their submodules. The logic that sits in the unit's own module, such
-  as the clock-crossing FIFOs and synchronizers of ``ppn_ni``, is in none of
-  these layouts.
+  out at their submodules, and the clock-crossing FIFOs of ``ppn_ni`` through
+  their wrappers. The level and reset synchronizers and the glue of
+  ``ppn_ni``, the APB decode and read multiplexer of ``ppn_regs`` and the glue
+  of ``ppn_diag`` are in none of these layouts.
 - A submodule is laid out with its default parameters. ``ppn_ni_eject`` then
   has ``CollectReports`` at 0, and the ejector of a manager attachment, which
   collects reports, is larger.

@@ -193,6 +193,7 @@ make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both c
 make pnr-summary                  # one line per unit from the layouts made so far
 make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
 make netlist-test                 # cold_start with units of tile 0 and the manager from their netlists
+make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"   # the same with the whole tile 0 and manager units
 make clean                        # removes the build folder
 bash .ci/run                      # CI: lint, elab, test COVERAGE=1, coverage, formal and mutants, with the time of each
 ```
@@ -473,14 +474,19 @@ Limits of the design and the flow:
   word.
 - A laid-out unit's port budgets are assumptions about its neighbours in the
   tile, so a unit that passes alone can still fail in the tile on a path that
-  crosses units without a register. The asynchronous clock groups also cut
-  the Gray-pointer and synchronizer paths, so the skew between pointer bits
-  is not bounded before layout. ppn_ni_eject is synthesized alone with
-  `CollectReports` at 0, and the ejector of a manager attachment is larger. The logic in the modules of
-  ppn_ni, ppn_diag and ppn_regs themselves (the NI's clock-crossing FIFOs and
-  synchronizers among it) is in none of the layouts. The other limits of the
-  flow are listed in Synthesis, layout and netlist checks, section Known
-  limits.
+  crosses units without a register. ppn_ni_eject is synthesized alone with
+  `CollectReports` at 0, and the ejector of a manager attachment is larger.
+- The four clock-crossing FIFOs of ppn_ni are laid out alone through
+  wrappers (`make pnr UNIT=ppn_afifo_wbeat` and the like), with each Gray
+  pointer bounded to one period of the receiving clock and its bit skew
+  measured after routing at both corners. In `make synth` and in ppn_ni as a
+  whole the asynchronous clock groups still cut these paths, and the skew is
+  measured without the wires to the FIFO's neighbours and without the skew
+  of the receiving clock between the first-stage flops. The rest of the logic
+  in the modules of ppn_ni, ppn_diag and ppn_regs themselves (the NI's level
+  and reset synchronizers and glue, the APB decode and read multiplexer, the
+  diagnosis glue) is in none of the layouts. The other limits of the flow are
+  listed in Synthesis, layout and netlist checks, section Known limits.
 
 Not in this release: dual-path replication of critical messages, a second
 time master with failover, a rate-constrained class with per-flow policing,
