@@ -561,11 +561,9 @@ corner. The skew of the receiving clock between the first-stage flip-flops
 is not part of the figure.
 
 The figures below were measured by ``make pnr UNIT=<unit>`` on the tree of
-commit 293ce58, whose RTL is that of this release, and printed by ``make
-pnr-summary``. Slack and skew are in picoseconds. The skew is the worst of
-the two pointers at the two corners. Every unit passes when each net is
-routed, the router reports no DRC violation and no setup or hold slack is
-negative at WC or BC.
+commit 293ce58, whose RTL is that of commit 7181fa3, and printed by ``make
+pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
+of the two pointers at the two corners.
 
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
 unit                 cells      area (um2)  setup WC  hold WC  setup BC  hold BC  DRC  skew (ps)  make target
@@ -580,12 +578,13 @@ The worst skew is at WC and on the write pointer in each unit. In
 ``ppn_afifo_b`` its latest bit is the top bit, which synthesis takes from
 the binary pointer's register, since the top bits of a binary and a Gray
 count are equal, so the same register also drives the write side's logic.
-The period between two steps of a pointer is 3,000 ps. ``ppn_afifo_b`` and ``ppn_afifo_rcmd`` were
-laid out before the skew step removed the crossing exceptions, so their
-final stage was run again by ``make pnr`` after the flow's ``clean_finish``
-target had removed its results. That stage does not change the layout or
-the slack. Their runs took 4 and 8 minutes on two threads, with peaks of
-1.1 and 1.7 GB.
+The period between two steps of a pointer is 3,000 ps.
+
+``ppn_afifo_b`` and ``ppn_afifo_rcmd`` were laid out before the skew step
+removed the crossing exceptions, so their final stage was run again by
+``make pnr`` after the flow's ``clean_finish`` target had removed its
+results. That stage does not change the layout or the slack. Their runs took
+4 and 8 minutes on two threads, with peaks of 1.1 and 1.7 GB.
 
 Netlist checks
 --------------
@@ -863,8 +862,18 @@ netlist has the RTL default of ``TileId``, 0, and replaces tile 0 only, and
 every other instance stays RTL. In tile 0 the testbench's paths into the tile
 reach the RTL body beside the netlist, among them ``ni_flit``, which the
 fault and mode tests watch and force. ``syn/netlist_sim/run.sh`` prints the
-peak memory of the largest process of the build. This run has not been made.
-WHOLE_RESULTS
+peak memory of the largest process of the build.
+
+This run has not been made, and neither have the three syntheses it needs.
+Each synthesis was to start only with 12 GiB of memory available, and on the
+shared machine the available memory stayed between 0 and 9 GiB while they
+waited. The syntheses alone of ``ppn_diag`` and ``ppn_regs`` under Cells and
+area per unit (87,440 and 51,009 cells) predate this. By the cell counts,
+about 300,000 cells against the 265,000 of the default list, the Verilator
+front end is expected to peak near 6.5 GB, and with two compiler jobs of up
+to 3.8 GB beside it the build should need about 14 GB. The RTL of
+``ppn_ni_eject`` and of the time base is changing, so a ``ppn_tile`` netlist
+must be synthesized from the RTL that is to be tested.
 
 The ``ppn_top`` netlist of ``make synth`` (commit bc599c6) did not fit the
 reset check: ``make netlist-check UNIT=ppn_top`` was stopped by the kernel

@@ -327,7 +327,15 @@ Targets not met or not measured:
   and read multiplexer and the diagnosis glue run from RTL, as do tiles 1
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
-  beside it.
+  beside it. `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"`
+  takes the whole tile 0 (ppn_mon and the NI's crossings and glue included)
+  and the whole ppn_diag and ppn_regs instead. It has not been run, and
+  the three netlists it needs (`make pnr UNIT=ppn_tile PNR_TARGET=synth`,
+  and the same for ppn_diag and ppn_regs) have not been synthesized, because
+  the shared machine never had the 12 GiB free that each synthesis was to
+  wait for. By its cell count its build is expected to need about 14 GB
+  with JOBS=2 (Synthesis, layout and netlist checks, section Top-level test
+  on netlists).
 - No test measures BE throughput at the ejector. The ejector stores a BE
   packet whole in a staging buffer of its VC and then copies it into the
   receive queue at one word per cycle, and that VC takes its next head only
