@@ -868,10 +868,12 @@ This run has not been made, and neither have the three syntheses it needs.
 Each synthesis was to start only with 12 GiB of memory available, and on the
 shared machine the available memory stayed between 0 and 9 GiB while they
 waited. The syntheses alone of ``ppn_diag`` and ``ppn_regs`` under Cells and
-area per unit (87,440 and 51,009 cells) predate this. By the cell counts,
-about 300,000 cells against the 265,000 of the default list, the Verilator
-front end is expected to peak near 6.5 GB, and with two compiler jobs of up
-to 3.8 GB beside it the build should need about 14 GB. The RTL of
+area per unit (87,440 and 51,009 cells) predate this. The units of a tile
+add up to about 137,000 cells in that table, so the three netlists hold
+about 275,000 cells or more, against 265,000 in the default list. The
+Verilator front end is therefore expected to peak at 6 GB or more, and with
+two compiler jobs of up to 3.8 GB beside it the build should need about
+14 GB. The RTL of
 ``ppn_ni_eject`` and of the time base is changing, so a ``ppn_tile`` netlist
 must be synthesized from the RTL that is to be tested.
 
