@@ -574,7 +574,7 @@ unit                 cells      area (um2)  setup WC  hold WC  setup BC  hold BC
 ``ppn_afifo_r``      no result                                                                    ``make pnr UNIT=ppn_afifo_r``
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
 
-The worst skew is at WC and on the write pointer in each unit. In
+The worst skew is at WC and on the write pointer in both units. In
 ``ppn_afifo_b`` its latest bit is the top bit, which synthesis takes from
 the binary pointer's register, since the top bits of a binary and a Gray
 count are equal, so the same register also drives the write side's logic.
@@ -585,6 +585,15 @@ removed the crossing exceptions, so their final stage was run again by
 ``make pnr`` after the flow's ``clean_finish`` target had removed its
 results. That stage does not change the layout or the slack. Their runs took
 4 and 8 minutes on two threads, with peaks of 1.1 and 1.7 GB.
+
+``ppn_afifo_wbeat`` and ``ppn_afifo_r`` have no result. Both ran beside
+testbench builds that left the machine without free memory for most of an
+hour. The detailed router of ``ppn_afifo_wbeat`` was ended by the kernel for
+lack of memory at 2.7 GB, after 11.5 minutes and its first iteration (1,730
+violations), and the run of ``ppn_afifo_r`` was stopped in its second
+iteration (1,369 violations) to free the machine. Neither had reached a
+timing figure after routing, and their placement and clock-tree results
+were not examined.
 
 Netlist checks
 --------------
@@ -713,7 +722,14 @@ the nine units laid out whole                                  PASS     0 of 71
 the seven layout units of ``ppn_ni``                           PASS     0 of 45
 the five layout units of ``ppn_diag``                          PASS     0 of 16
 the six layout units of ``ppn_regs``                           PASS     0 of 35
+``ppn_afifo_b`` and ``ppn_afifo_rcmd``, layout netlists        PASS     0 of 4
 =============================================================  =======  =====================
+
+The two FIFO units were checked by ``make netlist-check UNIT="ppn_afifo_b
+ppn_afifo_rcmd"`` on the layout netlists of the runs under Clock-crossing
+FIFOs. A copy of the ``ppn_afifo_b`` layout netlist with every reset pin
+tied inactive fails, with both ``wready_o`` and ``rvalid_o`` left X.
+``ppn_afifo_wbeat`` and ``ppn_afifo_r`` have not been checked.
 
 Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of an earlier run with
 the reset and set pins tied inactive, checked by
