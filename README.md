@@ -304,8 +304,11 @@ Targets not met or not measured:
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
   ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
-  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge
-  and ppn_diag_counters pass at both corners, each on the tree its row names.
+  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge,
+  ppn_diag_counters, ppn_afifo_rcmd and ppn_afifo_b pass at both corners,
+  each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
+  result, because their detailed routing was ended for lack of memory beside
+  testbench builds.
 - These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
   ppn_diag_intake and ppn_diag_eval. ppn_diag_intake was stopped for memory
   in detailed routing beside other work, the runs of ppn_ni_eject and
