@@ -193,6 +193,7 @@ make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both c
 make pnr-summary                  # one line per unit from the layouts made so far
 make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
 make netlist-test                 # cold_start with units of tile 0 and the manager from their netlists
+make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"   # the same with the whole tile 0 and manager units
 make clean                        # removes the build folder
 bash .ci/run                      # CI: lint, elab, test COVERAGE=1, coverage, formal and mutants, with the time of each
 ```
@@ -262,6 +263,7 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_ni_beq, as above | as above | PASS: 18,775 cells, 2,278.4 um2, setup +62 ps (WC) and +642 ps (BC), hold +46.1 ps (WC) and +21.2 ps (BC), 17,779 of 17,779 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_beq` (tree of commit bc599c6, detailed routing and the later steps rerun in the same build folder after two runs were stopped for memory) | met |
 | layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) | met |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) | met |
+| layout of the clock-crossing FIFOs of ppn_ni, as above, each Gray pointer within one receiving period | as above, and the skew between the bits of each pointer after routing | ppn_afifo_rcmd PASS: 2,371 cells, 320.2 um2, setup +1,314 ps (WC) and +1,738 ps (BC), hold +46.0 ps (WC) and +19.3 ps (BC), 0 DRC violations, worst pointer skew 58.7 ps. ppn_afifo_b PASS: 481 cells, 59.6 um2, setup +1,614 ps (WC) and +1,880 ps (BC), hold +49.9 ps (WC) and +22.4 ps (BC), 0 DRC violations, worst pointer skew 52.5 ps. Every net routed in both. ppn_afifo_wbeat and ppn_afifo_r: no result (detailed routing ended for lack of memory on the shared machine) | `make pnr UNIT=ppn_afifo_rcmd` and the like (tree of commit 293ce58) | met for two of four, not measured for ppn_afifo_wbeat and ppn_afifo_r |
 | layout of ppn_ni_eject, as above | as above | no result yet | `make pnr UNIT=ppn_ni_eject` | not measured |
 | layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
 | layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
@@ -302,8 +304,11 @@ Targets not met or not measured:
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
   ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
-  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge
-  and ppn_diag_counters pass at both corners, each on the tree its row names.
+  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge,
+  ppn_diag_counters, ppn_afifo_rcmd and ppn_afifo_b pass at both corners,
+  each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
+  result, because their detailed routing was ended for lack of memory beside
+  testbench builds.
 - These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
   ppn_diag_intake and ppn_diag_eval. ppn_diag_intake was stopped for memory
   in detailed routing beside other work, the runs of ppn_ni_eject and
@@ -326,7 +331,15 @@ Targets not met or not measured:
   and read multiplexer and the diagnosis glue run from RTL, as do tiles 1
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
-  beside it.
+  beside it. `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"`
+  takes the whole tile 0 (ppn_mon and the NI's crossings and glue included)
+  and the whole ppn_diag and ppn_regs instead. It has not been run, and
+  the three netlists it needs (`make pnr UNIT=ppn_tile PNR_TARGET=synth`,
+  and the same for ppn_diag and ppn_regs) have not been synthesized, because
+  the shared machine never had the 12 GiB free that each synthesis was to
+  wait for. By its cell count its build is expected to need about 14 GB
+  with JOBS=2 (Synthesis, layout and netlist checks, section Top-level test
+  on netlists).
 - A BE packet still reaches the receive queue its length plus two cycles
   after its tail, because the ejector copies it from a staging buffer. A
   stream on one VC reaches the queue at the link rate (tb_ni, rate case), but
@@ -472,15 +485,20 @@ Limits of the design and the flow:
   word.
 - A laid-out unit's port budgets are assumptions about its neighbours in the
   tile, so a unit that passes alone can still fail in the tile on a path that
-  crosses units without a register. The asynchronous clock groups also cut
-  the Gray-pointer and synchronizer paths, so the skew between pointer bits
-  is not bounded before layout. ppn_ni_eject is synthesized alone with
+  crosses units without a register. ppn_ni_eject is synthesized alone with
   `CollectReports` at 1, as in the larger ejector of a manager attachment,
-  and its layout is not yet measured that way. The logic in the modules of
-  ppn_ni, ppn_diag and ppn_regs themselves (the NI's clock-crossing FIFOs and
-  synchronizers among it) is in none of the layouts. The other limits of the
-  flow are listed in Synthesis, layout and netlist checks, section Known
-  limits.
+  and its layout is not yet measured that way.
+- The four clock-crossing FIFOs of ppn_ni are laid out alone through
+  wrappers (`make pnr UNIT=ppn_afifo_wbeat` and the like), with each Gray
+  pointer bounded to one period of the receiving clock and its bit skew
+  measured after routing at both corners. In `make synth` and in ppn_ni as a
+  whole the asynchronous clock groups still cut these paths, and the skew is
+  measured without the wires to the FIFO's neighbours and without the skew
+  of the receiving clock between the first-stage flops. The rest of the logic
+  in the modules of ppn_ni, ppn_diag and ppn_regs themselves (the NI's level
+  and reset synchronizers and glue, the APB decode and read multiplexer, the
+  diagnosis glue) is in none of the layouts. The other limits of the flow are
+  listed in Synthesis, layout and netlist checks, section Known limits.
 
 Not in this release: dual-path replication of critical messages, a second
 time master with failover, a rate-constrained class with per-flow policing,
