@@ -65,10 +65,18 @@ model's entries (the three words of each entry at offsets +0, +4 and +8), the
 guard windows, the eight GUARD_ROOT entries and the sixteen BE routes, and
 last the cycle length register of the bank that SCHED_BANK_SEL selects.
 Register addresses are constants in ``ppn_tb_regs_pkg``. The register unit
-test ``tb_regs`` has its own copy of the map and reads ``sw/ppn_regs.h``
-through a small C file, and it fails when an offset, a STATUS or interrupt
-bit or the ID value of the header differs from its map, or when a name that
-the C file lists is missing from the header or left uncompared.
+test ``tb_regs`` has its own copy of the map, written from the interface
+specification, and reads ``sw/ppn_regs.h`` through a small C file that lists
+every macro of the header, the function-like ones with sample arguments
+(``TILE(15)``, ``SCHED_ENTRY_ADDR(15, 1023, 12)``). It compares every offset,
+field shift, mask, single-bit flag, class and kind code, limit and reset
+value of the header with its map, 247 values in all, prints every
+difference, and fails when one differs or when a name that the C file lists
+is missing from the header or left uncompared. As deliberate test bugs, a
+scratch copy of the header was given a wrong field shift
+(``FAULT_LOG_RES_SHIFT`` 20), a wrong mask (``DIAG_THRESHOLD_MASK`` 0x7F) and a
+wrong reset value (``PWR_TIMEOUT_RESET`` 255), and ``tb_regs`` built against it
+named all three and failed. The copy is not kept.
 
 Each tile has an AXI4 master agent on its own clock. ``write_burst`` drives
 AW and W in parallel with random valid delays and takes B with random

@@ -1550,11 +1550,16 @@ module tb_regs;
     logic [31:0] value;
   } header_row_t;
 
+  function automatic logic [31:0] ones(int bits);
+    return (32'(1) << bits) - 1;
+  endfunction
+
   // software's register header against the register map of this testbench, whose addresses
   // every other test here exercises
   task automatic test_header();
     header_row_t rows[$];
     int found[string];
+    int differ = 0;
 
     rows.push_back('{"ID", AddrId});
     rows.push_back('{"HWCFG", AddrHwcfg});
@@ -1657,18 +1662,185 @@ module tb_regs;
       end
     end
 
+    // fields, masks and reset values, from the bit ranges of the specification's tables
+    rows.push_back('{"HWCFG_MESH_X_SHIFT", 0});
+    rows.push_back('{"HWCFG_MESH_Y_SHIFT", 4});
+    rows.push_back('{"HWCFG_TIME_MASTER_SHIFT", 8});
+    rows.push_back('{"HWCFG_MGR_A_SHIFT", 12});
+    rows.push_back('{"HWCFG_MGR_B_SHIFT", 16});
+    rows.push_back('{"HWCFG_FIELD_MASK", ones(4)});
+    rows.push_back('{"CYCLE_LEN_MASK", ones(21)});
+    rows.push_back('{"CYCLE_LEN_MIN", 64});
+    rows.push_back('{"CYCLE_LEN_MAX", 32'(1) << 20});
+    rows.push_back('{"TICK_MASK", ones(20)});
+    rows.push_back('{"CYCLE_HI_MASK", ones(44 - 32)});
+    rows.push_back('{"GUARD_LIMIT_MASK", ones(4)});
+    rows.push_back('{"BE_STALL_LIMIT_MASK", ones(16)});
+
+    rows.push_back('{"FAULT_LOG_VALID", 32'(1) << 31});
+    rows.push_back('{"FAULT_LOG_CLASS_SHIFT", 28});
+    rows.push_back('{"FAULT_LOG_CLASS_MASK", ones(3)});
+    rows.push_back('{"FAULT_LOG_RES_SHIFT", 21});
+    rows.push_back('{"FAULT_LOG_RES_MASK", ones(7)});
+    rows.push_back('{"FAULT_LOG_CYCLE_MASK", ones(21)});
+    rows.push_back('{"FAULT_LOG_WAITING_MASK", ones(5)});
+    rows.push_back('{"FAULT_LOG_DROPPED_SHIFT", 16});
+    rows.push_back('{"FAULT_LOG_DROPPED_MASK", ones(8)});
+    rows.push_back('{"CLASS_GOOD", 0});
+    rows.push_back('{"CLASS_OMISSION", 1});
+    rows.push_back('{"CLASS_CORRUPTION", 2});
+    rows.push_back('{"CLASS_DELAY", 3});
+    rows.push_back('{"CLASS_MISROUTE", 4});
+    rows.push_back('{"CLASS_AMBIGUOUS", 5});
+    rows.push_back('{"CLASS_FENCE_REFUSED", 6});
+    rows.push_back('{"CLASS_MANUAL_FENCE", 7});
+
+    rows.push_back('{"EVAL_TICK_MASK", ones(20)});
+    rows.push_back('{"DIAG_WEIGHT_MASK", ones(4)});
+    rows.push_back('{"DIAG_DECAY_MASK", ones(4)});
+    rows.push_back('{"DIAG_THRESHOLD_MASK", ones(8)});
+    rows.push_back('{"DIAG_MARGIN_MASK", ones(8)});
+    rows.push_back('{"DIAG_WEIGHT_RESET", 1});
+    rows.push_back('{"DIAG_DECAY_RESET", 1});
+    rows.push_back('{"DIAG_THRESHOLD_RESET", 4});
+    rows.push_back('{"DIAG_MARGIN_RESET", 2});
+    rows.push_back('{"DIAG_VALID", 32'(1) << 31});
+    rows.push_back('{"DIAG_NAMED_CLASS_SHIFT", 8});
+    rows.push_back('{"DIAG_NAMED_CLASS_MASK", ones(3)});
+    rows.push_back('{"DIAG_NAMED_RES_MASK", ones(7)});
+    rows.push_back('{"DIAG_GROUP_COUNT_SHIFT", 24});
+    rows.push_back('{"DIAG_GROUP_COUNT_MASK", ones(2)});
+    rows.push_back('{"DIAG_GROUP_ID_SHIFT(2)", 16});
+    rows.push_back('{"DIAG_GROUP_ID_MASK", ones(7)});
+    rows.push_back('{"DIAG_SUSP_MASK", ones(8)});
+    rows.push_back('{"RES_ID_MASK", ones(7)});
+    rows.push_back('{"RESOURCES", 80});
+    rows.push_back('{"CONTEXT_CTX_MASK", ones(8)});
+    rows.push_back('{"CONTEXT_MODE_SHIFT", 8});
+    rows.push_back('{"CONTEXT_MODE_MASK", ones(3)});
+    rows.push_back('{"FAULT_EVENT_MASK", ones(8)});
+    rows.push_back('{"FAULT_COUNT_ADDR(79)", AddrFaultCount + 4 * 79});
+    rows.push_back('{"FAULT_EVENT_ADDR(79)", AddrFaultEvent + 4 * 79});
+
+    rows.push_back('{"PWR_TIMEOUT_MASK", ones(16)});
+    rows.push_back('{"PWR_TIMEOUT_RESET", 256});
+    rows.push_back('{"SCRUB_ENABLE", 32'(1) << 0});
+    rows.push_back('{"SCRUB_INTERVAL_SHIFT", 16});
+    rows.push_back('{"SCRUB_INTERVAL_MASK", ones(16)});
+    rows.push_back('{"SCRUB_LAST_VALID", 32'(1) << 31});
+    rows.push_back('{"SCRUB_LAST_TILE_SHIFT", 16});
+    rows.push_back('{"SCRUB_LAST_TILE_MASK", ones(4)});
+    rows.push_back('{"SCRUB_LAST_WINDOW", 32'(1) << 12});
+    rows.push_back('{"SCRUB_LAST_BANK", 32'(1) << 10});
+    rows.push_back('{"SCRUB_LAST_INDEX_MASK", ones(10)});
+
+    rows.push_back('{"TILE(15)", tile_addr(15, 0)});
+    rows.push_back('{"SCHED_ENTRY", 0});
+    rows.push_back('{"SCHED_ENTRY_STRIDE", 32'h10});
+    rows.push_back('{"SCHED_ENTRY_WORD0", 0});
+    rows.push_back('{"SCHED_ENTRY_WORD1", 4});
+    rows.push_back('{"SCHED_ENTRY_WORD2", 8});
+    rows.push_back('{"SCHED_ENTRY_CHECK", 32'hC});
+    rows.push_back('{"SCHED_ENTRIES", 1024});
+    rows.push_back('{"SCHED_ENTRY_ADDR(15, 1023, 12)", tile_addr(15, 32'h10 * 1023 + 32'hC)});
+    rows.push_back('{"WINDOWS", 1024});
+    rows.push_back('{"WINDOW_ADDR(15, 1023)", tile_addr(15, OffWindow + 4 * 1023)});
+    rows.push_back('{"BE_ROUTE_ADDR(15, 15)", tile_addr(15, OffRoute + 4 * 15)});
+    rows.push_back('{"GUARD_ROOT_ADDR(15, 7)", tile_addr(15, OffRoot + 4 * 7)});
+    rows.push_back('{"PWR_STATE_QUIESCENT", 32'(1) << 0});
+    rows.push_back('{"ROUTE_MASK", ones(26)});
+    rows.push_back('{"GUARD_ROOT_MASK", ones(10)});
+    rows.push_back('{"COUNTER_MASK", ones(16)});
+
+    rows.push_back('{"TILE_STATUS_RUNNING", 32'(1) << 0});
+    rows.push_back('{"TILE_STATUS_BANK", 32'(1) << 1});
+    rows.push_back('{"TILE_STATUS_MODE_SHIFT", 2});
+    rows.push_back('{"TILE_STATUS_MODE_MASK", ones(3)});
+    rows.push_back('{"TILE_STATUS_TIME_VALID", 32'(1) << 5});
+    rows.push_back('{"TILE_STATUS_FAIL_SILENT", 32'(1) << 6});
+    rows.push_back('{"TILE_STATUS_TT_STOPPED", 32'(1) << 7});
+    rows.push_back('{"TILE_STATUS_CUT_OFF", 32'(1) << 8});
+
+    rows.push_back('{"ENTRY_KIND_TX", 0});
+    rows.push_back('{"ENTRY_KIND_RX", 1});
+    rows.push_back('{"ENTRY_KIND_BRANCH", 2});
+    rows.push_back('{"ENTRY_KIND_POWER", 3});
+    rows.push_back('{"ENTRY_KIND_SHIFT", 0});
+    rows.push_back('{"ENTRY_INSTANT_SHIFT", 2});
+    rows.push_back('{"ENTRY_NEXT_SHIFT", 22});
+    rows.push_back('{"ENTRY_ROUTE_SHIFT", 32});
+    rows.push_back('{"ENTRY_TILE_SHIFT", 58});
+    rows.push_back('{"ENTRY_PORT_SHIFT", 62});
+    rows.push_back('{"ENTRY_WORDS_M1_SHIFT", 67});
+    rows.push_back('{"ENTRY_MASK_SHIFT", 32});
+    rows.push_back('{"ENTRY_MATCH_SHIFT", 40});
+    rows.push_back('{"ENTRY_TARGET_SHIFT", 48});
+    rows.push_back('{"ENTRY_POWER_OP_SHIFT", 32});
+    rows.push_back('{"ENTRY_POWER_LEVEL_SHIFT", 34});
+    rows.push_back('{"HEADER_TX_ROOT_SHIFT", 0});
+    rows.push_back('{"HEADER_RX_ROOT_SHIFT", 10});
+    rows.push_back('{"HEADER_BRANCH_ROOT_SHIFT", 20});
+    rows.push_back('{"HEADER_VALID_SHIFT", 30});
+    rows.push_back('{"HEADER_AGREED_SHIFT", 31});
+    rows.push_back('{"WINDOW_START_SHIFT", 0});
+    rows.push_back('{"WINDOW_START_MASK", ones(20)});
+    rows.push_back('{"WINDOW_LENGTH_SHIFT", 20});
+    rows.push_back('{"WINDOW_LENGTH_MASK", ones(11)});
+    rows.push_back('{"WINDOW_LAST", 32'(1) << 31});
+
+    // tile AXI port
+    rows.push_back('{"AXI_TX_BUF", 32'h0000});
+    rows.push_back('{"AXI_TX_BUF_STRIDE", 32'h40});
+    rows.push_back('{"AXI_TX_BUF_ADDR(15)", 32'h40 * 15});
+    rows.push_back('{"AXI_RX_BUF", 32'h0800});
+    rows.push_back('{"AXI_RX_BUF_STRIDE", 32'h80});
+    rows.push_back('{"AXI_RX_BUF_ADDR(15)", 32'h800 + 32'h80 * 15});
+    rows.push_back('{"AXI_BE_TX", 32'h1000});
+    rows.push_back('{"AXI_BE_RX", 32'h1100});
+    rows.push_back('{"AXI_BE_RX_COUNT", 32'h1180});
+    rows.push_back('{"AXI_EVENTS", 32'h1200});
+    rows.push_back('{"AXI_IRQ_STATUS", 32'h1208});
+    rows.push_back('{"AXI_IRQ_ENABLE", 32'h1210});
+    rows.push_back('{"AXI_TILE_STATUS", 32'h1218});
+    rows.push_back('{"AXI_TIME", 32'h1220});
+    rows.push_back('{"AXI_CYCLE", 32'h1228});
+    rows.push_back('{"RX_STATUS_WORD", 8});
+    rows.push_back('{"RX_ARRIVAL_WORD", 9});
+    rows.push_back('{"RX_STATUS_VALID", 32'(1) << 0});
+    rows.push_back('{"RX_STATUS_CLASS_SHIFT", 1});
+    rows.push_back('{"RX_STATUS_WORDS_SHIFT", 4});
+    rows.push_back('{"RX_STATUS_SEQ_SHIFT", 8});
+    rows.push_back('{"RX_STATUS_MODE_SHIFT", 16});
+    rows.push_back('{"RX_STATUS_SRC_SHIFT", 20});
+    rows.push_back('{"RX_STATUS_COUNT_SHIFT", 32});
+    rows.push_back('{"BE_TX_DST_SHIFT", 0});
+    rows.push_back('{"BE_TX_VC", 32'(1) << 4});
+    rows.push_back('{"BE_TX_WORDS_SHIFT", 8});
+    rows.push_back('{"BE_RX_VALID", 32'(1) << 31});
+    rows.push_back('{"BE_RX_SRC_SHIFT", 0});
+    rows.push_back('{"BE_RX_VC", 32'(1) << 4});
+    rows.push_back('{"BE_RX_WORDS_SHIFT", 8});
+    rows.push_back('{"BE_RX_POISONED", 32'(1) << 12});
+    rows.push_back('{"TILE_IRQ_BE_RX", 32'(1) << 0});
+    rows.push_back('{"TILE_IRQ_RX_NEW", 32'(1) << 1});
+    rows.push_back('{"TILE_IRQ_TT_STOPPED", 32'(1) << 2});
+    rows.push_back('{"TILE_IRQ_TIME_LOST", 32'(1) << 3});
+
+    // every difference is listed before the test stops
     foreach (rows[i]) begin
       longint value;
       value = ppn_header_value(rows[i].name);
-      check(value >= 0, $sformatf("sw/ppn_regs.h lacks PPN_%s", rows[i].name));
-      check(value == longint'(rows[i].value), $sformatf(
-            "sw/ppn_regs.h gives PPN_%s as 0x%0h, the register map 0x%0h",
-            rows[i].name,
-            value,
-            rows[i].value
-            ));
+      if (value < 0) begin
+        $display("tb_regs: sw/ppn_regs.h lacks PPN_%s", rows[i].name);
+        differ++;
+      end else if (value != longint'(rows[i].value)) begin
+        $display("tb_regs: sw/ppn_regs.h gives PPN_%s as 0x%0h, the register map 0x%0h", rows[i].name, value,
+                 rows[i].value);
+        differ++;
+      end
       found[rows[i].name] = 1;
     end
+    check(differ == 0, $sformatf("%0d values of sw/ppn_regs.h differ from the register map", differ));
     for (int i = 0; i < ppn_header_count(); i++) begin
       check(found.exists(ppn_header_name(i)), $sformatf(
             "PPN_%s of the header is not compared", ppn_header_name(i)));

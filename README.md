@@ -411,9 +411,11 @@ Tests and checks with gaps:
   resync. Until such a tile runs, the network stays starting and refuses
   commits, and in an image whose running modes all have `agreed` clear it
   never joins.
-- The register unit test compares the register offsets, the STATUS and
-  interrupt bits and the ID value of sw/ppn_regs.h with its own register
-  map, but not the header's field shifts, masks and reset values.
+- The register unit test compares every value of sw/ppn_regs.h, field
+  shifts, masks and reset values included, with its own register map, which
+  is written from the interface specification. The C file through which it
+  reads the header lists the header's macros by hand, so a macro added to
+  the header is compared only once it is added there too.
 - No top-level test runs an image with eight modes (the mode image has
   seven), and the scheduler's unit test runs four.
 - Two items of the test plan have no cover point. A scrub write-back dropped
