@@ -337,7 +337,8 @@ again on tick 0 of the next, a permanent link fault named and fenced with its
 later records ignored and the other suspicion cleared, a one-message
 transient that decays to zero, a tie of two (a link and the router behind
 it), a tie of three (a tile, its router and its link), a full report queue
-just before an evaluation on the last tick of a cycle, two evaluations
+just before an evaluation on the last tick of a cycle, the timing of Intake
+that fills the queue and refuses a copy, two evaluations
 four ticks apart across a bank switch, and a tile stopped for a cycle whose
 ten omitted messages are charged (no report has a good path). With the
 stopped bit in its report, placed after the records and in the next cycle
@@ -380,6 +381,20 @@ stopped source, at least 10 held evaluations and 5 lifted fences. It requires na
 groups of two and three, a report waiting for the next evaluation's
 hand-over, an evaluation while the previous result is pending, two pending
 evaluations and a full report queue.
+
+In the case that fills the queue, the evaluation falls on the last tick of a
+100-tick cycle. Copies with twelve records arrive at A on tick 97 and at B on
+tick 98, the internal copies of tiles 5 and 10 on tick 1 of the next cycle
+and network copies at both attachments on tick 2. By the timing table of
+Record counting, the first early copy has left the queue by tick 2 and the
+second has not, so A's copy on tick 2 takes the last entry and B's copy (tile
+12) finds no room. The test expects that copy's events and records never to
+appear and tile 12's copy at A on tick 20 to be taken. A copy that the
+testbench offers as the first of its tile in the intake window while the
+design's intake does not push it is a refusal. The cover point
+``refused_copy`` counts such ticks, and the test fails unless the design's
+refusals equal the model's over the whole run, one in this case and none in
+the random part.
 
 ``tb_recover`` (unit test ``recover``) checks the fence vector, fault field,
 interrupts, status and every log entry on its tick against a model: a link

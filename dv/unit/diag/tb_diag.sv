@@ -24,6 +24,7 @@ module tb_diag;
     int unsigned count;
     bit stopped;
     bit [11:0][29:0] rec;
+    bit no_room;
   } report_t;
 
   typedef struct {
@@ -170,6 +171,12 @@ module tb_diag;
   longint unsigned queued_evals;
   int unsigned queue_peak;
 
+  // first copies of their tile offered on the current tick, and those the design did not push
+  bit first_a;
+  bit first_b;
+  int unsigned refused_copies;
+  int unsigned refusals_seen;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_queue.avail && !u_dut.u_queue.issue) wait_ticks++;
@@ -178,6 +185,14 @@ module tb_diag;
       if (int'(u_dut.u_queue.used) > queue_peak) queue_peak = int'(u_dut.u_queue.used);
     end
   end
+
+  always @(posedge clk) begin
+    if (rst_n && ((first_a && !u_dut.push_a) || (first_b && !u_dut.push_b))) refusals_seen++;
+  end
+
+  refused_copy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (first_a && !u_dut.push_a) || (first_b && !u_dut.push_b));
 
   function automatic void fail(input string msg);
     $display("FAIL tb_diag: %s (period %0d, phase %s)", msg, period, phase);
@@ -567,6 +582,10 @@ module tb_diag;
       dup_copies++;
       return;
     end
+    if (rep.no_room) begin
+      refused_copies++;
+      return;
+    end
     m_taken[rep.src] = 1'b1;
     if (att == 1) takes_b++;
     exp_events_valid = 1'b1;
@@ -851,7 +870,9 @@ module tb_diag;
     fence_prev = fence_q;
     open = running && tick < eval_tick;
     eval = running && tick == eval_tick;
+    first_a = valid_a && open && !m_taken[rep_a.src];
     if (valid_a) model_take(rep_a, 0, open);
+    first_b = valid_b && open && !m_taken[rep_b.src] && !(first_a && rep_a.src == rep_b.src);
     if (valid_b) model_take(rep_b, 1, open);
     if (eval) model_eval();
   endtask
@@ -1179,6 +1200,65 @@ module tb_diag;
       place_at(reps[0], 0, 98);
       place_at(reps[1], 1, 98);
       run_cycle(100);
+    end
+    set_defaults();
+  endtask
+
+  // directed: the timing that fills the report queue. Copies on the last ticks before an
+  // evaluation on the last tick of the cycle are still being read when the internal copies of both
+  // attachments and then network copies on both arrive on ticks 1 and 2 of the next cycle. The
+  // copy at B on tick 2 finds no room, and its tile's copy at A later in that cycle is taken.
+  task automatic test_full_queue();
+    report_t early_a;
+    report_t early_b;
+    report_t inner_a;
+    report_t inner_b;
+    report_t net_a;
+    report_t net_b;
+    report_t later;
+    int unsigned refused_before;
+    phase = "full queue";
+    set_defaults();
+    mgr_next.eval_tick0 = TickW'(99);
+    mgr_next.eval_tick1 = TickW'(99);
+    run_cycle(100);
+    run_cycle(100);
+    refused_before = refused_copies;
+
+    early_a = blank_report(1);
+    early_b = blank_report(2);
+    for (int k = 0; k < 12; k++) begin
+      add_record(early_a, record_through(NoRes, NoRes, $urandom % 4, -1));
+      add_record(early_b, record_through(NoRes, NoRes, $urandom % 4, -1));
+    end
+    place_at(early_a, 0, 97);
+    place_at(early_b, 1, 98);
+    run_cycle(100);
+
+    inner_a = blank_report(Cfg.mgr_tile_a);
+    inner_b = blank_report(Cfg.mgr_tile_b);
+    net_a = blank_report(3);
+    net_a.events = 8'h01;
+    add_record(net_a, record_through(NoRes, NoRes, 0, -1));
+    net_b = blank_report(12);
+    net_b.events = 8'h80;
+    net_b.no_room = 1'b1;
+    for (int k = 0; k < 3; k++) add_record(net_b, record_through(NoRes, NoRes, 1, -1));
+    later = blank_report(12);
+    later.events = 8'h40;
+    for (int k = 0; k < 2; k++) add_record(later, record_through(NoRes, NoRes, 2, -1));
+    place_at(inner_a, 0, 1);
+    place_at(inner_b, 1, 1);
+    place_at(net_a, 0, 2);
+    place_at(net_b, 1, 2);
+    place_at(later, 0, 20);
+    run_cycle(100);
+    run_cycle(100);
+
+    if (refused_copies != refused_before + 1) fail("no copy refused for a full queue");
+    if (refusals_seen != refused_copies) begin
+      fail($sformatf("%0d first copies not pushed by the design, %0d refused by the model",
+                     refusals_seen, refused_copies));
     end
     set_defaults();
   endtask
@@ -1802,6 +1882,10 @@ module tb_diag;
     overlap_evals = 0;
     queued_evals = 0;
     queue_peak = 0;
+    first_a = 1'b0;
+    first_b = 1'b0;
+    refused_copies = 0;
+    refusals_seen = 0;
     auto_fence = 1'b1;
     fence_q = '0;
     fence_due = '0;
@@ -1871,6 +1955,7 @@ module tb_diag;
     test_transient();
     test_ties();
     test_handover();
+    test_full_queue();
     test_close_evals();
     test_stopped_tile();
     test_stop_runs();
@@ -1894,6 +1979,10 @@ module tb_diag;
       fail($sformatf("random streams: %0d held evaluations, %0d lifted fences",
                      held_evals - held_before_random, lifts - lifts_before_random));
     end
+    if (refusals_seen != refused_copies) begin
+      fail($sformatf("%0d first copies not pushed by the design, %0d refused by the model",
+                     refusals_seen, refused_copies));
+    end
     if (wait_ticks == 0 || overlap_evals == 0 || queued_evals == 0 || queue_peak < 4) begin
       fail($sformatf("pipeline corners not reached: %0d waiting, %0d overlapping, %0d queued, queue peak %0d",
                      wait_ticks, overlap_evals, queued_evals, queue_peak));
@@ -1901,8 +1990,8 @@ module tb_diag;
 
     $display("tb_diag: %0d checks, %0d readouts, %0d names, %0d groups (%0d of three)", checks,
              scans, names_seen, groups_seen, group3_seen);
-    $display("tb_diag: %0d duplicates, %0d late copies, %0d records ignored at a fence", dup_copies,
-             late_copies, records_ignored);
+    $display("tb_diag: %0d duplicates, %0d late copies, %0d copies refused for a full queue, %0d records ignored at a fence",
+             dup_copies, late_copies, refused_copies, records_ignored);
     $display("tb_diag: %0d charged resources vouched for by a stopped source, %0d with charges of a stopped source taken back (%0d in the random streams)",
              vouches, discounts, discounts - discounts_before_random);
     $display("tb_diag: %0d held evaluations (%0d in the random streams), %0d applied as the third, %0d lifted fences (%0d in the random streams), %0d names met by their clear",

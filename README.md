@@ -401,7 +401,11 @@ Tests and checks with gaps:
 - A report copy that reaches the manager while the diagnosis intake queue
   (four entries) is full is not taken, and a later copy of that tile can
   still be. The diagnosis document, section Intake, names the only timing
-  that fills the queue. No test fills it, so the case is untested.
+  that fills the queue. `tb_diag` drives that timing and passes at seeds 1
+  to 5: the copy that finds no room is not taken, a later copy of its tile
+  is, and the cover point `refused_copy` of `tb_diag` is hit. No top-level
+  test fills the queue, and `make coverage` checks the cover points of
+  `tb_cover.sv` only, so that point is checked by the unit test's own count.
 - A tile whose start-up sync is lost or arrives after the epoch starts after
   firmware writes its bit in RESYNC, and joins through the next decision it
   hears (interface specification, Late start). This has run in the time base
