@@ -503,6 +503,8 @@ function                                                   result
                                                            4, 2 for the diagnosis, fault codes 0
 ``int ppn_model_sim_fault(kind, site, cycle, tick, p)``    kind 0 none, 1 drop, 2 corrupt, 3 delay,
                                                            4 misroute; ``p`` 0 for the start tick alone
+``int ppn_model_sim_fault_end(int cycle, int tick)``       a permanent fault acts on no tick from this
+                                                           one on; ``ppn_model_sim_fault`` clears it
 ``void ppn_model_sim_epoch(longint epoch)``                epoch of cycle 0 (probe and sync payloads)
 ``int ppn_model_sim_action(action, target, cycle, tick)``  firmware write completing on that tick: 0
                                                            FENCE_CLEAR, 1 FENCE_SET of a resource, 2

@@ -175,7 +175,8 @@ agreement tests GUARD_VIOLATIONS of every tile must also read zero and
 TILE_RUNNING must show every tile. SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and
 BE_REJECTS of every tile must read zero, or the counts that the test provoked
 and counted itself. Every top-level test compares these four counters at its
-end except ``model_rules``, which runs no network, and ``fault_sweep``.
+end except ``model_rules``, which runs no network, and ``fault_sweep``
+compares them after each of its runs (Fault tests).
 ``fence_clear_healthy``, the fault tests, ``be_transient``,
 ``firmware_sequence`` and ``fence_clear_refault`` check the four counters
 alone.
@@ -707,6 +708,8 @@ test                       what it checks
                            fails unless at least 99% are detected within two cycles and at least
                            90% named exactly within eight, with every other fault left in a group
                            of at most three that holds the faulty resource (DR1 rows included).
+                           After every run the four error counters of every tile are compared
+                           (see below).
                            ``+SHARD=i +SHARDS=n`` runs every ``n``-th fault from ``i`` and
                            ``+SWEEP_OUT=<file>`` writes one row per run, so that shards can run
                            side by side. ``+SWEEP_ONLY=<run>`` runs one fault.
@@ -760,6 +763,19 @@ test                       what it checks
                            registers as in ``fence_clear_healthy`` matching the model after every
                            evaluation and two log entries, both naming the link (M1).
 =========================  =====================================================================
+
+A sweep run ends its fault four ticks after it has read the registers of
+the last evaluation it watches, and the fault acts on no net tick from there
+on. The
+test then runs the model's fault simulation of the same fault again with the
+same end (``ppn_model_sim_fault_end``) and, 64 ticks after the end, reads
+SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS of every tile.
+ROUTE_ERRORS must equal the model's count of ticks on which that router
+refused a head. The sweep sends no BE packet, and its faults change neither
+a flit's class nor a schedule word or window, so the model's simulation,
+which carries TT flits only, has no BE or schedule error to count, and the
+other three counters must read zero at every tile. No counter is opened for
+any fault kind.
 
 Formal
 ------

@@ -64,6 +64,7 @@ int ppn_model_diag_charged(int res);
 // flit-level fault simulation
 void ppn_model_sim_clear(void);
 int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent);
+int ppn_model_sim_fault_end(int cycle, int tick);
 void ppn_model_sim_epoch(long long epoch);
 int ppn_model_sim_action(int action, int target, int cycle, int tick);
 int ppn_model_sim_tx_word(int tile, int port, int word, long long value);

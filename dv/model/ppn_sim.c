@@ -529,6 +529,9 @@ typedef struct {
   int cycle;
   int tick;
   int permanent;
+  int ends;
+  int end_cycle;
+  int end_tick;
 } fault_t;
 
 // a firmware write: FENCE_CLEAR, FENCE_SET or GUARD_CLEAR, by the tick on which it completes
@@ -558,7 +561,7 @@ static struct {
   int fault_code[Resources];
   int action_count;
   action_t actions[MaxActions];
-} setup = {{FaultNone, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}};
+} setup = {{FaultNone, 0, 0, 0, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}};
 
 static table_t tables[Modes];
 static stim_mode_t mode_info[Modes];
@@ -576,6 +579,7 @@ static int fault_site_router;
 static int fault_link_tile;
 static int fault_link_dir;
 static int64_t fault_start;
+static int64_t fault_end;
 static int collisions;
 static int route_errors;
 static int route_error_ticks[Tiles];
@@ -619,6 +623,15 @@ int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent) 
   setup.fault.cycle = cycle;
   setup.fault.tick = tick;
   setup.fault.permanent = permanent != 0;
+  setup.fault.ends = 0;
+  return 0;
+}
+
+int ppn_model_sim_fault_end(int cycle, int tick) {
+  if (cycle < 0 || tick < 0) return -1;
+  setup.fault.ends = 1;
+  setup.fault.end_cycle = cycle;
+  setup.fault.end_tick = tick;
   return 0;
 }
 
@@ -752,7 +765,7 @@ static int window_open(int tile, int mode, int tick) {
 // a one-flit delay holds the flit of its start tick for one tick, so it acts on two ticks
 static int fault_active(int64_t g) {
   if (setup.fault.kind == FaultNone) return 0;
-  if (setup.fault.permanent) return g >= fault_start;
+  if (setup.fault.permanent) return g >= fault_start && (!setup.fault.ends || g < fault_end);
   return g == fault_start || (setup.fault.kind == FaultDelay && g == fault_start + 1);
 }
 
@@ -1340,6 +1353,7 @@ int ppn_model_sim_run(int cycles) {
       fault_link_tile = link_from(setup.fault.site, &fault_link_dir);
   }
   fault_start = (int64_t)setup.fault.cycle * cycle_len + setup.fault.tick;
+  fault_end = (int64_t)setup.fault.end_cycle * cycle_len + setup.fault.end_tick;
 
   int net_mode = 0;
   int context = 0;

@@ -776,6 +776,18 @@ static void run_fault_small(void) {
   int ticks = 0;
   for (int t = 0; t < 16; t++) ticks += ppn_model_sim_route_errors(t);
   result("fault_small tile 4 misroute: three router ticks with a route error", ticks == 3, "route error ticks");
+  ppn_model_sim_fault(4, 4, 1, 0, 1);
+  ppn_model_sim_fault_end(2, 0);
+  ppn_model_sim_run(4);
+  ticks = 0;
+  for (int t = 0; t < 16; t++) ticks += ppn_model_sim_route_errors(t);
+  result("fault_small tile 4 misroute ended at cycle 2: one router tick with a route error", ticks == 1,
+         "route error ticks");
+  ppn_model_sim_fault(4, 4, 1, 0, 1);
+  ppn_model_sim_fault_end(1, 0);
+  ppn_model_sim_run(4);
+  result("fault_small tile 4 misroute ended on its first tick: no route error", ppn_model_sim_counter(1) == 0,
+         "route errors");
 }
 
 // faults on the sweep image with outcomes that follow from the schedule alone

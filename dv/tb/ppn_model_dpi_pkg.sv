@@ -96,6 +96,10 @@ package ppn_model_dpi_pkg;
     input int tick,
     input int permanent
   );
+  import "DPI-C" function int ppn_model_sim_fault_end(
+    input int cycle,
+    input int tick
+  );
   import "DPI-C" function void ppn_model_sim_epoch(input longint epoch);
   import "DPI-C" function int ppn_model_sim_action(
     input int action,

@@ -39,6 +39,7 @@ localparam int LogClassManual = 7;
 bit        fault_armed    [FaultNets];
 int        fault_kind     [FaultNets];
 longint    fault_from     [FaultNets];
+longint    fault_until    [FaultNets];
 bit        fault_one_flit [FaultNets];
 int        fault_pick     [FaultNets];
 bit        fault_holding  [FaultNets];
@@ -227,7 +228,7 @@ class tb_fault_site;
   function automatic void fault_step(int net, ppn_flit_t driven, output bit apply, output ppn_flit_t value);
     apply = 0;
     value = driven;
-    if (noc_cycle >= fault_from[net] && !fault_done[net]) begin
+    if (noc_cycle >= fault_from[net] && noc_cycle < fault_until[net] && !fault_done[net]) begin
       if (!fault_one_flit[net]) begin
         apply = 1;
         value = fault_effect(fault_kind[net], driven, fault_prev[net]);
@@ -321,6 +322,7 @@ class tb_fault_site;
   function automatic void arm_net(int net, int kind, longint from_edge, bit one_flit, int pick);
     fault_kind[net] = kind;
     fault_from[net] = from_edge;
+    fault_until[net] = 64'h7FFF_FFFF_FFFF_FFFF;
     fault_one_flit[net] = one_flit;
     fault_pick[net] = pick;
     fault_holding[net] = 0;
@@ -335,6 +337,11 @@ class tb_fault_site;
       ni_heads_seen[net-NiNetBase] = 0;
       ni_heads_bad[net-NiNetBase] = 0;
     end
+  endfunction
+
+  // the fault acts on no edge from this one on, so that its end can be given to the model
+  function automatic void fault_end_at(longint until_edge);
+    for (int net = 0; net < FaultNets; net++) if (fault_armed[net]) fault_until[net] = until_edge;
   endfunction
 
   task automatic fault_release();
@@ -370,7 +377,8 @@ class tb_fault_site;
 
   // A one-flit fault starts on a tick of its cycle. Failures and records are counted over the whole run.
   function automatic int model_fault(int kind, int res, int fault_cycle, int cycles, tb_image image,
-                                     output model_fault_t result, input int tick = 0, input bit permanent = 1);
+                                     output model_fault_t result, input int tick = 0, input bit permanent = 1,
+                                     input longint end_cycle = -1, input int end_tick = 0);
     int status;
     result.detect = -1;
     result.records = -1;
@@ -393,6 +401,7 @@ class tb_fault_site;
                                         tt_word(image.msgs[mode][i].src, image.msgs[mode][i].port, 0, k)));
     status = ppn_model_sim_diag_config(1, 1, 4, 2);
     if (status == 0) status = ppn_model_sim_fault(kind, res, fault_cycle, tick, permanent);
+    if (status == 0 && end_cycle >= 0) status = ppn_model_sim_fault_end(int'(end_cycle), end_tick);
     if (status == 0) status = ppn_model_sim_run(fault_cycle + cycles);
     if (status != 0) return status;
 
@@ -561,8 +570,9 @@ function automatic string fault_kind_name(int kind);
 endfunction
 
 function automatic int model_fault(int kind, int res, int fault_cycle, int cycles, tb_image image,
-                                   output model_fault_t result, input int tick = 0, input bit permanent = 1);
-  return fault_site.model_fault(kind, res, fault_cycle, cycles, image, result, tick, permanent);
+                                   output model_fault_t result, input int tick = 0, input bit permanent = 1,
+                                   input longint end_cycle = -1, input int end_tick = 0);
+  return fault_site.model_fault(kind, res, fault_cycle, cycles, image, result, tick, permanent, end_cycle, end_tick);
 endfunction
 
 // the edge count under which the nets carry a tick

@@ -9,6 +9,9 @@ localparam int GroupLimit = 3;
 // ticks after a result is due before the registers are read
 localparam int PollMargin = 16;
 
+// ticks from the end of a sweep fault to the read of the error counters, past the last head in flight
+localparam int CounterSettle = 64;
+
 // what the manager shows after an evaluation
 typedef struct {
   logic [31:0] records;
@@ -445,6 +448,7 @@ class tb_fault_tests extends tb_fault_site;
     tb_image image;
     diag_view_t view;
     longint fault_time;
+    longint stop_time;
     logic [31:0] last_group = '0;
     bit done = 0;
 
@@ -520,6 +524,11 @@ class tb_fault_tests extends tb_fault_site;
         last_group = view.group;
       end
     end
+
+    // end on a known tick, which the model's second run takes for the error counters
+    stop_time = scoreboard.now_of(noc_cycle) + NetTickLead + 4;
+    fault_end_at(edge_of_now(stop_time));
+    wait_until_now(stop_time + 2);
     fail_watch = 0;
     row.changed = fault_flits_changed(row.res, row.kind);
     ni_driver_summary(row.res, row.kind);
@@ -546,6 +555,38 @@ class tb_fault_tests extends tb_fault_site;
     if (row.changed == 0) note($sformatf("run %0d: the fault changed no flit at %s", run, res_name(row.res)));
     if (row.model_linked && !sweep_model_agrees(row))
       fail($sformatf("run %0d: design and model differ: %s", run, sweep_row_summary(row)));
+    sweep_error_counters(row, image, stop_time);
+  endtask
+
+  // ROUTE_ERRORS of every tile against the model's run of the same fault with the same end. The sweep sends no BE
+  // packet, and its faults neither change a flit's class nor touch a schedule word or window, so SCHED_ERRORS,
+  // BE_DISCARDS and BE_REJECTS must read zero.
+  task automatic sweep_error_counters(sweep_row_t row, tb_image image, longint stop_time);
+    model_fault_t model;
+    longint end_cycle = scoreboard.timeline.cycle_at(stop_time);
+    int end_tick = int'(stop_time - scoreboard.timeline.cycle_start(end_cycle));
+    int expected;
+    logic [31:0] value;
+    string seen = "";
+
+    wait_until_now(stop_time + CounterSettle);
+    if (model_fault(row.kind, row.res, SweepFaultCycle, int'(end_cycle) + 2 - SweepFaultCycle, image, model, 0, 1,
+                    end_cycle, end_tick) != 0) begin
+      fail($sformatf("run %0d: the model's fault simulation refused the run ended in cycle %0d tick %0d", row.run,
+                     end_cycle, end_tick));
+      return;
+    end
+    for (int kind = 0; kind < ErrorCounters; kind++)
+      for (int t = 0; t < N; t++) begin
+        expected = (kind == CountRoute) ? ppn_model_sim_route_errors(t) : 0;
+        apb.read_ok(tile_reg(t, error_counter_reg(kind)), value);
+        if (value != 32'(expected))
+          fail($sformatf("run %0d: tile %0d %s %0d, %0d expected from the model", row.run, t, error_counter_name(kind),
+                         value, expected));
+        if (value != 0) seen = {seen, $sformatf(" tile %0d %s %0d", t, error_counter_name(kind), value)};
+      end
+    if (seen != "") note($sformatf("run %0d: fault ended in cycle %0d tick %0d, error counters:%s", row.run, end_cycle,
+                                   end_tick, seen));
   endtask
 
   function automatic string cycles_text(int count, int total, int maximum);
