@@ -388,11 +388,16 @@ Tests and checks with gaps:
   that touch no module variable, because Verilator copies an inlined function
   into every caller and the front end then runs for over 25 minutes.
 - SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS are compared at the
-  end of every top-level test but `model_rules`, which runs no network, and
-  `fault_sweep`, which compares none of them although its corrupt and
-  misroute runs refuse heads. ROUTE_ERRORS under a fault that bends a route
-  is compared with the model's count only in `firmware_sequence`, whose
-  fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
+  end of every top-level test but `model_rules`, which runs no network.
+  `fault_sweep` compares them at every tile after each run, ROUTE_ERRORS
+  with the model's run of the same fault ended on the same tick and the
+  other three with zero. With this check only shards 0 and 1 of 8 have run
+  (`make tb-run TEST=fault_sweep SEED=1 TB_ARGS="+SHARD=i +SHARDS=8"`), 80
+  drop and corrupt runs, which pass with all four counters zero at every
+  tile, and two misroute runs alone (`+SWEEP_ONLY=3` and `+SWEEP_ONLY=67`,
+  tile 0 and router 0), which pass with 128 and 123 route-error ticks at
+  tile 0, as the model gives. The delay runs, the other misroute runs and
+  `fault_sweep_table` have not run with the check. In `scrub`, SCHED_ERRORS of tile 0 is printed
   and not compared. MON_OVERRUNS is not compared by the top-level tests.
   That no expectation is armed late or overrun at the shipped schedules was
   checked for tt_latency, mode_switch, transient_link, scrub and one
