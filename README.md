@@ -400,11 +400,16 @@ Tests and checks with gaps:
   that touch no module variable, because Verilator copies an inlined function
   into every caller and the front end then runs for over 25 minutes.
 - SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS are compared at the
-  end of every top-level test but `model_rules`, which runs no network, and
-  `fault_sweep`, which compares none of them although its corrupt and
-  misroute runs refuse heads. ROUTE_ERRORS under a fault that bends a route
-  is compared with the model's count only in `firmware_sequence`, whose
-  fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
+  end of every top-level test but `model_rules`, which runs no network.
+  `fault_sweep` compares them at every tile after each run, ROUTE_ERRORS
+  with the model's run of the same fault ended on the same tick and the
+  other three with zero. With this check only shards 0 and 1 of 8 have run
+  (`make tb-run TEST=fault_sweep SEED=1 TB_ARGS="+SHARD=i +SHARDS=8"`), 80
+  drop and corrupt runs, which pass with all four counters zero at every
+  tile, and two misroute runs alone (`+SWEEP_ONLY=3` and `+SWEEP_ONLY=67`,
+  tile 0 and router 0), which pass with 128 and 123 route-error ticks at
+  tile 0, as the model gives. The delay runs, the other misroute runs and
+  `fault_sweep_table` have not run with the check. In `scrub`, SCHED_ERRORS of tile 0 is printed
   and not compared. MON_OVERRUNS is not compared by the top-level tests.
   That no expectation is armed late or overrun at the shipped schedules was
   checked for tt_latency, mode_switch, transient_link, scrub and one
@@ -413,7 +418,11 @@ Tests and checks with gaps:
 - A report copy that reaches the manager while the diagnosis intake queue
   (four entries) is full is not taken, and a later copy of that tile can
   still be. The diagnosis document, section Intake, names the only timing
-  that fills the queue. No test fills it, so the case is untested.
+  that fills the queue. `tb_diag` drives that timing and passes at seeds 1
+  to 5: the copy that finds no room is not taken, a later copy of its tile
+  is, and the cover point `refused_copy` of `tb_diag` is hit. No top-level
+  test fills the queue, and `make coverage` checks the cover points of
+  `tb_cover.sv` only, so that point is checked by the unit test's own count.
 - A tile whose start-up sync is lost or arrives after the epoch starts after
   firmware writes its bit in RESYNC, and joins through the next decision it
   hears (interface specification, Late start). This has run in the time base
@@ -423,9 +432,11 @@ Tests and checks with gaps:
   resync. Until such a tile runs, the network stays starting and refuses
   commits, and in an image whose running modes all have `agreed` clear it
   never joins.
-- The register unit test compares the register offsets, the STATUS and
-  interrupt bits and the ID value of sw/ppn_regs.h with its own register
-  map, but not the header's field shifts, masks and reset values.
+- The register unit test compares every value of sw/ppn_regs.h, field
+  shifts, masks and reset values included, with its own register map, which
+  is written from the interface specification. The C file through which it
+  reads the header lists the header's macros by hand, so a macro added to
+  the header is compared only once it is added there too.
 - No top-level test runs an image with eight modes (the mode image has
   seven), and the scheduler's unit test runs four.
 - Two items of the test plan have no cover point. A scrub write-back dropped
