@@ -337,6 +337,23 @@ test                    checks
                         is dropped or lost. With BE_STALL_LIMIT 96 the first drop must come 88
                         to 160 cycles after the ejector last took a flit, and the lost flits to
                         every tile must equal its BE_DROPS.
+``be_eject_rate``       ``rx_back_to_back.txt``, in which tile 9 receives no TT flit, with every
+                        tile clock at 3.0 ns. For each length of one to eight words, tile 9
+                        drains its receive queue with six BE_RX reads of exactly one packet
+                        open, while one source sends on one VC, two sources on the two VCs, six
+                        sources on one VC and six on both. Over a window of 2,000 cycles after
+                        400 cycles of warm-up it counts BE flits and heads leaving each
+                        source's NI (``ni_flit``) and on tile 9's eject link, and packets
+                        delivered into the receive queue, from the reads and BE_RX_COUNT read
+                        at both ends of the window. It prints one ``RATE`` line per case. Every
+                        case must deliver at least 95% of the packets that arrived on the eject
+                        link. The eject link must carry at least 95% of its free ticks (the
+                        window less the TT flit ticks that the model gives it) when every
+                        source had a whole packet waiting for at least half the window, and
+                        otherwise 95% of the injected flits. In the six-source cases the
+                        sources must be backlogged that way, or the link check cannot run and
+                        the case fails. Every packet must arrive intact and in order, and
+                        BE_DROPS must stay zero.
 ``axi_mixed``           ``dense.txt`` for 40 cycles with every agent keeping up to four reads and
                         writes open: two RX readers and two TX writers per tile, a register
                         reader, and BE traffic in INCR and FIXED bursts. RX buffers are read
@@ -1121,7 +1138,8 @@ directory         lines    branches
 ``rtl/``          96.6%    97.8%
 ================  =======  ========
 
-All 66 cover points of ``tb_cover.sv`` are hit.
+All 66 cover points that ``tb_cover.sv`` held at the time are hit.
+``be_eject_two_vcs`` was added later and has not been through a coverage run.
 
 An exclusion names a file, the exact text of a line (or ``*`` for the whole
 file) and the reason. Only lines that no simulation can reach are excluded,
@@ -1206,6 +1224,8 @@ cover point                         shows                                       
 ``irq_noc_raised``                  ``irq_noc`` rises                             ``pwr_deny``, ``scrub``
 ``be_drop_stall``                   a tile drops BE flits while its port is out   ``be_stall_drop``, ``gated_tile_be``
                                     of reset
+``be_eject_two_vcs``                a BE flit leaves an eject link while a        ``be_eject_rate``, ``tt_latency``
+                                    packet of the other VC is open on it
 ``be_route_refused``                a BE_ROUTE write ends with PSLVERR            ``detour12``
 ``bank_write_refused``              an entry (+8) or window write ends with       ``commit_bank_locked``
                                     PSLVERR while running

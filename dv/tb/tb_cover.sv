@@ -106,6 +106,27 @@ module tb_cover
                                 eject_head.hops == 4'(MaxHops);
   end
 
+  // BE packets open per VC on each eject link, and a flit of one VC while the other's packet is open
+  logic [NumTiles-1:0][NumVc-1:0] eject_be_open;
+  logic [NumTiles-1:0]            eject_be_interleaved;
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) eject_be_open <= '0;
+    else
+      for (int t = 0; t < NumTiles; t++)
+        if (router_out_flit[t][PortLocal].valid && router_out_flit[t][PortLocal].cls == ClassBe) begin
+          if (router_out_flit[t][PortLocal].head)
+            eject_be_open[t][router_out_flit[t][PortLocal].vc] <= !router_out_flit[t][PortLocal].tail;
+          else if (router_out_flit[t][PortLocal].tail) eject_be_open[t][router_out_flit[t][PortLocal].vc] <= 1'b0;
+        end
+  end
+
+  always_comb
+    for (int t = 0; t < NumTiles; t++)
+      eject_be_interleaved[t] = router_out_flit[t][PortLocal].valid &&
+                                router_out_flit[t][PortLocal].cls == ClassBe &&
+                                eject_be_open[t][!router_out_flit[t][PortLocal].vc];
+
   // traffic: a flit on any router output or a transaction open at any tile port
   logic traffic;
 
@@ -239,6 +260,9 @@ module tb_cover
   // best effort
   be_drop_stall: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     |(be_drop & aresetn & $past(aresetn, 4)));
+
+  be_eject_two_vcs: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |eject_be_interleaved);
 
   be_route_refused: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     apb_write && apb_error && apb_tile_window &&

@@ -327,12 +327,15 @@ Targets not met or not measured:
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
   beside it.
-- No test measures BE throughput at the ejector. The ejector stores a BE
-  packet whole in a staging buffer of its VC and then copies it into the
-  receive queue at one word per cycle, and that VC takes its next head only
-  after the copy. By reading the RTL, a stream on one VC alone therefore
-  reaches the receive queue at about half the link rate, and each packet
-  waits its length plus two cycles more than before the change.
+- `be_eject_rate` fails and is listed in dv/known_failures.txt. The ejector
+  stores a BE packet whole in a staging buffer of its VC and then copies it
+  into the receive queue at one word per cycle, and that VC takes its next
+  head only after the copy. By reading the RTL, a stream on one VC alone
+  therefore reaches the receive queue at about half the link rate, and each
+  packet waits its length plus two cycles more than before the change. The
+  test requires the eject link to carry at least 95% of its free ticks when
+  the offered load exceeds them, and at least 95% of the packets on the eject
+  link to reach the receive queue.
 
 Waivers and bounded proofs:
 
