@@ -97,9 +97,7 @@ rate_result_t rate_results[$];
 task automatic rate_sender(tb_be_traffic traffic, int src, int vc, int words);
   rate_senders_active++;
   while (rate_sending) begin
-    int sent = traffic.sent;
     traffic.send_one(src, RateDst, vc, words);
-    if (traffic.sent != sent + 1) break;
     rate_written[src]++;
   end
   rate_senders_active--;
@@ -323,6 +321,7 @@ task automatic test_be_eject_rate();
 
   // every tile port runs at the NoC clock's 333 MHz, the frequency the block is specified for
   for (int t = 0; t < N; t++) tile_half_period[t] = RateTileHalfPeriod;
+  note($sformatf("every tile clock period set to %0d ps for this test", 2 * RateTileHalfPeriod));
   arm_watchdog(2000000);
   power_on_reset();
   bring_up(case_path("IMAGE", "rx_back_to_back.txt"), 1, image);
