@@ -396,6 +396,122 @@ module tb_cover
   tile_reset_alone_axi_first_14: cover property (@(posedge aclk[14]) tile_reset_first[14]);
   tile_reset_alone_axi_first_15: cover property (@(posedge aclk[15]) tile_reset_first[15]);
 
+  // Resets alone, on an idle block or in mid-traffic, and accesses that start in the first cycle after the reset
+  // ends inside the block, two edges of its own clock after the port input rises. A count of 2 marks the first edge
+  // out of reset.
+  logic [1:0] noc_release_edges;
+  logic       noc_over;
+  logic       noc_level_q;
+  logic       noc_traffic_q;
+  logic       noc_cut_alone;
+  logic       noc_cut_busy;
+  logic       noc_apb_first;
+
+  assign noc_over = rst_noc_n && noc_release_edges >= 2'd2;
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n)
+    if (!rst_noc_n) noc_release_edges <= '0;
+    else if (noc_release_edges != 2'd3) noc_release_edges <= noc_release_edges + 2'd1;
+
+  always_ff @(posedge clk_noc) begin
+    noc_level_q <= rst_noc_n;
+    noc_traffic_q <= running[Master] && traffic;
+    if (!rst_noc_n && noc_level_q) begin
+      noc_cut_busy <= noc_traffic_q;
+      noc_cut_alone <= aresetn == '1;
+    end else if (aresetn != '1) noc_cut_alone <= 1'b0;
+    noc_apb_first <= rst_noc_n && noc_release_edges == 2'd2 && apb_req.psel && !apb_req.penable;
+  end
+
+  noc_release_apb_idle: cover property (@(posedge clk_noc)
+    noc_apb_first && apb_done && noc_cut_alone && !noc_cut_busy);
+
+  noc_release_apb_traffic: cover property (@(posedge clk_noc)
+    noc_apb_first && apb_done && noc_cut_alone && noc_cut_busy);
+
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_release
+    logic       aw_done;
+    logic       ar_done;
+    logic       valid;
+    logic       valid_q;
+    logic       noc_over_q;
+    logic       noc_start;
+    logic       noc_pending;
+    logic [1:0] tile_release_edges;
+    logic       tile_over;
+    logic       tile_over_q;
+    logic       tile_level_q;
+    logic       tile_traffic_q;
+    logic       tile_cut_alone;
+    logic       tile_cut_busy;
+    logic       tile_start;
+    logic       tile_pending;
+    logic       tile_apb_pending;
+    logic       others_running;
+    logic       window_access;
+
+    assign aw_done = axi_req[t].aw_valid && axi_rsp[t].aw_ready;
+    assign ar_done = axi_req[t].ar_valid && axi_rsp[t].ar_ready;
+    assign valid = axi_req[t].aw_valid || axi_req[t].ar_valid;
+    assign others_running = (aresetn | NumTiles'(1) << t) == '1 && rst_noc_n;
+    assign window_access = apb_addr >= TileWindowBase + TileWindowStride * t &&
+                           apb_addr < TileWindowBase + TileWindowStride * (t + 1);
+
+    // NoC reset, first tile edge after it ends
+    assign noc_start = noc_over && !noc_over_q && valid && !valid_q;
+
+    always_ff @(posedge aclk[t]) begin
+      noc_over_q <= noc_over;
+      valid_q <= valid;
+      if (noc_start) noc_pending <= !(aw_done || ar_done);
+      else if (aw_done || ar_done || !noc_over) noc_pending <= 1'b0;
+    end
+
+    noc_release_axi_idle: cover property (@(posedge aclk[t])
+      (aw_done || ar_done) && (noc_start || noc_pending) && noc_cut_alone && !noc_cut_busy);
+
+    noc_release_axi_traffic: cover property (@(posedge aclk[t])
+      (aw_done || ar_done) && (noc_start || noc_pending) && noc_cut_alone && noc_cut_busy);
+
+    // tile reset, third tile edge after the port input rises
+    assign tile_over = aresetn[t] && tile_release_edges >= 2'd2;
+    assign tile_start = aresetn[t] && tile_release_edges == 2'd2 && valid && !valid_q;
+
+    always_ff @(posedge aclk[t] or negedge aresetn[t])
+      if (!aresetn[t]) tile_release_edges <= '0;
+      else if (tile_release_edges != 2'd3) tile_release_edges <= tile_release_edges + 2'd1;
+
+    always_ff @(posedge aclk[t]) begin
+      tile_level_q <= aresetn[t];
+      tile_traffic_q <= running[t] && traffic;
+      if (!aresetn[t] && tile_level_q) begin
+        tile_cut_busy <= tile_traffic_q;
+        tile_cut_alone <= others_running;
+      end else if (!others_running) tile_cut_alone <= 1'b0;
+      if (tile_start) tile_pending <= !(aw_done || ar_done);
+      else if (aw_done || ar_done || !aresetn[t]) tile_pending <= 1'b0;
+    end
+
+    tile_release_axi_idle: cover property (@(posedge aclk[t])
+      (aw_done || ar_done) && (tile_start || tile_pending) && tile_cut_alone && !tile_cut_busy);
+
+    tile_release_axi_traffic: cover property (@(posedge aclk[t])
+      (aw_done || ar_done) && (tile_start || tile_pending) && tile_cut_alone && tile_cut_busy);
+
+    // tile reset, an APB access to its window set up on the first NoC edge after the reset ends
+    always_ff @(posedge clk_noc) begin
+      tile_over_q <= tile_over;
+      if (tile_over && !tile_over_q) tile_apb_pending <= apb_req.psel && !apb_req.penable && window_access;
+      else if (apb_done) tile_apb_pending <= 1'b0;
+    end
+
+    tile_release_apb_idle: cover property (@(posedge clk_noc)
+      apb_done && window_access && tile_apb_pending && tile_cut_alone && !tile_cut_busy);
+
+    tile_release_apb_traffic: cover property (@(posedge clk_noc)
+      apb_done && window_access && tile_apb_pending && tile_cut_alone && tile_cut_busy);
+  end
+
 endmodule
 
 bind ppn_top tb_cover #(

@@ -249,6 +249,7 @@ module tb_top;
   `include "tb_modes.svh"
   `include "tb_power.svh"
   `include "tb_tests.svh"
+  `include "tb_resets.svh"
 
   // the reset synchronizers start from random state and clear their outputs only at their
   // first clock edge, so assertions and port checks wait until every clock has ticked three
