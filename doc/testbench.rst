@@ -442,7 +442,48 @@ test                    checks
                         zero everywhere, and only the next packet on the first VC may reject
                         the open packet: BE_REJECTS of the destination must read one after it
                         arrives.
+``noc_release``         The NoC reset alone, first on an idle block (``dense.txt`` loaded, nothing
+                        started) and then in mid-traffic, with every tile reading RX buffers,
+                        rewriting TX buffers and sending BE packets. In mid-traffic a ten-beat RX
+                        read of a random probe tile is held open by RREADY, and an APB read of a
+                        BE route is in its access phase when ``rst_noc_n`` falls. The master
+                        drops that APB read during the reset, and it must get no PREADY. After
+                        the release a STATUS read is set up on the first ``clk_noc`` edge after
+                        the reset ends. It must complete on the next edge and show no bank
+                        running, active or loaded. The probe tile presents a TX write and a
+                        TILE_STATUS read whose valids are first sampled on the first tile edge
+                        after the reset ends. AW and AR must be accepted within the release
+                        bound below, both must end with OKAY, and TILE_STATUS must show the tile
+                        not running. The written words must read back and the RX status words
+                        must read zero. Every beat of the open read that was not yet shown when
+                        the reset asserted must carry SLVERR and zero data. The block is then
+                        reloaded, restarted and checked by the scoreboard.
+``tile_release``        The reset of one random tile alone, first on an idle block and then in
+                        mid-traffic as in ``noc_release``. In mid-traffic a ten-beat RX read at
+                        that tile is held open, and an APB read of one of its guard windows is in
+                        its access phase when ``aresetn`` falls. The window read must return the
+                        model's value and the open AXI read must be lost. The reset is released
+                        on a falling tile edge, and a TX write and a read (TILE_STATUS on the
+                        idle block, an RX buffer through the scoreboard in mid-traffic) are
+                        presented in the cycle before the third rising edge, the first at which
+                        the tile logic is out of reset. AW and AR must be accepted within the
+                        release bound and end with OKAY. A TILE_STAT read of the tile over APB
+                        is set up on the first ``clk_noc`` edge after the reset ends. It must
+                        complete on the next edge and show the tile running exactly when the
+                        network runs, and a window read after it must return the model's value.
+                        The scoreboard, BE and health checks run to the end.
 ======================  ==========================================================================
+
+A reset ends on the second rising edge of its own clock after its port input
+rises (the release latency of the interface specification, Clocks and
+resets), so the first edge out of reset is the third. The interface
+specification lets a tile port keep its READY signals low for up to five tile
+clock cycles plus three NoC cycles after the reset ends. The release bound of
+``noc_release`` and ``tile_release`` is therefore the first tile edge later
+than that, and each test prints how many tile cycles after the end of the
+reset each AW and AR was accepted. A register read that is not sent over the
+config bus completes without wait states, so the APB reads set up on the first
+edge out of reset must complete on the edge after it.
 
 Agreement, mode-switch and detour tests
 ---------------------------------------
@@ -1145,7 +1186,8 @@ point.
 A reset is alone when no other reset is asserted from its assertion to its
 release, and in mid-traffic when, on the edge before it, the tile (or for the
 NoC reset the time master) was running and a router output carried a flit or
-a transaction was open at a tile port.
+a transaction was open at a tile port. A reset on an idle block is alone and
+not in mid-traffic.
 
 While a fault is forced, the testbench switches off the block's own assert and
 assume directives with ``$assertcontrol`` (directive type 5). Cover directives
@@ -1238,6 +1280,26 @@ cover point                         shows                                       
                                     edge after the NoC reset release
 ``tile_reset_alone_axi_first_<t>``  AWVALID or ARVALID on the first edge after    ``tile_reset``
                                     the reset of tile ``t`` alone in mid-traffic
+``noc_release_apb_idle``            an APB transfer set up on the first edge      ``noc_release``
+                                    after a NoC reset alone on an idle block ends
+                                    completes on the next edge
+``noc_release_apb_traffic``         the same after a NoC reset alone in           ``noc_release``
+                                    mid-traffic
+``noc_release_axi_idle``            an AW or AR first valid on the first tile     ``noc_release``
+                                    edge after a NoC reset alone on an idle block
+                                    ends is accepted
+``noc_release_axi_traffic``         the same after a NoC reset alone in           ``noc_release``
+                                    mid-traffic
+``tile_release_axi_idle``           an AW or AR first valid on the first edge     ``tile_release``
+                                    after a tile reset alone on an idle block
+                                    ends is accepted
+``tile_release_axi_traffic``        the same after a tile reset alone in          ``tile_release``
+                                    mid-traffic
+``tile_release_apb_idle``           an APB transfer to the tile's window set up   ``tile_release``
+                                    on the first NoC edge after the tile's reset
+                                    alone on an idle block ends completes
+``tile_release_apb_traffic``        the same after a tile reset alone in          ``tile_release``
+                                    mid-traffic
 ==================================  ============================================  ========================================
 
 ``cover_points.txt`` lists the runs that hit each point in the measured data.
