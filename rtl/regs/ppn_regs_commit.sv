@@ -59,6 +59,7 @@ module ppn_regs_commit
   logic [ TickW-1:0] view_tick_q;
   logic [ TickW-1:0] view_last_q;
   logic [CycleW-1:0] view_cycle_q;
+  logic [CycleW-1:0] view_cycle_next_q;
   logic [ TimeW-1:0] view_now_q;
   logic              view_running_d;
   logic [ TickW-1:0] view_tick_d;
@@ -85,29 +86,32 @@ module ppn_regs_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      view_valid_q   <= 1'b0;
-      view_running_q <= 1'b0;
-      view_tick_q    <= '0;
-      view_last_q    <= '0;
-      view_cycle_q   <= '0;
-      view_now_q     <= TimeW'(1);
+      view_valid_q      <= 1'b0;
+      view_running_q    <= 1'b0;
+      view_tick_q       <= '0;
+      view_last_q       <= '0;
+      view_cycle_q      <= '0;
+      view_cycle_next_q <= CycleW'(1);
+      view_now_q        <= TimeW'(1);
     end else begin
-      view_valid_q   <= select_valid;
-      view_running_q <= view_running_d;
-      view_tick_q    <= view_tick_d;
-      view_last_q    <= view_last_d;
-      view_cycle_q   <= view_cycle_d;
-      view_now_q     <= tile_time_i[select].now + 1'b1;
+      view_valid_q      <= select_valid;
+      view_running_q    <= view_running_d;
+      view_tick_q       <= view_tick_d;
+      view_last_q       <= view_last_d;
+      view_cycle_q      <= view_cycle_d;
+      view_cycle_next_q <= view_cycle_d + 1'b1;
+      view_now_q        <= tile_time_i[select].now + 1'b1;
     end
   end
 
   // step the one-tick-old view forward the way ppn_time does
-  // (now is stepped ahead of its register to keep the 64-bit carry off the output path)
+  // (now and the next cycle are stepped ahead of their registers, so that no carry follows
+  // the wrap compare or reaches an output)
   logic view_wrap;
 
   assign view_wrap = view_running_q && view_tick_q >= view_last_q;
   assign tick_o    = view_wrap ? '0 : view_tick_q + TickW'(view_running_q);
-  assign cycle_o   = view_cycle_q + CycleW'(view_wrap);
+  assign cycle_o   = view_wrap ? view_cycle_next_q : view_cycle_q;
   assign now_o     = view_now_q;
 
   // state of the network
