@@ -5,13 +5,14 @@ The plan was reviewed against the requirements by reviewers who had no part
 in it. Each failing case below held for the plan as it then stood, was fixed
 in the plan or the specification, and is covered by the named test or run.
 Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
-one. Rows M1 to M15 are faults found later. M1 to M3, M5 and M6 lie in the
+one. Rows M1 to M19 are faults found later. M1 to M3, M5 and M6 lie in the
 diagnosis unit and the C model, M4 lies in the NI and M7 in the time base and
 scheduler. M6 was found by reading the RTL against the C model, and M8 to M10
 by reading the interface specification against the RTL. M11 and M12 were
 found in layout, M13 in the formal harness, M14 by reading the RTL
 against the interface specification and M15 by a top-level test written
-from the specification. A test that fails
+from the specification. M16 and M17 were found by reading the RTL, M18 by
+reading the layout flow and M19 in layout. A test that fails
 today is listed in ``dv/known_failures.txt`` and in the README's known issues.
 Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
 test TEST=fault_sweep``.
@@ -344,3 +345,42 @@ test TEST=fault_sweep``.
        arrived. A VC waits for its copy before its next head.
      - ``tb_ni`` (a packet on each VC with one tail missing);
        top-level ``count_be_other_vc``
+   * - M16
+     - The ejector took a VC's next head only after the staged packet had
+       been copied into the receive queue, so a stream of BE packets on one
+       VC reached the queue at about half the link rate and throttled the
+       eject link through its credits.
+     - medium
+     - A VC's staging buffer is released on the cycle its copy starts. The
+       copy reads each word before the next packet can write it, and copies
+       follow each other without a gap.
+     - ``tb_ni`` (rate case, one VC at every length and two VCs
+       interleaved); top-level ``be_eject_rate``
+   * - M17
+     - The time base took a start-up sync, a resync or the per-cycle check
+       from any source tile, so a sync-kind message from a faulty tile could
+       move local time or make a healthy tile fail-silent.
+     - high
+     - A tile takes a sync only from the configured time master. Any other
+       sync-kind message matches no expectation, so the monitor reports it as
+       a misroute, and it never reaches local time.
+     - ``tb_time``, ``tb_mon``; top-level ``sync_foreign``
+   * - M18
+     - The clock-crossing FIFOs of the NI were in no layout, and the
+       asynchronous clock groups cut their Gray-pointer paths, so nothing
+       bounded the delay or the bit skew of a pointer.
+     - medium
+     - Each FIFO is laid out as its own unit with the pointer paths bounded
+       to one period of the receiving clock, and the routed skew between the
+       bits of each pointer is reported.
+     - ``make pnr UNIT=ppn_afifo_rcmd``, ``make pnr UNIT=ppn_afifo_b``
+   * - M19
+     - In the layout of ``ppn_regs_commit`` the 64-bit increment of the time
+       view sat between its register and the ``now_o`` output, and the
+       cycle increment followed the wrap compare, failing setup by 268 ps
+       and then 87 ps after global routing.
+     - medium
+     - The time and the next cycle are stepped ahead of their registers, so
+       no carry follows the compare or reaches an output.
+     - ``tb_regs``, ``commit``, ``firmware_sequence``; the layout is not
+       complete (README, Known issues)
