@@ -257,11 +257,27 @@ Fault simulation
 ``ppn_model_sim_run`` simulates the loaded image tick by tick from tick 0 of
 cycle 0, with the fault, the events, the lost copies and the firmware writes
 set beforehand. Cycle lengths do not change during a run (one bank). The
-firmware writes that are modelled are FENCE_SET, FENCE_CLEAR and GUARD_CLEAR,
-each given by the tick on which its APB write completes. A fence request
-reaches recovery one tick later and the fence vector changes on the tick after
-that, and a GUARD_CLEAR clears the cut-off three ticks after the write. A
-resync is not modelled.
+firmware writes that are modelled are FENCE_SET, FENCE_CLEAR, GUARD_CLEAR and
+RESYNC, each given by the tick on which its APB write completes. A fence
+request reaches recovery one tick later and the fence vector changes on the
+tick after that, and a GUARD_CLEAR clears the cut-off three ticks after the
+write. A RESYNC reaches its tile three ticks after the write, and the tile
+then takes the next per-cycle sync from the time master that it publishes.
+The model keeps the offset of each tile's time from the master's and the
+syncs that its resyncs took. It does not move a tile's schedule by that
+offset, so a run in which a tile takes a wrong time is not modelled past
+that point.
+
+A TX message can be turned into a sync-kind message
+(``ppn_model_sim_foreign``): in the cycle and on the instant given, the
+tile's message leaves with port 16, kind 1, the start-up bit as given and
+the two payload words given, and its CRC is computed over that content. A
+sync-kind arrival whose source is not the time master claims no
+expectation, so it is an unexpected misroute with its own source, and the
+time base never takes or checks it. The expectation of the message it
+replaced ends as an omission. Every tile of the fault simulation runs from
+cycle 0, so no tile is armed for a start-up sync and a start-up sync is
+never taken.
 
 =================  ===========================================================
 block              behaviour
@@ -284,9 +300,10 @@ ejector            The checks of the NI document. A message ends four ticks
                    after its tail. An open message is also ended, as truncated,
                    by a poisoned tail, by a tick without a flit or by a new
                    head, four ticks after that tick.
-time base          A tile other than the master with a late sync (sync
-                   mismatch) and no good arrival other than a sync in a cycle is
-                   fail-silent from the next cycle to the end of the run.
+time base          A tile other than the master with a late sync from the
+                   master (sync mismatch) and no good arrival other than a sync
+                   in a cycle is fail-silent from the next cycle to the end of
+                   the run. A sync from any other source is ignored.
 =================  ===========================================================
 
 The monitor follows the table of the Monitor and fault classes section. Where
@@ -506,7 +523,14 @@ function                                                   result
 ``void ppn_model_sim_epoch(longint epoch)``                epoch of cycle 0 (probe and sync payloads)
 ``int ppn_model_sim_action(action, target, cycle, tick)``  firmware write completing on that tick: 0
                                                            FENCE_CLEAR, 1 FENCE_SET of a resource, 2
-                                                           GUARD_CLEAR of a tile
+                                                           GUARD_CLEAR, 3 RESYNC of a tile
+``int ppn_model_sim_foreign(t, c, i, w0, w1, s)``         the message of tile ``t`` on instant ``i`` of
+                                                           cycle ``c`` leaves as a sync with words ``w0``
+                                                           and ``w1`` and start-up bit ``s``; it must
+                                                           have two words or more
+``int ppn_model_sim_time(int tile, int field)``            after the run: 0 offset of the tile's time
+                                                           from the master's, 1 syncs taken on resyncs,
+                                                           2 source of the last one (-1 none)
 ``int ppn_model_sim_tx_word(tile, port, word, longint)``   word of a TX buffer
 ``int ppn_model_sim_diag_config(w, decay, thr, margin)``   DIAG_WEIGHT, DIAG_DECAY, DIAG_THRESHOLD,
                                                            DIAG_MARGIN

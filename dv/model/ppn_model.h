@@ -66,6 +66,7 @@ void ppn_model_sim_clear(void);
 int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent);
 void ppn_model_sim_epoch(long long epoch);
 int ppn_model_sim_action(int action, int target, int cycle, int tick);
+int ppn_model_sim_foreign(int tile, int cycle, int instant, long long word0, long long word1, int startup);
 int ppn_model_sim_tx_word(int tile, int port, int word, long long value);
 int ppn_model_sim_diag_config(int weight, int decay, int threshold, int margin);
 int ppn_model_sim_fault_code(int res, int code);
@@ -90,6 +91,7 @@ int ppn_model_sim_log_count(void);
 int ppn_model_sim_log(int idx, int field);
 int ppn_model_sim_counter(int which);
 int ppn_model_sim_route_errors(int tile);
+int ppn_model_sim_time(int tile, int field);
 
 #ifdef __cplusplus
 }

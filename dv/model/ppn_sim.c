@@ -41,7 +41,9 @@ enum {
   GuardLimit = 2,
   MaxCopies = 4,
   EndSlots = 8,
-  MaxCycles = StimMaxCycles
+  MaxCycles = StimMaxCycles,
+  StartupBit = 61,
+  CtlLatency = 3
 };
 
 enum { ResultGood, ResultOmission, ResultCorruption, ResultDelay, ResultMisroute, Results };
@@ -493,6 +495,11 @@ typedef struct {
   int mismatch;
   int timed_ok;
 
+  int resync;
+  int64_t time_offset;
+  int syncs_taken;
+  int sync_source;
+
   int copies;
   uint64_t copy_words[MaxCopies];
 } tile_t;
@@ -531,8 +538,8 @@ typedef struct {
   int permanent;
 } fault_t;
 
-// a firmware write: FENCE_CLEAR, FENCE_SET or GUARD_CLEAR, by the tick on which it completes
-enum { ActionFenceClear, ActionFenceSet, ActionGuardClear };
+// a firmware write: FENCE_CLEAR, FENCE_SET, GUARD_CLEAR or RESYNC, by the tick on which it completes
+enum { ActionFenceClear, ActionFenceSet, ActionGuardClear, ActionResync };
 enum { MaxActions = 64, ActionLag = 2, GuardClearLag = 3 };
 
 typedef struct {
@@ -541,6 +548,17 @@ typedef struct {
   int cycle;
   int tick;
 } action_t;
+
+// a TX message of a tile that leaves as a sync-kind message with the given payload
+enum { MaxForeign = 8 };
+
+typedef struct {
+  int tile;
+  int cycle;
+  int instant;
+  int startup;
+  uint64_t words[2];
+} foreign_t;
 
 enum { LogRefused = 6, LogManual = 7, LogGroup = 5, MaxLog = 1024 };
 
@@ -558,7 +576,9 @@ static struct {
   int fault_code[Resources];
   int action_count;
   action_t actions[MaxActions];
-} setup = {{FaultNone, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}};
+  int foreign_count;
+  foreign_t foreign[MaxForeign];
+} setup = {{FaultNone, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}, 0, {{0, 0, 0, 0, {0, 0}}}};
 
 static table_t tables[Modes];
 static stim_mode_t mode_info[Modes];
@@ -625,14 +645,26 @@ int ppn_model_sim_fault(int kind, int site, int cycle, int tick, int permanent) 
 void ppn_model_sim_epoch(long long epoch) { setup.epoch = epoch; }
 
 int ppn_model_sim_action(int action, int target, int cycle, int tick) {
-  if (action < ActionFenceClear || action > ActionGuardClear || target < 0 || cycle < 0 || tick < 0) return -1;
-  if (target >= (action == ActionGuardClear ? Tiles : Resources)) return -1;
+  if (action < ActionFenceClear || action > ActionResync || target < 0 || cycle < 0 || tick < 0) return -1;
+  if (target >= (action >= ActionGuardClear ? Tiles : Resources)) return -1;
   if (setup.action_count == MaxActions) return -1;
   action_t *entry = &setup.actions[setup.action_count++];
   entry->action = action;
   entry->target = target;
   entry->cycle = cycle;
   entry->tick = tick;
+  return 0;
+}
+
+int ppn_model_sim_foreign(int tile, int cycle, int instant, long long word0, long long word1, int startup) {
+  if (tile < 0 || tile >= Tiles || cycle < 0 || instant < 0 || setup.foreign_count == MaxForeign) return -1;
+  foreign_t *entry = &setup.foreign[setup.foreign_count++];
+  entry->tile = tile;
+  entry->cycle = cycle;
+  entry->instant = instant;
+  entry->startup = startup != 0;
+  entry->words[0] = (uint64_t)word0;
+  entry->words[1] = (uint64_t)word1;
   return 0;
 }
 
@@ -892,6 +924,14 @@ static void fire(int t, int index, int64_t g, int cycle, int tick) {
       break;
   }
   uint64_t head = head_word(msg, cycle, tile->mode);
+  for (int k = 0; k < setup.foreign_count; k++) {
+    const foreign_t *foreign = &setup.foreign[k];
+    if (foreign->tile != t || foreign->cycle != cycle || foreign->instant != tick || msg->words < 2) continue;
+    head &= ~(0x1Full << 34 | 7ull << 54 | 1ull << StartupBit);
+    head |= 16ull << 34 | (uint64_t)KindSync << 54 | (uint64_t)foreign->startup << StartupBit;
+    words[0] = foreign->words[0];
+    words[1] = foreign->words[1];
+  }
   uLong crc = crc_word(crc32(0L, Z_NULL, 0), head & ~0x3FFFFFFull);
   for (int w = 0; w < msg->words; w++) crc = crc_word(crc, words[w]);
   int tag = (cycle * Modes + tile->mode) * 65536 + index + 1;
@@ -1052,7 +1092,9 @@ static void claim(int t, uint64_t head, int64_t g) {
   int tick = (int)(g % cycle_len);
   int src = (int)(head >> 26 & 15);
   int port = (int)(head >> 34 & 31);
+  int kind = (int)(head >> 54 & 7);
   if ((int)(head >> 30 & 15) != t) return;
+  if (kind == KindSync && src != TimeMaster) return;
   const table_t *table = &tables[mon->mode];
   for (int k = 0; k < table->rx_count[t]; k++) {
     const msg_t *msg = &table->msgs[table->rx[t][k]];
@@ -1184,11 +1226,21 @@ static void publish(int t, const end_t *end, int64_t g, int cycle, int tick) {
   int port = (int)(end->head >> 34 & 31);
   int kind = (int)(end->head >> 54 & 7);
   if (!end->crc_ok || !end->dst_ok) return;
-  if (port == 16 && kind == KindSync && t != TimeMaster && !tile->fail_silent) {
+  // every tile runs from cycle 0 here, so a start-up sync finds no tile armed
+  int startup = (int)(end->head >> StartupBit & 1);
+  if (port == 16 && kind == KindSync && src == TimeMaster && t != TimeMaster && !startup) {
     int hops = (int)(end->head >> 57 & 15);
     int words = (int)(end->head >> 50 & 15);
     int64_t delay = TxDelay + 2 * (hops + 1) + (words + 1) + RxDelay;
-    if ((int64_t)end->words[0] + delay != setup.epoch + g) tile->mismatch = 1;
+    int64_t offset = (int64_t)end->words[0] + delay - (setup.epoch + g);
+    if (tile->resync) {
+      tile->resync = 0;
+      tile->time_offset = offset;
+      tile->syncs_taken++;
+      tile->sync_source = src;
+    } else if (!tile->fail_silent && offset != tile->time_offset) {
+      tile->mismatch = 1;
+    }
   }
   if (port == 18 && kind == KindReport && (t == MgrA || t == MgrB)) {
     int side = t == MgrB;
@@ -1306,6 +1358,7 @@ int ppn_model_sim_run(int cycles) {
       free(tiles[t].mon[slot].decided);
     }
     memset(&tiles[t], 0, sizeof tiles[t]);
+    tiles[t].sync_source = -1;
     for (int slot = 0; slot < 2; slot++) {
       tiles[t].mon[slot].cycle = -1;
       tiles[t].mon[slot].claimed = (unsigned char *)calloc((size_t)max_rx, 1);
@@ -1375,6 +1428,10 @@ int ppn_model_sim_run(int cycles) {
       if (action->action == ActionGuardClear) {
         if (g != done + GuardClearLag) continue;
         tiles[res].cut = guard_fence[res];
+        continue;
+      }
+      if (action->action == ActionResync) {
+        if (g == done + CtlLatency && res != TimeMaster) tiles[res].resync = 1;
         continue;
       }
       if (g != done + ActionLag) continue;
@@ -1661,5 +1718,20 @@ int ppn_model_sim_counter(int which) {
     case 0: return collisions;
     case 1: return route_errors;
     default: return -1;
+  }
+}
+
+// a tile's time after the run: its offset from the master's, and the syncs its resyncs took
+int ppn_model_sim_time(int tile, int field) {
+  if (tile < 0 || tile >= Tiles) return -1;
+  switch (field) {
+    case 0:
+      return (int)tiles[tile].time_offset;
+    case 1:
+      return tiles[tile].syncs_taken;
+    case 2:
+      return tiles[tile].sync_source;
+    default:
+      return -1;
   }
 }

@@ -1548,6 +1548,76 @@ static void run_diag_clear(void) {
          ppn_model_diag_suspicion(Link45) == 8 && ppn_model_diag_charged(Link45) == 1 && kind == 2, detail);
 }
 
+// A sync-kind message from a tile other than the time master is a misroute and sets no time, even for a resync.
+// The same stamp in the master's own sync is taken, which shows that the stamp would move the tile's time.
+static void foreign_run(int sender, int instant, int dst, int startup, int resync_tick, int shift) {
+  const int cycle = 2;
+  int64_t g = (int64_t)cycle * ppn_model_cycle_len() + instant;
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ppn_model_sim_foreign(sender, cycle, instant, (long long)(g + shift), (long long)cycle << 20 | instant, startup);
+  if (resync_tick >= 0) ppn_model_sim_action(3, dst, cycle, resync_tick);
+  ppn_model_sim_run(cycle + 4);
+}
+
+static void run_foreign_sync(void) {
+  if (ppn_model_load(case_path("modes.txt"))) return;
+  int count = ppn_model_msg_count(0);
+  int pick = -1, master_sync = -1;
+  for (int k = 0; k < count && pick < 0; k++) {
+    int src = ppn_model_msg(0, k, 0), dst = ppn_model_msg(0, k, 1);
+    if (src == 0 || dst == 0 || ppn_model_msg(0, k, 7) != 0 || ppn_model_msg(0, k, 3) < 2) continue;
+    for (int m = 0; m < count; m++)
+      if (ppn_model_msg(0, m, 7) == 1 && ppn_model_msg(0, m, 1) == dst) master_sync = m;
+    int gap = ppn_model_msg(0, k, 5) - ppn_model_msg(0, master_sync, 5);
+    if (gap >= 8 || (gap <= -8 && ppn_model_msg(0, k, 5) >= 8)) pick = k;
+  }
+  char detail[256];
+  if (pick < 0) {
+    result("foreign sync: modes.txt holds a data message to a tile away from its sync", 0, "none found");
+    return;
+  }
+  int sender = ppn_model_msg(0, pick, 0), dst = ppn_model_msg(0, pick, 1);
+  int foreign_at = ppn_model_msg(0, pick, 5), master_at = ppn_model_msg(0, master_sync, 5);
+  // the resync reaches the tile between the two syncs, ahead of the foreign one
+  int resync = foreign_at > master_at ? master_at + 1 : foreign_at - 4;
+  const int shift = 1000;
+
+  foreign_run(sender, ppn_model_msg(0, pick, 4), dst, 0, resync, shift);
+  int failures = 0, misroutes = 0, silent = 0, named = 0;
+  for (int c = 0; c < 6; c++) {
+    if (ppn_model_sim_eval(c, 0) != 0) named++;
+    for (int t = 0; t < 16; t++) {
+      if (ppn_model_sim_tile(c, t, 3)) silent++;
+      for (int r = 1; r < 5; r++) failures += ppn_model_sim_results(c, t, r);
+    }
+  }
+  misroutes = ppn_model_sim_results(2, dst, 4);
+  int record_ok = 0;
+  for (int i = 0; i < ppn_model_sim_record_count(2, dst); i++)
+    if (ppn_model_sim_record(2, dst, i) == (sender << 2 | 3)) record_ok = 1;
+  int ok = failures == 2 && misroutes == 1 && ppn_model_sim_results(2, dst, 1) == 1 && record_ok && !silent &&
+           !named && ppn_model_sim_time(dst, 0) == 0 && ppn_model_sim_time(dst, 1) == 1 && ppn_model_sim_time(dst, 2) == 0;
+  snprintf(detail, sizeof detail,
+           "%d->%d: %d failures, %d misroutes, record %d, %d fail-silent, %d evaluations, offset %d, %d taken from %d",
+           sender, dst, failures, misroutes, record_ok, silent, named, ppn_model_sim_time(dst, 0),
+           ppn_model_sim_time(dst, 1), ppn_model_sim_time(dst, 2));
+  result("foreign sync on a resync: a misroute and an omission at the destination, time from the master's sync", ok,
+         detail);
+
+  foreign_run(sender, ppn_model_msg(0, pick, 4), dst, 1, -1, shift);
+  ok = ppn_model_sim_results(2, dst, 4) == 1 && ppn_model_sim_results(2, dst, 1) == 1 && ppn_model_sim_time(dst, 0) == 0 &&
+       ppn_model_sim_time(dst, 1) == 0 && !ppn_model_sim_tile(3, dst, 3);
+  snprintf(detail, sizeof detail, "%d misroutes, %d omissions, offset %d", ppn_model_sim_results(2, dst, 4),
+           ppn_model_sim_results(2, dst, 1), ppn_model_sim_time(dst, 0));
+  result("foreign start-up sync: a misroute, no time set", ok, detail);
+
+  foreign_run(0, ppn_model_msg(0, master_sync, 4), dst, 0, master_at - 4, shift);
+  ok = ppn_model_sim_time(dst, 0) == shift && ppn_model_sim_time(dst, 1) == 1 && ppn_model_sim_time(dst, 2) == 0;
+  snprintf(detail, sizeof detail, "offset %d, %d taken", ppn_model_sim_time(dst, 0), ppn_model_sim_time(dst, 1));
+  result("the same stamp in the master's sync moves the resynced tile's time", ok, detail);
+}
+
 int main(int argc, char **argv) {
   if (argc > 1) case_dir = argv[1];
   run_cases();
@@ -1567,6 +1637,7 @@ int main(int argc, char **argv) {
   run_modes_image();
   run_modes_sequence();
   run_modes_detours();
+  run_foreign_sync();
   run_diag();
   run_diag_stopped();
   run_diag_held();
