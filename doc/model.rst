@@ -600,6 +600,7 @@ command                                             result
 ``ppn_model gen-detour``                            ``detour12.txt``
 ``ppn_model gen-sweep``                             ``sweep.txt``
 ``ppn_model gen-modes``                             ``modes.txt``
+``ppn_model gen-eight``                             ``eight.txt``
 ``ppn_model gen-agree [VARIANT]``                   ``agree.txt``, or a refused variant of it
                                                     (table below)
 ``ppn_model gen-windows``                           ``bad_windows.txt``
@@ -628,7 +629,11 @@ twelve-hop message from tile 0 to tile 15, the fifteen syncs and a twelve-hop
 west-first BE route from tile 15 to tile 7. ``agree.txt`` has two modes, each
 with a report copy from every tile to both attachments and a decision copy to
 every tile over disjoint routes, the syncs and data, and a chain that selects
-mode 1 while context bit 0 is set.
+mode 1 while context bit 0 is set. ``eight.txt`` is laid out like
+``modes.txt`` without its detours and probes and has eight modes, each with
+its own data rounds. Its chain moves the network up one mode per decision
+while context bit 0 is set, up to mode 7, and back to mode 0 on a decision
+without it.
 
 Self-test
 ---------

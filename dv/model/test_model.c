@@ -40,6 +40,7 @@ static const case_t cases[] = {
     {"agree.txt", 0, ""},
     {"sweep.txt", 0, ""},
     {"modes.txt", 0, ""},
+    {"eight.txt", 0, ""},
     {"fault_small.txt", 0, ""},
     {"entries_limit.txt", 0, ""},
     {"bad_rule1.txt", 1, "tile 1 fires at 12, 2 ticks after a 3-flit message at 10"},
@@ -113,6 +114,7 @@ static void run_generated(void) {
   const char *agree[] = {"gen-agree"};
   const char *sweep[] = {"gen-sweep"};
   const char *modes[] = {"gen-modes"};
+  const char *eight[] = {"gen-eight"};
   const char *late[] = {"gen-agree", "late-eval"};
   const char *shared[] = {"gen-agree", "shared-route"};
   const char *decision[] = {"gen-agree", "shared-decision"};
@@ -126,6 +128,7 @@ static void run_generated(void) {
   check_generated("agree.txt", 1, agree);
   check_generated("sweep.txt", 1, sweep);
   check_generated("modes.txt", 1, modes);
+  check_generated("eight.txt", 1, eight);
   check_generated("bad_rule5.txt", 2, late);
   check_generated("bad_rule6.txt", 2, shared);
   check_generated("bad_rule6_decision.txt", 2, decision);
@@ -1618,6 +1621,22 @@ static void run_foreign_sync(void) {
   result("the same stamp in the master's sync moves the resynced tile's time", ok, detail);
 }
 
+// slack held from cycle 1 walks the eight-mode image up to mode 7, where it stays until slack clears
+static void run_eight_sequence(void) {
+  if (ppn_model_load(case_path("eight.txt"))) return;
+  const int expected[14] = {0, 0, 1, 2, 3, 4, 5, 6, 7, 7, 7, 0, 0, 0};
+  ppn_model_stim_clear();
+  ppn_model_stim_event(3, 1, 1, 0);
+  ppn_model_stim_event(3, 0, 10, 0);
+  int ok = ppn_model_mode_run(14) == 0;
+  char detail[128] = "modes";
+  for (int c = 0; c < 14; c++) {
+    if (ppn_model_mode_of(c) != expected[c]) ok = 0;
+    snprintf(detail + strlen(detail), sizeof detail - strlen(detail), " %d", ppn_model_mode_of(c));
+  }
+  result("eight.txt: slack walks modes 0 to 7 and its clearing returns to mode 0", ok, detail);
+}
+
 int main(int argc, char **argv) {
   if (argc > 1) case_dir = argv[1];
   run_cases();
@@ -1638,6 +1657,7 @@ int main(int argc, char **argv) {
   run_modes_sequence();
   run_modes_detours();
   run_foreign_sync();
+  run_eight_sequence();
   run_diag();
   run_diag_stopped();
   run_diag_held();
