@@ -166,7 +166,9 @@ stopped or cut off, and COLLISIONS of every tile must read zero. Outside the
 agreement tests GUARD_VIOLATIONS of every tile must also read zero and
 TILE_RUNNING must show every tile. SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and
 BE_REJECTS of every tile must read zero, or the counts that the test provoked
-and counted itself. Every top-level test compares these four counters at its
+and counted itself. The health check also requires MON_OVERRUNS zero at every
+tile, except at tiles that a test opens with its reason, whose counts are
+printed. Every top-level test compares these four counters at its
 end except ``model_rules``, which runs no network, and ``fault_sweep``.
 ``fence_clear_healthy``, the fault tests, ``be_transient``,
 ``firmware_sequence`` and ``fence_clear_refault`` check the four counters
@@ -613,6 +615,35 @@ test                          checks
 ``late_sync_delay``           The same with the start-up sync held and replayed on the tile's eject
                               output in its waiting cycle, after the resync has set its time. The
                               tile must ignore it and join as in ``late_sync_start``.
+``sync_foreign``              A tile other than the time master sends a sync-kind message (port 16,
+                              kind 1) in place of one of its scheduled messages of two words or more.
+                              The head and the first two payload words are rewritten on the sender's
+                              ``ni_flit`` and the tail carries the CRC of the rewritten message, so
+                              the guardian passes it and its CRC is good. The stamp is 1,000 ticks
+                              ahead of the master's time. First, with the start-up sync of a random
+                              tile cut as in ``late_sync_start``, a message to that tile is sent as
+                              a start-up sync in cycle 1, with an epoch one cycle after its stamp.
+                              The tile must keep its time invalid and its MON_FAILS unchanged (its
+                              monitor checks nothing before it runs), and after its resync it runs
+                              from cycle 6 with TIME and CYCLE equal to global time. Then, after a
+                              NoC reset and a new start, a random tile's RESYNC is written so that it
+                              reaches the tile between the master's sync to it and a foreign
+                              per-cycle sync in cycle 3. Every tile's TIME and CYCLE, read over AXI,
+                              must equal global time within 64 ticks, and TILE_FAILSILENT must stay
+                              zero. The RX readers run through the scoreboard, except for the buffer
+                              of the replaced message. The model's fault simulation of the same
+                              resync and foreign sync gives MON_FAILS and the failure pulses of
+                              every tile (a misroute and the omission of the replaced message at the
+                              receiver), DIAG_SUSP along the replaced message's path, and
+                              DIAG_NAMED, DIAG_GROUP, FENCED and FAULT_LOG, and it must show the
+                              receiver's time taken from the master's sync.
+``eight_modes``               Runs ``eight.txt``. A random tile raises slack in one cycle and clears
+                              it ten cycles later, so the network walks from mode 0 through every
+                              mode to mode 7, stays there for three cycles and returns to mode 0.
+                              Every cycle is checked as above: every tile changes mode on the same
+                              clock edge at each boundary, and every message of each mode, mode 7
+                              included, leaves its eject link exactly once on its tick. The RX
+                              readers run through the scoreboard throughout.
 ============================  ======================================================================
 
 Design review coverage

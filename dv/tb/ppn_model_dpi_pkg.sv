@@ -103,6 +103,18 @@ package ppn_model_dpi_pkg;
     input int cycle,
     input int tick
   );
+  import "DPI-C" function int ppn_model_sim_foreign(
+    input int tile,
+    input int cycle,
+    input int instant,
+    input longint word0,
+    input longint word1,
+    input int startup
+  );
+  import "DPI-C" function int ppn_model_sim_time(
+    input int tile,
+    input int field
+  );
   import "DPI-C" function int ppn_model_sim_tx_word(
     input int tile,
     input int port,

@@ -341,7 +341,30 @@ task automatic check_health();
     apb.read_ok(tile_reg(t, TileGuardViolations), value);
     if (value != 0) fail($sformatf("tile %0d: %0d guard violations", t, value));
   end
+  check_overruns();
   check_error_counters();
+endtask
+
+// MON_OVERRUNS: zero unless a test opens a tile and names its reason
+localparam logic [31:0] TileMonOverruns = 32'h5118;
+
+logic [N-1:0] overrun_open = '0;
+string        overrun_reason = "";
+
+function automatic void overruns_open(logic [N-1:0] tiles, string reason);
+  overrun_open |= tiles;
+  overrun_reason = overrun_reason == "" ? reason : {overrun_reason, "; ", reason};
+endfunction
+
+task automatic check_overruns();
+  logic [31:0] value;
+  string seen = "";
+  for (int t = 0; t < N; t++) begin
+    apb.read_ok(tile_reg(t, TileMonOverruns), value);
+    if (overrun_open[t]) seen = {seen, $sformatf(" tile %0d %0d", t, value)};
+    else if (value != 0) fail($sformatf("tile %0d: MON_OVERRUNS %0d", t, value));
+  end
+  if (overrun_open != 0) note($sformatf("MON_OVERRUNS open (%s):%s", overrun_reason, seen));
 endtask
 
 // per-tile error counters: zero at the end of a fault-free run, or the counts the test provoked

@@ -249,6 +249,8 @@ module tb_top;
   `include "tb_modes.svh"
   `include "tb_power.svh"
   `include "tb_tests.svh"
+  `include "tb_sync_foreign.svh"
+  `include "tb_eight_modes.svh"
 
   // the reset synchronizers start from random state and clear their outputs only at their
   // first clock edge, so assertions and port checks wait until every clock has ticked three
