@@ -166,13 +166,20 @@ stopped or cut off, and COLLISIONS of every tile must read zero. Outside the
 agreement tests GUARD_VIOLATIONS of every tile must also read zero and
 TILE_RUNNING must show every tile. SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and
 BE_REJECTS of every tile must read zero, or the counts that the test provoked
-and counted itself. The health check also requires MON_OVERRUNS zero at every
-tile, except at tiles that a test opens with its reason, whose counts are
-printed. Every top-level test compares these four counters at its
+and counted itself. Every top-level test compares these four counters at its
 end except ``model_rules``, which runs no network, and ``fault_sweep``.
 ``fence_clear_healthy``, the fault tests, ``be_transient``,
 ``firmware_sequence`` and ``fence_clear_refault`` check the four counters
 alone.
+
+The general health check also requires MON_OVERRUNS zero at every tile,
+except at tiles that a test opens with its reason, whose counts are then
+printed. It is called by ``tt_latency``, ``cold_start``, ``prestart_block``,
+``noc_reset``, ``tile_reset``, ``commit``, ``commit_switch``, ``detour12``,
+``rx_atomic``, the power tests, ``gated_tile_be``, ``be_stall_drop``,
+``axi_mixed``, ``scrub`` and ``rx_back_to_back``. The agreement, fault,
+count and stop tests end with checks of their own that do not read
+MON_OVERRUNS.
 
 Tests that provoke faults expect counts that follow from what the testbench
 sent. A TT drop or delay fault, an edited or held decision, report or sync

@@ -55,7 +55,7 @@ version 1.0.
   between other tiles keeps flowing.
 - Per-tile linked schedules of TX, RX, branch and power entries in two
   SECDED-protected banks of 1,024 entries, with up to eight modes per bank
-  (the top-level test images have seven at most), cycles of 64 to 2^20 ticks and
+  (`eight_modes` runs an image with all eight), cycles of 64 to 2^20 ticks and
   messages of one to eight payload words with a CRC-32 tail. Every injection
   starts on its exact global tick.
 - Bank commit at a named cycle (COMMIT_AT_CYCLE), refused with PSLVERR when it
@@ -378,6 +378,10 @@ Tests and checks with gaps:
   in a cycle is its sync, has no good arrival to keep its time, so a single
   delayed or mismatching sync makes it fail-silent. The time base also
   takes a sync from any source tile, not only from the time master.
+- `sync_foreign` checks that a tile takes a start-up or per-cycle sync only
+  from the time master and that the monitor classifies any other sync-kind
+  message as a misroute. It is expected to fail on this tree, where the time
+  base takes a sync from any source, and is listed in dv/known_failures.txt.
 - The guardian's walk keeps up with transmit windows of three ticks or
   more. Shorter windows back to back are not covered by the injection
   guardian document and have not been tested.
@@ -393,8 +397,12 @@ Tests and checks with gaps:
   misroute runs refuse heads. ROUTE_ERRORS under a fault that bends a route
   is compared with the model's count only in `firmware_sequence`, whose
   fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
-  and not compared. MON_OVERRUNS is not compared by the top-level tests.
-  That no expectation is armed late or overrun at the shipped schedules was
+  and not compared. MON_OVERRUNS must read zero at every tile at the end of
+  the tests that call the general health check (`tt_latency`, `cold_start`,
+  `prestart_block`, `noc_reset`, `tile_reset`, `commit`, `commit_switch`,
+  `detour12`, `rx_atomic`, the power tests, `gated_tile_be`,
+  `be_stall_drop`, `axi_mixed`, `scrub` and `rx_back_to_back`). The
+  agreement, fault, count and stop tests do not read it. That no expectation is armed late or overrun at the shipped schedules was
   checked for tt_latency, mode_switch, transient_link, scrub and one
   fault_sweep shard with a probe outside the repository, and the densest
   legal RX list is checked in the monitor's unit test.
