@@ -55,7 +55,7 @@ version 1.0.
   between other tiles keeps flowing.
 - Per-tile linked schedules of TX, RX, branch and power entries in two
   SECDED-protected banks of 1,024 entries, with up to eight modes per bank
-  (the top-level test images have seven at most), cycles of 64 to 2^20 ticks and
+  (`eight_modes` runs an image with all eight), cycles of 64 to 2^20 ticks and
   messages of one to eight payload words with a CRC-32 tail. Every injection
   starts on its exact global tick.
 - Bank commit at a named cycle (COMMIT_AT_CYCLE), refused with PSLVERR when it
@@ -397,6 +397,9 @@ Tests and checks with gaps:
 - By reading the time base, a tile that is stopped, or whose only arrival
   in a cycle is its sync, has no good arrival to keep its time, so a single
   delayed or mismatching sync makes it fail-silent.
+- `sync_foreign` checks that a tile takes a start-up or per-cycle sync only
+  from the time master and that the monitor classifies any other sync-kind
+  message as a misroute.
 - The guardian's walk keeps up with transmit windows of three ticks or
   more. Shorter windows back to back are not covered by the injection
   guardian document and have not been tested.
@@ -416,9 +419,15 @@ Tests and checks with gaps:
   tile, and two misroute runs alone (`+SWEEP_ONLY=3` and `+SWEEP_ONLY=67`,
   tile 0 and router 0), which pass with 128 and 123 route-error ticks at
   tile 0, as the model gives. The delay runs, the other misroute runs and
-  `fault_sweep_table` have not run with the check. In `scrub`, SCHED_ERRORS of tile 0 is printed
-  and not compared. MON_OVERRUNS is not compared by the top-level tests.
-  That no expectation is armed late or overrun at the shipped schedules was
+  `fault_sweep_table` have not run with the check. In `scrub`, SCHED_ERRORS
+  of tile 0 is printed and not compared. MON_OVERRUNS must read zero at
+  every tile at the end of the tests that call the general health check
+  (`tt_latency`, `cold_start`, `prestart_block`, `noc_reset`, `tile_reset`,
+  `commit`, `commit_switch`, `detour12`, `rx_atomic`, the power tests,
+  `gated_tile_be`, `be_stall_drop`, `axi_mixed`, `scrub` and
+  `rx_back_to_back`). The agreement, fault, count and stop tests do not
+  read it. That no expectation is armed late or overrun at the shipped
+  schedules was
   checked for tt_latency, mode_switch, transient_link, scrub and one
   fault_sweep shard with a probe outside the repository, and the densest
   legal RX list is checked in the monitor's unit test.
