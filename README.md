@@ -49,7 +49,8 @@ version 1.0.
   credit flow control. A lost BE flit costs one packet and no credit, because
   routers close broken worms with a poisoned tail and restore idle credit
   counts. The ejector reassembles packets per VC, so a packet cut on one VC
-  never holds the other.
+  never holds the other, and it writes packets into the receive queue as fast
+  as they arrive on its link.
 - BE packets for a tile in reset, or for a receive queue that has stalled past
   BE_STALL_LIMIT, are dropped, counted in BE_DROPS and credited, so BE traffic
   between other tiles keeps flowing.
@@ -65,8 +66,9 @@ version 1.0.
   the transmit windows. It blocks and counts every TT flit outside a window
   and cuts the tile off after violations in consecutive cycles or on a fence.
 - A 64-bit global time in every tile, started by a sync broadcast with the hop
-  delay compensated and rechecked every cycle. A tile that loses time goes
-  fail-silent. A tile that missed its start-up sync is brought in by RESYNC
+  delay compensated and rechecked every cycle. A tile takes a sync only from
+  the time master, and its monitor reports any other sync-kind message as a
+  misroute. A tile that loses time goes fail-silent. A tile that missed its start-up sync is brought in by RESYNC
   and joins through the next decision it hears.
 - Every reset is asserted asynchronously and released through a two-flop
   synchronizer on its own clock.
@@ -230,6 +232,7 @@ Each row not met or not measured has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` | met |
 | jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,143 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` | met |
 | BE packets lost in that run (5,251 sent) | none given (the interface specification, sections Best-effort traffic and BE queues, says where a BE packet can be lost and which counter counts it) | none | `make test TEST=tt_latency SEED=1` | met |
+| BE delivery at the ejector, packets of 1 to 8 words from one, two and six sources on one or both VCs to one tile that drains its receive queue | the ejector delivers at the link rate: at least 95% of the packets that arrive on the eject link reach the receive queue, and (the test's own rule) the eject link carries at least 95% of its free ticks when the offered load exceeds them | packets delivered against packets on the eject link 0.994 to 1.007 in every case. Under six sources the eject link carried 0.63 to 0.80 of its free ticks on one VC and 0.73 to 0.88 on two | `make test TEST=be_eject_rate SEED=1` | delivery met; eject link utilization under overload not met |
 | latency, twelve-hop detour, 13 routers and 10 flits | the formula's tick | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` | met |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 switches, each on one boundary at every tile. 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
 | firmware sequence and fault log | the customer's APB sequence, and `apb_read(FAULT_LOG)` returns the resource id, the fault class and the cycle | `firmware_sequence` passes: one entry, valid, with the model's class, the link's id and the naming cycle, and a second read returns zero. The cycle field holds bits 20:0 of the cycle count | `make test COVERAGE=1` (seed 1), in the CI run below | met |
@@ -268,7 +271,7 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
 | layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) | met |
-| layout of ppn_regs_commit, as above | as above | no result yet | `make pnr UNIT=ppn_regs_commit` | not measured |
+| layout of ppn_regs_commit, as above | as above | MISS after two attempts: no detailed route (stopped for memory at 14.6 GB and 12.2 GB). 6,462 cells in synthesis, setup after global routing -87.4 ps at WC on the RTL of this README (-267.8 ps before the time view's increments moved ahead of their registers) | `make pnr UNIT=ppn_regs_commit` (RTL of this README, stopped in detailed routing) | not met |
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) | met |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) | met |
 | layout of ppn_diag_intake, as above | as above | no result yet | `make pnr UNIT=ppn_diag_intake` | not measured |
@@ -310,13 +313,20 @@ Targets not met or not measured:
   result, because their detailed routing was ended for lack of memory beside
   testbench builds.
 - These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
-  ppn_diag_intake and ppn_diag_eval. ppn_diag_intake was stopped for memory
-  in detailed routing beside other work, the runs of ppn_ni_eject and
-  ppn_regs_commit (10.6 GB in placement) ended when the machine was shut
-  down, and ppn_diag_eval has not been started. Their dies are set by their port
-  bits (156, 314, 220 and 332 um), and detailed routing took 10.1 GB for
-  ppn_mon on a 142 um die, so each is expected to need the machine to
-  itself.
+  ppn_diag_intake and ppn_diag_eval. Their dies are set by their port bits
+  (156, 314, 220 and 332 um). ppn_regs_commit missed after two attempts. The
+  first failed setup after global routing by 268 ps at WC on the time view's
+  64-bit increment into `now_o`, and its detailed routing was ended by the
+  kernel at 14.6 GB with three threads. The RTL now steps the time and the
+  next cycle ahead of their registers, and the second attempt, on one
+  thread, failed setup after global routing by 87 ps at WC (view tick
+  compare to the broadcast register, with 169 ps of clock skew across the
+  die) and had reached 12.2 GB at 10% of its first detailed-routing
+  iteration when it was stopped. The memory grows with the die, not with
+  the threads, so these units need a smaller die (pins on more layers) or
+  to be laid out inside their parent. ppn_diag_intake was stopped for memory
+  in detailed routing beside other work, and ppn_ni_eject (new RTL) and
+  ppn_diag_eval have not been run.
 - `noc_reset` and `tile_reset` start their first access in the first cycle
   after the port's reset input rises, and it waits through the two cycles of
   the reset synchronizer. `noc_release` and `tile_release` start an AXI and
@@ -347,12 +357,17 @@ Targets not met or not measured:
   wait for. By its cell count its build is expected to need about 14 GB
   with JOBS=2 (Synthesis, layout and netlist checks, section Top-level test
   on netlists).
-- A BE packet still reaches the receive queue its length plus two cycles
-  after its tail, because the ejector copies it from a staging buffer. A
-  stream on one VC reaches the queue at the link rate (tb_ni, rate case), but
-  that case is bounded by the 32-entry receive queue, which it does not drain,
-  so a stream of 8-word packets has three packets. No top-level test measures
-  BE throughput at the ejector.
+- `be_eject_rate` fails and is listed in dv/known_failures.txt. Delivery into
+  the receive queue keeps up with the eject link in every case (0.994 of the
+  packets on the link or more), but when six sources offer more than the link
+  carries, the eject link carries only 0.63 to 0.80 of its free ticks with
+  one VC and 0.73 to 0.88 with two, against the 0.95 that the test requires.
+  Where the link is held back (the router's credit loop at four-flit VCs, or
+  the ejector holding a VC whose complete packet waits for the copy) has not
+  been found. One source cannot fill the link, because BE_TX takes one packet
+  per write response (0.27 flits per cycle at one word, 0.56 at eight). A BE
+  packet still reaches the receive queue its length plus two cycles after its
+  tail, because the ejector copies it from a staging buffer.
 
 Waivers and bounded proofs:
 
@@ -397,9 +412,6 @@ Tests and checks with gaps:
 - By reading the time base, a tile that is stopped, or whose only arrival
   in a cycle is its sync, has no good arrival to keep its time, so a single
   delayed or mismatching sync makes it fail-silent.
-- `sync_foreign` checks that a tile takes a start-up or per-cycle sync only
-  from the time master and that the monitor classifies any other sync-kind
-  message as a misroute.
 - The guardian's walk keeps up with transmit windows of three ticks or
   more. Shorter windows back to back are not covered by the injection
   guardian document and have not been tested.
