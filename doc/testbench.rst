@@ -65,10 +65,18 @@ model's entries (the three words of each entry at offsets +0, +4 and +8), the
 guard windows, the eight GUARD_ROOT entries and the sixteen BE routes, and
 last the cycle length register of the bank that SCHED_BANK_SEL selects.
 Register addresses are constants in ``ppn_tb_regs_pkg``. The register unit
-test ``tb_regs`` has its own copy of the map and reads ``sw/ppn_regs.h``
-through a small C file, and it fails when an offset, a STATUS or interrupt
-bit or the ID value of the header differs from its map, or when a name that
-the C file lists is missing from the header or left uncompared.
+test ``tb_regs`` has its own copy of the map, written from the interface
+specification, and reads ``sw/ppn_regs.h`` through a small C file that lists
+every macro of the header, the function-like ones with sample arguments
+(``TILE(15)``, ``SCHED_ENTRY_ADDR(15, 1023, 12)``). It compares every offset,
+field shift, mask, single-bit flag, class and kind code, limit and reset
+value of the header with its map, 247 values in all, prints every
+difference, and fails when one differs or when a name that the C file lists
+is missing from the header or left uncompared. As deliberate test bugs, a
+scratch copy of the header was given a wrong field shift
+(``FAULT_LOG_RES_SHIFT`` 20), a wrong mask (``DIAG_THRESHOLD_MASK`` 0x7F) and a
+wrong reset value (``PWR_TIMEOUT_RESET`` 255), and ``tb_regs`` built against it
+named all three and failed. The copy is not kept.
 
 Each tile has an AXI4 master agent on its own clock. ``write_burst`` drives
 AW and W in parallel with random valid delays and takes B with random
@@ -167,10 +175,20 @@ agreement tests GUARD_VIOLATIONS of every tile must also read zero and
 TILE_RUNNING must show every tile. SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and
 BE_REJECTS of every tile must read zero, or the counts that the test provoked
 and counted itself. Every top-level test compares these four counters at its
-end except ``model_rules``, which runs no network, and ``fault_sweep``.
+end except ``model_rules``, which runs no network, and ``fault_sweep``
+compares them after each of its runs (Fault tests).
 ``fence_clear_healthy``, the fault tests, ``be_transient``,
 ``firmware_sequence`` and ``fence_clear_refault`` check the four counters
 alone.
+
+The general health check also requires MON_OVERRUNS zero at every tile,
+except at tiles that a test opens with its reason, whose counts are then
+printed. It is called by ``tt_latency``, ``cold_start``, ``prestart_block``,
+``noc_reset``, ``tile_reset``, ``commit``, ``commit_switch``, ``detour12``,
+``rx_atomic``, the power tests, ``gated_tile_be``, ``be_stall_drop``,
+``axi_mixed``, ``scrub`` and ``rx_back_to_back``. The agreement, fault,
+count and stop tests end with checks of their own that do not read
+MON_OVERRUNS.
 
 Tests that provoke faults expect counts that follow from what the testbench
 sent. A TT drop or delay fault, an edited or held decision, report or sync
@@ -337,6 +355,23 @@ test                    checks
                         is dropped or lost. With BE_STALL_LIMIT 96 the first drop must come 88
                         to 160 cycles after the ejector last took a flit, and the lost flits to
                         every tile must equal its BE_DROPS.
+``be_eject_rate``       ``rx_back_to_back.txt``, in which tile 9 receives no TT flit, with every
+                        tile clock at 3.0 ns. For each length of one to eight words, tile 9
+                        drains its receive queue with six BE_RX reads of exactly one packet
+                        open, while one source sends on one VC, two sources on the two VCs, six
+                        sources on one VC and six on both. Over a window of 2,000 cycles after
+                        400 cycles of warm-up it counts BE flits and heads leaving each
+                        source's NI (``ni_flit``) and on tile 9's eject link, and packets
+                        delivered into the receive queue, from the reads and BE_RX_COUNT read
+                        at both ends of the window. It prints one ``RATE`` line per case. Every
+                        case must deliver at least 95% of the packets that arrived on the eject
+                        link. The eject link must carry at least 95% of its free ticks (the
+                        window less the TT flit ticks that the model gives it) when every
+                        source had a whole packet waiting for at least half the window, and
+                        otherwise 95% of the injected flits. In the six-source cases the
+                        sources must be backlogged that way, or the link check cannot run and
+                        the case fails. Every packet must arrive intact and in order, and
+                        BE_DROPS must stay zero.
 ``axi_mixed``           ``dense.txt`` for 40 cycles with every agent keeping up to four reads and
                         writes open: two RX readers and two TX writers per tile, a register
                         reader, and BE traffic in INCR and FIXED bursts. RX buffers are read
@@ -442,7 +477,48 @@ test                    checks
                         zero everywhere, and only the next packet on the first VC may reject
                         the open packet: BE_REJECTS of the destination must read one after it
                         arrives.
+``noc_release``         The NoC reset alone, first on an idle block (``dense.txt`` loaded, nothing
+                        started) and then in mid-traffic, with every tile reading RX buffers,
+                        rewriting TX buffers and sending BE packets. In mid-traffic a ten-beat RX
+                        read of a random probe tile is held open by RREADY, and an APB read of a
+                        BE route is in its access phase when ``rst_noc_n`` falls. The master
+                        drops that APB read during the reset, and it must get no PREADY. After
+                        the release a STATUS read is set up on the first ``clk_noc`` edge after
+                        the reset ends. It must complete on the next edge and show no bank
+                        running, active or loaded. The probe tile presents a TX write and a
+                        TILE_STATUS read whose valids are first sampled on the first tile edge
+                        after the reset ends. AW and AR must be accepted within the release
+                        bound below, both must end with OKAY, and TILE_STATUS must show the tile
+                        not running. The written words must read back and the RX status words
+                        must read zero. Every beat of the open read that was not yet shown when
+                        the reset asserted must carry SLVERR and zero data. The block is then
+                        reloaded, restarted and checked by the scoreboard.
+``tile_release``        The reset of one random tile alone, first on an idle block and then in
+                        mid-traffic as in ``noc_release``. In mid-traffic a ten-beat RX read at
+                        that tile is held open, and an APB read of one of its guard windows is in
+                        its access phase when ``aresetn`` falls. The window read must return the
+                        model's value and the open AXI read must be lost. The reset is released
+                        on a falling tile edge, and a TX write and a read (TILE_STATUS on the
+                        idle block, an RX buffer through the scoreboard in mid-traffic) are
+                        presented in the cycle before the third rising edge, the first at which
+                        the tile logic is out of reset. AW and AR must be accepted within the
+                        release bound and end with OKAY. A TILE_STAT read of the tile over APB
+                        is set up on the first ``clk_noc`` edge after the reset ends. It must
+                        complete on the next edge and show the tile running exactly when the
+                        network runs, and a window read after it must return the model's value.
+                        The scoreboard, BE and health checks run to the end.
 ======================  ==========================================================================
+
+A reset ends on the second rising edge of its own clock after its port input
+rises (the release latency of the interface specification, Clocks and
+resets), so the first edge out of reset is the third. The interface
+specification lets a tile port keep its READY signals low for up to five tile
+clock cycles plus three NoC cycles after the reset ends. The release bound of
+``noc_release`` and ``tile_release`` is therefore the first tile edge later
+than that, and each test prints how many tile cycles after the end of the
+reset each AW and AR was accepted. A register read that is not sent over the
+config bus completes without wait states, so the APB reads set up on the first
+edge out of reset must complete on the edge after it.
 
 Agreement, mode-switch and detour tests
 ---------------------------------------
@@ -613,6 +689,35 @@ test                          checks
 ``late_sync_delay``           The same with the start-up sync held and replayed on the tile's eject
                               output in its waiting cycle, after the resync has set its time. The
                               tile must ignore it and join as in ``late_sync_start``.
+``sync_foreign``              A tile other than the time master sends a sync-kind message (port 16,
+                              kind 1) in place of one of its scheduled messages of two words or more.
+                              The head and the first two payload words are rewritten on the sender's
+                              ``ni_flit`` and the tail carries the CRC of the rewritten message, so
+                              the guardian passes it and its CRC is good. The stamp is 1,000 ticks
+                              ahead of the master's time. First, with the start-up sync of a random
+                              tile cut as in ``late_sync_start``, a message to that tile is sent as
+                              a start-up sync in cycle 1, with an epoch one cycle after its stamp.
+                              The tile must keep its time invalid and its MON_FAILS unchanged (its
+                              monitor checks nothing before it runs), and after its resync it runs
+                              from cycle 6 with TIME and CYCLE equal to global time. Then, after a
+                              NoC reset and a new start, a random tile's RESYNC is written so that it
+                              reaches the tile between the master's sync to it and a foreign
+                              per-cycle sync in cycle 3. Every tile's TIME and CYCLE, read over AXI,
+                              must equal global time within 64 ticks, and TILE_FAILSILENT must stay
+                              zero. The RX readers run through the scoreboard, except for the buffer
+                              of the replaced message. The model's fault simulation of the same
+                              resync and foreign sync gives MON_FAILS and the failure pulses of
+                              every tile (a misroute and the omission of the replaced message at the
+                              receiver), DIAG_SUSP along the replaced message's path, and
+                              DIAG_NAMED, DIAG_GROUP, FENCED and FAULT_LOG, and it must show the
+                              receiver's time taken from the master's sync.
+``eight_modes``               Runs ``eight.txt``. A random tile raises slack in one cycle and clears
+                              it ten cycles later, so the network walks from mode 0 through every
+                              mode to mode 7, stays there for three cycles and returns to mode 0.
+                              Every cycle is checked as above: every tile changes mode on the same
+                              clock edge at each boundary, and every message of each mode, mode 7
+                              included, leaves its eject link exactly once on its tick. The RX
+                              readers run through the scoreboard throughout.
 ============================  ======================================================================
 
 Design review coverage
@@ -699,6 +804,8 @@ test                       what it checks
                            fails unless at least 99% are detected within two cycles and at least
                            90% named exactly within eight, with every other fault left in a group
                            of at most three that holds the faulty resource (DR1 rows included).
+                           After every run the four error counters of every tile are compared
+                           (see below).
                            ``+SHARD=i +SHARDS=n`` runs every ``n``-th fault from ``i`` and
                            ``+SWEEP_OUT=<file>`` writes one row per run, so that shards can run
                            side by side. ``+SWEEP_ONLY=<run>`` runs one fault.
@@ -752,6 +859,19 @@ test                       what it checks
                            registers as in ``fence_clear_healthy`` matching the model after every
                            evaluation and two log entries, both naming the link (M1).
 =========================  =====================================================================
+
+A sweep run ends its fault four ticks after it has read the registers of
+the last evaluation it watches, and the fault acts on no net tick from there
+on. The
+test then runs the model's fault simulation of the same fault again with the
+same end (``ppn_model_sim_fault_end``) and, 64 ticks after the end, reads
+SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS of every tile.
+ROUTE_ERRORS must equal the model's count of ticks on which that router
+refused a head. The sweep sends no BE packet, and its faults change neither
+a flit's class nor a schedule word or window, so the model's simulation,
+which carries TT flits only, has no BE or schedule error to count, and the
+other three counters must read zero at every tile. No counter is opened for
+any fault kind.
 
 Formal
 ------
@@ -1121,7 +1241,8 @@ directory         lines    branches
 ``rtl/``          96.6%    97.8%
 ================  =======  ========
 
-All 66 cover points of ``tb_cover.sv`` are hit.
+All 66 cover points that ``tb_cover.sv`` held at the time are hit.
+``be_eject_two_vcs`` was added later and has not been through a coverage run.
 
 An exclusion names a file, the exact text of a line (or ``*`` for the whole
 file) and the reason. Only lines that no simulation can reach are excluded,
@@ -1145,7 +1266,8 @@ point.
 A reset is alone when no other reset is asserted from its assertion to its
 release, and in mid-traffic when, on the edge before it, the tile (or for the
 NoC reset the time master) was running and a router output carried a flit or
-a transaction was open at a tile port.
+a transaction was open at a tile port. A reset on an idle block is alone and
+not in mid-traffic.
 
 While a fault is forced, the testbench switches off the block's own assert and
 assume directives with ``$assertcontrol`` (directive type 5). Cover directives
@@ -1206,6 +1328,8 @@ cover point                         shows                                       
 ``irq_noc_raised``                  ``irq_noc`` rises                             ``pwr_deny``, ``scrub``
 ``be_drop_stall``                   a tile drops BE flits while its port is out   ``be_stall_drop``, ``gated_tile_be``
                                     of reset
+``be_eject_two_vcs``                a BE flit leaves an eject link while a        ``be_eject_rate``, ``tt_latency``
+                                    packet of the other VC is open on it
 ``be_route_refused``                a BE_ROUTE write ends with PSLVERR            ``detour12``
 ``bank_write_refused``              an entry (+8) or window write ends with       ``commit_bank_locked``
                                     PSLVERR while running
@@ -1238,6 +1362,26 @@ cover point                         shows                                       
                                     edge after the NoC reset release
 ``tile_reset_alone_axi_first_<t>``  AWVALID or ARVALID on the first edge after    ``tile_reset``
                                     the reset of tile ``t`` alone in mid-traffic
+``noc_release_apb_idle``            an APB transfer set up on the first edge      ``noc_release``
+                                    after a NoC reset alone on an idle block ends
+                                    completes on the next edge
+``noc_release_apb_traffic``         the same after a NoC reset alone in           ``noc_release``
+                                    mid-traffic
+``noc_release_axi_idle``            an AW or AR first valid on the first tile     ``noc_release``
+                                    edge after a NoC reset alone on an idle block
+                                    ends is accepted
+``noc_release_axi_traffic``         the same after a NoC reset alone in           ``noc_release``
+                                    mid-traffic
+``tile_release_axi_idle``           an AW or AR first valid on the first edge     ``tile_release``
+                                    after a tile reset alone on an idle block
+                                    ends is accepted
+``tile_release_axi_traffic``        the same after a tile reset alone in          ``tile_release``
+                                    mid-traffic
+``tile_release_apb_idle``           an APB transfer to the tile's window set up   ``tile_release``
+                                    on the first NoC edge after the tile's reset
+                                    alone on an idle block ends completes
+``tile_release_apb_traffic``        the same after a tile reset alone in          ``tile_release``
+                                    mid-traffic
 ==================================  ============================================  ========================================
 
 ``cover_points.txt`` lists the runs that hit each point in the measured data.

@@ -96,12 +96,28 @@ package ppn_model_dpi_pkg;
     input int tick,
     input int permanent
   );
+  import "DPI-C" function int ppn_model_sim_fault_end(
+    input int cycle,
+    input int tick
+  );
   import "DPI-C" function void ppn_model_sim_epoch(input longint epoch);
   import "DPI-C" function int ppn_model_sim_action(
     input int action,
     input int target,
     input int cycle,
     input int tick
+  );
+  import "DPI-C" function int ppn_model_sim_foreign(
+    input int tile,
+    input int cycle,
+    input int instant,
+    input longint word0,
+    input longint word1,
+    input int startup
+  );
+  import "DPI-C" function int ppn_model_sim_time(
+    input int tile,
+    input int field
   );
   import "DPI-C" function int ppn_model_sim_tx_word(
     input int tile,

@@ -49,13 +49,14 @@ version 1.0.
   credit flow control. A lost BE flit costs one packet and no credit, because
   routers close broken worms with a poisoned tail and restore idle credit
   counts. The ejector reassembles packets per VC, so a packet cut on one VC
-  never holds the other.
+  never holds the other, and it writes packets into the receive queue as fast
+  as they arrive on its link.
 - BE packets for a tile in reset, or for a receive queue that has stalled past
   BE_STALL_LIMIT, are dropped, counted in BE_DROPS and credited, so BE traffic
   between other tiles keeps flowing.
 - Per-tile linked schedules of TX, RX, branch and power entries in two
   SECDED-protected banks of 1,024 entries, with up to eight modes per bank
-  (the top-level test images have seven at most), cycles of 64 to 2^20 ticks and
+  (`eight_modes` runs an image with all eight), cycles of 64 to 2^20 ticks and
   messages of one to eight payload words with a CRC-32 tail. Every injection
   starts on its exact global tick.
 - Bank commit at a named cycle (COMMIT_AT_CYCLE), refused with PSLVERR when it
@@ -65,8 +66,9 @@ version 1.0.
   the transmit windows. It blocks and counts every TT flit outside a window
   and cuts the tile off after violations in consecutive cycles or on a fence.
 - A 64-bit global time in every tile, started by a sync broadcast with the hop
-  delay compensated and rechecked every cycle. A tile that loses time goes
-  fail-silent. A tile that missed its start-up sync is brought in by RESYNC
+  delay compensated and rechecked every cycle. A tile takes a sync only from
+  the time master, and its monitor reports any other sync-kind message as a
+  misroute. A tile that loses time goes fail-silent. A tile that missed its start-up sync is brought in by RESYNC
   and joins through the next decision it hears.
 - Every reset is asserted asynchronously and released through a two-flop
   synchronizer on its own clock.
@@ -193,6 +195,7 @@ make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both c
 make pnr-summary                  # one line per unit from the layouts made so far
 make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
 make netlist-test                 # cold_start with units of tile 0 and the manager from their netlists
+make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"   # the same with the whole tile 0 and manager units
 make clean                        # removes the build folder
 bash .ci/run                      # CI: lint, elab, test COVERAGE=1, coverage, formal and mutants, with the time of each
 ```
@@ -229,6 +232,7 @@ Each row not met or not measured has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` | met |
 | jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,143 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` | met |
 | BE packets lost in that run (5,251 sent) | none given (the interface specification, sections Best-effort traffic and BE queues, says where a BE packet can be lost and which counter counts it) | none | `make test TEST=tt_latency SEED=1` | met |
+| BE delivery at the ejector, packets of 1 to 8 words from one, two and six sources on one or both VCs to one tile that drains its receive queue | the ejector delivers at the link rate: at least 95% of the packets that arrive on the eject link reach the receive queue, and (the test's own rule) the eject link carries at least 95% of its free ticks when the offered load exceeds them | packets delivered against packets on the eject link 0.994 to 1.007 in every case. Under six sources the eject link carried 0.63 to 0.80 of its free ticks on one VC and 0.73 to 0.88 on two | `make test TEST=be_eject_rate SEED=1` | delivery met; eject link utilization under overload not met |
 | latency, twelve-hop detour, 13 routers and 10 flits | the formula's tick | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` | met |
 | mode switches, 46 cycles with 44 events at random ticks | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 switches, each on one boundary at every tile. 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
 | firmware sequence and fault log | the customer's APB sequence, and `apb_read(FAULT_LOG)` returns the resource id, the fault class and the cycle | `firmware_sequence` passes: one entry, valid, with the model's class, the link's id and the naming cycle, and a second read returns zero. The cycle field holds bits 20:0 of the cycle count | `make test COVERAGE=1` (seed 1), in the CI run below | met |
@@ -237,7 +241,7 @@ Each row not met or not measured has a line under Known issues.
 | corner cases | an event on a branch point's own tick, a fault on the time master's tile, a fault on the diagnosis tile's router, a one-flit transient that fences nothing, a bank commit that meets a pending mode switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile` and `transient_link`, and `commit_switch` pass | `make test COVERAGE=1` (seed 1), in the CI run below | met |
 | correctness invariants | every scheduled message arrives on its tick or is named in a fault report. Two scheduled flits never meet at one router output in a conflict-free schedule. Recovery BE routes obey the west-first turn model, and the model rejects any that do not | the agreement and latency tests check that every message of the cycle's mode leaves its eject link exactly once on its tick, and the fault tests compare diagnosis and recovery with the model's fault simulation. `mesh tt` proves no collision unbounded, and most tests end by requiring COLLISIONS zero at every tile. `model_rules` refuses `bad_be_westfirst.txt`, and `detour12` sees a route that goes north before west refused with PSLVERR. All pass | `make test COVERAGE=1` and `make formal FORMAL_JOBS=6`, in the CI run below | met |
 | top-level, unit and model tests | self-checking, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, assertions on | 61 top-level tests, 18 unit tests and the model test pass, none known to fail. The fault sweep is run on its own (rows above) | `make test COVERAGE=1` (seed 1), in the CI run below | met |
-| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | the NoC reset and each tile's reset alone in mid-traffic, with an access on the first edge after the port's reset input rises, are among the 66 cover points hit. No test starts an access in the first cycle after the release inside the block | `make test COVERAGE=1` then `make coverage`, in the CI run below | met at the port, not measured at the release inside the block |
+| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | the NoC reset and each tile's reset alone in mid-traffic, with an access on the first edge after the port's reset input rises, are among the 66 cover points hit. `noc_release` and `tile_release` pass at seeds 1 to 3: an APB read set up on the first edge after the release inside the block completes on the next edge, and an AXI write and read presented in the first cycle after it are accepted within the specification's bound of five tile and three NoC cycles, AW 2.0 to 2.7 and AR 4.3 to 5.7 tile cycles after the reset ends, never on the first edge. Their eight cover points were not measured | `make tb-run TEST=noc_release SEED=1` to 3 and `TEST=tile_release`; `make test COVERAGE=1` then `make coverage` for the older points | met, AXI within the specification's bound rather than on the first edge; the eight new cover points not measured |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason, RTL formatted with Verible | passes, 35 s. The Verible check was added after that run and passes with `make lint` on this tree | `make lint`, in the CI run below | met |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passes, 51 s | `make elab`, in the CI run below | met |
 | coverage | 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 97.1% of lines and 97.6% of branches of rtl/. The lowest directory is rtl/ni at 91.9% of lines, and rtl/diag at 95.1% of branches. 66 of 66 cover points hit | `make test COVERAGE=1` then `make coverage`, in the CI run below | met |
@@ -262,11 +266,12 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_ni_beq, as above | as above | PASS: 18,775 cells, 2,278.4 um2, setup +62 ps (WC) and +642 ps (BC), hold +46.1 ps (WC) and +21.2 ps (BC), 17,779 of 17,779 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_beq` (tree of commit bc599c6, detailed routing and the later steps rerun in the same build folder after two runs were stopped for memory) | met |
 | layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) | met |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) | met |
+| layout of the clock-crossing FIFOs of ppn_ni, as above, each Gray pointer within one receiving period | as above, and the skew between the bits of each pointer after routing | ppn_afifo_rcmd PASS: 2,371 cells, 320.2 um2, setup +1,314 ps (WC) and +1,738 ps (BC), hold +46.0 ps (WC) and +19.3 ps (BC), 0 DRC violations, worst pointer skew 58.7 ps. ppn_afifo_b PASS: 481 cells, 59.6 um2, setup +1,614 ps (WC) and +1,880 ps (BC), hold +49.9 ps (WC) and +22.4 ps (BC), 0 DRC violations, worst pointer skew 52.5 ps. Every net routed in both. ppn_afifo_wbeat and ppn_afifo_r: no result (detailed routing ended for lack of memory on the shared machine) | `make pnr UNIT=ppn_afifo_rcmd` and the like (tree of commit 293ce58) | met for two of four, not measured for ppn_afifo_wbeat and ppn_afifo_r |
 | layout of ppn_ni_eject, as above | as above | no result yet | `make pnr UNIT=ppn_ni_eject` | not measured |
 | layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
 | layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) | met |
-| layout of ppn_regs_commit, as above | as above | no result yet | `make pnr UNIT=ppn_regs_commit` | not measured |
+| layout of ppn_regs_commit, as above | as above | MISS after two attempts: no detailed route (stopped for memory at 14.6 GB and 12.2 GB). 6,462 cells in synthesis, setup after global routing -87.4 ps at WC on the RTL of this README (-267.8 ps before the time view's increments moved ahead of their registers) | `make pnr UNIT=ppn_regs_commit` (RTL of this README, stopped in detailed routing) | not met |
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) | met |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) | met |
 | layout of ppn_diag_intake, as above | as above | no result yet | `make pnr UNIT=ppn_diag_intake` | not measured |
@@ -302,20 +307,37 @@ Targets not met or not measured:
   ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
   ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
-  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge
-  and ppn_diag_counters pass at both corners, each on the tree its row names.
+  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge,
+  ppn_diag_counters, ppn_afifo_rcmd and ppn_afifo_b pass at both corners,
+  each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
+  result, because their detailed routing was ended for lack of memory beside
+  testbench builds.
 - These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
-  ppn_diag_intake and ppn_diag_eval. ppn_diag_intake was stopped for memory
-  in detailed routing beside other work, the runs of ppn_ni_eject and
-  ppn_regs_commit (10.6 GB in placement) ended when the machine was shut
-  down, and ppn_diag_eval has not been started. Their dies are set by their port
-  bits (156, 314, 220 and 332 um), and detailed routing took 10.1 GB for
-  ppn_mon on a 142 um die, so each is expected to need the machine to
-  itself.
-- The reset tests start their first access in the first cycle after the
-  port's reset input rises, and it waits through the two cycles of the
-  reset synchronizer. No test starts an access in the first cycle after the
-  release inside the block (interface specification, Clocks and resets).
+  ppn_diag_intake and ppn_diag_eval. Their dies are set by their port bits
+  (156, 314, 220 and 332 um). ppn_regs_commit missed after two attempts. The
+  first failed setup after global routing by 268 ps at WC on the time view's
+  64-bit increment into `now_o`, and its detailed routing was ended by the
+  kernel at 14.6 GB with three threads. The RTL now steps the time and the
+  next cycle ahead of their registers, and the second attempt, on one
+  thread, failed setup after global routing by 87 ps at WC (view tick
+  compare to the broadcast register, with 169 ps of clock skew across the
+  die) and had reached 12.2 GB at 10% of its first detailed-routing
+  iteration when it was stopped. The memory grows with the die, not with
+  the threads, so these units need a smaller die (pins on more layers) or
+  to be laid out inside their parent. ppn_diag_intake was stopped for memory
+  in detailed routing beside other work, and ppn_ni_eject (new RTL) and
+  ppn_diag_eval have not been run.
+- `noc_reset` and `tile_reset` start their first access in the first cycle
+  after the port's reset input rises, and it waits through the two cycles of
+  the reset synchronizer. `noc_release` and `tile_release` start an AXI and
+  an APB access in the first cycle after the release inside the block, for
+  the NoC reset and one tile's reset, each alone on an idle block and in
+  mid-traffic, and check acceptance against the release latency and the
+  READY bound of the interface specification (Clocks and resets). Both pass
+  at seeds 1 to 3. The AXI accesses are accepted two to six tile edges after
+  the reset ends, which that bound allows, and never on the first edge. The
+  eight cover points of these tests have not been measured, because no
+  instrumented build of this tree was made.
 - The reset check of the ppn_top netlist of an earlier `make synth` in
   Icarus (`make netlist-check UNIT=ppn_top`) was stopped by the kernel at
   11.2 GB while compiling, and the whole netlist has not been simulated in
@@ -326,13 +348,26 @@ Targets not met or not measured:
   and read multiplexer and the diagnosis glue run from RTL, as do tiles 1
   to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
   needs about 5.5 GB for the Verilator front end and two compiler jobs
-  beside it.
-- No test measures BE throughput at the ejector. The ejector stores a BE
-  packet whole in a staging buffer of its VC and then copies it into the
-  receive queue at one word per cycle, and that VC takes its next head only
-  after the copy. By reading the RTL, a stream on one VC alone therefore
-  reaches the receive queue at about half the link rate, and each packet
-  waits its length plus two cycles more than before the change.
+  beside it. `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"`
+  takes the whole tile 0 (ppn_mon and the NI's crossings and glue included)
+  and the whole ppn_diag and ppn_regs instead. It has not been run, and
+  the three netlists it needs (`make pnr UNIT=ppn_tile PNR_TARGET=synth`,
+  and the same for ppn_diag and ppn_regs) have not been synthesized, because
+  the shared machine never had the 12 GiB free that each synthesis was to
+  wait for. By its cell count its build is expected to need about 14 GB
+  with JOBS=2 (Synthesis, layout and netlist checks, section Top-level test
+  on netlists).
+- `be_eject_rate` fails and is listed in dv/known_failures.txt. Delivery into
+  the receive queue keeps up with the eject link in every case (0.994 of the
+  packets on the link or more), but when six sources offer more than the link
+  carries, the eject link carries only 0.63 to 0.80 of its free ticks with
+  one VC and 0.73 to 0.88 with two, against the 0.95 that the test requires.
+  Where the link is held back (the router's credit loop at four-flit VCs, or
+  the ejector holding a VC whose complete packet waits for the copy) has not
+  been found. One source cannot fill the link, because BE_TX takes one packet
+  per write response (0.27 flits per cycle at one word, 0.56 at eight). A BE
+  packet still reaches the receive queue its length plus two cycles after its
+  tail, because the ejector copies it from a staging buffer.
 
 Waivers and bounded proofs:
 
@@ -376,8 +411,7 @@ Tests and checks with gaps:
   this case.
 - By reading the time base, a tile that is stopped, or whose only arrival
   in a cycle is its sync, has no good arrival to keep its time, so a single
-  delayed or mismatching sync makes it fail-silent. The time base also
-  takes a sync from any source tile, not only from the time master.
+  delayed or mismatching sync makes it fail-silent.
 - The guardian's walk keeps up with transmit windows of three ticks or
   more. Shorter windows back to back are not covered by the injection
   guardian document and have not been tested.
@@ -388,20 +422,35 @@ Tests and checks with gaps:
   that touch no module variable, because Verilator copies an inlined function
   into every caller and the front end then runs for over 25 minutes.
 - SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS are compared at the
-  end of every top-level test but `model_rules`, which runs no network, and
-  `fault_sweep`, which compares none of them although its corrupt and
-  misroute runs refuse heads. ROUTE_ERRORS under a fault that bends a route
-  is compared with the model's count only in `firmware_sequence`, whose
-  fault kind the seed picks. In `scrub`, SCHED_ERRORS of tile 0 is printed
-  and not compared. MON_OVERRUNS is not compared by the top-level tests.
-  That no expectation is armed late or overrun at the shipped schedules was
+  end of every top-level test but `model_rules`, which runs no network.
+  `fault_sweep` compares them at every tile after each run, ROUTE_ERRORS
+  with the model's run of the same fault ended on the same tick and the
+  other three with zero. With this check only shards 0 and 1 of 8 have run
+  (`make tb-run TEST=fault_sweep SEED=1 TB_ARGS="+SHARD=i +SHARDS=8"`), 80
+  drop and corrupt runs, which pass with all four counters zero at every
+  tile, and two misroute runs alone (`+SWEEP_ONLY=3` and `+SWEEP_ONLY=67`,
+  tile 0 and router 0), which pass with 128 and 123 route-error ticks at
+  tile 0, as the model gives. The delay runs, the other misroute runs and
+  `fault_sweep_table` have not run with the check. In `scrub`, SCHED_ERRORS
+  of tile 0 is printed and not compared. MON_OVERRUNS must read zero at
+  every tile at the end of the tests that call the general health check
+  (`tt_latency`, `cold_start`, `prestart_block`, `noc_reset`, `tile_reset`,
+  `commit`, `commit_switch`, `detour12`, `rx_atomic`, the power tests,
+  `gated_tile_be`, `be_stall_drop`, `axi_mixed`, `scrub` and
+  `rx_back_to_back`). The agreement, fault, count and stop tests do not
+  read it. That no expectation is armed late or overrun at the shipped
+  schedules was
   checked for tt_latency, mode_switch, transient_link, scrub and one
   fault_sweep shard with a probe outside the repository, and the densest
   legal RX list is checked in the monitor's unit test.
 - A report copy that reaches the manager while the diagnosis intake queue
   (four entries) is full is not taken, and a later copy of that tile can
   still be. The diagnosis document, section Intake, names the only timing
-  that fills the queue. No test fills it, so the case is untested.
+  that fills the queue. `tb_diag` drives that timing and passes at seeds 1
+  to 5: the copy that finds no room is not taken, a later copy of its tile
+  is, and the cover point `refused_copy` of `tb_diag` is hit. No top-level
+  test fills the queue, and `make coverage` checks the cover points of
+  `tb_cover.sv` only, so that point is checked by the unit test's own count.
 - A tile whose start-up sync is lost or arrives after the epoch starts after
   firmware writes its bit in RESYNC, and joins through the next decision it
   hears (interface specification, Late start). This has run in the time base
@@ -411,9 +460,11 @@ Tests and checks with gaps:
   resync. Until such a tile runs, the network stays starting and refuses
   commits, and in an image whose running modes all have `agreed` clear it
   never joins.
-- The register unit test compares the register offsets, the STATUS and
-  interrupt bits and the ID value of sw/ppn_regs.h with its own register
-  map, but not the header's field shifts, masks and reset values.
+- The register unit test compares every value of sw/ppn_regs.h, field
+  shifts, masks and reset values included, with its own register map, which
+  is written from the interface specification. The C file through which it
+  reads the header lists the header's macros by hand, so a macro added to
+  the header is compared only once it is added there too.
 - No top-level test runs an image with eight modes (the mode image has
   seven), and the scheduler's unit test runs four.
 - Two items of the test plan have no cover point. A scrub write-back dropped
@@ -473,14 +524,20 @@ Limits of the design and the flow:
   word.
 - A laid-out unit's port budgets are assumptions about its neighbours in the
   tile, so a unit that passes alone can still fail in the tile on a path that
-  crosses units without a register. The asynchronous clock groups also cut
-  the Gray-pointer and synchronizer paths, so the skew between pointer bits
-  is not bounded before layout. ppn_ni_eject is synthesized alone with
-  `CollectReports` at 0, and the ejector of a manager attachment is larger. The logic in the modules of
-  ppn_ni, ppn_diag and ppn_regs themselves (the NI's clock-crossing FIFOs and
-  synchronizers among it) is in none of the layouts. The other limits of the
-  flow are listed in Synthesis, layout and netlist checks, section Known
-  limits.
+  crosses units without a register. ppn_ni_eject is synthesized alone with
+  `CollectReports` at 1, as in the larger ejector of a manager attachment,
+  and its layout is not yet measured that way.
+- The four clock-crossing FIFOs of ppn_ni are laid out alone through
+  wrappers (`make pnr UNIT=ppn_afifo_wbeat` and the like), with each Gray
+  pointer bounded to one period of the receiving clock and its bit skew
+  measured after routing at both corners. In `make synth` and in ppn_ni as a
+  whole the asynchronous clock groups still cut these paths, and the skew is
+  measured without the wires to the FIFO's neighbours and without the skew
+  of the receiving clock between the first-stage flops. The rest of the logic
+  in the modules of ppn_ni, ppn_diag and ppn_regs themselves (the NI's level
+  and reset synchronizers and glue, the APB decode and read multiplexer, the
+  diagnosis glue) is in none of the layouts. The other limits of the flow are
+  listed in Synthesis, layout and netlist checks, section Known limits.
 
 Not in this release: dual-path replication of critical messages, a second
 time master with failover, a rate-constrained class with per-flow policing,
