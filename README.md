@@ -241,7 +241,7 @@ Each row not met or not measured has a line under Known issues.
 | corner cases | an event on a branch point's own tick, a fault on the time master's tile, a fault on the diagnosis tile's router, a one-flit transient that fences nothing, a bank commit that meets a pending mode switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile` and `transient_link`, and `commit_switch` pass | `make test COVERAGE=1` (seed 1), in the CI run below | met |
 | correctness invariants | every scheduled message arrives on its tick or is named in a fault report. Two scheduled flits never meet at one router output in a conflict-free schedule. Recovery BE routes obey the west-first turn model, and the model rejects any that do not | the agreement and latency tests check that every message of the cycle's mode leaves its eject link exactly once on its tick, and the fault tests compare diagnosis and recovery with the model's fault simulation. `mesh tt` proves no collision unbounded, and most tests end by requiring COLLISIONS zero at every tile. `model_rules` refuses `bad_be_westfirst.txt`, and `detour12` sees a route that goes north before west refused with PSLVERR. All pass | `make test COVERAGE=1` and `make formal FORMAL_JOBS=6`, in the CI run below | met |
 | top-level, unit and model tests | self-checking, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, assertions on | 84 tests pass (top-level, unit and the model test) and `be_eject_rate` fails as a known failure. The fault sweep is run on its own (rows above) | `make test COVERAGE=1` (seed 1), in the eight-core CI run below | met |
-| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | the NoC reset and each tile's reset alone in mid-traffic, with an access on the first edge after the port's reset input rises, are among the 66 cover points hit. `noc_release` and `tile_release` pass at seeds 1 to 3: an APB read set up on the first edge after the release inside the block completes on the next edge, and an AXI write and read presented in the first cycle after it are accepted within the specification's bound of five tile and three NoC cycles, AW 2.0 to 2.7 and AR 4.3 to 5.7 tile cycles after the reset ends, never on the first edge. Their eight cover points were not measured | `make tb-run TEST=noc_release SEED=1` to 3 and `TEST=tile_release`; `make test COVERAGE=1` then `make coverage` for the older points | met, AXI within the specification's bound rather than on the first edge; the eight new cover points not measured |
+| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | the NoC reset and each tile's reset alone in mid-traffic, with an access on the first edge after the port's reset input rises, are among the 66 cover points hit. `noc_release` and `tile_release` pass at seeds 1 to 3: an APB read set up on the first edge after the release inside the block completes on the next edge, and an AXI write and read presented in the first cycle after it are accepted within the specification's bound of five tile and three NoC cycles, AW 2.0 to 2.7 and AR 4.3 to 5.7 tile cycles after the reset ends, never on the first edge. Their eight cover points are among the 75 hit | `make tb-run TEST=noc_release SEED=1` to 3 and `TEST=tile_release`; `make test COVERAGE=1` then `make coverage` for the older points | met, AXI within the specification's bound rather than on the first edge |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason, RTL formatted with Verible | passes, 35 s. The Verible check was added after that run and passes with `make lint` on this tree | `make lint`, in the CI run below | met |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passes, 51 s | `make elab`, in the CI run below | met |
 | coverage | 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | rtl/ni lowest at 92.3% of lines and rtl/diag at 95.1% of branches, every directory at 90% or more. 75 of 75 cover points hit | `make test COVERAGE=1` then `make coverage`, in the eight-core CI run below | met |
@@ -335,9 +335,8 @@ Targets not met or not measured:
   mid-traffic, and check acceptance against the release latency and the
   READY bound of the interface specification (Clocks and resets). Both pass
   at seeds 1 to 3. The AXI accesses are accepted two to six tile edges after
-  the reset ends, which that bound allows, and never on the first edge. The
-  eight cover points of these tests have not been measured, because no
-  instrumented build of this tree was made.
+  the reset ends, which that bound allows, and never on the first edge. Their
+  eight cover points are hit in the CI run of this tree.
 - The reset check of the ppn_top netlist of an earlier `make synth` in
   Icarus (`make netlist-check UNIT=ppn_top`) was stopped by the kernel at
   11.2 GB while compiling, and the whole netlist has not been simulated in
