@@ -38,6 +38,14 @@ netlist-check:
 	@python3 syn/netlist_check/check.py --work $(BUILD)/pnr --out $(BUILD)/netlist_check \
 		--flow $$FLOW_HOME --netlist ppn_top=$(NETLIST_TOP) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
+.PHONY: unit-same
+TREE ?=
+
+# whether each unit elaborates to the same logic at commit TREE as here
+unit-same:
+	@test -n "$(TREE)" || { echo "FAIL unit-same: name the commit, make unit-same TREE=<commit> UNIT=<units>"; exit 1; }
+	@bash syn/unit_same.sh $(BUILD)/unit_same $(TREE) $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
 .PHONY: netlist-test
 NETLIST_TEST ?= cold_start
 # units whose make pnr synthesis netlist replaces the RTL in tile 0, or everywhere for a
