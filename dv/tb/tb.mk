@@ -1,6 +1,5 @@
 TB_DIR := $(BUILD)/tb
 TB_MODEL_C := $(filter-out dv/model/main.c dv/model/test_model.c,$(wildcard dv/model/*.c))
-TB_TOP_F ?= rtl/ppn_top.f
 
 # line, branch and cover-point instrumentation, switched on by make test (dv/scripts/run_tests.sh)
 COVERAGE ?= 0
@@ -15,7 +14,7 @@ tb-build:
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR) --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 		--timescale 1ps/1ps --top-module tb_top -j $(JOBS) $(TB_COV_TOP) \
-		-f rtl/ppn_common.f -f $(TB_TOP_F) -f dv/tb/tb.f \
+		-f rtl/ppn_common.f -f rtl/ppn_top.f -f dv/tb/tb.f \
 		$(TB_MODEL_C) dv/tb/tb_files.c -CFLAGS -O1 -LDFLAGS -lz \
 		-Mdir $(TB_DIR) -o Vtb_top > $(TB_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TB_DIR)/build.log; exit 1)
