@@ -35,6 +35,8 @@ elaborate() {
     list=rtl/ppn_ni.f
     extra=syn/afifo/$unit.sv
   fi
+  # a tile is elaborated from the block's file list, as make pnr synthesizes it
+  [ -n "$list" ] || list=$(cd "$tree" && grep -l "/$unit.sv\$" rtl/ppn_top.f)
   [ -n "$list" ] || { echo "no file list holds $unit"; return 1; }
   (cd "$tree" && TMPDIR=/tmp yosys -q -l "$netlist.log" -p "read_slang -D PPN_ASAP7_MACROS \
       -f rtl/ppn_common.f -f $list $extra syn/asap7_macros.sv --top $unit $(params "$unit"); \

@@ -30,7 +30,6 @@ module ppn_formal_router
       mgr_tile_b: PpnFormalCfg.mgr_tile_b,
       time_master: PpnFormalCfg.time_master,
       vc_depth: VcDepth,
-      msg_bufs: PpnFormalCfg.msg_bufs,
       bank_entries: PpnFormalCfg.bank_entries,
       guard_windows: PpnFormalCfg.guard_windows,
       be_send_flits: PpnFormalCfg.be_send_flits,

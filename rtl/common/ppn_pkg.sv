@@ -8,7 +8,6 @@ package ppn_pkg;
     int unsigned mgr_tile_b;
     int unsigned time_master;
     int unsigned vc_depth;
-    int unsigned msg_bufs;
     int unsigned bank_entries;
     int unsigned guard_windows;
     int unsigned be_send_flits;
@@ -27,7 +26,6 @@ package ppn_pkg;
       mgr_tile_b: 10,
       time_master: 0,
       vc_depth: 4,
-      msg_bufs: 16,
       bank_entries: 1024,
       guard_windows: 1024,
       be_send_flits: 32,
@@ -46,7 +44,6 @@ package ppn_pkg;
       mgr_tile_b: 3,
       time_master: 0,
       vc_depth: 4,
-      msg_bufs: 16,
       bank_entries: 1024,
       guard_windows: 1024,
       be_send_flits: 32,

@@ -8,7 +8,7 @@ module ppn_mon
     input  logic                              clk_i,
     input  logic                              rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    // now and the high cycle bits are not needed
+    // the tick and cycle are read, not now
     input  ppn_time_t                         time_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              running_i,

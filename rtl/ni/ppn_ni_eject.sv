@@ -326,10 +326,7 @@ module ppn_ni_eject #(
   localparam int unsigned RoomW = RecvPtrW + 1;
 
   be_state_e                         be_state_q       [NumVc];
-  // only destination and length of a BE head are checked
-  /* verilator lint_off UNUSEDSIGNAL */
   ppn_head_t                         be_head_q        [NumVc];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [WordsW-1:0]            be_count_q       [NumVc];
   logic      [      31:0]            be_crc_q         [NumVc];
   logic      [MaxWords:0][DataW-1:0] be_words_q       [NumVc];

@@ -11,7 +11,7 @@ module ppn_sched_tx
     input  logic                         cycle_start_i,
     input  logic                         cycle_start_ahead_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the tick and the low cycle bits are read
+    // now is not read, and of the next time only the cycle
     input  ppn_time_t                    time_i,
     input  ppn_time_t                    time_next_i,
     /* verilator lint_on UNUSEDSIGNAL */

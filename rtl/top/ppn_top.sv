@@ -28,10 +28,7 @@ module ppn_top
 );
 
   // reset release, one synchronizer per clock
-  // assertions below sample this reset on the clock, which verilator takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
   logic noc_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
   logic [NumTiles-1:0] tile_rst_n;
 
   ppn_rst_sync u_noc_rst (
