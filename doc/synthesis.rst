@@ -255,23 +255,23 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the RTL of commit
-714c3b9, the RTL of this release.
+e4ff536, the RTL of this release.
 
 =================================================  ===========================================
 figure                                             value
 =================================================  ===========================================
-cells, macros included                             2,750,420
-area, macros included                              542,771 um2
+cells, macros included                             2,746,317
+area, macros included                              542,333 um2
 macros                                             96: 48 ``fakeram7_2048x39``,
                                                    16 ``fakeram_256x64``,
                                                    32 ``fakeregfile_128x64``
-worst setup slack, ``clk_noc``                     +442 ps (``apb_req.psel`` to ``apb_rsp.pready``)
-worst setup slack, every ``aclk_t``                +872 ps (``axi_req[t]`` to ``axi_rsp[t]``)
-worst register-to-register slack                   +947 ps (``clk_noc``)
+worst setup slack, ``clk_noc``                     +385 ps (``apb_req.psel`` to ``apb_rsp.pready``)
+worst setup slack, every ``aclk_t``                +864 ps (``axi_req[t]`` to ``axi_rsp[t]``)
+worst register-to-register slack                   +1,033 ps (``clk_noc``)
 endpoints with negative slack                      none
-run time (wall clock)                              37 min Yosys, 9 min OpenSTA, 46 min in all,
-                                                   beside layouts and test runs
-peak memory                                        11.0 GB (OpenSTA)
+run time (wall clock)                              29 min Yosys, 8 min OpenSTA, 37 min in all,
+                                                   beside two layouts and test builds
+peak memory                                        11.0 GB
 =================================================  ===========================================
 
 The macro count is the one the architecture gives for sixteen tiles.
@@ -290,13 +290,13 @@ Cells and area per unit below.
 ====================  =========  ===================  ===================  ==========================
 unit                  instances  cells, one instance  area, one (um2)      cells, all instances
 ====================  =========  ===================  ===================  ==========================
-``ppn_router``        16         29,137 to 29,743     3,839 to 3,868       473,005
-``ppn_ni``            16         100,820 to 101,969   14,470 to 14,718     1,618,190
-``ppn_time``          16         1,443 to 3,627       198 to 464           55,848
+``ppn_router``        16         29,215 to 29,787     3,852 to 3,879       474,253
+``ppn_ni``            16         100,673 to 102,019   14,457 to 14,719     1,616,256
+``ppn_time``          16         1,398 to 3,373       195 to 438           51,993
 ``ppn_pwr``           16         453                  61                   7,248
-``ppn_diag``          1          91,238               11,519               91,238
+``ppn_diag``          1          91,124               11,527               91,124
 ``ppn_recover``       1          3,114                418                  3,114
-``ppn_regs``          1          52,374               7,017                52,374
+``ppn_regs``          1          52,582               7,053                52,582
 ====================  =========  ===================  ===================  ==========================
 
 The sixteen NIs hold 59% of the cells.
@@ -313,6 +313,8 @@ those rows give the paths as they were then. In the run of 714c3b9 the least
 margins are +442 ps from ``PSEL`` to ``PREADY``, +872 ps from an AXI request
 to its response port, and +947 ps
 from ``running_q`` of the time base to the registered injection command.
+In the run of e4ff536 they are +385 ps, +864 ps and +1,033 ps on the same
+paths.
 
 ==========  ==========  ======================================  ===============================================
 slack       kind        from                                    to
