@@ -4,11 +4,10 @@ Router
 ``ppn_router`` is a five-port router with a bufferless two-stage path for
 scheduled (TT) flits and a wormhole path with two virtual channels for
 best-effort (BE) flits. Both classes share each link cycle by cycle, and TT
-has absolute priority at every output. The router is built from four
-sub-modules: ``ppn_router_input`` (one per input port), ``ppn_router_alloc``
-(TT arbitration, VC allocation and switch allocation),
-``ppn_router_output`` (one per output port) and the round-robin arbiter
-``ppn_router_arb``.
+has absolute priority at every output. Each input port has a
+``ppn_router_input`` and each output port a ``ppn_router_output``.
+``ppn_router_alloc`` contains the TT arbitration, the VC allocator and the
+switch allocator, which use the round-robin arbiter ``ppn_router_arb``.
 
 Ports
 -----
@@ -75,8 +74,9 @@ In stage one the router publishes the set of outputs that TT will use in the
 next cycle, and the BE switch allocator leaves those outputs out, so a BE flit
 never delays a TT flit.
 
-Each input keeps the state of its open TT packet: the output it holds, or a
-drop mark for a packet that lost its output. The following rules apply.
+Each input keeps the output held by its open TT packet, or a drop mark when
+the packet has lost its output. Conflicts and broken packets are handled as
+follows.
 
 =========================================  ==============================================
 case                                       outcome
@@ -102,7 +102,7 @@ the next router sees the gap and closes the packet itself.
 BE path
 -------
 
-Each input holds two VC buffers of ``Cfg.vc_depth`` flits (4) in flops. A BE
+Each input holds two VC buffers of ``Cfg.vc_depth`` flits in flops. A BE
 flit is written into the buffer of its own VC in the cycle after it arrives,
 already decoded and with its route shifted. The VC is kept end to end, so an
 output VC is the same VC number as the input VC the worm came from.
@@ -119,7 +119,7 @@ Credit flow control uses ``ppn_credit_t``. A credit pulse goes upstream for
 every flit that leaves a VC buffer, whether it is forwarded or discarded, and
 the ``empty`` level says that the VC buffer holds nothing. Both are
 registered. The downstream credit input is registered before it updates the
-output counters, which start full (``vc_depth``) after reset.
+output counters, which start full after reset.
 
 A BE flit that arrives at a full VC is dropped, no credit is returned for it,
 and ``be_drops_o`` counts it. A flit at the front of a buffer that belongs to no
@@ -144,8 +144,8 @@ closed with a poisoned tail in these cases:
 
 * a BE head arrives on the same VC,
 * the VC buffer has been empty, with no flit arriving, for ``BeWormTimeout``
-  (256) cycles (a worm blocked downstream still holds flits and is never
-  closed this way),
+  cycles (a worm blocked downstream still holds flits and is never closed
+  this way),
 * the input is fenced.
 
 When flits of the worm are still in the buffer, the last of them is marked as
@@ -159,10 +159,10 @@ Credit resync
 
 A flit lost on a link never returns its credit, so the output counter of that
 VC would stay one short. The counter of an output VC is restored to
-``vc_depth`` in any cycle in which all of the following hold:
+``vc_depth`` in any cycle in which both of the following hold:
 
-* it has sent nothing for ``CreditResyncIdle`` (8) cycles and sends nothing
-  in this cycle,
+* it has sent nothing for ``CreditResyncIdle`` cycles and sends nothing in
+  this cycle,
 * the registered downstream ``empty`` level of that VC is set.
 
 A worm may hold the VC meanwhile. A worm that lost every credit of its VC in
@@ -171,11 +171,11 @@ mid-packet would otherwise stay blocked until a fence.
 This is safe against credits in flight. The downstream router writes a flit
 into its buffer two cycles after it leaves this router's output register, and
 its ``empty`` level and credit pulses are registered together and reach this
-router through the same input register. After eight idle cycles every flit
-this router sent has been written downstream, so an ``empty`` level seen then
-means that each of those flits has also left the downstream buffer, and the
-credit pulse for each left in the same cycle as the ``empty`` level or
-earlier. A credit that arrives in the restoring cycle is absorbed by the
+router through the same input register. After ``CreditResyncIdle`` idle
+cycles every flit this router sent has been written downstream, so an
+``empty`` level seen then means that each of those flits has also left the
+downstream buffer, and the credit pulse for each left in the same cycle as
+the ``empty`` level or earlier. A credit that arrives in the restoring cycle is absorbed by the
 restore. No credit can follow, so the counter never exceeds ``vc_depth``.
 A lost flit therefore costs one packet and no credit.
 
