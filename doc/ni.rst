@@ -96,13 +96,13 @@ BE_TX write     starts at 0x1000, INCR or FIXED, at most nine beats
 BE_TX read      one beat, returns zero
 BE_RX read      starts at 0x1100, INCR of at most 16 beats or FIXED of any length; beat
                 ``n`` is element ``n`` of the oldest packet
-registers       one beat; writes only to EVENTS, IRQ_STATUS and IRQ_ENABLE
+registers       one beat, writes only to EVENTS, IRQ_STATUS and IRQ_ENABLE
 0x0400-0x07FF,  DECERR, as is every address from 0x1080 to 0x10FF, 0x1181 to 0x11FF and
 0x1229 and up   above 0x1228, aligned or not
 ==============  =======================================================================
 
 AW for BE_TX is held until the NoC side reports room for a packet of the
-largest size (nine flits) and the previous BE_TX burst has had its B. The room
+largest size and the previous BE_TX burst has had its B. The room
 level crosses through a synchronizer, so AW is also held for three tile
 cycles after that B.
 
@@ -183,8 +183,8 @@ CRC of both classes is computed with one ``ppn_crc32`` step per flit.
 BE packets leave only when complete in the send queue and only in cycles
 without a TT flit, so a TT message pauses a BE packet. A BE flit needs a
 credit of its VC. The credit count per VC starts at ``vc_depth``. After
-``CreditResyncIdle`` (8) idle cycles on a VC that holds no open packet, the
-count is restored whenever the ``empty`` level of that VC is set.
+``CreditResyncIdle`` idle cycles on a VC that holds no open packet, the count
+is restored whenever the ``empty`` level of that VC is set.
 
 Ejection
 --------
@@ -207,14 +207,13 @@ port       kind    publication
 0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 only
 16         1       ``sync_rx_o`` with ``src``, whatever the source (the time base
                    takes a sync only from the time master)
-17         2       none: the monitor classifies the probe from the arrival report
+17         2       none, the monitor classifies the probe from its arrival report
 18         3       ``report_rx_o`` with ``src`` and every payload word, where
                    ``CollectReports`` is set
 19         4       ``decision_rx_o`` with ``src`` and word 0
 =========  ======  ================================================================
 
-Words of ``report_rx_o`` beyond the message's length, and every word of
-``decision_rx_o`` but word 0, are zero. Internal sinks are written to no RX
+Every word of ``decision_rx_o`` but word 0 is zero. Internal sinks are written to no RX
 buffer and set no RX_NEW. In an RX publication word 9 is ``time_i.now`` and
 the class code in word 8 is ``rx_class_i``, both of the publish tick.
 
@@ -246,6 +245,9 @@ field       meaning
 
 A message whose head never arrives gives no report. A NoC reset drops the
 reports of messages still open.
+
+BE reassembly
+~~~~~~~~~~~~~
 
 BE flits enter two ``vc_depth`` FIFOs, and each pop returns a credit. Each VC
 has its own reassembly state and a staging buffer of ``MaxWords + 1`` words,
@@ -354,8 +356,7 @@ order in which the ejector popped the tails, and every commit must follow its
 tail's cycle in the one-flit-per-cycle stream by at most ``2 (words + 1) + 4``
 cycles, the write time of two packets plus the input pipeline. An ejector
 that delivers at half the link rate exceeds that lag by the second or third
-packet. Another sends
-back-to-back eight-word messages to one RX buffer and reads the buffer
+packet. Another case sends back-to-back eight-word messages to one RX buffer and reads the buffer
 meanwhile with WRAP bursts of 2, 4 and 8 beats and with INCR and FIXED bursts,
 from random start words. Every read must return the words of exactly one
 message, one that was the published message at some time between its AR and
@@ -411,14 +412,14 @@ command                                          result
 Known limits
 ------------
 
-AW for BE_TX waits for room for nine flits whatever the packet's size. The
-FIFO term of ``tile_idle_o`` cannot change the level in the unit test: every
-FIFO entry belongs to an open transaction, so removing the term leaves the
-test passing. A report shorter than eight words is handed over with the
-missing words zero. A head whose ``words`` exceeds eight is never complete.
+AW for BE_TX waits for room for nine flits whatever the packet's size, so a
+short packet can wait for room that it does not need. A report shorter than
+eight words is handed over with the missing words zero, and a head whose
+``words`` exceeds eight is never complete. The FIFO term of ``tile_idle_o``
+cannot change the level in the unit test, because every FIFO entry belongs
+to an open transaction. Removing the term therefore leaves the test passing.
 
-A BE packet still reaches the receive queue ``words + 2`` cycles after its
-tail, because it is copied from the staging buffer. Writing the first open
+The copy from the staging buffer delays every BE packet. Writing the first open
 packet straight into the queue would save that time, but the packet must
 still be staged, because it has to be rolled back and copied later whenever
 the other VC completes a packet first. The rate case of ``tb_ni`` is bounded
