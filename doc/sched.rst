@@ -108,8 +108,8 @@ The monitor reads its RX list through the second walker port.
 =========  ======================================================================
 tick       RX walker port
 =========  ======================================================================
-``g``      ``rx_req_i`` and ``rx_addr_i`` are held; ``rx_gnt_o`` is set in the same
-           tick when the request is granted
+``g``      ``rx_req_i`` and ``rx_addr_i`` are held, and ``rx_gnt_o`` is set in the
+           same tick when the request is granted
 ``g + 2``  ``rx_rsp_valid_o`` for one tick, with ``rx_rsp_data_o`` and
            ``rx_rsp_fatal_o``
 =========  ======================================================================
@@ -139,8 +139,8 @@ granted or one tick after its read data is decoded.
 TX walker
 ---------
 
-The walker holds up to three entries: the head, which is the next to fire,
-and two prefetched entries. It reads the next entry whenever a slot is free,
+The walker holds the head entry, which is the next to fire, and up to two
+prefetched entries. It reads the next entry whenever a slot is free,
 following the next pointers. While it holds at most one entry, the next read
 is asked for on the response tick itself, from the decoded next pointer, and
 goes ahead of the RX walker, so one entry is read every two ticks whatever
@@ -203,13 +203,10 @@ TX root known to entry in the head slot     4
 header and root together                    8      ``BranchRootTicks`` (16)
 ==========================================  =====  ==============================
 
-The figures follow from the pipeline above with a free port. A chain of ``n``
-entries therefore needs ``3 (n - 1) + 8`` ticks from the branch instant until
-the first entry of the next mode is in the head slot, and it must be there by
-the boundary tick to fire on tick 0. Source rule 4 leaves
-``max(32, 16 + 4 n)`` ticks. The testbench runs an eight-entry chain with its branch
-instant exactly at the limit of rule 4 and its last entry taken, into a mode
-whose first TX entry is at tick 0.
+The figures follow from the pipeline above with a free port. The first entry
+of the next mode must be in the head slot by the boundary tick to fire on
+tick 0. The table in Stop and rejoin adds up the steps for a chain of ``n``
+entries and sets them against the margin of source rule 4.
 
 ``branch_now_o`` marks the tick on which ``context_i`` and ``decision_ok_i``
 are sampled, and ``branch_instant_o`` holds the instant of the chain's first
@@ -219,8 +216,8 @@ header is read for the next cycle as after any decision, and no TT message is
 started in the next cycle (``tt_stopped_o`` is set for that cycle only).
 Power entries of the kept mode are handed on at their instants.
 
-A tile that has taken no decision by tick ``cycle_len - BranchMargin`` (32
-ticks before the cycle end) decides there. A chain armed with a later first
+A tile that has taken no decision by tick ``cycle_len - BranchMargin``
+(``BranchMargin`` is 32) decides there. A chain armed with a later first
 instant, which breaks source rule 4, is evaluated on that tick and
 ``overrun_o`` is set. A tile without a usable chain, or a stopped tile that
 has heard no decision, keeps its mode and reads its header, so the next
@@ -238,9 +235,8 @@ like a running tile. If ``decision_ok_i`` is high, the next mode's header is
 read from the bank of the next cycle and the tile runs from the next
 boundary, in cycle ``n - 1`` of a commit too, where the old bank's chain picks
 the mode and the new bank supplies its roots. Otherwise it keeps its mode and
-stays stopped. A header of the decision's mode that is not valid, or an entry
-that is not a branch entry, sets ``overrun_o``. The bank switches at ``n`` on
-a stopped tile as on every other.
+stays stopped. The bank switches at ``n`` on a stopped tile as on every
+other.
 
 The rejoin is latest when the copy arrives on the tick before the branch
 instant ``b`` of the decision's mode. The agent stages it, so the header read
@@ -284,8 +280,8 @@ Late start
 A tile that missed its start-up sync has no valid time at the epoch and does
 not begin cycle 0. When a resync sets its time, the first boundary it sees
 has a cycle count other than zero. On that boundary the scheduler begins its
-first waiting cycle: ``active_o`` rises, the mode stays 0 and the bank stays
-the started one, and the tile is stopped as after a missing decision, with
+first waiting cycle. ``active_o`` rises, the mode stays 0, the bank stays the
+started one, and the tile is stopped as after a missing decision, with
 ``running_o`` still clear. A waiting tile ignores its own chain whatever the
 ``agreed`` bit of its mode. It hears decisions and rejoins through the path
 of a stopped tile (Stop and rejoin), and it always treats the decision as
@@ -325,6 +321,7 @@ entry of kind RX or branch in a TX list         list ends, ``overrun_o``
 next pointer or root into the header area       list ends, ``overrun_o``
 header of the chosen mode not valid             empty lists, ``overrun_o``
 chain ends with no entry taken                  mode kept, ``overrun_o``
+entry of another kind in a branch chain         mode kept, ``overrun_o``
 first chain entry reached after its instant     chain evaluated at once, ``overrun_o``
 first chain instant later than the margin tick  chain evaluated on the margin tick,
                                                 ``overrun_o``
@@ -363,12 +360,14 @@ instant itself, a commit arriving on tick 2 of cycle ``n - 1`` together with
 a forced mode switch, a commit arriving on the last tick of cycle ``n - 2``
 while the other bank is reloaded, a commit whose cycle has passed, missing
 decisions, and stopped cycles in which the copy arrives early, on the tick
-before the branch instant, after it, never, or is refused. It covers a rejoin
-into a mode the network switched to (F4), a commit reaching a stopped tile, a
-rejoin in cycle ``n - 1`` of a commit, the latest rejoin through the longest
-chain with the RX port loaded (F7), a power entry of the stale mode handed on
-after an early rejoin decision, and the densest lists that source rule 1
-allows with the RX walker asking for the port whenever the scheduler does.
+before the branch instant, after it, never, or is refused. It covers an
+eight-entry chain with its branch instant at the limit of rule 4 and its last
+entry taken, into a mode whose first TX entry is at tick 0, a rejoin into a
+mode the network switched to, a commit reaching a stopped tile, a rejoin in
+cycle ``n - 1`` of a commit, the latest rejoin of Stop and rejoin, a power
+entry of the stale mode handed on after an early rejoin decision, and the
+densest lists that source rule 1 allows with the RX walker asking for the
+port whenever the scheduler does.
 It also covers single-bit errors corrected in use and written back, a config
 read of a corrupted entry with a raw read of its check bits, a refused raw
 write, an uncorrectable TX entry, an uncorrectable entry read by the RX
