@@ -3,10 +3,10 @@ Injection guardian
 
 ``ppn_guard`` sits on the local link between the NI and the router's local
 input. It holds its own copy of the tile's transmit windows and passes a
-scheduled (TT) flit only inside a window of the current mode. It is built from
-two modules: ``ppn_guard_walk`` (window RAM, GUARD_ROOT table, config access,
-window walk and SECDED) and ``ppn_guard`` (flit path, packet state, credits
-and cut-off).
+scheduled (TT) flit only inside a window of the current mode.
+``ppn_guard_walk`` contains the window RAM, the GUARD_ROOT table, the config
+access, the window walk and SECDED. ``ppn_guard`` instantiates it and adds the
+flit path, the packet state, the credits and the cut-off.
 
 Ports
 -----
@@ -86,9 +86,10 @@ the window at GUARD_ROOT and then the following ones in address order until
 it has read a window with ``last`` set. It keeps a current and a next window
 in registers and issues a read whenever fewer than two windows are held or in
 flight. A read issued on tick ``t`` is corrected and held from tick ``t + 2``,
-so the first window of a mode is in place from tick 2. A window is open on
-tick ``k`` when ``start <= k < start + length``. The current window is
-replaced by the next one after its last open tick.
+so the first window of a mode is in place from tick 2 and no window is open
+on ticks 0 and 1. A window is open on tick ``k`` when
+``start <= k < start + length``. The current window is replaced by the next
+one after its last open tick.
 
 The walk sustains adjacent windows of three ticks or more. The shortest legal
 message is three flits, and the C model merges adjacent windows.
@@ -99,14 +100,14 @@ Config access
 ==================  ======================  =====================================================
 target              address                 access
 ==================  ======================  =====================================================
-``CfgWindow``       ``{bank(10), w(9:0)}``  window in ``wdata[31:0]``; a read returns the corrected
+``CfgWindow``       ``{bank(10), w(9:0)}``  window in ``wdata[31:0]``, a read returns the corrected
                                             window, with ``err`` for an uncorrectable one
 ``CfgGuardRoot``    ``{bank(3), m(2:0)}``   first window of mode ``m`` in ``wdata[9:0]``
 ==================  ======================  =====================================================
 
 Other address bits set give ``err``. A GUARD_ROOT access is answered two
-ticks after the request. A window access waits while the walk or a write-back uses the
-RAM, and a read answers on the tick after its data leaves the RAM.
+ticks after the request. A window access waits while the walk or a write-back
+uses the RAM, and a read answers on the tick after its data leaves the RAM.
 
 SECDED
 ------
@@ -158,8 +159,5 @@ consecutive cycles (cut-off, nothing passes, clear), a limit of three,
 overlong packets closed with a poisoned tail, a fence with an open BE worm, a
 fail-silent period with an open BE worm, single-bit errors found by the walk
 and by a config read, a double-bit error outside the walk (ignored) and one in
-a window the walk needs (cut-off, read error, repair and clear).
-
-The walk needs ticks 0 and 1 to fetch a mode's first window, so a window that
-starts on tick 1 (a message fired on instant 0) is never open. The images in
-``tb_guard`` start their windows on tick 2 or later.
+a window the walk needs (cut-off, read error, repair and clear). Its images
+start their windows on tick 2 or later.
