@@ -1,8 +1,9 @@
 Time base
 =========
 
-``ppn_time`` keeps a tile's view of global time: the 64-bit ``now``, the tick
-in the schedule cycle, the 44-bit cycle count and whether cycle 0 has begun.
+``ppn_time`` keeps a tile's view of global time, which is the 64-bit ``now``,
+the tick in the schedule cycle, the 44-bit cycle count and whether cycle 0 has
+begun.
 ``now`` counts up by one every ``clk_noc`` cycle from zero at the end of NoC
 reset. The time master (``Cfg.time_master``) starts the network and issues the
 start-up sync requests. Every other tile takes its time from the sync messages
@@ -12,8 +13,8 @@ goes fail-silent when it has lost time.
 Ports
 -----
 
-The unit takes ``Cfg`` and ``TileId``. Every output except ``time_next_o`` is driven from a
-register.
+The unit takes ``Cfg`` and ``TileId``. Every output except ``time_next_o`` is
+driven from a register.
 
 =====================  ===  ===================  ==================================================
 port                   dir  type                 meaning
@@ -112,7 +113,10 @@ A per-cycle sync whose expected value differs from ``now`` pulses
 cycle the tile declares its time lost if the cycle had a mismatch and no
 ``timed_ok_i`` pulse. It then sets ``fail_silent_o`` and clears
 ``time_valid_o`` from tick 0 of the next cycle. Schedule time keeps running,
-so the tile can rejoin.
+so the tile can rejoin. In the tile ``timed_ok_i`` comes from the monitor,
+which pulses it for every arrival other than a sync that it classifies good.
+A mismatching sync therefore makes a tile fail-silent only in a cycle without
+such an arrival.
 
 A ``resync[TileId]`` pulse makes the next per-cycle sync set the time. The
 tile rejoins at the next cycle boundary after that, where ``fail_silent_o``
@@ -161,7 +165,3 @@ ahead of the master's. Time, tick, cycle, ``running``, ``sync_mismatch_o``
 and ``fail_silent_o`` must stay as before, the unstarted tile must start on
 the master's sync alone, and the test fails unless all fifteen of these syncs
 were published.
-
-At the tile ``timed_ok_i`` comes from the monitor, which pulses it for every
-arrival other than a sync that it classifies good, so a mismatching sync makes
-a tile fail-silent only in a cycle without such an arrival.
