@@ -68,8 +68,8 @@ The monitor starts a cycle on every boundary tick of a running time base at
 which ``running_i`` is set, or ``time_i.cycle`` is zero. ``running_i`` is
 set on the tick the scheduler's first cycle begins, whether cycle 0 or the
 first waiting cycle of a late start, and the stop status keeps a waiting
-tile from checking. Before cycle 0, and while ``time_i.running``
-is clear, it is idle and holds an empty report.
+tile from checking. Before cycle 0, and while ``time_i.running`` is clear,
+it is idle and holds an empty report.
 
 The monitor checks arrivals only while the tile is not stopped and the cycle
 has not been suspended by an overrun. While it does not check, the walker
@@ -186,10 +186,10 @@ Matching arrivals
 
 A head whose ``dst`` is the own tile claims the oldest slot that is valid,
 not claimed, not old, has the head's ``src`` and ``port`` and whose head
-window holds the current tick. A head for another tile claims no slot, so a
+window holds the current tick. A head outside every window, a second head for
+a slot already claimed and a head for another tile claim no slot, so a
 misrouted message never takes the expectation of the message meant for this
-tile.
-The arrival goes into an eight-entry queue with the claimed slot, or with no
+tile. The arrival goes into an eight-entry queue with the claimed slot, or with no
 slot, and with the comparison of its sequence number and mode tag against the
 slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
 the oldest entry. A message ends at the latest on the next head and its end
@@ -209,26 +209,26 @@ good           otherwise
 
 The NI derives ``dst_ok`` from the same head, so it is set for every claimed
 arrival (an assertion checks it). An arrival that claimed no slot is a
-misroute with route zero and its own source, whatever its CRC. A slot that is still unclaimed after its head window has closed gets
-an omission with its route, because no arrival can match it any more.
+misroute with route zero and its own source, whatever its CRC. A slot that is
+still unclaimed after its head window has closed gets an omission with its
+route, because no arrival can match it any more.
 
 A sync (kind 1) that is good on its end tick is decided two ticks later,
-when ``ppn_time`` has compared it with local time: a ``sync_mismatch_i``
+after ``ppn_time`` has compared it with local time, and a ``sync_mismatch_i``
 pulse on that tick makes it a delay. ``rx_class_o`` shows the class on the
 end tick without this check, which does not matter because a sync is never
 published into an RX buffer. ``timed_ok_o`` pulses on the end tick of every
 arrival classified good that is not a sync. The NI publishes a data message
-into its RX buffer only when ``rx_class_o`` is 0 or 3 on its end tick. While the monitor does not check,
-``rx_class_o`` is 0 and ``timed_ok_o`` stays low.
+into its RX buffer only when ``rx_class_o`` is 0 or 3 on its end tick. While
+the monitor does not check, ``rx_class_o`` is 0 and ``timed_ok_o`` stays low.
 
 Results
 -------
 
 At most one result is decided per tick. Arrival results are decided two
 ticks after their end tick for every kind, and the NI reports at most one end
-per tick. An omission is decided on the first tick after
-its slot's head window that carries no arrival result, the oldest waiting
-slot first. In a legal schedule no two omissions ever wait at once. A result
+per tick. An omission is decided on the first tick after its slot's head
+window that carries no arrival result, the oldest waiting slot first. In a legal schedule no two omissions ever wait at once. A result
 is registered before it is recorded, so ``fail_o`` pulses two ticks after the
 decision tick, four ticks after the end tick of a failed arrival. Failure
 records are kept in the order of their decision ticks.
@@ -298,20 +298,11 @@ Decisions
 ---------
 
 The Parapet-NoC interface specification (Monitor and fault classes) leaves
-these points open. The monitor settles
-them as follows, and the testbench's model follows the same rules.
-
-* An arrival matches by source and port only inside the head window. An
-  arrival outside every window is unexpected, and the expectation it missed
-  gets an omission.
-* A matched arrival with a bad CRC is a corruption even when its mode tag is
-  also wrong.
-* An unmatched arrival is a misroute even when its CRC is bad.
-* A second arrival for an expectation already claimed is unexpected.
-* An unexpected arrival is recorded with its own source.
-* A sync whose time check failed is a delay, decided two ticks after its
-  publish tick.
-* Records are kept in decision order, one decision per tick.
+open how an arrival outside its window or a second arrival for one
+expectation is classified, which class wins when several apply, which source
+an unexpected arrival is recorded with, when a failed sync is decided and in
+which order records are kept. The rules of Matching arrivals and Results
+settle these points, and the testbench's model follows the same rules.
 
 Limits
 ------
@@ -322,12 +313,12 @@ Limits
   entry) is unexpected even when it is inside its head window. On-time
   messages are always in time.
 * A report whose command fires before tick 3 of a cycle can miss a late
-  result of the previous cycle (an arrival published on one of that cycle's
-  last three ticks), which is written into the report up to tick 2.
+  result of the previous cycle, because such results are written into the
+  report up to tick 2 (Results).
 * If the RX port is never granted, the first entries are never armed, the
   arrivals of the cycle are classified as unexpected and the overrun is only
-  reported at the next boundary. ``ppn_sched`` grants a walker port within
-  two ticks, so this needs a fault in the scheduler.
+  reported at the next boundary. ``ppn_sched`` grants a walker port on the
+  tick of the request or the next, so this needs a fault in the scheduler.
 
 Assertions
 ----------
@@ -371,16 +362,15 @@ truncated messages, drops, duplicates, unexpected arrivals,
 syncs with and without a failed time check, a sync from a tile other than
 the master ahead of the master's sync inside its window, five heads on
 consecutive ticks each cutting off the one before, an entry with its head on
-tick 7,
-the densest list of the source rules (one-word messages with their heads
+tick 7, the densest list of the source rules (one-word messages with their heads
 three ticks apart from tick 7 to the rule 3 limit) after a start in which
 the header and the first entry each wait a tick, and again with a free port,
 a back-to-back run, two expectations of one source and port with overlapping
 windows, two omissions waiting on one tick, a late sync published on the last
 tick of a cycle, more than twelve failures and a saturated overflow count
 (300 unexpected arrivals), an empty list and an invalid header, two stopped
-cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle with a result in flight, a port starved
-past the first entry's head tick, an uncorrectable entry, a TX entry in the
+cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle
+with a result in flight, a port starved past the first entry's head tick, an uncorrectable entry, a TX entry in the
 RX list, a list still unread at the boundary, arrivals before cycle 0 and a
 restart. The test fails if any of these never ran. The uncorrectable entry
 and the TX entry run with a free port, so the read requested on the tick of
