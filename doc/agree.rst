@@ -9,8 +9,8 @@ every tile twice. The agent in each tile (``ppn_agree_agent``) stages the
 copies it receives and tells the scheduler whether the decision may be
 applied at the branch instant. The scheduler then evaluates its branch chain
 with the decision's context, or stops TT transmission for one cycle and
-rejoins through the next decision it hears (see the Scheduler document, Stop
-and rejoin).
+rejoins through the next decision it hears (Scheduler, section Stop and
+rejoin).
 
 Manager
 -------
@@ -51,7 +51,7 @@ network's mode.
 port                   dir  type                            meaning
 =====================  ===  ==============================  ===========================================
 ``clk_i``              in   logic                           NoC clock
-``rst_ni``             in   logic                           NoC reset, active low
+``rst_ni``             in   logic                           NoC reset, active low, asynchronous
 ``time_i``             in   ``ppn_time_t``                  attachment's time base
 ``net_mode_i``         in   logic [ModeW-1:0]               attachment's scheduler mode
 ``slot_a_i``           in   logic                           decision slot of attachment A
@@ -96,14 +96,14 @@ and the arrival ticks keep the rule exact.
 
 ``decision_lost_o`` pulses on the tick after each boundary that ends a cycle
 in which the scheduler ran a mode with ``agreed`` set (``mode_agreed_i``) and
-applied no decision, whether it sampled one that was refused or heard none. It feeds the ``decision_lost`` field of the
-tile status.
+applied no decision, whether it sampled one that was refused or heard none.
+It feeds the ``decision_lost`` field of the tile status.
 
 =======================  ===  ==============================  =========================================
 port                     dir  type                            meaning
 =======================  ===  ==============================  =========================================
 ``clk_i``                in   logic                           NoC clock
-``rst_ni``               in   logic                           NoC reset, active low
+``rst_ni``               in   logic                           NoC reset, active low, asynchronous
 ``time_i``               in   ``ppn_time_t``                  tile's time base
 ``running_i``            in   logic                           ``active_o`` of the scheduler
 ``mode_i``               in   logic [ModeW-1:0]               ``mode_o`` of the scheduler
@@ -133,22 +133,21 @@ Timing
 ==========================  ====================================================
 tick                        event
 ==========================  ====================================================
-``s``                       first decision slot; ``local_a_o`` and
+``s``                       first decision slot, ``local_a_o`` and
                             ``local_b_o`` carry the new word
 ``s + 1``                   ``decision_word_o`` and ``context_o`` of the
-                            manager; an attachment's agent shows its internal
-                            copy
+                            manager change, and an attachment's agent shows its
+                            internal copy
 ``a``                       a network copy is published at a tile
 ``a + 1``                   the agent shows it, if it is the first of the cycle
-``b``                       ``branch_now_i``: copies with ``a < b`` count, where
-                            ``b`` is the chain's instant
+``b``                       ``branch_now_i``, and copies with ``a < b`` count,
+                            where ``b`` is the chain's instant
 first tick of the next      the stage is empty
 cycle
 its next tick               ``decision_lost_o`` if no decision was applied
 ==========================  ====================================================
 
-A copy must therefore be published by tick ``b - 1`` to count. Source rule 5
-puts every decision copy before the tile's branch instant.
+Source rule 5 puts every decision copy before the tile's branch instant.
 
 Verification
 ------------
@@ -158,8 +157,9 @@ of attachment A fed by the manager's internal copy, and the agent of an
 ordinary tile, for 700 cycles of 128 ticks, and checks every tick against a
 model in the testbench. The manager sees random report events, fault field
 changes, first slots from A, from B or from both, later slots and cycles
-without a slot, and the testbench checks the word on every tick, the internal copies, the context readout, the clearing of the
-events on each boundary and the exclusion of reports taken after the latch.
+without a slot, and the testbench checks the word on every tick, the internal
+copies, the context readout, the clearing of the events on each boundary and
+the exclusion of reports taken after the latch.
 The ordinary tile hears, cycle by cycle, two equal copies, one, none, three,
 a copy of an earlier cycle, a copy on or after the branch instant, a late
 copy that differs, two copies that differ in mode, context or a spare bit,
