@@ -39,19 +39,19 @@ port                     dir  meaning
                               B runs after a late start (uses ``running``, ``boundary``
                               and ``tick``)
 ``bank_i``               in   running bank, selects ``eval_tick0`` or ``eval_tick1``
-``cfg_i``                in   ``ppn_mgr_cfg_t``: weight, decay, threshold, margin and the
-                              two evaluation ticks
+``cfg_i``                in   ``ppn_mgr_cfg_t`` with weight, decay, threshold, margin and
+                              the two evaluation ticks
 ``fence_i``              in   fence vector from ``ppn_recover``, a falling bit lifts a
                               fence
 ``fenced_i``             in   ``fenced_o`` of ``ppn_recover``, set on the tick after a name
                               that recovery applied
-``named_o``              out  ``ppn_diag_name_t``: one-tick pulse with the resource and its
-                              class (a ``ppn_result_e`` code)
-``group_o``              out  ``ppn_diag_group_t``: one-tick pulse, count 2 or 3, ids in
+``named_o``              out  ``ppn_diag_name_t``, one-tick pulse with the resource and
+                              its class (a ``ppn_result_e`` code)
+``group_o``              out  ``ppn_diag_group_t``, one-tick pulse, count 2 or 3, ids in
                               rank order (``ids[0]`` first), unused ids zero
 ``report_events_o``      out  pulse on the tick after a report is taken, with its event
-                              bits; two reports taken on one tick give one pulse with
-                              both sets ORed
+                              bits (two reports taken on one tick give one pulse with
+                              both sets ORed)
 ``charged_o``            out  resources with a nonzero count in the evaluated cycle
 ``charged_valid_o``      out  pulse when ``charged_o`` is valid, once per applied
                               evaluation, when its counts are handed over (2 to 17 ticks
@@ -80,8 +80,9 @@ When its stopped bit (word 0 bit 20) is set, the source tile's bit is set in a
 16-bit stopped vector, which is sampled and cleared with the good vector.
 The report's twelve records are written into a four-entry queue together with
 the fence vector of the take tick, with masked resources added (see Lifted
-fences), and a tag naming the evaluation it belongs to. At the specified spacing of ten ticks per attachment a report leaves the
-queue before the next one arrives on its attachment. The spare entries take
+fences), and a tag naming the evaluation it belongs to. At the specified
+spacing of ten ticks per attachment a report leaves the queue before the next
+one arrives on its attachment. The spare entries take
 an internal copy that arrives next to a network copy, and the next cycle's
 first reports while the last ones before an evaluation are still being
 counted. The queue fills only when internal copies land next to network
@@ -135,8 +136,8 @@ tiles are sampled into an evaluation request, together with the tick on which
 its result is due, and the good and stopped vectors are cleared.
 Reports taken from then on belong to the next evaluation. Their queue entries
 wait until every record taken before the evaluation tick has been counted and
-the update walk is free. Then the evaluation is either held or applied (see Held evaluations). An
-applied evaluation hands over the counts and classes with the request, the
+the update walk is free. Then the evaluation is either held or applied (see
+Held evaluations). An applied evaluation hands over the counts and classes with the request, the
 counts are cleared, ``charged_valid_o`` pulses and the waiting entries are
 counted. At the hand-over the candidate counts are subtracted from the counts
 when every candidate with a nonempty per-source vector is in the stopped
@@ -245,7 +246,7 @@ while the time base runs. A fence bit that is lifted again restarts the mask.
 While a resource is masked:
 
 * a report taken has every record whose path contains it dropped, as for a
-  fenced resource
+  fenced resource,
 * an evaluation whose tick falls in the mask skips it in the walk and in the
   ranking, and does not clear it around a name.
 
@@ -254,8 +255,9 @@ tick ``F + 2``. The counter itself keeps its old value until the walk of a
 later evaluation or a tick on which no evaluation is pending or walked,
 because an evaluation whose tick came before ``F`` still walks and ranks the
 old value. Such an evaluation acts as if the fence had been lifted after it,
-and it can name the resource on its tick ``E + 96``. A FENCE_CLEAR of a resource that is
-not fenced leaves ``fence_i`` unchanged, so diagnosis sees nothing.
+and it can name the resource on its tick ``E + 96``. A FENCE_CLEAR of a
+resource that is not fenced leaves ``fence_i`` unchanged, so diagnosis sees
+nothing.
 
 A FENCE_CLEAR that reaches recovery on the tick ``E + 96`` of a name of the
 same resource takes off the new fence at once, so ``fence_i`` never shows it.
@@ -274,8 +276,8 @@ port                     dir  meaning
 =======================  ===  ============================================================
 ``named_i``              in   name from ``ppn_diag``
 ``group_i``              in   group from ``ppn_diag``
-``cfg_i``                in   ``ppn_mgr_cfg_t``: ``fence_set`` and ``fence_clear`` pulses
-                              with ``fence_id``
+``cfg_i``                in   ``ppn_mgr_cfg_t`` with the ``fence_set`` and ``fence_clear``
+                              pulses and ``fence_id``
 ``event_table_i``        in   fault event code per resource (FAULT_EVENT)
 ``cycle_i``              in   low cycle count bits for log entries
 ``fence_o``              out  registered fence vector
@@ -337,9 +339,8 @@ again on tick 0 of the next, a permanent link fault named and fenced with its
 later records ignored and the other suspicion cleared, a one-message
 transient that decays to zero, a tie of two (a link and the router behind
 it), a tie of three (a tile, its router and its link), a full report queue
-just before an evaluation on the last tick of a cycle, the timing of Intake
-that fills the queue and refuses a copy, two evaluations
-four ticks apart across a bank switch, and a tile stopped for a cycle whose
+just before an evaluation on the last tick of a cycle, the timing of Intake that fills the queue and refuses a copy, two
+evaluations four ticks apart across a bank switch, and a tile stopped for a cycle whose
 ten omitted messages are charged (no report has a good path). With the
 stopped bit in its report, placed after the records and in the next cycle
 before them, nothing is named and every suspicion stays zero. Without the bit
@@ -349,8 +350,8 @@ held evaluations, no result and no suspicion, and the stopped tile's records
 are subtracted. A four-cycle stop is applied on the third evaluation and gives
 a result. A permanent link fault during a two-cycle stop, with records from
 other sources on paths that the stopped tile's omitted messages share, is
-named, and no other resource is named. A faulty link is named and
-fenced, its fence is lifted on tick 20 of a cycle, the records of that cycle
+named, and no other resource is named. A faulty link is named and fenced, its
+fence is lifted on tick 20 of a cycle, the records of that cycle
 and the next are dropped and give no result, and it is named and fenced again
 from the records of a later cycle, at the earliest the cycle after.
 A healthy link fenced by hand and lifted, with the omissions of its fenced
@@ -377,8 +378,8 @@ stopped cycle on the copies of other tiles taken before the evaluation carry
 omissions of its messages, routed around the fenced and masked resources, so
 held evaluations occur. Tiles whose copies come too late or are not sent are
 silent as well. It requires at least 20 charged resources made good by a
-stopped source, at least 10 held evaluations and 5 lifted fences. It requires names,
-groups of two and three, a report waiting for the next evaluation's
+stopped source, at least 10 held evaluations and 5 lifted fences. It
+requires names, groups of two and three, a report waiting for the next evaluation's
 hand-over, an evaluation while the previous result is pending, two pending
 evaluations and a full report queue.
 
