@@ -331,36 +331,39 @@ Verification
 and checks every tick against a model of the algorithm in the testbench,
 including its own path walk from the resource table: report events and record
 counts, the result on its exact tick, the charged vector, and the suspicion of
-every resource through the readout port whenever no evaluation is in
-progress. A stand-in for recovery fences each name on the following tick. The
-directed part covers copies at both attachments on one tick, duplicates,
+every resource through the readout port whenever no evaluation is in progress.
+A stand-in for recovery fences each name on the following tick.
+
+The directed part covers copies at both attachments on one tick, duplicates,
 copies on and after the evaluation tick, a tile taken late in one cycle and
 again on tick 0 of the next, a permanent link fault named and fenced with its
-later records ignored and the other suspicion cleared, a one-message
-transient that decays to zero, a tie of two (a link and the router behind
-it), a tie of three (a tile, its router and its link), a full report queue
-just before an evaluation on the last tick of a cycle, the timing of Intake that fills the queue and refuses a copy, two
-evaluations four ticks apart across a bank switch, and a tile stopped for a cycle whose
-ten omitted messages are charged (no report has a good path). With the
-stopped bit in its report, placed after the records and in the next cycle
-before them, nothing is named and every suspicion stays zero. Without the bit
-the same records name or group a resource. A tile stopped for two and for
-three cycles (silent, then its report of the stopped cycle) gives one and two
-held evaluations, no result and no suspicion, and the stopped tile's records
-are subtracted. A four-cycle stop is applied on the third evaluation and gives
-a result. A permanent link fault during a two-cycle stop, with records from
-other sources on paths that the stopped tile's omitted messages share, is
-named, and no other resource is named. A faulty link is named and fenced, its
-fence is lifted on tick 20 of a cycle, the records of that cycle
-and the next are dropped and give no result, and it is named and fenced again
-from the records of a later cycle, at the earliest the cycle after.
-A healthy link fenced by hand and lifted, with the omissions of its fenced
-messages reported in both masked cycles, is never named and keeps no
-suspicion. A lift of an unfenced link leaves its suspicion to carry over.
-A faulty link whose name meets a FENCE_CLEAR is never fenced, reads zero,
-drops the records of that cycle and the next, and is named and fenced again
-from later failures. The records of these cases avoid every other fenced or
-masked resource, so only the link under test drops them. The testbench
+later records ignored and the other suspicion cleared, a one-message transient
+that decays to zero, a tie of two (a link and the router behind it), a tie of
+three (a tile, its router and its link), a full report queue just before an
+evaluation on the last tick of a cycle, the timing of Intake that fills the
+queue and refuses a copy, two evaluations four ticks apart across a bank
+switch, and a tile stopped for a cycle whose ten omitted messages are charged
+(no report has a good path). With the stopped bit in its report, placed after
+the records and in the next cycle before them, nothing is named and every
+suspicion stays zero. Without the bit the same records name or group a
+resource. A tile stopped for two and for three cycles (silent, then its report
+of the stopped cycle) gives one and two held evaluations, no result and no
+suspicion, and the stopped tile's records are subtracted. A four-cycle stop is
+applied on the third evaluation and gives a result. A permanent link fault
+during a two-cycle stop, with records from other sources on paths that the
+stopped tile's omitted messages share, is named, and no other resource is
+named.
+
+A faulty link is named and fenced, its fence is lifted on tick 20 of a cycle,
+the records of that cycle and the next are dropped and give no result, and it
+is named and fenced again from the records of a later cycle, at the earliest
+the cycle after. A healthy link fenced by hand and lifted, with the omissions
+of its fenced messages reported in both masked cycles, is never named and
+keeps no suspicion. A lift of an unfenced link leaves its suspicion to carry
+over. A faulty link whose name meets a FENCE_CLEAR is never fenced, reads
+zero, drops the records of that cycle and the next, and is named and fenced
+again from later failures. The records of these cases avoid every other fenced
+or masked resource, so only the link under test drops them. The testbench
 chooses its links and stopped tiles only where such a route exists, found by
 an exhaustive search over routes of up to twelve hops, and the same search
 draws a record when random routes miss.
