@@ -14,6 +14,8 @@ Ports
 =====================  ===  ====================================================
 port                   dir  meaning
 =====================  ===  ====================================================
+``clk_i``              in   NoC clock
+``rst_ni``             in   NoC reset, active low, asynchronous
 ``power_valid_i``      in   a power entry on its instant, with ``power_op_i``
                             (0 quiesce, 1 wake, 2 performance level) and
                             ``power_level_i``
@@ -48,21 +50,21 @@ Q-channel
 ---------
 
 The controller drives ``qreqn`` and the clock controller answers on
-``qacceptn`` and ``qdeny``, following the LPI rules: ``qreqn`` falls only in
-Q_RUN (``qacceptn`` high, ``qdeny`` low), and once low it stays low until the
-request is accepted or denied.
+``qacceptn`` and ``qdeny``, following the AMBA LPI rules. Where a state has
+several rows below, the first row whose condition holds applies.
 
-==========  ====  =========  ============================================================
-state       code  ``qreqn``  leaves when
-==========  ====  =========  ============================================================
-Q_RUN       0     1          a quiesce entry finds the tile idle (below): Q_REQUEST;
-                                 else ``qacceptn`` low: Q_EXIT; else ``qdeny`` high:
-                                 Q_CONTINUE
-Q_REQUEST   1     0          ``qacceptn`` low: Q_STOPPED; else ``qdeny`` high: Q_CONTINUE
-Q_STOPPED   2     0          a wake entry, or ``qactive`` high: Q_EXIT
-Q_EXIT      3     1          ``qacceptn`` high: Q_RUN
-Q_CONTINUE  4     1          ``qdeny`` low: Q_RUN
-==========  ====  =========  ============================================================
+==========  ====  =========  ==============================================  ==========
+state       code  ``qreqn``  condition                                       next state
+==========  ====  =========  ==============================================  ==========
+Q_RUN       0     1          a quiesce entry finds the tile idle (below)     Q_REQUEST
+Q_RUN                        ``qacceptn`` low                                Q_EXIT
+Q_RUN                        ``qdeny`` high                                  Q_CONTINUE
+Q_REQUEST   1     0          ``qacceptn`` low                                Q_STOPPED
+Q_REQUEST                    ``qdeny`` high                                  Q_CONTINUE
+Q_STOPPED   2     0          a wake entry, or ``qactive`` high               Q_EXIT
+Q_EXIT      3     1          ``qacceptn`` high                               Q_RUN
+Q_CONTINUE  4     1          ``qdeny`` low                                   Q_RUN
+==========  ====  =========  ==============================================  ==========
 
 Input names in the table are the synchronized values. The state and
 ``qreqn`` change on the edge that ends the cycle in which the condition was
@@ -74,8 +76,8 @@ and ``qdeny`` low. Otherwise nothing changes on the Q-channel and the entry is
 counted as a denial. A quiesce entry that finds Q_EXIT or Q_CONTINUE is
 denied the same way. One that finds Q_REQUEST or Q_STOPPED is ignored,
 because the request it asks for is already made. A denial by the clock
-controller (``qdeny`` high in Q_REQUEST) is counted too: ``qreqn`` returns
-high and the controller waits for ``qdeny`` to fall.
+controller (``qdeny`` high in Q_REQUEST) is counted too. The controller then
+raises ``qreqn`` and waits for ``qdeny`` to fall.
 
 A wake entry in Q_STOPPED starts the exit. A wake entry in Q_REQUEST is kept
 and starts the exit as soon as the request is accepted, and it is dropped if
@@ -86,14 +88,14 @@ op 3 are ignored.
 Reset
 -----
 
-The LPI rules let the controller leave reset with ``qreqn`` high, so the
-clock controller is released from its own reset into Q_RUN, or into Q_EXIT
-if it resets to Q_STOPPED. The clock controller should be reset with
-``rst_noc_n``. If it is not, a NoC reset raises ``qreqn`` in whatever state
-the channel is in. From Q_STOPPED this is a legal exit and the tile clock is
+The LPI rules let the controller leave reset with ``qreqn`` high, so the clock
+controller is released from its own reset into Q_RUN, or into Q_EXIT if it
+resets to Q_STOPPED. The clock controller should be reset with ``rst_noc_n``.
+If it is not, a NoC reset raises ``qreqn`` in whatever state the channel is
+in. From the LPI state Q_STOPPED this is a legal exit and the tile clock is
 requested back. From Q_DENIED it is a legal release of the denial. From
-Q_REQUEST it breaks the LPI rule that ``qreqn`` stays low until the request
-is answered, so the system must not assert ``rst_noc_n`` alone while a tile's
+Q_REQUEST it breaks the LPI rule that ``qreqn`` stays low until the request is
+answered, so the system must not assert ``rst_noc_n`` alone while a tile's
 channel is in Q_REQUEST. The controller cannot prevent that case, because its
 reset is asynchronous and nothing of the handshake survives it.
 
@@ -106,9 +108,9 @@ is not resumed. The clock controller sees ``perf_req`` fall and ends the
 handshake by lowering ``perf_ack``. Note that ``perf_level`` returns to zero
 at the reset while ``perf_ack`` may still be high, which the four-phase rule
 forbids, so this is a second reason to reset the clock controller with the
-NoC. A performance entry that finds the
-synchronized ``perf_ack`` still high is held like an entry during a handshake
-and starts on the edge after ``perf_ack`` is seen low. This wait is not timed.
+NoC. A performance entry that finds the synchronized ``perf_ack`` still high
+is held like an entry during a handshake and starts on the edge after
+``perf_ack`` is seen low. This wait is not timed.
 
 The synchronizers reset to ``qacceptn`` high and the other inputs low, so the
 controller sees the true inputs from the third cycle after the release. No
@@ -143,8 +145,8 @@ Q-channel phase and a performance phase time out in the same cycle, the
 second pulse follows one cycle later, so each one is counted.
 
 A denial pulses ``deny_o`` in the cycle after the edge on which it was
-decided: the cycle after the entry's instant for a refused entry, and the
-first cycle of Q_CONTINUE for a denial by the clock controller.
+decided. For a refused entry that is the cycle after the entry's instant, and
+for a denial by the clock controller it is the first cycle of Q_CONTINUE.
 
 Both pulses reach the register block through the tile status (``pwr_deny``,
 ``pwr_timeout``) together with ``quiescent``. They count in the tile's
