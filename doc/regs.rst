@@ -31,6 +31,8 @@ Ports
 =======================  ===  ==============================================================
 port                     dir  meaning
 =======================  ===  ==============================================================
+``clk_i``                in   NoC clock, also PCLK
+``rst_ni``               in   NoC reset, active low, asynchronous
 ``apb_req_i``            in   APB4 request (type parameter ``apb_req_t``)
 ``apb_rsp_o``            out  APB4 response (type parameter ``apb_rsp_t``)
 ``irq_o``                out  ``irq_noc``
@@ -41,7 +43,7 @@ port                     dir  meaning
                               in ``ppn_top``
 ``tile_time_i``          in   tile time bases, with ``tile_time_valid_i``
 ``pwr_timeout_o``        out  PWR_TIMEOUT to every ``ppn_pwr``
-``mgr_cfg_o``            out  ``ppn_mgr_cfg_t``: weight, decay, threshold, margin, both
+``mgr_cfg_o``            out  ``ppn_mgr_cfg_t`` with weight, decay, threshold, margin, both
                               evaluation ticks, and the manual fence pulses with their id
 ``event_table_o``        out  FAULT_EVENT, ``[MaxRes][CtxW]``, to ``ppn_recover``
 ``records_i``            in   failure records taken by diagnosis this tick (``RecordsW``
@@ -55,9 +57,9 @@ port                     dir  meaning
 ``charged_valid_i``      in   an evaluation, with ``charged_i``, the resources charged
 ``log_i``                in   ``ppn_log_t`` fault log entry, at most one per tick
 ``fence_i``              in   recovery's fence vector
-``fenced_i``             in   pulse: recovery applied a fence
-``refused_i``            in   pulse: recovery refused a fence
-``ambiguous_i``          in   pulse: recovery logged a new ambiguity group
+``fenced_i``             in   pulse when recovery applies a fence
+``refused_i``            in   pulse when recovery refuses a fence
+``ambiguous_i``          in   pulse when recovery logs a new ambiguity group
 ``context_i``            in   the manager's latched context, with ``mode_i``
 =======================  ===  ==============================================================
 
@@ -69,10 +71,10 @@ registered. PWDATA and PSTRB are stable from the setup phase, so their checks
 (the strobes of a write, the resource id of FENCE_SET and FENCE_CLEAR, and the
 COMMIT_AT_CYCLE margin) are made and registered there as well. Only these
 registered results, qualified by PENABLE, reach PSLVERR and the write enables.
-The access phase then takes the number of cycles below, where
-``d`` is the addressed unit's answer time (cycles from the request reaching
-the tile to its acknowledge, at least 1). PREADY is low for the other cycles
-of the access phase.
+The access phase then takes the number of cycles below, where ``d`` is the
+addressed unit's answer time (cycles from the request reaching the tile to its
+acknowledge, at least 1). PREADY is low for the other cycles of the access
+phase.
 
 =======================================  ============================================
 access                                   access-phase cycles
@@ -130,7 +132,8 @@ bits match, and the commit is accepted when ``n - 2 - cycle``, taken as a
 signed 32-bit number, is not negative. A target more than 2^31 cycles ahead is
 therefore refused. The margin is computed in the setup phase against the cycle
 that the view will show on the next tick, which is the access tick, so the
-decision is the same as one made on the access tick itself. Accepted targets are extended to 44 bits on the broadcast.
+decision is the same as one made on the access tick itself. Accepted targets
+are extended to 44 bits on the broadcast.
 
 The decision also requires a running network, no pending commit, SCHED_BANK_SEL
 different from the active bank, and that bank loaded on every tile with a
@@ -147,13 +150,13 @@ the started bank. RUNNING and ACTIVE_VALID are set together, and ACTIVE_BANK
 reads zero until then. Only a NoC reset returns the block to stopped.
 
 A bank is protected (writes into its entries, windows, GUARD_ROOT entries,
-CYCLE_LEN and EVAL_TICK end with PSLVERR) while it is the active bank of a starting or
-running network, and while it is the target of a pending commit. BE routes are
+CYCLE_LEN and EVAL_TICK end with PSLVERR) while it is the active bank of a
+starting or running network, and while it is the target of a pending commit. BE routes are
 never protected. Reads are never refused for protection.
 
 A pending commit completes when every tile reports ``bank_valid`` with the new
-bank. ACTIVE_BANK then changes, COMMIT_PENDING clears and IRQ_STATUS.COMMIT_DONE
-is set. A completed start sets COMMIT_DONE as well. COMMIT_AT_CYCLE reads the
+bank. ACTIVE_BANK then changes, COMMIT_PENDING clears and
+IRQ_STATUS.COMMIT_DONE is set. A completed start sets COMMIT_DONE as well. COMMIT_AT_CYCLE reads the
 target of the last accepted commit, and zero before the first one.
 
 The epoch is the time master's ``now`` on the tick its ``running`` output rises
@@ -247,27 +250,26 @@ Scrub
 
 The scrub holds a 16-bit walk position (tile, RAM, bank, index, index
 fastest), a tick timer and a busy flag. It issues a read when it is enabled,
-its timer has run out, its previous read has been answered and the bus is
-free of APB: no config request is wanted by the APB sequence on that tick and
-none is outstanding. The timer is loaded with INTERVAL minus one on each
-issue. The APB sequence issues its own request at once when no scrub read is
-outstanding, and otherwise waits in a state of its own for the scrub's
-acknowledge, so the two never overlap and APB wins a tie.
+its timer has run out, its previous read has been answered, and the APB
+sequence neither wants a config request on that tick nor has one outstanding.
+APB therefore wins a tie, and an APB access that finds a scrub read
+outstanding waits for it as given under Access timing. The timer is loaded
+with INTERVAL minus one on each issue.
 
 A scrub read is a normal config read (``addr`` bit 11 clear), so the tile
 corrects and writes back a single-bit error on its own. The config response
 carries no flag for a corrected word, so the scrub counts a correction when
-the scrubbed tile reports one from the RAM that was read, on the tick of the
-acknowledge: ``ecc_corrected_entry`` for a schedule entry and
+the scrubbed tile reports one from the RAM that was read on the tick of the
+acknowledge (``ecc_corrected_entry`` for a schedule entry and
 ``ecc_corrected_window`` for a guard window, as registered by
-``ppn_regs_counters``. ``ppn_sched_ram`` and ``ppn_guard_walk`` raise their
-pulse on the tick their config response leaves the tile, ``ppn_top``
+``ppn_regs_counters``). ``ppn_sched_ram`` and ``ppn_guard_walk`` raise their
+pulse on the tick their config response leaves the tile. ``ppn_top``
 registers the response once and passes ``tile_stat`` without a register, so
 the two meet on that tick. Each RAM reads one word per cycle, so the pulse of
 the RAM that was read belongs to the scrub's read alone, and a walker
 correction in the tile's other RAM on that tick is not counted by the scrub.
-``cfg_rsp.err`` marks an uncorrectable word:
-the scrub counts it, loads SCRUB_LAST and pulses the SCRUB_FATAL interrupt.
+An uncorrectable word is answered with ``cfg_rsp.err``, and the scrub then
+counts it, loads SCRUB_LAST and pulses the SCRUB_FATAL interrupt.
 
 Assertions
 ----------
@@ -319,8 +321,8 @@ full walk and a few reads more, first with an interval of 37 ticks, then
 disabled and resumed, then at speed while APB reads BE routes and guard roots,
 other tiles' walkers report corrections, and the scrubbed tile's walker
 reports corrections in the RAM the scrub is not reading. The test fails if no
-such correction met a scrub acknowledge. Every scrub read is checked against the
-walk order and the interval, and the counters, SCRUB_LAST and the interrupt
-against the errors met. The write-back race lives in the tile RAMs and is not
-modelled here. DIAG_RECORDS is not driven to saturation, which would take
-2^28 ticks.
+such correction met a scrub acknowledge. Every scrub read is checked against
+the walk order and the interval, and the counters, SCRUB_LAST and the
+interrupt against the errors met. The write-back race lives in the tile RAMs
+and is not modelled here. DIAG_RECORDS is not driven to saturation, which
+would take 2^28 ticks.
