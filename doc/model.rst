@@ -8,17 +8,18 @@ message's head word, CRC and delivery tick, and the next mode chosen by each
 branch chain. It also refuses any schedule that breaks a source rule of the
 interface specification. With one fault applied, it simulates the scheduled
 traffic flit by flit and predicts every tile's monitor results and reports,
-the diagnosis, the fences and the mode sequence. It is written from the interface specification
-alone and models the default configuration (4x4 mesh, time master 0, manager
-attachments 5 and 10).
+the diagnosis, the fences and the mode sequence. It is written from the
+interface specification alone and models the default configuration (4x4 mesh,
+time master 0, manager attachments 5 and 10).
 
 The library is ``dv/model/ppn_model.c`` with its header ``ppn_model.h``.
 ``ppn_gen.c`` holds the case generators. ``ppn_sim.c`` holds the flit-level
 fault simulation and the diagnosis, and ``ppn_mode.c`` the event and decision
 loss lists, the agreement rule and the message-level mode sequence, with the
 internal header ``ppn_stim.h`` between them. ``main.c`` builds the
-command-line tool and ``test_model.c`` the self-test. The library needs zlib and nothing
-else, and it also compiles as C++, which is how Verilator builds DPI sources.
+command-line tool and ``test_model.c`` the self-test. The library needs zlib
+and nothing else, and it also compiles as C++, which is how Verilator builds
+DPI sources.
 
 Compiled image
 --------------
@@ -161,7 +162,7 @@ run of ten cycles is 2,680 NoC cycles.
 
 Every one of the 80 resources lies on a probe path in every cycle, and no two
 resources lie on the same set of probe paths, so the probe set leaves no pair
-of resources that cannot be told apart. The sets nest in 120 pairs: each
+of resources that cannot be told apart. The sets nest in 120 pairs. Each
 tile's set lies inside its router's (16 pairs), each link's inside the sets of
 both its end routers (96), and the eight horizontal links that leave an edge
 column toward the middle (0>1, 3>2, 4>5, 7>6, 8>9, 11>10, 12>13 and 15>14)
@@ -289,14 +290,15 @@ NI injector        Fires each TX entry of the tile's mode on its instant unless
                    probe the epoch plus the global tick, and a sync's word 1 the
                    cycle and tick.
 guardian           One tick of delay and the windows of the tile's mode as in
-                   the Guardian document. A tile is cut off on its first
+                   Injection guardian. A tile is cut off on its first
                    violation in the second of two consecutive violation cycles
                    (GUARD_LIMIT 2) and by a fence of the tile or its router.
-router             As in the Router document: two ticks, the turn table, lower
-                   input port wins, the loser dropped to its tail, a missing
-                   flit closes a packet with a poisoned tail of lowest priority,
-                   route errors dropped, fenced ports sink or ignore flits.
-ejector            The checks of the NI document. A message ends four ticks
+router             As in Router, with two ticks, the turn table, the lower
+                   input port winning, the loser dropped to its tail, a missing
+                   flit closing a packet with a poisoned tail of lowest
+                   priority, route errors dropped, and fenced ports that sink
+                   or ignore flits.
+ejector            The checks of Network interface. A message ends four ticks
                    after its tail. An open message is also ended, as truncated,
                    by a poisoned tail, by a tick without a flit or by a new
                    head, four ticks after that tick.
@@ -306,10 +308,10 @@ time base          A tile other than the master with a late sync from the
                    the run. A sync from any other source is ignored.
 =================  ===========================================================
 
-The monitor follows the table of the Monitor and fault classes section. Where
-the specification leaves a choice open, the model takes the rules of the
-monitor's unit testbench (``tb_mon``), so that the design can be
-compared with it:
+The monitor follows the table of the interface specification, section Monitor
+and fault classes. Where the specification leaves a choice open, the model
+takes the rules of the monitor's unit testbench (``tb_mon``), so that the
+design can be compared with it:
 
 1. An expectation's head tick is its instant less ``words + 5``, the tick on
    which its head leaves the destination router. A head arriving at the
@@ -324,9 +326,9 @@ compared with it:
    another sequence number, else good. These results carry the expectation's
    route.
 3. A tile decides one result per tick. An arrival's result is decided two
-   ticks after its end. Every other tick decides an omission: the first
-   expectation in list order that no head took, not yet decided, whose
-   instant less ``words`` has been reached.
+   ticks after its end. Every other tick decides an omission for the first
+   expectation in list order that no head took, that is not yet decided and
+   whose instant less ``words`` has been reached.
 4. Results are recorded in the order decided, and a report keeps the first
    twelve. Results of a cycle decided after the boundary still belong to it,
    but a report built before they are decided does not carry them.
@@ -340,11 +342,12 @@ Reports, the manager and the diagnosis follow the interface of these units:
   levels on that tick. A stopped tile sends none. The first report of a tile
   that rejoins has the stopped bit set, no record and an empty good-path
   vector, because its monitor checked nothing in the stopped cycle.
-* Intake takes the first copy of each tile before the eval tick: an
-  attachment's own copy on its cut-off tick, network copies on their publish
-  tick. Copies reach the manager on A's port (A's network copies and tile 5's
-  own report) and on B's port, and on one tick A's port is taken first. On
-  one port, an internal copy comes before a network copy of the same tick.
+* Intake takes the first copy of each tile before the eval tick, an
+  attachment's own copy on its cut-off tick and network copies on their
+  publish tick. Copies reach the manager on A's port (A's network copies and
+  tile 5's own report) and on B's port, and on one tick A's port is taken
+  first. On one port, an internal copy comes before a network copy of the same
+  tick.
 * On the first decision slot of the network's mode the manager latches the
   context (event bits of the reports taken, OR the fault field) and hands both
   attachments their internal copy. The fault field is the OR of the codes set
@@ -394,8 +397,8 @@ the localization the first evaluation that names a resource or gives a group.
 Mode sequence
 -------------
 
-``ppn_model_mode_run`` gives the mode of every cycle at the message level:
-every report arrives and a decision copy is lost only if listed with
+``ppn_model_mode_run`` gives the mode of every cycle at the message level.
+Every report arrives, and a decision copy is lost only if listed with
 ``ppn_model_stim_loss``. An event write (tile, value, cycle, tick) sets the
 tile's EVENTS from that tick on, and the level on a tick is the latest write
 at or before it, so a write on the cut-off tick itself counts in that cycle
@@ -431,17 +434,16 @@ takes both report copies of a tile that is not an attachment (on the tile or
 its router, and a misroute at routers 5 and 10 as well) leaves that tile
 silent while the omissions of its messages are counted, so evaluations 3 and
 4 are held and the fault is named in cycle 5 from the counts of three
-cycles. The named class is
-omission for drops and misroutes and corruption for corruptions. A delay is
-named as delay at 62 sites and as corruption at 18: eleven tiles, where the
-guardian cuts the last message of a window, and seven links, where a shifted
-flit truncates the next packet.
+cycles. The named class is omission for drops and misroutes and corruption
+for corruptions. A delay is named as delay at 62 sites and as corruption at
+18, which are eleven tiles, where the guardian cuts the last message of a
+window, and seven links, where a shifted flit truncates the next packet.
 
 ``make model-transients`` starts a one-flit fault of every kind at every
 resource on every seventh tick of cycle 2 (ticks 1 to 267, 12,480 runs of
 eight cycles, about four minutes on one core). None names, fences, stops or
-cuts off anything. 2,981 are detected, and the others hit no flit. The idle tick
-between the two decision copies to a tile matters here. With the copies
+cuts off anything. 2,981 are detected, and the others hit no flit. The idle
+tick between the two decision copies to a tile matters here. With the copies
 adjacent on the eject output, a one-flit delay on the tile's router can take
 both, and the tile then stops and is fenced as described below.
 
@@ -497,8 +499,8 @@ function                                           result
 ``int ppn_model_latency(int routers, int flits)``  ``3 + 2 R + (F - 1) + 3``
 =================================================  =========================================
 
-The fault simulation and the mode sequence add these. Cycles
-are counted from cycle 0 of the run, and a run keeps at most 256 cycles.
+The fault simulation and the mode sequence add these. Cycles are counted from
+cycle 0 of the run, and a run keeps at most 256 cycles.
 Resource ids, result codes and record words are those of the interface.
 
 =========================================================  ==============================================
@@ -519,17 +521,17 @@ function                                                   result
 ``void ppn_model_sim_clear()``                             no fault, epoch 0, data words 0, defaults 1, 1,
                                                            4, 2 for the diagnosis, fault codes 0
 ``int ppn_model_sim_fault(kind, site, cycle, tick, p)``    kind 0 none, 1 drop, 2 corrupt, 3 delay,
-                                                           4 misroute; ``p`` 0 for the start tick alone
+                                                           4 misroute, ``p`` 0 for the start tick alone
 ``int ppn_model_sim_fault_end(int cycle, int tick)``       a permanent fault acts on no tick from this
-                                                           one on; ``ppn_model_sim_fault`` clears it
+                                                           one on, and ``ppn_model_sim_fault`` clears it
 ``void ppn_model_sim_epoch(longint epoch)``                epoch of cycle 0 (probe and sync payloads)
 ``int ppn_model_sim_action(action, target, cycle, tick)``  firmware write completing on that tick: 0
                                                            FENCE_CLEAR, 1 FENCE_SET of a resource, 2
                                                            GUARD_CLEAR, 3 RESYNC of a tile
 ``int ppn_model_sim_foreign(t, c, i, w0, w1, s)``         the message of tile ``t`` on instant ``i`` of
                                                            cycle ``c`` leaves as a sync with words ``w0``
-                                                           and ``w1`` and start-up bit ``s``; it must
-                                                           have two words or more
+                                                           and ``w1`` and start-up bit ``s``, and it
+                                                           must have two words or more
 ``int ppn_model_sim_time(int tile, int field)``            after the run: 0 offset of the tile's time
                                                            from the master's, 1 syncs taken on resyncs,
                                                            2 source of the last one (-1 none)
@@ -657,9 +659,9 @@ their own:
 * ``sweep.txt``: the cycle, eval tick and branch instant, the message counts,
   one XY probe per ordered pair, the one-tick slack of every copy, the idle
   tick between the decision copies to a tile, the quiet end of the cycle, and
-  the coverage and separation of the probe paths. A run
-  without fault has every message good, every report taken and every copy
-  kept, and each report carries the previous cycle's good paths.
+  the coverage and separation of the probe paths. A run without fault has
+  every message good, every report taken and every copy kept, and each report
+  carries the previous cycle's good paths.
 * ``fault_small.txt`` (hand-written): two one-word messages, A from tile 4 to
   6 east-east on instant 2 and B from 1 to 6 south-east on instant 5, whose
   flits leave router 5 east on ticks 8 to 10 and 11 to 13. Sixteen faults have
@@ -670,26 +672,25 @@ their own:
   checked too.
 * On ``sweep.txt``: a drop on router 5 gives tile 5 one omission a tick in the
   order of rule 3 above, with the overflow count, its next report carries
-  them, and router 5
-  is named and fenced in cycle 3. Both decision copies lost to tile 7 stop it
-  for one cycle. One-flit faults of every kind and site at three ticks name,
-  stop and cut off nothing. Every permanent fault is run against the targets
-  of the requirements (at least 99 % detected within two cycles, at least 90 %
-  named exactly within eight and the rest in groups of at most three). A tile
-  that loses both decision copies for one, two and three cycles in a row is
-  stopped for as many cycles, the evaluations that count its omissions while
-  it is silent are held, its first report after the stop has the stopped bit,
-  and nothing is charged, named or fenced. A drop on tile 3 holds evaluations
-  3 and 4 and is named in cycle 5. A manual fence of link 4>5 set and cleared
-  on quiet ticks leaves one manual log entry and no charge, and with the link
-  dead the cleared fence is named again at the first evaluation after the
-  mask.
-* ``agree.txt``: eight event and loss patterns with their modes worked out by
-  hand (an event on the cut-off tick and one tick after it, an event on a
-  branch instant, one and both copies lost, a stopped tile's events, a rejoin
-  after a switch), each also run through the flit-level simulation, which must
-  give the same modes, contexts and stops.
-* ``modes.txt``: the chain target of every context in every mode, the branch
+  them, and router 5 is named and fenced in cycle 3. Both decision copies lost
+  to tile 7 stop it for one cycle. One-flit faults of every kind and site at
+  three ticks name, stop and cut off nothing. Every permanent fault is run
+  against the targets of the requirements (at least 99 % detected within two
+  cycles, at least 90 % named exactly within eight and the rest in groups of
+  at most three). A tile that loses both decision copies for one, two and
+  three cycles in a row is stopped for as many cycles, the evaluations that
+  count its omissions while it is silent are held, its first report after the
+  stop has the stopped bit, and nothing is charged, named or fenced. A drop on
+  tile 3 holds evaluations 3 and 4 and is named in cycle 5. A manual fence of
+  link 4>5 set and cleared on quiet ticks leaves one manual log entry and no
+  charge, and with the link dead the cleared fence is named again at the first
+  evaluation after the mask.
+* ``agree.txt``: eight event and loss patterns
+  with their modes worked out by hand (an event on the cut-off tick and one
+  tick after it, an event on a branch instant, one and both copies lost, a
+  stopped tile's events, a rejoin after a switch), each also run through the
+  flit-level simulation, which must give the same modes, contexts and stops. *
+  ``modes.txt``: the chain target of every context in every mode, the branch
   instant, the message counts, that no route of any mode crosses the spare
   link and that the detour modes keep off their resource, four event patterns
   of the mode sequence (an event on the cut-off tick, one tick after it and on
@@ -697,16 +698,15 @@ their own:
   simulation: named as an omission, fenced and logged (link 1>2 in cycle 3,
   router 6 in cycle 5 after two held evaluations while tile 6 is silent),
   every running tile in the detour mode from the second cycle after the name,
-  and from then on no failure result except the two lost report copies of
-  the fenced router's tile.
-* The diagnosis on reports packed in the test: rise and decay, the group of
-  three lowest ids, exoneration by good paths, naming with its class and the
-  clearing of the others, a second copy ignored, fences, route zero, and
-  saturation at 255. The stopped bit vouches for its source's charged path
-  before and after the records, and not for another source. A silent source
-  holds two evaluations and the third applies three cycles of counts, a
-  stopped report after a held evaluation vouches for the carried charges, a
-  silent tile without records holds nothing, and good flags of a held cycle
-  carry over. A FENCE_CLEAR zeroes the suspicion, drops records over the
-  resource until two boundaries have passed and then lets it be charged
-  again, and a FENCE_CLEAR of an unfenced resource does nothing.
+  and from then on no failure result except the two lost report copies of the
+  fenced router's tile. * The diagnosis on reports packed in the test: rise
+  and decay, the group of three lowest ids, exoneration by good paths, naming
+  with its class and the clearing of the others, a second copy ignored,
+  fences, route zero, and saturation at 255. The stopped bit vouches for its
+  source's charged path before and after the records, and not for another
+  source. A silent source holds two evaluations and the third applies three
+  cycles of counts, a stopped report after a held evaluation vouches for the
+  carried charges, a silent tile without records holds nothing, and good flags
+  of a held cycle carry over. A FENCE_CLEAR zeroes the suspicion, drops
+  records over the resource until two boundaries have passed and then lets it
+  be charged again, and a FENCE_CLEAR of an unfenced resource does nothing.
