@@ -214,17 +214,20 @@ its start tick for one tick and so acts on the start tick and the next.
 The testbench applies the same fault by force and release on the nets below,
 and the model applies it to the same nets on the same ticks.
 
-==========  ====================================================================
-site        nets
-==========  ====================================================================
-tile ``t``  the NI's output flit before the guardian
-            (``gen_tile[t].u_tile.ni_flit``)
-link        ``router_out_flit[t][p]`` of the sending router ``t`` on port ``p``
-router      drop, corrupt and delay: ``router_out_flit[r][p]`` on all five ports,
-``r``       the local eject output included; misroute: every link into ``r``
-            (``router_out_flit[n][p]`` of each neighbour ``n`` on its port facing
-            ``r``) and ``ni_flit`` of tile ``r``
-==========  ====================================================================
+==========  ==========  ==========================================================
+site        kinds       nets
+==========  ==========  ==========================================================
+tile ``t``  all         the NI's output flit before the guardian
+                        (``gen_tile[t].u_tile.ni_flit``)
+link        all         ``router_out_flit[t][p]`` of the sending router ``t`` on
+                        port ``p``
+router      drop,       ``router_out_flit[r][p]`` on all five ports, the local
+``r``       corrupt,    eject output included
+            delay
+router      misroute    every link into ``r`` (``router_out_flit[n][p]`` of each
+``r``                   neighbour ``n`` on its port facing ``r``) and ``ni_flit``
+                        of tile ``r``
+==========  ==========  ==========================================================
 
 ============  ==================================================================
 kind          effect on a net on an active tick
