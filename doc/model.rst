@@ -214,20 +214,20 @@ its start tick for one tick and so acts on the start tick and the next.
 The testbench applies the same fault by force and release on the nets below,
 and the model applies it to the same nets on the same ticks.
 
-==========  ==========  ==========================================================
-site        kinds       nets
-==========  ==========  ==========================================================
-tile ``t``  all         the NI's output flit before the guardian
-                        (``gen_tile[t].u_tile.ni_flit``)
-link        all         ``router_out_flit[t][p]`` of the sending router ``t`` on
-                        port ``p``
-router      drop,       ``router_out_flit[r][p]`` on all five ports, the local
-``r``       corrupt,    eject output included
-            delay
-router      misroute    every link into ``r`` (``router_out_flit[n][p]`` of each
-``r``                   neighbour ``n`` on its port facing ``r``) and ``ni_flit``
-                        of tile ``r``
-==========  ==========  ==========================================================
+============  ==========  ==========================================================
+site          kinds       nets
+============  ==========  ==========================================================
+tile ``t``    all         the NI's output flit before the guardian
+                          (``gen_tile[t].u_tile.ni_flit``)
+link          all         ``router_out_flit[t][p]`` of the sending router ``t`` on
+                          port ``p``
+router ``r``  drop,       ``router_out_flit[r][p]`` on all five ports, the local
+              corrupt,    eject output included
+              delay
+router ``r``  misroute    every link into ``r`` (``router_out_flit[n][p]`` of each
+                          neighbour ``n`` on its port facing ``r``) and ``ni_flit``
+                          of tile ``r``
+============  ==========  ==========================================================
 
 ============  ==================================================================
 kind          effect on a net on an active tick
@@ -531,7 +531,7 @@ function                                                   result
 ``int ppn_model_sim_action(action, target, cycle, tick)``  firmware write completing on that tick: 0
                                                            FENCE_CLEAR, 1 FENCE_SET of a resource, 2
                                                            GUARD_CLEAR, 3 RESYNC of a tile
-``int ppn_model_sim_foreign(t, c, i, w0, w1, s)``         the message of tile ``t`` on instant ``i`` of
+``int ppn_model_sim_foreign(t, c, i, w0, w1, s)``          the message of tile ``t`` on instant ``i`` of
                                                            cycle ``c`` leaves as a sync with words ``w0``
                                                            and ``w1`` and start-up bit ``s``, and it
                                                            must have two words or more
