@@ -8,8 +8,8 @@ NoC reset. ``commit_pipe.m`` follows the boundary pipeline of the scheduler
 tick by tick, from the staged decision and the commit latch to the mode and
 bank written on the boundary. Both are written from the Agreement, Reports
 and decisions, and Start and bank commit sections of the interface
-specification. Both use the smallest size at which requests collide: three
-tiles and one manager with two attachments.
+specification. Both use three tiles and one manager with two attachments, the
+smallest size at which requests collide.
 
 Both models are checked by Rumur, installed from Debian with ``apt-get install
 rumur``. ``make model`` runs them outside CI.
@@ -182,9 +182,10 @@ Running
 -------
 
 ``make model`` (fragment ``dv/murphi/model.mk``) calls ``dv/murphi/run.sh``
-for each run. It fails at once if ``rumur`` is missing. It generates the verifier with
-``rumur --threads 2``, compiles it with ``cc -std=c11 -O2 -mcx16 ... -lpthread`` into ``build/murphi`` and
-runs it with a limit of 300 s. A model passes when the verifier ends with "No
+for each run. It fails at once if ``rumur`` is missing. It generates the
+verifier with ``rumur --threads 2``, compiles it with
+``cc -std=c11 -O2 -mcx16 ... -lpthread`` into ``build/murphi`` and runs it
+with a limit of 300 s. A model passes when the verifier ends with "No
 error found". Each model also holds the rules found below as constants. For
 each one ``make model`` checks a copy with that rule undone and passes only
 if the checker then reports the named failure, so the property that guards
@@ -193,9 +194,9 @@ the rule is shown to fail without it.
 Results
 -------
 
-Measured by ``make model`` on two cores (``taskset -c 0,1``), with two
-verifier threads. The whole target took 3 min 21 s, generation and
-compilation included.
+The figures below were measured by ``make model`` on two cores
+(``taskset -c 0,1``), with two verifier threads. The whole target took
+3 min 21 s, generation and compilation included.
 
 .. list-table::
    :header-rows: 1
@@ -264,15 +265,15 @@ run the new one. The Start and bank commit section states the rule. The model
 confirms it is needed.
 
 F4. A tile that missed the decision cannot follow its own branch chain. The
-Scheduler document (Branch chain and mode switch) evaluates the chain with
-whatever context the tile holds when ``decision_ok_i`` is low and then keeps
-the resulting mode. The counterexample is a slack event that moves the
-network from mode 0 to mode 1 in a cycle where a tile hears neither copy. The
-tile stays in mode 0, and in the next cycle it hears both copies for mode 1,
-which is not its own, so it stays stopped. Without the mode check it would
-send in mode 0 among tiles in mode 1 (this second run was done by hand on a
-copy). The scheduler needs the decision's mode, besides its context, and must
-evaluate that mode's chain when it rejoins, as the Agreement section states.
+scheduler, as its document then described it, evaluated the chain with
+whatever context the tile held when ``decision_ok_i`` was low and then kept
+the resulting mode. The counterexample is a slack event that moves the network
+from mode 0 to mode 1 in a cycle where a tile hears neither copy. The tile
+stays in mode 0, and in the next cycle it hears both copies for mode 1, which
+is not its own, so it stays stopped. Without the mode check it would send in
+mode 0 among tiles in mode 1 (this second run was done by hand on a copy). The
+scheduler needs the decision's mode, besides its context, and must evaluate
+that mode's chain when it rejoins, as the Agreement section states.
 
 F5. COMMIT_AT_CYCLE must not be accepted in cycle ``n - 1``. Accepted at
 distance one, the commit reached the tiles after one tile had prefetched the
@@ -292,22 +293,20 @@ F7. The branch margin must cover the rejoin path. A stopped tile learns the
 decision's mode only when a copy arrives, and must then read that mode's
 header before it can walk the chain. With a copy on the tick before the
 branch instant and a margin sized for a running tile, the stopped tile
-overran the boundary. The Scheduler document (Stop and rejoin) counts this
-path on the pipeline as built, from the agent's staging register to the next
-mode's first TX entry in the head slot. A chain of ``n`` entries needs
-``3 n + 10`` ticks from the branch instant with a free port, and ``4 n + 13``
-when the RX walker takes a grant ahead of each of the ``n + 3`` reads. Source
-rule 4 leaves ``max(32, 16 + 4 n)``, so at least 3 ticks remain in the worst
-case. These figures are arithmetic and were not checked by the model. The
-unit test ``tb_sched`` runs the latest rejoin through an eight-entry chain
+overran the boundary. Scheduler, section Stop and rejoin, counts this path on
+the pipeline as built, from the agent's staging register to the next mode's
+first TX entry in the head slot, with a free port and with the port shared,
+and sets it against source rule 4. That count is arithmetic and was not
+checked by the model. The unit test ``tb_sched`` runs the latest rejoin through an eight-entry chain
 with the RX port loaded, and the top-level test ``rejoin_late_copy`` repeats
 it with best-effort and APB load.
 
 Specification decisions
 -----------------------
 
-The models had to fix these points. Each must be stated in the interface
-specification.
+The models had to fix these points. The interface specification states each
+of them, except that the design takes the network's mode differently from
+the model (item 7).
 
 1. A tile drops a decision copy whose cycle number differs from its own
    cycle count, and a copy that arrives on or after its branch instant. Two
@@ -328,11 +327,12 @@ specification.
 6. A stopped tile sends nothing scheduled and checks no arrival. It takes
    decision copies by kind and port alone. It switches bank at ``n`` like
    every other tile and acknowledges the switch.
-7. The manager holds the network's mode and bank itself. It moves them on
-   every boundary by the branch chain of the decision it sent and by the same
-   commit as the tiles. It does not take them from an attachment tile, which
-   may be stopped. The Reports and decisions section calls this field the
-   sender's mode.
+7. The manager of the models holds the network's mode and bank itself. It
+   moves them on every boundary by the branch chain of the decision it sent
+   and by the same commit as the tiles. The design's manager takes them from
+   an attachment's tile instead, which always hears the manager's internal
+   copy and so runs in the network's mode (interface specification, section
+   Agreement). The decision word calls this field the network's mode.
 8. From the accepted COMMIT_AT_CYCLE until ACTIVE_BANK changes, APB writes to
    both banks, their GUARD_ROOT entries and their CYCLE_LEN end with PSLVERR
    (F6).
@@ -429,9 +429,9 @@ Limits of the models
 
 ``commit_pipe`` leaves out the following:
 
-- RAM port contention from the RX walker, the TX walker, APB and scrub. The
-  Scheduler document describes it, but the agreement and commit rules state no
-  such stall. F7 gives the arithmetic.
+- RAM port contention from the RX walker, the TX walker, APB and scrub.
+  Scheduler, section Stop and rejoin, gives its cost on the rejoin path, but
+  the agreement and commit rules state no such stall.
 - Real read times. Each read is one tick, so the model shows where the
   margin must grow and not by how much.
 - Separate header entries. An APB write changes a whole bank in every tile at
