@@ -1,21 +1,23 @@
 Design review
 =============
 
-The plan was reviewed against the requirements by reviewers who had no part
-in it. Each failing case below held for the plan as it then stood, was fixed
-in the plan or the specification, and is covered by the named test or run.
-Rows DR1 to DR10 come from the first review and rows R1 to R6 from a second
-one. Rows M1 to M19 are faults found later. M1 to M3, M5 and M6 lie in the
-diagnosis unit and the C model, M4 lies in the NI and M7 in the time base and
-scheduler. M6 was found by reading the RTL against the C model, and M8 to M10
-by reading the interface specification against the RTL. M11 and M12 were
-found in layout, M13 in the formal harness, M14 by reading the RTL
-against the interface specification and M15 by a top-level test written
-from the specification. M16 and M17 were found by reading the RTL, M18 by
-reading the layout flow and M19 in layout. A test that fails
-today is listed in ``dv/known_failures.txt`` and in the README's known issues.
-Tests marked long in ``dv/tb/tests.txt`` run only when named, as in ``make
-test TEST=fault_sweep``.
+Each row below is a failing case that held for the design as it then stood,
+with its fix and the test or run that covers it. Rows DR1 to DR10 come from
+the review of the plan against the requirements and rows R1 to R6 from a
+second review of the plan. The fixes of these rows went into the plan or the
+specification.
+
+Rows M1 to M19 are faults found later in the RTL, the C model, the layout
+flow and the formal harness. M1 to M3, M5 and M6 lie in the diagnosis unit
+and the C model, M4 in the NI and M7 in the time base and scheduler. M6 was
+found by reading the RTL against the C model, M8 to M10 and M14 by reading
+the RTL against the interface specification, and M16 and M17 by reading the
+RTL alone. M11, M12 and M19 were found in layout, M13 in the formal harness,
+M15 by a top-level test written from the specification and M18 by reading
+the layout flow. A test that fails today is listed in
+``dv/known_failures.txt`` and in the README's known issues. Tests marked long
+in ``dv/tb/tests.txt`` run only when named, as in
+``make test TEST=fault_sweep``.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +38,7 @@ test TEST=fault_sweep``.
        working attachment is never fenced.
      - top-level ``diag_router_fault`` (router 5, then router 10) and
        ``fence_refused_attachment`` (a fence of the second attachment
-       refused and logged); the ``fault_sweep`` rows for tiles and routers 5
+       refused and logged), the ``fault_sweep`` rows for tiles and routers 5
        and 10 (long)
    * - DR2
      - A one-cycle delay transient pushes a CRC tail past its window, the
@@ -45,8 +47,8 @@ test TEST=fault_sweep``.
      - The guardian blocks and counts each out-of-window flit and closes its
        packet. It cuts off only after violations in GUARD_LIMIT consecutive
        cycles (two by default) or on a fence.
-     - tb_guard (one violation cycle, no cut-off; two, cut-off); ``make
-       formal`` guard proofs; top-level ``transient_link`` and
+     - tb_guard (one violation cycle without cut-off, two with cut-off), ``make
+       formal`` guard proofs, top-level ``transient_link`` and
        ``transient_tile``
    * - DR3
      - COMMIT_AT_CYCLE = current + 1 written near a boundary is accepted
@@ -73,7 +75,7 @@ test TEST=fault_sweep``.
        or once a packet has found the receive queue full past
        BE_STALL_LIMIT.
      - tb_ni (drop after the stall limit and while the tile side is in
-       reset); top-level ``be_stall_drop`` and ``gated_tile_be``.
+       reset), top-level ``be_stall_drop`` and ``gated_tile_be``.
        ``tile_reset`` carries BE load only with ``+BE_LOAD=1``, which
        ``make test`` does not pass
    * - DR6
@@ -82,7 +84,7 @@ test TEST=fault_sweep``.
      - critical
      - Before cycle 0 guardians pass nothing except, at the time master, the
        start-up sync messages, and monitors are idle.
-     - tb_guard, tb_time; every top-level test starts this way;
+     - tb_guard, tb_time, every top-level test starts this way,
        top-level ``prestart_block``
    * - DR7
      - A legal-looking schedule puts a branch instant before the decision
@@ -91,8 +93,8 @@ test TEST=fault_sweep``.
      - Source rule 5: report copies arrive before the evaluation tick, which
        precedes the first decision slot, and both decision copies reach every
        tile before its branch instant. The model enforces it.
-     - model tests ``bad_rule5``, ``bad_rule5_eval``, ``bad_rule5_missing``;
-       top-level ``model_rules``; ``mode_switch`` on a legal image, in which
+     - model tests ``bad_rule5``, ``bad_rule5_eval``, ``bad_rule5_missing``,
+       top-level ``model_rules``, ``mode_switch`` on a legal image, in which
        no tile stops
    * - DR8
      - A twelve-hop route needs thirteen codes, but the head and route table
@@ -100,7 +102,7 @@ test TEST=fault_sweep``.
      - medium
      - Routes are thirteen 2-bit codes. A TX or RX entry fills its 70 bits
        exactly.
-     - top-level ``detour12``; tb_regs route checks
+     - top-level ``detour12``, tb_regs route checks
    * - DR9
      - An AXI read of an RX buffer pauses for an arrival, and a second
        arrival overwrites the copy being read, so the tile reads half of two
@@ -108,13 +110,13 @@ test TEST=fault_sweep``.
      - high
      - RX buffers are in a 1R1W RAM, and a read run starts only with room for
        the whole burst and never pauses.
-     - tb_ni; top-level ``rx_atomic``, ``rx_back_to_back``
+     - tb_ni, top-level ``rx_atomic``, ``rx_back_to_back``
    * - DR10
      - 256 windows per bank cannot hold a dense schedule.
      - medium
      - 1,024 windows per bank with SECDED. The model merges back-to-back
        messages and refuses images over the limit.
-     - top-level ``tt_latency`` (dense image within the limit); model test
+     - top-level ``tt_latency`` (dense image within the limit), model test
        ``bad_windows``
    * - R1
      - With XY routes both decision copies to tile 0 enter through link
@@ -125,7 +127,7 @@ test TEST=fault_sweep``.
      - Source rule 6: the two decision copies to a tile, and the two report
        copies from a tile, share no link and no router except the end tile's
        own router. The model enforces it.
-     - model tests ``bad_rule6``, ``bad_rule6_decision``; top-level
+     - model tests ``bad_rule6``, ``bad_rule6_decision``, top-level
        ``model_rules``
    * - R2
      - A transient drops a BE tail. Downstream routers hold the worm's
@@ -135,7 +137,7 @@ test TEST=fault_sweep``.
      - A BE head on a VC with an open worm closes it with a poisoned tail,
        so does a worm idle for 256 cycles, and an idle output VC whose
        downstream VC reports empty restores its full credit count.
-     - tb_router (lost tail, worm timeout, credit resync); top-level
+     - tb_router (lost tail, worm timeout, credit resync), top-level
        ``be_transient``
    * - R3
      - After a router is fenced, reports that still describe the cycle
@@ -145,7 +147,7 @@ test TEST=fault_sweep``.
      - Diagnosis ignores failure records whose path contains a fenced
        resource, clears every other suspicion counter when it names one, and
        leaves fenced resources out of the comparison.
-     - tb_diag; top-level ``fence_late_reports``
+     - tb_diag, top-level ``fence_late_reports``
    * - R4
      - A NoC reset that asserts during a RAM write can leave a valid word in
        a wrong row, even in the other bank, and a restart without reload
@@ -153,7 +155,7 @@ test TEST=fault_sweep``.
      - high
      - The no-reload promise is dropped. A NoC reset marks both banks
        unloaded on every tile, and a start of an unloaded bank is refused.
-     - tb_regs; top-level ``noc_reset``
+     - tb_regs, top-level ``noc_reset``
    * - R5
      - A long branch chain that meets the 32-tick margin still cannot be
        walked before the cycle ends, so the first TX entry of the next mode
@@ -162,8 +164,8 @@ test TEST=fault_sweep``.
      - Source rule 4: the branch instant is at least ``max(32, 16 + 4n)``
        ticks before the cycle end for a chain of ``n`` entries, which is the
        walker's stated budget.
-     - model test ``bad_rule4``; tb_sched (a long chain at the limit in its
-       random images); top-level ``rejoin_late_copy`` (a seven-entry chain
+     - model test ``bad_rule4``, tb_sched (a long chain at the limit in its
+       random images), top-level ``rejoin_late_copy`` (a seven-entry chain
        at the limit)
    * - R6
      - A commit accepted on the last tick of cycle n - 2 reaches the tiles
@@ -185,7 +187,7 @@ test TEST=fault_sweep``.
        and masks the resource until the boundary into ``c + 2``, so only
        failures from ``c + 1`` on can name it again.
      - tb_diag (faulty link lifted, healthy link lifted, lifts in the random
-       streams); top-level ``fence_clear_healthy``, ``fence_clear_refault``;
+       streams), top-level ``fence_clear_healthy``, ``fence_clear_refault``,
        model test (FENCE_CLEAR cases)
    * - M2
      - A healthy tile that missed the decision in two cycles in a row sent
@@ -198,7 +200,7 @@ test TEST=fault_sweep``.
        and the records of a stopped candidate are subtracted from the counts
        instead of vouching for their paths.
      - tb_diag (stops of two, three and four cycles, stops in the random
-       streams); top-level ``stop_two_cycles``, ``stop_three_cycles``,
+       streams), top-level ``stop_two_cycles``, ``stop_three_cycles``,
        ``stop_at_commit``, ``stop_two_at_commit``, ``stop_over_commit``
    * - M3
      - The C model ignored the stopped bit of a report, so it named every
@@ -208,7 +210,7 @@ test TEST=fault_sweep``.
      - The model takes the stopped bit, holds evaluations and subtracts a
        stopped candidate's records as the RTL does, and the directed
        agreement tests run at the default DIAG_THRESHOLD of 4.
-     - model test (stopped bit and held evaluation cases); top-level
+     - model test (stopped bit and held evaluation cases), top-level
        ``decision_lost_both``, ``decision_differ``
    * - M4
      - A WRAP read of an RX buffer that starts above its wrap boundary reads
@@ -221,7 +223,7 @@ test TEST=fault_sweep``.
        their beats are due, so every RAM read stays ahead of the next
        arrival's writes.
      - tb_ni (back-to-back arrivals read with WRAP, INCR and FIXED bursts,
-       each read compared with the messages published); top-level
+       each read compared with the messages published), top-level
        ``axi_mixed`` (WRAP and FIXED reads of RX buffers beside TT and BE
        traffic)
    * - M5
@@ -233,7 +235,7 @@ test TEST=fault_sweep``.
        so the records of other sources on the same paths keep their charge.
        The fault is still detected within two schedule cycles and named
        exactly within eight.
-     - tb_diag (stop with a link fault); top-level ``stop_with_fault`` and
+     - tb_diag (stop with a link fault), top-level ``stop_with_fault`` and
        ``stop_on_fault_path`` (a dead link that adds failures beyond the
        stop's own, named as the model names it)
    * - M6
@@ -257,7 +259,7 @@ test TEST=fault_sweep``.
        tile, stopped and sending nothing, and it joins through the next
        usable decision it hears, as a stopped tile rejoins. The network
        stays starting until it runs (interface specification, Late start).
-     - tb_time and tb_sched (late start cases); top-level
+     - tb_time and tb_sched (late start cases), top-level
        ``late_sync_start`` (start-up sync removed) and ``late_sync_delay``
        (start-up sync held past the epoch)
    * - M8
@@ -267,14 +269,14 @@ test TEST=fault_sweep``.
        it was logged.
      - medium
      - The tile counts each such stop cause once in SCHED_ERRORS.
-     - tb_regs (counter behaviour); top-level ``count_sched_errors`` (an
+     - tb_regs (counter behaviour), top-level ``count_sched_errors`` (an
        uncorrectable TX entry)
    * - M9
      - A route code leading out of the mesh raised the router's route error,
        which reached no register, so firmware could not see it.
      - low
      - The tile counts the ticks with such an error in ROUTE_ERRORS.
-     - tb_regs; top-level ``count_route_error`` (a BE head bent off the mesh
+     - tb_regs, top-level ``count_route_error`` (a BE head bent off the mesh
        by a misroute fault)
    * - M10
      - BE flits a router discards (unrouted, or switched toward a fenced
@@ -283,7 +285,7 @@ test TEST=fault_sweep``.
      - low
      - BE_DISCARDS counts the router's discarded flits and BE_REJECTS the
        ejector's discarded packets.
-     - tb_router (unrouted packet, fenced output); tb_ni (poisoned tails);
+     - tb_router (unrouted packet, fenced output), tb_ni (poisoned tails),
        top-level ``count_be_reject`` (a BE packet with a bad CRC)
    * - M11
      - The RX walk of ``ppn_mon`` takes the RAM's response through the
@@ -296,9 +298,9 @@ test TEST=fault_sweep``.
        on its tick. An entry still takes two ticks, or three when its grant
        waits. After global routing the unit meets setup at WC with +25.7 ps,
        and the path from ``rx_rsp_data_i`` has +436.3 ps.
-     - ``make pnr UNIT=ppn_mon PNR_TARGET=grt``; ``tb_mon`` and
+     - ``make pnr UNIT=ppn_mon PNR_TARGET=grt``, ``tb_mon`` and
        ``tb_mon_dense`` (the densest list, every arm against its head's
-       tick, the read dropped after a bad entry); top-level ``tt_latency``,
+       tick, the read dropped after a bad entry), top-level ``tt_latency``,
        ``mode_switch``, ``transient_link``, ``scrub`` and shard 0 of
        ``fault_sweep``
    * - M12
@@ -343,7 +345,7 @@ test TEST=fault_sweep``.
      - ``ppn_ni_eject`` keeps state, CRC and a staging buffer per VC and
        copies whole packets into the receive queue in the order their tails
        arrived. A VC waits for its copy before its next head.
-     - ``tb_ni`` (a packet on each VC with one tail missing);
+     - ``tb_ni`` (a packet on each VC with one tail missing),
        top-level ``count_be_other_vc``
    * - M16
      - The ejector took a VC's next head only after the staged packet had
@@ -355,7 +357,8 @@ test TEST=fault_sweep``.
        copy reads each word before the next packet can write it, and copies
        follow each other without a gap.
      - ``tb_ni`` (rate case, one VC at every length and two VCs
-       interleaved); top-level ``be_eject_rate``
+       interleaved), top-level ``be_eject_rate``, which fails as a known
+       failure on the eject link's utilization under overload
    * - M17
      - The time base took a start-up sync, a resync or the per-cycle check
        from any source tile, so a sync-kind message from a faulty tile could
@@ -364,7 +367,7 @@ test TEST=fault_sweep``.
      - A tile takes a sync only from the configured time master. Any other
        sync-kind message matches no expectation, so the monitor reports it as
        a misroute, and it never reaches local time.
-     - ``tb_time``, ``tb_mon``; top-level ``sync_foreign``
+     - ``tb_time``, ``tb_mon``, top-level ``sync_foreign``
    * - M18
      - The clock-crossing FIFOs of the NI were in no layout, and the
        asynchronous clock groups cut their Gray-pointer paths, so nothing
@@ -382,5 +385,5 @@ test TEST=fault_sweep``.
      - medium
      - The time and the next cycle are stepped ahead of their registers, so
        no carry follows the compare or reaches an output.
-     - ``tb_regs``, ``commit``, ``firmware_sequence``; the layout is not
+     - ``tb_regs``, ``commit``, ``firmware_sequence``, the layout is not
        complete (README, Known issues)
