@@ -401,8 +401,8 @@ inputs instead.
        write to bank 0 after the change succeeds.
    * - rejoin_late_copy (F7)
      - Tile ``k`` is stopped by dropping both copies in cycle ``c``. In ``c +
-       1`` the mode has the longest chain allowed with its branch instant at
-       the limit of source rule 4 and its last entry taken. Only one copy
+       1`` the mode has a seven-entry chain with its branch instant at the
+       limit of source rule 4 and its last entry taken. Only one copy
        reaches ``k``, on the tick before its branch instant. Best-effort and
        RX traffic load the bank RAM port.
      - ``k`` rejoins in ``c + 2`` with no overrun and fires its first TX
