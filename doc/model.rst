@@ -688,12 +688,12 @@ their own:
   link 4>5 set and cleared on quiet ticks leaves one manual log entry and no
   charge, and with the link dead the cleared fence is named again at the first
   evaluation after the mask.
-* ``agree.txt``: eight event and loss patterns
-  with their modes worked out by hand (an event on the cut-off tick and one
-  tick after it, an event on a branch instant, one and both copies lost, a
-  stopped tile's events, a rejoin after a switch), each also run through the
-  flit-level simulation, which must give the same modes, contexts and stops. *
-  ``modes.txt``: the chain target of every context in every mode, the branch
+* ``agree.txt``: eight event and loss patterns with their modes worked out by
+  hand (an event on the cut-off tick and one tick after it, an event on a
+  branch instant, one and both copies lost, a stopped tile's events, a rejoin
+  after a switch), each also run through the flit-level simulation, which must
+  give the same modes, contexts and stops.
+* ``modes.txt``: the chain target of every context in every mode, the branch
   instant, the message counts, that no route of any mode crosses the spare
   link and that the detour modes keep off their resource, four event patterns
   of the mode sequence (an event on the cut-off tick, one tick after it and on
@@ -701,15 +701,16 @@ their own:
   simulation: named as an omission, fenced and logged (link 1>2 in cycle 3,
   router 6 in cycle 5 after two held evaluations while tile 6 is silent),
   every running tile in the detour mode from the second cycle after the name,
-  and from then on no failure result except the two lost report copies of the
-  fenced router's tile. * The diagnosis on reports packed in the test: rise
-  and decay, the group of three lowest ids, exoneration by good paths, naming
-  with its class and the clearing of the others, a second copy ignored,
-  fences, route zero, and saturation at 255. The stopped bit vouches for its
-  source's charged path before and after the records, and not for another
-  source. A silent source holds two evaluations and the third applies three
-  cycles of counts, a stopped report after a held evaluation vouches for the
-  carried charges, a silent tile without records holds nothing, and good flags
-  of a held cycle carry over. A FENCE_CLEAR zeroes the suspicion, drops
-  records over the resource until two boundaries have passed and then lets it
-  be charged again, and a FENCE_CLEAR of an unfenced resource does nothing.
+  and from then on no failure result except the two lost report copies of
+  the fenced router's tile.
+* The diagnosis on reports packed in the test: rise and decay, the group of
+  three lowest ids, exoneration by good paths, naming with its class and the
+  clearing of the others, a second copy ignored, fences, route zero, and
+  saturation at 255. The stopped bit vouches for its source's charged path
+  before and after the records, and not for another source. A silent source
+  holds two evaluations and the third applies three cycles of counts, a
+  stopped report after a held evaluation vouches for the carried charges, a
+  silent tile without records holds nothing, and good flags of a held cycle
+  carry over. A FENCE_CLEAR zeroes the suspicion, drops records over the
+  resource until two boundaries have passed and then lets it be charged
+  again, and a FENCE_CLEAR of an unfenced resource does nothing.

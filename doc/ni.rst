@@ -94,7 +94,7 @@ RX read         every beat inside the buffer's ten words (words 10 to 15 of a sl
                 outside the buffer)
 BE_TX write     starts at 0x1000, INCR or FIXED, at most nine beats
 BE_TX read      one beat, returns zero
-BE_RX read      starts at 0x1100, INCR of at most 16 beats or FIXED of any length; beat
+BE_RX read      starts at 0x1100, INCR of at most 16 beats or FIXED of any length, beat
                 ``n`` is element ``n`` of the oldest packet
 registers       one beat, writes only to EVENTS, IRQ_STATUS and IRQ_ENABLE
 0x0400-0x07FF,  DECERR, as is every address from 0x1080 to 0x10FF, 0x1181 to 0x11FF and
