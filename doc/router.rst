@@ -130,9 +130,10 @@ discarded in the same way when it reaches the front.
 Discards
 ~~~~~~~~
 
-``be_discards_o`` counts the BE flits the router discards in a cycle: every
-flit discarded at the front of a VC buffer (above), and every BE flit the
-switch sends toward a fenced output, including a poisoned closing tail. Each
+``be_discards_o`` counts the BE flits that the router discards in a cycle.
+These are the flits discarded at the front of a VC buffer (above) and the BE
+flits that the switch sends toward a fenced output, poisoned closing tails
+included. Each
 input discards or sends at most one flit per VC in a cycle, so the count is at
 most ten. Flits that arrive at a fenced input are not counted.
 
@@ -240,7 +241,7 @@ tables. It checks:
   it (the output counter recovers by resync and a stalled downstream then
   takes exactly ``vc_depth`` flits),
 * every credit of a VC lost in mid-worm (four body flits lost behind the
-  router): the held output restores its credits once idle and the worm
+  router), where the held output restores its credits once idle and the worm
   completes,
 * the worm timeout and a late tail after it,
 * a fenced output and a fenced input,
