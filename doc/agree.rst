@@ -113,8 +113,9 @@ port                     dir  type                            meaning
                                                               the attachments
 ``branch_now_i``         in   logic                           ``branch_now_o`` of the scheduler
 ``branch_instant_i``     in   logic [TickW-1:0]               ``branch_instant_o`` of the scheduler
-``mode_agreed_i``        in   logic                           ``mode_agreed_o`` of the scheduler: the
-                                                              tile runs a mode with ``agreed`` set
+``mode_agreed_i``        in   logic                           ``mode_agreed_o`` of the scheduler, set
+                                                              while the tile runs a mode with
+                                                              ``agreed`` set
 ``context_o``            out  logic [CtxW-1:0]                staged context
 ``decision_heard_o``     out  logic                           a copy is staged in this cycle
 ``decision_ok_o``        out  logic                           the staged decision may be applied
