@@ -285,7 +285,7 @@ bank commit section lets APB write every bank that is not the active one,
 and ACTIVE_BANK changes only when every tile has switched. The target bank is
 therefore writable in cycle ``n - 1`` after tiles have prefetched its roots,
 and in cycle ``n`` while the tiles run it. With the two direct assertions
-removed (a run done by hand on a copy), the model shows the consequence: a
+removed (a run done by hand on a copy), the model shows the consequence. A
 header write after one tile's prefetch leaves that tile starting cycle ``n``
 from roots that the bank no longer holds.
 
