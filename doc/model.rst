@@ -272,16 +272,15 @@ syncs that its resyncs took. It does not move a tile's schedule by that
 offset, so a run in which a tile takes a wrong time is not modelled past
 that point.
 
-A TX message can be turned into a sync-kind message
-(``ppn_model_sim_foreign``): in the cycle and on the instant given, the
-tile's message leaves with port 16, kind 1, the start-up bit as given and
-the two payload words given, and its CRC is computed over that content. A
-sync-kind arrival whose source is not the time master claims no
-expectation, so it is an unexpected misroute with its own source, and the
-time base never takes or checks it. The expectation of the message it
-replaced ends as an omission. Every tile of the fault simulation runs from
-cycle 0, so no tile is armed for a start-up sync and a start-up sync is
-never taken.
+A TX message can be turned into a sync-kind message with
+``ppn_model_sim_foreign``. In the cycle and on the instant given, the tile's
+message leaves with port 16, kind 1, the start-up bit as given and the two
+payload words given, and its CRC is computed over that content. A sync-kind
+arrival whose source is not the time master claims no expectation, so it is an
+unexpected misroute with its own source, and the time base never takes or
+checks it. The expectation of the message it replaced ends as an omission.
+Every tile of the fault simulation runs from cycle 0, so no tile is armed for
+a start-up sync and a start-up sync is never taken.
 
 =================  ===========================================================
 block              behaviour
