@@ -184,13 +184,13 @@ plus ``T_rx``), so the on-time head tick of an entry is
 Matching arrivals
 -----------------
 
-A head whose ``dst`` is the own tile claims the oldest slot that is valid,
-not claimed, not old, has the head's ``src`` and ``port`` and whose head
-window holds the current tick. A head outside every window, a second head for
-a slot already claimed and a head for another tile claim no slot, so a
-misrouted message never takes the expectation of the message meant for this
-tile. The arrival goes into an eight-entry queue with the claimed slot, or with no
-slot, and with the comparison of its sequence number and mode tag against the
+A head whose ``dst`` is the own tile claims the oldest slot that is valid, not
+claimed, not old, has the head's ``src`` and ``port`` and whose head window
+holds the current tick. A head outside every window, a second head for a slot
+already claimed and a head for another tile claim no slot, so a misrouted
+message never takes the expectation of the message meant for this tile. The
+arrival goes into an eight-entry queue with the claimed slot, or with no slot,
+and with the comparison of its sequence number and mode tag against the
 slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
 the oldest entry. A message ends at the latest on the next head and its end
 comes four ticks after its last flit, so at most five arrivals are in flight.
@@ -225,13 +225,14 @@ the monitor does not check, ``rx_class_o`` is 0 and ``timed_ok_o`` stays low.
 Results
 -------
 
-At most one result is decided per tick. Arrival results are decided two
-ticks after their end tick for every kind, and the NI reports at most one end
-per tick. An omission is decided on the first tick after its slot's head
-window that carries no arrival result, the oldest waiting slot first. In a legal schedule no two omissions ever wait at once. A result
-is registered before it is recorded, so ``fail_o`` pulses two ticks after the
-decision tick, four ticks after the end tick of a failed arrival. Failure
-records are kept in the order of their decision ticks.
+At most one result is decided per tick. Arrival results are decided two ticks
+after their end tick for every kind, and the NI reports at most one end per
+tick. An omission is decided on the first tick after its slot's head window
+that carries no arrival result, the oldest waiting slot first. In a legal
+schedule no two omissions ever wait at once. A result is registered before it
+is recorded, so ``fail_o`` pulses two ticks after the decision tick, four
+ticks after the end tick of a failed arrival. Failure records are kept in the
+order of their decision ticks.
 
 A result belongs to the cycle of its slot (``tag``), or for an unexpected
 arrival, to the cycle in which it ended. Source rule 3 keeps every publish
@@ -355,27 +356,27 @@ tick.
 
 The run covers 49 cycles in two banks with seven modes: on-time messages,
 early and late within the window, beyond it on both sides, stale sequence
-numbers, wrong mode tags, wrong destinations inside the head window, a
-message for another tile with the expected source and port ahead of the
-on-time message in its window, bad CRC with and without a wrong destination,
-truncated messages, drops, duplicates, unexpected arrivals,
-syncs with and without a failed time check, a sync from a tile other than
-the master ahead of the master's sync inside its window, five heads on
-consecutive ticks each cutting off the one before, an entry with its head on
-tick 7, the densest list of the source rules (one-word messages with their heads
-three ticks apart from tick 7 to the rule 3 limit) after a start in which
-the header and the first entry each wait a tick, and again with a free port,
-a back-to-back run, two expectations of one source and port with overlapping
-windows, two omissions waiting on one tick, a late sync published on the last
-tick of a cycle, more than twelve failures and a saturated overflow count
-(300 unexpected arrivals), an empty list and an invalid header, two stopped
-cycles whose reports must carry the stopped bit, a tile stopped in mid-cycle
-with a result in flight, a port starved past the first entry's head tick, an uncorrectable entry, a TX entry in the
-RX list, a list still unread at the boundary, arrivals before cycle 0 and a
-restart. The test fails if any of these never ran. The uncorrectable entry
-and the TX entry run with a free port, so the read requested on the tick of
-the bad entry is granted and must be dropped, and the test fails if no such
-read was granted.
+numbers, wrong mode tags, wrong destinations inside the head window, a message
+for another tile with the expected source and port ahead of the on-time
+message in its window, bad CRC with and without a wrong destination, truncated
+messages, drops, duplicates, unexpected arrivals, syncs with and without a
+failed time check, a sync from a tile other than the master ahead of the
+master's sync inside its window, five heads on consecutive ticks each cutting
+off the one before, an entry with its head on tick 7, the densest list of the
+source rules (one-word messages with their heads three ticks apart from tick 7
+to the rule 3 limit) after a start in which the header and the first entry
+each wait a tick, and again with a free port, a back-to-back run, two
+expectations of one source and port with overlapping windows, two omissions
+waiting on one tick, a late sync published on the last tick of a cycle, more
+than twelve failures and a saturated overflow count (300 unexpected arrivals),
+an empty list and an invalid header, two stopped cycles whose reports must
+carry the stopped bit, a tile stopped in mid-cycle with a result in flight, a
+port starved past the first entry's head tick, an uncorrectable entry, a TX
+entry in the RX list, a list still unread at the boundary, arrivals before
+cycle 0 and a restart. The test fails if any of these never ran. The
+uncorrectable entry and the TX entry run with a free port, so the read
+requested on the tick of the bad entry is granted and must be dropped, and the
+test fails if no such read was granted.
 
 On every tick the testbench also checks each entry written into the table
 against its own list. Entries must come in list order, each before its head's
