@@ -140,11 +140,11 @@ TX walker
 ---------
 
 The walker holds the head entry, which is the next to fire, and up to two
-prefetched entries. It reads the next entry whenever a slot is free,
-following the next pointers. While it holds at most one entry, the next read
-is asked for on the response tick itself, from the decoded next pointer, and
-goes ahead of the RX walker, so one entry is read every two ticks whatever
-the monitor reads.
+prefetched entries. It reads the next entry whenever a slot is free, following
+the next pointers. While it holds at most one entry, the next read is asked
+for on the response tick itself, from the decoded next pointer, and goes ahead
+of the RX walker, so one entry is read every two ticks whatever the monitor
+reads.
 
 A head entry fires when the tick before its instant compares equal. The
 walker hands the entry over on that tick, and ``ppn_sched`` registers it, so
