@@ -213,9 +213,10 @@ port       kind    publication
 19         4       ``decision_rx_o`` with ``src`` and word 0
 =========  ======  ================================================================
 
-Every word of ``decision_rx_o`` but word 0 is zero. Internal sinks are written to no RX
-buffer and set no RX_NEW. In an RX publication word 9 is ``time_i.now`` and
-the class code in word 8 is ``rx_class_i``, both of the publish tick.
+Every word of ``decision_rx_o`` but word 0 is zero. Internal sinks are written
+to no RX buffer and set no RX_NEW. In an RX publication word 9 is
+``time_i.now`` and the class code in word 8 is ``rx_class_i``, both of the
+publish tick.
 
 Report words 0 and 1 travel with the publication like the sync words. Words 2
 to 7 are collected in one register of 384 bits, written only by report
@@ -335,32 +336,38 @@ Verification
 ``tb_ni`` runs the NI alone with a time base counter, a scheduler model, a
 router model on both local links with random credit return, and an AXI master
 on an unrelated tile clock with random valid gaps and ready backpressure.
-Expected values come from the testbench's own models and from zlib's
-``crc32`` over DPI. The test checks every TT message's head, slot and CRC and
-its payload against the copies that could be published on its instant,
-every RX publication on tick ``L`` with its arrival time, RX reads during
-back-to-back arrivals to one buffer, TX reads of every burst type, the error
-responses, the registers and interrupt, BE send and receive with drops after
-the stall limit, and a tile reset and a NoC reset in mid-traffic with an
-access right after each. A directed case cuts a 256-beat read and a half-written
-burst with a NoC reset and requires SLVERR for both. One case leaves a BE
-packet open on one VC without its tail and sends a whole packet on the other
-VC, which must be queued with BE_RX_COUNT at one and no reject or drop
-counted. The next head on the first VC must then reject the open packet once
-and be queued itself. A rate case drives BE packets at one flit per cycle,
-whenever the VC has a credit, for each length from 1 to 8 words, first on one
-VC and then on both VCs interleaved flit by flit, so that two complete packets
-compete for the queue's write port. Each stream holds as many packets as the
-receive queue takes (at most 16). Every packet must be read back whole, in the
-order in which the ejector popped the tails, and every commit must follow its
-tail's cycle in the one-flit-per-cycle stream by at most ``2 (words + 1) + 4``
-cycles, the write time of two packets plus the input pipeline. An ejector
-that delivers at half the link rate exceeds that lag by the second or third
-packet. Another case sends back-to-back eight-word messages to one RX buffer and reads the buffer
-meanwhile with WRAP bursts of 2, 4 and 8 beats and with INCR and FIXED bursts,
-from random start words. Every read must return the words of exactly one
-message, one that was the published message at some time between its AR and
-its last beat, with that message's status.
+Expected values come from the testbench's own models and from zlib's ``crc32``
+over DPI. The test checks every TT message's head, slot and CRC and its
+payload against the copies that could be published on its instant, every RX
+publication on tick ``L`` with its arrival time, RX reads during back-to-back
+arrivals to one buffer, TX reads of every burst type, the error responses, the
+registers and interrupt, BE send and receive with drops after the stall limit,
+and a tile reset and a NoC reset in mid-traffic with an access right after
+each.
+
+A directed case cuts a 256-beat read and a half-written burst with a NoC reset
+and requires SLVERR for both. One case leaves a BE packet open on one VC
+without its tail and sends a whole packet on the other VC, which must be
+queued with BE_RX_COUNT at one and no reject or drop counted. The next head on
+the first VC must then reject the open packet once and be queued itself.
+
+A rate case drives BE packets at one flit per cycle, whenever the VC has a
+credit, for each length from 1 to 8 words, first on one VC and then on both
+VCs interleaved flit by flit, so that two complete packets compete for the
+queue's write port. Each stream holds as many packets as the 32-entry receive
+queue takes, because the case does not drain the queue during a stream. That
+is 16 packets of one word and only three of eight words. Every packet must be
+read back whole, in the order in which the ejector popped the tails, and every
+commit must follow its tail's cycle in the one-flit-per-cycle stream by at
+most ``2 (words + 1) + 4`` cycles, the write time of two packets plus the
+input pipeline. An ejector that delivers at half the link rate exceeds that
+lag by the second or third packet.
+
+Another case sends back-to-back eight-word messages to one RX buffer and reads
+the buffer meanwhile with WRAP bursts of 2, 4 and 8 beats and with INCR and
+FIXED bursts, from random start words. Every read must return the words of
+exactly one message, one that was the published message at some time between
+its AR and its last beat, with that message's status.
 
 The monitor and manager side is checked as follows.
 
@@ -419,9 +426,7 @@ eight words is handed over with the missing words zero, and a head whose
 cannot change the level in the unit test, because every FIFO entry belongs
 to an open transaction. Removing the term therefore leaves the test passing.
 
-The copy from the staging buffer delays every BE packet. Writing the first open
-packet straight into the queue would save that time, but the packet must
+The copy from the staging buffer delays every BE packet. Writing the first
+open packet straight into the queue would save that time, but the packet must
 still be staged, because it has to be rolled back and copied later whenever
-the other VC completes a packet first. The rate case of ``tb_ni`` is bounded
-by the 32-entry receive queue, which it does not drain during a stream, so a
-stream of 8-word packets has only three packets.
+the other VC completes a packet first.
