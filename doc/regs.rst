@@ -151,13 +151,14 @@ reads zero until then. Only a NoC reset returns the block to stopped.
 
 A bank is protected (writes into its entries, windows, GUARD_ROOT entries,
 CYCLE_LEN and EVAL_TICK end with PSLVERR) while it is the active bank of a
-starting or running network, and while it is the target of a pending commit. BE routes are
-never protected. Reads are never refused for protection.
+starting or running network, and while it is the target of a pending commit.
+BE routes are never protected. Reads are never refused for protection.
 
 A pending commit completes when every tile reports ``bank_valid`` with the new
 bank. ACTIVE_BANK then changes, COMMIT_PENDING clears and
-IRQ_STATUS.COMMIT_DONE is set. A completed start sets COMMIT_DONE as well. COMMIT_AT_CYCLE reads the
-target of the last accepted commit, and zero before the first one.
+IRQ_STATUS.COMMIT_DONE is set. A completed start sets COMMIT_DONE as well.
+COMMIT_AT_CYCLE reads the target of the last accepted commit, and zero before
+the first one.
 
 The epoch is the time master's ``now`` on the tick its ``running`` output rises
 after a start, which is the tick on which cycle 0 begins.
