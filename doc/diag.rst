@@ -133,18 +133,18 @@ The evaluation tick is ``eval_tick1`` when ``bank_i`` is set and
 ``eval_tick0`` otherwise. On that tick the weight, decay, threshold, margin,
 fence vector with the masked resources, good vector, stopped vector and silent
 tiles are sampled into an evaluation request, together with the tick on which
-its result is due, and the good and stopped vectors are cleared.
-Reports taken from then on belong to the next evaluation. Their queue entries
-wait until every record taken before the evaluation tick has been counted and
-the update walk is free. Then the evaluation is either held or applied (see
-Held evaluations). An applied evaluation hands over the counts and classes with the request, the
-counts are cleared, ``charged_valid_o`` pulses and the waiting entries are
-counted. At the hand-over the candidate counts are subtracted from the counts
-when every candidate with a nonempty per-source vector is in the stopped
-vector. Otherwise the counts are handed over unchanged. The resources charged
-by every stopped source whose records were not subtracted are ORed into the
-good vector, so a tile that reports a stopped cycle vouches for the paths of
-its omitted messages however its report and the records are ordered.
+its result is due, and the good and stopped vectors are cleared. Reports taken
+from then on belong to the next evaluation. Their queue entries wait until
+every record taken before the evaluation tick has been counted and the update
+walk is free. Then the evaluation is either held or applied (see Held
+evaluations). An applied evaluation hands over the counts and classes with the
+request, the counts are cleared, ``charged_valid_o`` pulses and the waiting
+entries are counted. At the hand-over the candidate counts are subtracted from
+the counts when every candidate with a nonempty per-source vector is in the
+stopped vector. Otherwise the counts are handed over unchanged. The resources
+charged by every stopped source whose records were not subtracted are ORed
+into the good vector, so a tile that reports a stopped cycle vouches for the
+paths of its omitted messages however its report and the records are ordered.
 ``charged_o`` shows every resource with a nonzero count before the
 subtraction.
 
@@ -381,8 +381,8 @@ stopped cycle on the copies of other tiles taken before the evaluation carry
 omissions of its messages, routed around the fenced and masked resources, so
 held evaluations occur. Tiles whose copies come too late or are not sent are
 silent as well. It requires at least 20 charged resources made good by a
-stopped source, at least 10 held evaluations and 5 lifted fences. It
-requires names, groups of two and three, a report waiting for the next evaluation's
+stopped source, at least 10 held evaluations and 5 lifted fences. It requires
+names, groups of two and three, a report waiting for the next evaluation's
 hand-over, an evaluation while the previous result is pending, two pending
 evaluations and a full report queue.
 
