@@ -291,15 +291,15 @@ from roots that the bank no longer holds.
 
 F7. The branch margin must cover the rejoin path. A stopped tile learns the
 decision's mode only when a copy arrives, and must then read that mode's
-header before it can walk the chain. With a copy on the tick before the
-branch instant and a margin sized for a running tile, the stopped tile
-overran the boundary. Scheduler, section Stop and rejoin, counts this path on
-the pipeline as built, from the agent's staging register to the next mode's
-first TX entry in the head slot, with a free port and with the port shared,
-and sets it against source rule 4. That count is arithmetic and was not
-checked by the model. The unit test ``tb_sched`` runs the latest rejoin through an eight-entry chain
-with the RX port loaded, and the top-level test ``rejoin_late_copy`` repeats
-it with best-effort and APB load.
+header before it can walk the chain. With a copy on the tick before the branch
+instant and a margin sized for a running tile, the stopped tile overran the
+boundary. Scheduler, section Stop and rejoin, counts this path on the pipeline
+as built, from the agent's staging register to the next mode's first TX entry
+in the head slot, with a free port and with the port shared, and sets it
+against source rule 4. That count is arithmetic and was not checked by the
+model. The unit test ``tb_sched`` runs the latest rejoin through an
+eight-entry chain with the RX port loaded, and the top-level test
+``rejoin_late_copy`` repeats it with best-effort and APB load.
 
 Specification decisions
 -----------------------
