@@ -82,8 +82,8 @@ raises ``qreqn`` and waits for ``qdeny`` to fall.
 A wake entry in Q_STOPPED starts the exit. A wake entry in Q_REQUEST is kept
 and starts the exit as soon as the request is accepted, and it is dropped if
 the request is denied. Wake entries in other states are ignored. ``qactive``
-is a level, and while it is high in Q_STOPPED the controller leaves. Entries with
-op 3 are ignored.
+is a level, and while it is high in Q_STOPPED the controller leaves. Entries
+with op 3 are ignored.
 
 Reset
 -----
