@@ -172,13 +172,13 @@ mid-packet would otherwise stay blocked until a fence.
 This is safe against credits in flight. The downstream router writes a flit
 into its buffer two cycles after it leaves this router's output register, and
 its ``empty`` level and credit pulses are registered together and reach this
-router through the same input register. After ``CreditResyncIdle`` idle
-cycles every flit this router sent has been written downstream, so an
-``empty`` level seen then means that each of those flits has also left the
-downstream buffer, and the credit pulse for each left in the same cycle as
-the ``empty`` level or earlier. A credit that arrives in the restoring cycle is absorbed by the
-restore. No credit can follow, so the counter never exceeds ``vc_depth``.
-A lost flit therefore costs one packet and no credit.
+router through the same input register. After ``CreditResyncIdle`` idle cycles
+every flit this router sent has been written downstream, so an ``empty`` level
+seen then means that each of those flits has also left the downstream buffer,
+and the credit pulse for each left in the same cycle as the ``empty`` level or
+earlier. A credit that arrives in the restoring cycle is absorbed by the
+restore. No credit can follow, so the counter never exceeds ``vc_depth``. A
+lost flit therefore costs one packet and no credit.
 
 Fences
 ------
