@@ -84,7 +84,8 @@ reset                         effect
                               packets that arrive for the tile while it is in
                               reset are dropped, counted and credited.
                               The NI's command executor on ``clk_noc`` is
-                              reset with the tile side, which clears EVENTS,
+                              reset with the tile side and leaves reset two
+                              ``clk_noc`` edges after it. This clears EVENTS,
                               IRQ_ENABLE and the sticky interrupt bits, so
                               the tile's reports carry event levels of zero
                               until firmware writes EVENTS again.
@@ -92,16 +93,22 @@ reset                         effect
                               published, and a BE packet not yet written
                               whole is discarded from the send queue.
                               Complete packets in the send queue are still
-                              sent. The APB registers are not affected.
-``rst_noc_n`` alone           Every unit on ``clk_noc`` is cleared. No bank is
-                              active and nothing is sent until firmware starts
-                              the network again. Every tile port holds
-                              ``AWREADY``, ``WREADY`` and ``ARREADY`` low while
-                              the NoC side is in reset. Transactions already
-                              accepted complete with SLVERR (reads return
-                              zero data). A read can complete during the
-                              reset. A write completes after the reset, once
-                              the port has taken the rest of its data beats.
+                              sent. The APB port, the APB registers (TILE_STAT
+                              and the tile's counters included) and the other
+                              tiles are not affected.
+``rst_noc_n`` alone           Every unit on ``clk_noc`` is cleared, and so are
+                              both ends of every tile's crossing FIFOs. No
+                              bank is active and nothing is sent until
+                              firmware starts the network again. Every tile
+                              port drives ``AWREADY``, ``WREADY`` and
+                              ``ARREADY`` low at once and keeps them low until
+                              the port opens again (below). Every transaction
+                              accepted before the reset ends with SLVERR, and
+                              reads return zero data. A read, and a write
+                              whose data beats have all been taken, can
+                              complete during the reset. A write that still
+                              waits for data beats completes after the reset,
+                              once the port has taken the rest of its beats.
                               EVENTS, IRQ_ENABLE and the sticky interrupt bits
                               of every tile are cleared, the status words of
                               every RX buffer read zero and both BE queues are
@@ -141,29 +148,33 @@ Top-level ports
 ``ppn_axi_rsp_t``) and ``apb_req_t`` and ``apb_rsp_t`` (default
 ``ppn_apb_req_t`` and ``ppn_apb_rsp_t``). ``N`` is the number of tiles.
 
-=================  ===  ======================  =============  ==============  ===============================
-port               dir  type                    clock          reset value     meaning
-=================  ===  ======================  =============  ==============  ===============================
-``clk_noc``        in   logic                   own                            NoC clock
-``rst_noc_n``      in   logic                   async                          NoC reset
-``apb_req``        in   ``apb_req_t``           ``clk_noc``                    APB4 request
-``apb_rsp``        out  ``apb_rsp_t``           ``clk_noc``    all zero        APB4 response
-``irq_noc``        out  logic                   ``clk_noc``    0               block interrupt, level
-``aclk``           in   logic [N-1:0]           own                            tile clocks
-``aresetn``        in   logic [N-1:0]           async                          tile resets
-``axi_req``        in   ``axi_req_t`` [N-1:0]   ``aclk[t]``                    AXI4 requests, 64-bit data
-``axi_rsp``        out  ``axi_rsp_t`` [N-1:0]   ``aclk[t]``    all zero        AXI4 responses
-``irq_tile``       out  logic [N-1:0]           ``aclk[t]``    0               tile interrupts, level
-``qreqn``          out  logic [N-1:0]           ``clk_noc``    1               Q-channel request, high in
-                                                                               Q_RUN
-``qacceptn``       in   logic [N-1:0]           async                          Q-channel accept
-``qdeny``          in   logic [N-1:0]           async                          Q-channel deny
-``qactive``        in   logic [N-1:0]           async                          clock requested by the
-                                                                               controller
-``perf_req``       out  logic [N-1:0]           ``clk_noc``    0               performance request
-``perf_level``     out  logic [N-1:0][3:0]      ``clk_noc``    0               requested level
-``perf_ack``       in   logic [N-1:0]           async                          performance acknowledge
-=================  ===  ======================  =============  ==============  ===============================
+=================  ===  ======================  ========  =============  ===========  ============================
+port               dir  type                    bits      clock          reset value  meaning
+=================  ===  ======================  ========  =============  ===========  ============================
+``clk_noc``        in   logic                   1         own                         NoC clock
+``rst_noc_n``      in   logic                   1         async                       NoC reset
+``apb_req``        in   ``apb_req_t``           74        ``clk_noc``                 APB4 request
+``apb_rsp``        out  ``apb_rsp_t``           34        ``clk_noc``    all zero     APB4 response
+``irq_noc``        out  logic                   1         ``clk_noc``    0            block interrupt, level
+``aclk``           in   logic [N-1:0]           N         own                         tile clocks
+``aresetn``        in   logic [N-1:0]           N         async                       tile resets
+``axi_req``        in   ``axi_req_t`` [N-1:0]   N x 144   ``aclk[t]``                 AXI4 requests, 64-bit data
+``axi_rsp``        out  ``axi_rsp_t`` [N-1:0]   N x 82    ``aclk[t]``    all zero     AXI4 responses
+``irq_tile``       out  logic [N-1:0]           N         ``aclk[t]``    0            tile interrupts, level
+``qreqn``          out  logic [N-1:0]           N         ``clk_noc``    1            Q-channel request, high in
+                                                                                      Q_RUN
+``qacceptn``       in   logic [N-1:0]           N         async                       Q-channel accept
+``qdeny``          in   logic [N-1:0]           N         async                       Q-channel deny
+``qactive``        in   logic [N-1:0]           N         async                       clock requested by the
+                                                                                      controller
+``perf_req``       out  logic [N-1:0]           N         ``clk_noc``    0            performance request
+``perf_level``     out  logic [N-1:0][3:0]      N x 4     ``clk_noc``    0            requested level
+``perf_ack``       in   logic [N-1:0]           N         async                       performance acknowledge
+=================  ===  ======================  ========  =============  ===========  ============================
+
+The widths of the struct ports are those of the default structs below. Bit
+``t`` of a vector port, or element ``t`` of an array port, belongs to tile
+``t``.
 
 An output's reset value is the value it takes at once when the reset of its
 clock domain asserts, and holds until that reset ends. The outputs on
@@ -176,21 +187,23 @@ Clocks and resets). The Q-channel and performance outputs come from flops on
 The default structs have these members. A replacement type must have the
 same member names, and its ID and address may be wider.
 
-=================  ===========================================================
-struct             members
-=================  ===========================================================
-``ppn_axi_req_t``  ``aw_valid``, ``aw``, ``w_valid``, ``w_data`` (64),
-                   ``w_strb`` (8), ``w_last``, ``b_ready``, ``ar_valid``,
-                   ``ar``, ``r_ready``
-``ppn_axi_ax_t``   ``id`` (4), ``addr`` (16), ``len`` (8), ``size`` (3),
-                   ``burst`` (2), the type of ``aw`` and ``ar``
-``ppn_axi_rsp_t``  ``aw_ready``, ``w_ready``, ``b_valid``, ``b_id``,
-                   ``b_resp``, ``ar_ready``, ``r_valid``, ``r_id``,
-                   ``r_data``, ``r_resp``, ``r_last``
-``ppn_apb_req_t``  ``psel``, ``penable``, ``pwrite``, ``paddr`` (32),
-                   ``pprot`` (3), ``pwdata`` (32), ``pstrb`` (4)
-``ppn_apb_rsp_t``  ``pready``, ``prdata`` (32), ``pslverr``
-=================  ===========================================================
+=================  ====  ======================================================
+struct             bits  members
+=================  ====  ======================================================
+``ppn_axi_req_t``  144   ``aw_valid``, ``aw``, ``w_valid``, ``w_data`` (64),
+                         ``w_strb`` (8), ``w_last``, ``b_ready``,
+                         ``ar_valid``, ``ar``, ``r_ready``
+``ppn_axi_ax_t``   33    ``id`` (4), ``addr`` (16), ``len`` (8), ``size`` (3),
+                         ``burst`` (2), the type of ``aw`` and ``ar``
+``ppn_axi_rsp_t``  82    ``aw_ready``, ``w_ready``, ``b_valid``, ``b_id`` (4),
+                         ``b_resp`` (2), ``ar_ready``, ``r_valid``, ``r_id``
+                         (4), ``r_data`` (64), ``r_resp`` (2), ``r_last``
+``ppn_apb_req_t``  74    ``psel``, ``penable``, ``pwrite``, ``paddr`` (32),
+                         ``pprot`` (3), ``pwdata`` (32), ``pstrb`` (4)
+``ppn_apb_rsp_t``  34    ``pready``, ``prdata`` (32), ``pslverr``
+=================  ====  ======================================================
+
+Members without a width are one bit wide.
 
 The AXI4 port has no lock, cache, protection, QoS, region or user signals,
 and PPROT is ignored. ``irq_tile[t]`` is made on ``clk_noc`` and passes a
@@ -1039,16 +1052,9 @@ Tile AXI port
 Every tile port is an AXI4 slave with 64-bit data. Every beat must be 64 bits
 (``AxSIZE`` 3) at an aligned address with all byte strobes set, WLAST must be
 set on the last beat and on no other, and bursts are INCR, WRAP (2, 4, 8 or 16
-beats) or FIXED. An access that breaks a rule below ends with SLVERR and has
-no effect. A burst whose start address is in no region ends with DECERR:
-0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1181 to 0x11FF and everything above
-0x1228. An unaligned start address inside a region ends with SLVERR. Words 10
-to 15 of an RX buffer's slot are outside the buffer, and a burst that touches
-them ends with SLVERR. A WRAP burst touches every word of its aligned block.
-Registers take single-beat accesses only, and a write to a read-only register
-ends with SLVERR. Unused register bits are ignored on write and read as zero.
-A read that ends with an error returns it on every beat with zero data, and a
-write that ends with an error still takes all its beats.
+beats) or FIXED. Registers take single-beat accesses only. Unused register
+bits are ignored on write and read as zero. An access that breaks a rule of
+this section ends with an error response (AXI error responses).
 
 Up to eight writes and eight reads can be outstanding. Write data is accepted
 only for a burst whose AW has been accepted, and the next AW only after the
@@ -1060,26 +1066,63 @@ A tile's NI is idle when every AW and AR accepted on its port has had its B
 or last R handshake and the NoC side has taken every write beat and read
 command from the crossing. The power controller sees this level on
 ``clk_noc`` at most three NoC cycles after the last handshake, and requests
-quiescence only while it is high. After a NoC reset every access accepted
-before it ends with SLVERR, even a write that was carried out before its
-response was lost. A write response already shown on the B channel when the
-reset hits keeps its value, as AXI requires.
+quiescence only while it is high.
 
-==================  ==================  ====================================================
-offset              region              access
-==================  ==================  ====================================================
-0x0000 - 0x03FF     TX_BUF[16]          buffer ``p`` at ``0x40 p``, eight words, RW
-0x0800 - 0x0FFF     RX_BUF[16]          buffer ``p`` at ``0x800 + 0x80 p``, ten words, RO
-0x1000              BE_TX               BE send queue, write only
-0x1100              BE_RX               BE receive queue, read pops
-0x1180              BE_RX_COUNT         packets waiting, RO
-0x1200              EVENTS              event levels, bits 7:0, RW, reset 0
-0x1208              IRQ_STATUS          bits 3:0 (Interrupts), reset 0
-0x1210              IRQ_ENABLE          bits 3:0, RW, reset 0
-0x1218              TILE_STATUS         RO
-0x1220              TIME                ``now``, RO
-0x1228              CYCLE               cycle count (63:20) and tick (19:0), RO
-==================  ==================  ====================================================
+The tile's own address map is listed below. A reset value of "live" means
+that the register follows the hardware from the end of the reset.
+
+===============  ===========  ====  =========  ====================================================
+offset           region       type  reset      contents
+===============  ===========  ====  =========  ====================================================
+0x0000 - 0x03FF  TX_BUF[16]   RW    undefined  buffer ``p`` at ``0x40 p``, eight words
+0x0800 - 0x0FFF  RX_BUF[16]   RO    below      buffer ``p`` at ``0x800 + 0x80 p``, ten words
+0x1000           BE_TX        WO    empty      BE send queue
+0x1100           BE_RX        RO    empty      BE receive queue, a read pops a packet
+0x1180           BE_RX_COUNT  RO    0          packets waiting in the receive queue
+0x1200           EVENTS       RW    0          event levels (7:0)
+0x1208           IRQ_STATUS   W1C   0          interrupt bits (3:0), Interrupts
+0x1210           IRQ_ENABLE   RW    0          enable of each IRQ_STATUS bit (3:0)
+0x1218           TILE_STATUS  RO    live       tile status (8:0), Interrupts
+0x1220           TIME         RO    live       ``now``
+0x1228           CYCLE        RO    live       cycle count (63:20) and tick (19:0)
+===============  ===========  ====  =========  ====================================================
+
+AXI error responses
+~~~~~~~~~~~~~~~~~~~
+
+A burst whose start address is in no region ends with DECERR. Any other
+broken rule ends with SLVERR. An access that ends with an error has no effect.
+A read that ends with an error returns it on every beat with zero data, and a
+write that ends with an error still takes all its beats and returns one B
+response. The cases are these.
+
+======  ==================================================================================
+resp    case
+======  ==================================================================================
+DECERR  a start address in 0x0400 to 0x07FF, 0x1080 to 0x10FF, 0x1181 to 0x11FF or above
+        0x1228, or with an address bit above bit 15 set in a wider address type
+SLVERR  ``AxSIZE`` other than 3, the reserved burst type, a start address that is not a
+        multiple of 8, or a WRAP burst of other than 2, 4, 8 or 16 beats
+SLVERR  a write beat whose WSTRB is not all ones, or whose WLAST does not match its
+        position in the burst
+SLVERR  a TX buffer write that does not begin at word 0 of a buffer or has more than eight
+        beats, and a TX buffer read that touches a word past word 7 of its buffer
+SLVERR  any RX buffer write, and an RX buffer read that touches words 10 to 15 of its slot
+SLVERR  a read from 0x1000 to 0x107F of more than one beat, a write there at any address
+        but 0x1000, and a BE_TX write that is WRAP, whose descriptor has zero or more
+        than eight words or names the own tile or a tile outside the mesh, or whose beat
+        count is not the descriptor's words plus one
+SLVERR  any write to BE_RX, any access from 0x1108 to 0x117F, and a BE_RX read that is
+        WRAP or INCR of more than 16 beats
+SLVERR  a register access of more than one beat, and a write to BE_RX_COUNT, TILE_STATUS,
+        TIME or CYCLE
+SLVERR  every access accepted before a NoC reset, also a write that was carried out
+        before its response was lost
+======  ==================================================================================
+
+A WRAP burst touches every word of its aligned block. A write response
+already shown on the B channel when a NoC reset hits keeps its value, as AXI
+requires.
 
 TX buffers
 ~~~~~~~~~~
@@ -1108,8 +1151,7 @@ delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit
 23:20) and a publish counter (bits 63:32) that counts every publication into
 that buffer since reset. Word 9 is the arrival time. A read burst inside one
 buffer, of any burst type, returns words of one published message and its
-status, whatever arrives meanwhile. A burst that crosses a buffer boundary,
-and any write, ends with SLVERR. A NoC reset clears words 8 and 9, the publish
+status, whatever arrives meanwhile. A NoC reset clears words 8 and 9, the publish
 counter included, and words 0 to 7 are undefined until the buffer's first
 publication after it.
 
@@ -1118,22 +1160,17 @@ BE queues
 
 A write burst to BE_TX carries one packet: beat 0 is a descriptor (destination
 in bits 3:0, VC in bit 4, payload words in bits 11:8, other bits ignored) and
-beats 1 to ``words`` the payload. The burst must have exactly ``words + 1``
-beats, and a descriptor with zero or more than eight words, or a destination
-that is the own tile or outside the mesh, ends with SLVERR. The burst is INCR
-or FIXED, and a WRAP burst ends with SLVERR. AW is held until the send queue
-has room for a packet of the largest size and the previous BE_TX burst has had
-its response. A single-beat read anywhere from 0x1000 to 0x107F returns zero,
-and a longer read there ends with SLVERR. A write there at any address but
-0x1000 ends with SLVERR, and so does any write to BE_RX and any access from
-0x1108 to 0x117F.
+beats 1 to ``words`` the payload, so the burst (INCR or FIXED) has exactly
+``words + 1`` beats. AW is held until the send queue has room for a packet of
+the largest size and the previous BE_TX burst has had its response. A
+single-beat read anywhere from 0x1000 to 0x107F returns zero.
 
 A read burst at BE_RX returns the oldest packet, descriptor first (``valid``
 in bit 31, source in bits 3:0, VC in bit 4, words in bits 11:8, poisoned in
 bit 12) and then its payload, beats past the packet return zero, and the
 packet is removed at the burst's end. The burst is INCR of up to 16 beats or
-FIXED of any length, and any other read there ends with SLVERR. A FIXED burst
-returns the same beats as an INCR burst of its length. The packet a BE_RX
+FIXED of any length, and a FIXED burst returns the same beats as an INCR burst
+of its length. The packet a BE_RX
 burst returns is fixed when the burst starts: a burst that starts on an empty
 queue returns zeros and removes nothing, even if a packet arrives meanwhile. A
 BE_RX read cut off by a tile reset may already have removed its packet.
@@ -1213,119 +1250,120 @@ bits   TILE_STATUS field
 APB registers
 -------------
 
-The APB port is APB4 with 32-bit data and word accesses. A write with
-``PSTRB`` other than ``0xF``, and an access at an address that is not word
-aligned or in no register, ends with PSLVERR and has no effect. PSTRB is not
-checked on reads. Reads of write-only registers return zero, and PRDATA is zero
-whenever PSLVERR is set, except for a read of an uncorrectable entry or window
-(Tile windows), whose PRDATA is not defined. Accesses complete without wait
-states, except those that go to a tile over the config bus (every SCHED_ENTRY
-read, SCHED_ENTRY writes at +8, and every WINDOW, BE_ROUTE and GUARD_ROOT
-access), which hold PREADY low until the tile answers. APB has one transfer at
-a time, so two register requests never meet. Global registers:
+The APB port is APB4 with 32-bit data and word accesses. PSTRB is checked
+only on writes and PPROT is ignored. Reads of write-only registers return
+zero, and unused register bits are ignored on write and read as zero.
+Accesses complete without wait states, except those that go to a tile over
+the config bus (every SCHED_ENTRY read, SCHED_ENTRY writes at +8, and every
+WINDOW, BE_ROUTE and GUARD_ROOT access), which hold PREADY low until the tile
+answers. APB has one transfer at a time, so two register requests never meet.
 
-=======  ==================  ====  =========================================================
-offset   name                type  contents
-=======  ==================  ====  =========================================================
-0x000    ID                  RO    ``0x50504E01``
-0x004    HWCFG               RO    mesh_x (3:0), mesh_y (7:4), time master (11:8),
-                                   attachment A (15:12), attachment B (19:16)
-0x00C    STATUS              RO    RUNNING (0), ACTIVE_VALID (1), ACTIVE_BANK (2),
-                                   COMMIT_PENDING (3), COMMIT_REFUSED (4), STARTING (5),
-                                   LOADED0 (8), LOADED1 (9)
-0x010    SCHED_BANK_SEL      RW    bank (0) that the tile windows, GUARD_ROOT and commits
-                                   address
-0x014    CYCLE_LEN0          RW    bank 0 cycle length in ticks (20:0), 64 to 2^20
-0x018    CYCLE_LEN1          RW    bank 1 cycle length
-0x01C    COMMIT_AT_CYCLE     RW    write: commit or start; read: the written value of the
-                                   last commit accepted while running, reset 0
-0x020    CYCLE_LO            RO    cycle count bits 31:0
-0x024    CYCLE_HI            RO    cycle count bits 43:32
-0x028    TICK                RO    tick in cycle
-0x02C    TIME_LO             RO    ``now`` bits 31:0; reading it latches TIME_HI
-0x030    TIME_HI             RO    ``now`` bits 63:32 as latched
-0x034    RESYNC              WO    bit ``t`` requests a resync of tile ``t``
-0x038    GUARD_CLEAR         WO    bit ``t`` clears tile ``t``'s cut-off
-0x03C    GUARD_LIMIT         RW    consecutive violation cycles before cut-off (3:0)
-0x040    FAULT_LOG           RO    read pops: valid (31), class (30:28), resource (27:21),
-                                   cycle bits 20:0
-0x044    FAULT_LOG_COUNT     CW    entries waiting (4:0), dropped entries (23:16); a write
-                                   clears the dropped count only
-0x048    IRQ_STATUS          W1C   interrupt bits, below
-0x04C    IRQ_ENABLE          RW    same bits
-0x050    TILE_RUNNING        RO    bit per tile
-0x054    TILE_STOPPED        RO    bit per tile, TT transmission stopped
-0x058    TILE_CUTOFF         RO    bit per tile
-0x05C    TILE_FAILSILENT     RO    bit per tile
-0x060    BE_STALL_LIMIT      RW    ticks a BE head may wait at a full receive queue (15:0)
-0x064    EPOCH_LO            RO    epoch of the running network, bits 31:0
-0x068    EPOCH_HI            RO    epoch bits 63:32
-0x070    EVAL_TICK0          RW    bank 0 diagnosis evaluation tick (19:0)
-0x074    EVAL_TICK1          RW    bank 1 diagnosis evaluation tick (19:0)
-0x080    DIAG_WEIGHT         RW    suspicion weight (3:0), reset 1
-0x084    DIAG_DECAY          RW    suspicion decay (3:0), reset 1
-0x088    DIAG_THRESHOLD      RW    naming threshold (7:0), reset 4
-0x08C    DIAG_MARGIN         RW    naming margin (7:0), reset 2
-0x090    DIAG_RECORDS        CW    failure records taken by diagnosis (31:0)
-0x094    DIAG_NAMED          RO    last named resource: valid (31), class (10:8),
-                                   resource (6:0)
-0x098    DIAG_GROUP          RO    last ambiguity group: valid (31), count (25:24),
-                                   ids (6:0, 14:8, 22:16)
-0x09C    DIAG_SUSP_SEL       RW    resource shown in DIAG_SUSP (6:0)
-0x0A0    DIAG_SUSP           RO    suspicion of the selected resource (7:0)
-0x0A4    FENCE_SET           WO    resource to fence (6:0)
-0x0A8    FENCE_CLEAR         WO    resource whose fence is cleared (6:0)
-0x0B0    FENCED0             RO    fence vector bits 31:0, bit ``r`` for resource ``r``
-0x0B4    FENCED1             RO    fence vector bits 63:32
-0x0B8    FENCED2             RO    fence vector bits 79:64
-0x0C0    CONTEXT             RO    the manager's latched context (7:0), the network's
-                                   mode (10:8)
-0x0C4    PWR_TIMEOUT         RW    power handshake timeout in ticks (15:0), zero disables
-                                   it, reset 256
-0x0C8    SCRUB_CTRL          RW    ENABLE (0), INTERVAL in ticks (31:16)
-0x0CC    SCRUB_CORRECTED     CW    words corrected by scrub reads (15:0)
-0x0D0    SCRUB_FATAL         CW    uncorrectable words found by scrub reads (15:0)
-0x0D4    SCRUB_LAST          RO    last uncorrectable word: valid (31), tile (19:16),
-                                   RAM (12, 1 for a window), bank (10), index (9:0)
-0x400    FAULT_COUNT[80]     CW    resource ``r`` at ``0x400 + 4 r``: evaluations at
-                                   which diagnosis charged it (15:0)
-0x600    FAULT_EVENT[80]     RW    resource ``r`` at ``0x600 + 4 r``: its fault event
-                                   code (7:0), reset 0
-=======  ==================  ====  =========================================================
+The global registers are listed below. A reset value of "live" means that the
+register follows the hardware from the end of the reset. HWCFG is given for
+the default configuration.
+
+=======  ==================  ====  ==============  ================================================
+offset   name                type  reset           contents
+=======  ==================  ====  ==============  ================================================
+0x000    ID                  RO    ``0x50504E01``  block identifier
+0x004    HWCFG               RO    ``0x000A5044``  mesh_x (3:0), mesh_y (7:4), time master
+                                                   (11:8), attachment A (15:12), attachment B
+                                                   (19:16)
+0x00C    STATUS              RO    0               RUNNING (0), ACTIVE_VALID (1), ACTIVE_BANK
+                                                   (2), COMMIT_PENDING (3), COMMIT_REFUSED (4),
+                                                   STARTING (5), LOADED0 (8), LOADED1 (9)
+0x010    SCHED_BANK_SEL      RW    0               bank (0) that the tile windows, GUARD_ROOT
+                                                   and commits address
+0x014    CYCLE_LEN0          RW    0               bank 0 cycle length in ticks (20:0), 64 to
+                                                   2^20
+0x018    CYCLE_LEN1          RW    0               bank 1 cycle length (20:0)
+0x01C    COMMIT_AT_CYCLE     RW    0               a write is a commit or a start, a read returns
+                                                   the value written by the last commit accepted
+                                                   while running
+0x020    CYCLE_LO            RO    live            cycle count bits 31:0
+0x024    CYCLE_HI            RO    live            cycle count bits 43:32 (11:0)
+0x028    TICK                RO    live            tick in cycle (19:0)
+0x02C    TIME_LO             RO    live            ``now`` bits 31:0, a read latches TIME_HI
+0x030    TIME_HI             RO    0               ``now`` bits 63:32 as latched
+0x034    RESYNC              WO    0               bit ``t`` requests a resync of tile ``t``
+0x038    GUARD_CLEAR         WO    0               bit ``t`` clears tile ``t``'s cut-off
+0x03C    GUARD_LIMIT         RW    2               consecutive violation cycles before cut-off
+                                                   (3:0), reset ``guard_cut_cycles``
+0x040    FAULT_LOG           RO    0               a read pops the oldest entry: valid (31),
+                                                   class (30:28), resource (27:21), cycle bits
+                                                   20:0
+0x044    FAULT_LOG_COUNT     CW    0               entries waiting (4:0), dropped entries
+                                                   (23:16), a write clears the dropped count only
+0x048    IRQ_STATUS          W1C   0               interrupt bits (12:0), Block interrupts
+0x04C    IRQ_ENABLE          RW    0               enable of each IRQ_STATUS bit (12:0)
+0x050    TILE_RUNNING        RO    0               bit per tile, running
+0x054    TILE_STOPPED        RO    0               bit per tile, TT transmission stopped
+0x058    TILE_CUTOFF         RO    0               bit per tile, cut off
+0x05C    TILE_FAILSILENT     RO    0               bit per tile, fail-silent
+0x060    BE_STALL_LIMIT      RW    1024            ticks a BE head may wait at a full receive
+                                                   queue (15:0), reset ``be_stall_limit``
+0x064    EPOCH_LO            RO    0               epoch of the running network, bits 31:0
+0x068    EPOCH_HI            RO    0               epoch bits 63:32
+0x070    EVAL_TICK0          RW    0               bank 0 diagnosis evaluation tick (19:0)
+0x074    EVAL_TICK1          RW    0               bank 1 diagnosis evaluation tick (19:0)
+0x080    DIAG_WEIGHT         RW    1               suspicion weight (3:0)
+0x084    DIAG_DECAY          RW    1               suspicion decay (3:0)
+0x088    DIAG_THRESHOLD      RW    4               naming threshold (7:0)
+0x08C    DIAG_MARGIN         RW    2               naming margin (7:0)
+0x090    DIAG_RECORDS        CW    0               failure records taken by diagnosis (31:0)
+0x094    DIAG_NAMED          RO    0               last named resource: valid (31), class
+                                                   (10:8), resource (6:0)
+0x098    DIAG_GROUP          RO    0               last ambiguity group: valid (31), count
+                                                   (25:24), ids (6:0, 14:8, 22:16)
+0x09C    DIAG_SUSP_SEL       RW    0               resource shown in DIAG_SUSP (6:0)
+0x0A0    DIAG_SUSP           RO    live            suspicion of the selected resource (7:0)
+0x0A4    FENCE_SET           WO    0               resource to fence (6:0)
+0x0A8    FENCE_CLEAR         WO    0               resource whose fence is cleared (6:0)
+0x0B0    FENCED0             RO    0               fence vector bits 31:0, bit ``r`` for
+                                                   resource ``r``
+0x0B4    FENCED1             RO    0               fence vector bits 63:32
+0x0B8    FENCED2             RO    0               fence vector bits 79:64 (15:0)
+0x0C0    CONTEXT             RO    0               the manager's latched context (7:0), the
+                                                   network's mode (10:8)
+0x0C4    PWR_TIMEOUT         RW    256             power handshake timeout in ticks (15:0), zero
+                                                   disables it
+0x0C8    SCRUB_CTRL          RW    0               ENABLE (0), INTERVAL in ticks (31:16)
+0x0CC    SCRUB_CORRECTED     CW    0               words corrected by scrub reads (15:0)
+0x0D0    SCRUB_FATAL         CW    0               uncorrectable words found by scrub reads
+                                                   (15:0)
+0x0D4    SCRUB_LAST          RO    0               last uncorrectable word: valid (31), tile
+                                                   (19:16), RAM (12, 1 for a window), bank (10),
+                                                   index (9:0)
+0x400    FAULT_COUNT[80]     CW    0               resource ``r`` at ``0x400 + 4 r``: evaluations
+                                                   at which diagnosis charged it (15:0)
+0x600    FAULT_EVENT[80]     RW    0               resource ``r`` at ``0x600 + 4 r``: its fault
+                                                   event code (7:0)
+=======  ==================  ====  ==============  ================================================
 
 A CW register is a saturating counter that resets to zero. A write of any
 value clears it. The clear discards exactly the count that a read completing
 on the same tick returns, and every event not yet in that count, those of the
-tick of the clear included, counts after it. RW registers reset to zero unless
-the table gives another value, and GUARD_LIMIT and BE_STALL_LIMIT reset to
-``guard_cut_cycles`` and ``be_stall_limit``.
+tick of the clear included, counts after it.
 
 ACTIVE_VALID always equals RUNNING, and ACTIVE_BANK reads zero while RUNNING
 is clear. LOADED\ ``b`` is set while bank ``b`` is loaded on every tile. The
 cycle, tick and time registers show the lowest-numbered tile whose time is
 valid, or tile 0 while no tile's time is valid, as of the tick on which the
 read completes. EPOCH is the time master's ``now`` on the tick its cycle 0
-began. CYCLE_LEN resets to zero and is checked only at a start or commit. A
-write to a read-only register ends with PSLVERR. The two staged words of
-SCHED_ENTRY are shared by every tile and entry, and a write at +C ends with
-PSLVERR. While the bank in SCHED_BANK_SEL is protected (Start and bank
-commit), a write at +0 or +4 ends with PSLVERR as well and leaves the staged
-word unchanged. A COMMIT_AT_CYCLE write with a PSTRB other than ``0xF`` ends
-with PSLVERR like any such write, but it is not a commit, so it sets no
-COMMIT_REFUSED. A bank becomes loaded on an error-free entry write at +8 or
-window write. GUARD_ROOT and BE_ROUTE writes do not load it. Every setting
+began. CYCLE_LEN is checked only at a start or commit. The two staged words
+of SCHED_ENTRY are shared by every tile and entry. A bank becomes loaded on
+an error-free entry write at +8 or window write. GUARD_ROOT and BE_ROUTE writes do not load it. Every setting
 carried to the tiles (cycle lengths, GUARD_LIMIT, BE_STALL_LIMIT) reaches them
 ``CtlLatency`` ticks after its write. PWR_TIMEOUT reaches the power
 controllers, and the diagnosis settings and EVAL_TICK reach diagnosis, on the
 tick after the write completes.
 
 EVAL_TICK0 and EVAL_TICK1 follow the write rules of CYCLE_LEN0 and
-CYCLE_LEN1: a write to the register of the active bank, or of the target of a
-pending commit, ends with PSLVERR and changes nothing. Diagnosis evaluates at
-the evaluation tick of the bank the network runs.
+CYCLE_LEN1 (Start and bank commit). Diagnosis evaluates at the evaluation tick
+of the bank the network runs.
 
 A FENCE_SET or FENCE_CLEAR write names a resource in bits 6:0, and bits above
-are ignored. A resource id above 79 ends with PSLVERR. An accepted write
+are ignored. An accepted write
 reaches recovery as a one-tick request on the tick after it completes, and
 recovery decides whether the fence is applied (Diagnosis and recovery).
 FENCED shows recovery's fence vector. DIAG_NAMED and DIAG_GROUP hold the last
@@ -1335,6 +1373,49 @@ code (1 to 4). In a group of two the third id reads zero. DIAG_SUSP shows the
 suspicion counter of the resource in DIAG_SUSP_SEL as of the tick before the
 read, and zero for a selection above 79. FAULT_EVENT ``r`` is the code that
 recovery raises into the context while resource ``r`` is fenced.
+
+APB error responses
+~~~~~~~~~~~~~~~~~~~
+
+An access ends with PSLVERR in the cases below and then has no effect, except
+where the table gives one. PRDATA is zero whenever PSLVERR is set, except for
+a read that finds an uncorrectable word, whose PRDATA is not defined. An
+access that is refused before it reaches the config bus ends without wait
+states. A refused BE_ROUTE write and a read of an uncorrectable word hold
+PREADY low first, like any config bus access.
+
+===============================================  ==================================================
+case                                             note
+===============================================  ==================================================
+a write with PSTRB other than ``0xF``            any address. A COMMIT_AT_CYCLE write of this kind
+                                                 is no commit and sets no COMMIT_REFUSED.
+an address that is not word aligned              any access
+an address in no register                        the global offsets missing from the table,
+                                                 0x100 to 0x3FF, FAULT_COUNT and FAULT_EVENT
+                                                 entries 80 to 127 (0x540 to 0x5FF, 0x740 to
+                                                 0x7FF), 0x800 to 0xF_FFFF, a tile window of a tile
+                                                 outside the mesh, 0x5060 to 0x50FF and 0x513C to
+                                                 0xFFFF of a tile window, and 0x20_0000 upward
+a write to a read-only register                  the RO registers of both tables, TILE_STAT and
+                                                 PWR_STATE included
+a CYCLE_LEN\ ``b`` or EVAL_TICK\ ``b`` write      the value is kept
+while bank ``b`` is protected
+a refused COMMIT_AT_CYCLE write                  sets STATUS.COMMIT_REFUSED and
+                                                 IRQ_STATUS.COMMIT_REFUSED (Start and bank
+                                                 commit)
+a FENCE_SET or FENCE_CLEAR write whose bits 6:0  no request reaches recovery
+are above 79
+a SCHED_ENTRY write at +C                        the check bits are never written by software
+a SCHED_ENTRY write at +0, +4 or +8, a WINDOW    the staged word and the RAM are left unchanged
+write or a GUARD_ROOT write while the bank in
+SCHED_BANK_SEL is protected
+a BE_ROUTE write that breaks a route rule        the entry is kept (Tile windows)
+a SCHED_ENTRY read at +0, +4 or +8, or a WINDOW  PRDATA is not defined
+read, that finds an uncorrectable word
+===============================================  ==================================================
+
+A bank is protected while it is active, while the network starts in it, and
+while it is the target of a pending commit (Start and bank commit).
 
 Fault log
 ~~~~~~~~~
