@@ -1484,34 +1484,43 @@ Tile windows
 ~~~~~~~~~~~~
 
 Tile ``t``'s window starts at ``0x0010_0000 + 0x1_0000 t`` and addresses bank
-SCHED_BANK_SEL:
+SCHED_BANK_SEL. The RAM words are not reset (Clocks and resets).
 
-================  =================  ====================================================
-offset            name               contents
-================  =================  ====================================================
-0x0000 - 0x3FFF   SCHED_ENTRY[1024]  entry ``e`` at ``0x10 e``: +0 bits 31:0, +4 bits 63:32,
-                                     +8 bits 69:64; a write at +8 writes the entry with the
-                                     two staged low words; +C reads the stored check bits
-0x4000 - 0x4FFF   WINDOW[1024]       window ``w`` at ``0x4000 + 4 w``
-0x5000 - 0x503F   BE_ROUTE[16]       route to tile ``d`` at ``0x5000 + 4 d``, bits 25:0
-0x5040 - 0x505F   GUARD_ROOT[8]      first window of mode ``m``, bits 9:0
-0x5100            TILE_STAT          TILE_STATUS bits as on the AXI side
-0x5104            GUARD_VIOLATIONS   count of blocked TT flits
-0x5108            BE_DROPS           count of BE flits dropped at this tile's router
-                                     and ejector (BE queues)
-0x510C            COLLISIONS         count of TT collisions at this tile's router
-0x5110            ECC_CORRECTED      count of corrected entries and windows
-0x5114            MON_FAILS          count of failure results of the tile's monitor
-0x5118            MON_OVERRUNS       count of monitor overruns
-0x511C            PWR_DENIES         count of denied quiesce requests
-0x5120            PWR_TIMEOUTS       count of power handshake phases that timed out
-0x5124            DECISIONS_LOST     count of cycles without a usable decision
-0x5128            PWR_STATE          bit 0: the tile's Q-channel is stopped, RO
-0x512C            SCHED_ERRORS       count of overruns, uncorrectable entries and windows
-0x5130            ROUTE_ERRORS       count of ticks with a route error at the router
-0x5134            BE_DISCARDS        count of BE flits discarded at this tile's router
-0x5138            BE_REJECTS         count of BE packets discarded whole at the ejector
-================  =================  ====================================================
+================  =================  ====  =====  ==============================================
+offset            name               type  reset  contents
+================  =================  ====  =====  ==============================================
+0x0000 - 0x3FFF   SCHED_ENTRY[1024]  RW    RAM    entry ``e`` at ``0x10 e``: +0 bits 31:0, +4
+                                                  bits 63:32, +8 bits 69:64 (5:0). A write at
+                                                  +8 writes the entry with the two staged low
+                                                  words. +C reads the stored check bits (7:0).
+0x4000 - 0x4FFF   WINDOW[1024]       RW    RAM    window ``w`` at ``0x4000 + 4 w``
+0x5000 - 0x503F   BE_ROUTE[16]       RW    0      route to tile ``d`` at ``0x5000 + 4 d``
+                                                  (25:0)
+0x5040 - 0x505F   GUARD_ROOT[8]      RW    0      first window of mode ``m`` at ``0x5040 + 4
+                                                  m`` (9:0)
+0x5100            TILE_STAT          RO    live   TILE_STATUS bits as on the AXI side (8:0)
+0x5104            GUARD_VIOLATIONS   CW    0      count of blocked TT flits
+0x5108            BE_DROPS           CW    0      count of BE flits dropped at this tile's
+                                                  router and ejector (BE queues)
+0x510C            COLLISIONS         CW    0      count of TT collisions at this tile's router
+0x5110            ECC_CORRECTED      CW    0      count of corrected entries and windows
+0x5114            MON_FAILS          CW    0      count of failure results of the tile's
+                                                  monitor
+0x5118            MON_OVERRUNS       CW    0      count of monitor overruns
+0x511C            PWR_DENIES         CW    0      count of denied quiesce requests
+0x5120            PWR_TIMEOUTS       CW    0      count of power handshake phases that timed
+                                                  out
+0x5124            DECISIONS_LOST     CW    0      count of cycles without a usable decision
+0x5128            PWR_STATE          RO    live   the tile's Q-channel is stopped (0)
+0x512C            SCHED_ERRORS       CW    0      count of overruns, uncorrectable entries and
+                                                  windows
+0x5130            ROUTE_ERRORS       CW    0      count of ticks with a route error at the
+                                                  router
+0x5134            BE_DISCARDS        CW    0      count of BE flits discarded at this tile's
+                                                  router
+0x5138            BE_REJECTS         CW    0      count of BE packets discarded whole at the
+                                                  ejector
+================  =================  ====  =====  ==============================================
 
 A read of an entry or window returns the corrected data, and a read of an
 uncorrectable entry or window ends with PSLVERR. A read at +C returns the
@@ -1526,13 +1535,13 @@ zero. A BE packet sent over a route of zero is refused by the tile's own
 router as a route error, so firmware loads the BE routes before the tiles send
 BE traffic.
 
-The counters from GUARD_VIOLATIONS to DECISIONS_LOST and from SCHED_ERRORS to
-BE_REJECTS are 16 bits wide, reset to zero, saturate and clear on a write of
-any value, by the rule of a CW register (APB registers). BE_DROPS,
-BE_DISCARDS, ECC_CORRECTED and SCHED_ERRORS can add more than one on a tick,
-and the other counters at most one. ROUTE_ERRORS counts ticks, so heads
-refused by several inputs of the router on one tick count once. TILE_STAT and
-PWR_STATE are read-only.
+The CW counters of a tile are 16 bits wide (15:0) and follow the rule of a
+CW register (APB registers). BE_DROPS, BE_DISCARDS, ECC_CORRECTED and
+SCHED_ERRORS can add more than one on a tick, and the other counters at most
+one. ROUTE_ERRORS counts ticks, so heads refused by several inputs of the
+router on one tick count once. TILE_STAT, PWR_STATE, TILE_RUNNING and the
+other per-tile bits of the global registers show the tile's state of the tick
+before the read.
 
 Ordering where requests meet
 ----------------------------
@@ -1544,8 +1553,10 @@ injector and AXI access on the TX RAM              The injector goes first. The 
                                                    nothing is lost.
 TX publish and a message of that buffer            A message is sent whole from the copy last
                                                    published before its fire tick.
-two AXI writes to one TX buffer                    In AW order. The later burst's copy is published
-                                                   last.
+two write bursts to one TX buffer, from one        In AW order, whatever their IDs. The later
+master or from two masters behind an interconnect  burst's copy is published last, and a message
+                                                   fired between the two publications sends the
+                                                   earlier burst's copy.
 AXI read and write to one TX buffer                Order free. The read returns the copy published
                                                    when it is served.
 AXI read and write of one tile register            Order free. The read returns the value before or
@@ -1593,6 +1604,12 @@ FAULT_EVENT write while its resource is fenced     The fault field takes the new
                                                    tick after the write completes, and the context
                                                    on the next decision slot.
 COMMIT_AT_CYCLE while a commit is pending          Refused.
+commit to cycle ``n`` and a mode switch at the     The old bank's branch chain chooses the mode of
+boundary into cycle ``n``                          cycle ``n``, and every tile starts that mode's
+                                                   roots in the new bank, so the switch is honored.
+SCHED_BANK_SEL write while a commit is pending     The commit keeps the bank it named. The write
+                                                   selects only the bank that later tile window
+                                                   accesses and commits address.
 COMMIT_AT_CYCLE and writes into the bank it names  APB serializes them. A write that completed before
                                                    the commit write is in the bank. From the commit
                                                    write until ACTIVE_BANK changes, a write into the
@@ -1601,8 +1618,13 @@ FAULT_LOG read and a new log entry on one tick     Both take effect. The read re
                                                    was oldest before that tick, so a full log keeps
                                                    the new entry, and a read of an empty log returns
                                                    zero while the new entry stays.
-counter read and a counted event on one tick       The read returns the count before the event.
-counter clear and a counted event on one tick      The event is the first count after the clear.
+read of a CW register and a counted event on       The read returns the count before the event.
+one tick
+clear of a CW register and a counted event on      The event is the first count after the clear.
+one tick                                           This holds for the tile counters, FAULT_COUNT,
+                                                   DIAG_RECORDS, SCRUB_CORRECTED and SCRUB_FATAL.
+BE_RX_COUNT read and a packet that enters or       Order free. The read returns the count before or
+leaves the receive queue                           after the change.
 FAULT_LOG_COUNT write and a dropped log entry on   The drop is the first count after the clear.
 one tick
 IRQ_STATUS write of one and an event of that bit   The bit stays set, on the APB and the tile port.
@@ -1623,6 +1645,13 @@ accesses on two tile ports, or on a tile port and  Order free. No buffer, queue 
 the APB port                                       through two ports, and the values read through both
                                                    (TILE_STATUS and TILE_STAT) are read-only.
 both report copies of a tile on one tick           Attachment A's copy is taken.
+a fence and the cycle's first decision slot        The decision carries the fault field of the fences
+                                                   in force on the slot tick. A name takes effect on
+                                                   the tick after it and a FENCE_SET or FENCE_CLEAR
+                                                   two ticks after its write completes. A name on
+                                                   the slot tick or later, or a write that completes
+                                                   on the tick before it or later, therefore enters
+                                                   the next cycle's decision.
 resync that sets a tile's time on the last tick    The resync wins. The tile's time is valid, and it
 of a cycle in which the tile would lose its time   does not become fail-silent.
 two decision copies at one tile on one tick        Both are taken, so the decision is usable only if
