@@ -1217,23 +1217,22 @@ further on.
 Interrupts
 ~~~~~~~~~~
 
-===  ===============  ==========================================================
-bit  name             set by
-===  ===============  ==========================================================
-0    BE_RX            the receive queue is not empty (a level)
-1    RX_NEW           a message was published into an RX buffer
-2    TT_STOPPED       TILE_STATUS bit 7 rose
-3    TIME_LOST        TILE_STATUS bit 6 rose
-===  ===============  ==========================================================
+===  ===============  ==========================================  ===========================
+bit  name             set by                                      cleared by
+===  ===============  ==========================================  ===========================
+0    BE_RX            the receive queue is not empty (a level)    the queue becoming empty
+1    RX_NEW           a message was published into an RX buffer   a write of one
+2    TT_STOPPED       TILE_STATUS bit 7 rose                      a write of one
+3    TIME_LOST        TILE_STATUS bit 6 rose                      a write of one
+===  ===============  ==========================================  ===========================
 
-Bits 1 to 3 are sticky until written with one, and an event on the tick the
-write reaches the NoC side leaves the bit set. BE_RX follows the queue and
-ignores writes. RX_NEW is set only by publications into RX buffers, not by
-syncs or internal messages, and a status bit already high when a reset ends
-does not count as a rise. ``irq_tile`` is set while any bit is set in both
-IRQ_STATUS and IRQ_ENABLE, and it follows that level on ``aclk[t]`` two or
-three edges late, through its synchronizer. EVENTS, IRQ_ENABLE and the sticky bits are cleared
-by either reset.
+An event on the tick on which a write of one reaches the NoC side leaves its
+bit set. BE_RX ignores writes. RX_NEW is set only by publications into RX
+buffers, not by syncs or internal messages, and a status bit already high
+when a reset ends does not count as a rise. ``irq_tile`` is set while any bit
+is set in both IRQ_STATUS and IRQ_ENABLE, and it follows that level on
+``aclk[t]`` two or three edges late, through its synchronizer. EVENTS,
+IRQ_ENABLE and the sticky bits are cleared by either reset.
 
 =====  ==============================================
 bits   TILE_STATUS field
@@ -1245,6 +1244,7 @@ bits   TILE_STATUS field
 6      fail-silent
 7      TT stopped
 8      cut off
+63:9   zero
 =====  ==============================================
 
 APB registers
@@ -1434,28 +1434,29 @@ the cycle count when the entry was made.
 Block interrupts
 ~~~~~~~~~~~~~~~~
 
-===  ===============  ==========================================================
-bit  name             set by
-===  ===============  ==========================================================
-0    COMMIT_DONE      a start or commit completed on every tile
-1    COMMIT_REFUSED   a refused COMMIT_AT_CYCLE write
-2    FAULT_LOG        the fault log is not empty (a level)
-3    AMBIGUOUS        recovery logged a new ambiguity group
-4    TT_STOPPED       a tile's TILE_STATUS bit 7 rose
-5    CUT_OFF          a tile's TILE_STATUS bit 8 rose
-6    FENCED           recovery fenced a resource that diagnosis named (a manual
-                      fence does not set it, because firmware made it)
-7    FENCE_REFUSED    recovery refused a named or a manual fence
-8    SCRUB_FATAL      a scrub read found an uncorrectable word
-9    POWER            a tile's power controller counted a denial or a timeout
-10   MON_OVERRUN      a tile's monitor overran
-11   DECISION_LOST    a tile had no usable decision for a cycle
-12   FAULT_LOG_LOST   a fault log entry was dropped
-===  ===============  ==========================================================
+===  ===============  ============================================  ======================
+bit  name             set by                                        cleared by
+===  ===============  ============================================  ======================
+0    COMMIT_DONE      a start or commit completed on every tile     a write of one
+1    COMMIT_REFUSED   a refused COMMIT_AT_CYCLE write               a write of one
+2    FAULT_LOG        the fault log is not empty (a level)          the log becoming empty
+3    AMBIGUOUS        recovery logged a new ambiguity group         a write of one
+4    TT_STOPPED       a tile's TILE_STATUS bit 7 rose               a write of one
+5    CUT_OFF          a tile's TILE_STATUS bit 8 rose               a write of one
+6    FENCED           recovery fenced a resource that diagnosis     a write of one
+                      named (a manual fence does not set it,
+                      because firmware made it)
+7    FENCE_REFUSED    recovery refused a named or a manual fence    a write of one
+8    SCRUB_FATAL      a scrub read found an uncorrectable word      a write of one
+9    POWER            a tile's power controller counted a denial    a write of one
+                      or a timeout
+10   MON_OVERRUN      a tile's monitor overran                      a write of one
+11   DECISION_LOST    a tile had no usable decision for a cycle     a write of one
+12   FAULT_LOG_LOST   a fault log entry was dropped                 a write of one
+===  ===============  ============================================  ======================
 
-Every bit except FAULT_LOG is sticky until written with one, and an event on
-the tick of that write leaves the bit set. FAULT_LOG follows the log and
-ignores writes. ``irq_noc`` is high while any bit is set in both IRQ_STATUS
+An event on the tick of a write of one leaves its bit set. FAULT_LOG ignores
+writes. A NoC reset clears every bit. ``irq_noc`` is high while any bit is set in both IRQ_STATUS
 and IRQ_ENABLE.
 
 Memory scrub
