@@ -186,7 +186,8 @@ except at tiles that a test opens with its reason, whose counts are then
 printed. It is called by ``tt_latency``, ``cold_start``, ``prestart_block``,
 ``noc_reset``, ``tile_reset``, ``commit``, ``commit_switch``, ``detour12``,
 ``rx_atomic``, the power tests, ``gated_tile_be``, ``be_stall_drop``,
-``axi_mixed``, ``scrub`` and ``rx_back_to_back``. The agreement, fault,
+``axi_mixed``, ``scrub``, ``rx_back_to_back`` and ``failsilent_rejoin``. The
+agreement, fault,
 count and stop tests end with checks of their own that do not read
 MON_OVERRUNS.
 
@@ -718,6 +719,26 @@ test                          checks
                               clock edge at each boundary, and every message of each mode, mode 7
                               included, leaves its eject link exactly once on its tick. The RX
                               readers run through the scoreboard throughout.
+``failsilent_rejoin``         ``dense.txt`` runs in bank 1 with BE load among the other tiles. For
+                              one cycle every TT flit on the eject output of a random tile (one that
+                              is neither the time master nor an attachment and has no arrival across
+                              a boundary) is delayed by one tick, so its per-cycle sync mismatches
+                              and no arrival of the cycle is good. From tick 0 of the next cycle the
+                              tile must be fail-silent with its time invalid, TILE_FAILSILENT must
+                              show it alone, its TIME_LOST must be set and ``irq_tile`` high, and
+                              every other tile keeps its time. Two BE packets written at the tile
+                              while it is silent leave its NI and must never arrive. RESYNC is
+                              written on tick 2 of the following cycle. Time valid must rise two
+                              ticks after the first sync to the tile published three ticks or more
+                              after the write, and fail-silent must fall at the next boundary,
+                              each within four ticks of the time the specification gives. While
+                              silent the tile's guardian passes no flit and its NI starts no TT
+                              message. Every scheduled message from two cycles before the fault to
+                              three after the rejoin must leave its eject link once on the model's
+                              delivery tick (one tick late into the delayed tile), except the silent
+                              tile's messages of its silent cycles, which must not appear. The BE
+                              load, the tile's own included after the rejoin, drains completely,
+                              and the general health check ends the test.
 ============================  ======================================================================
 
 Design review coverage
@@ -1303,8 +1324,12 @@ cover point                         shows                                       
                                     decision                                      ``decision_differ``
 ``tile_rejoined``                   a stopped tile resumes TT transmission        ``decision_differ``,
                                                                                   ``rejoin_after_switch``
+``failsilent_rejoined``             a fail-silent tile's flag falls with its      ``failsilent_rejoin``
+                                    time valid
 ``guard_blocked_before_start``      a guardian blocks a TT flit of a tile that    ``prestart_block``
                                     is not running
+``be_written_while_blocked``        a BE_TX write is accepted at a tile that is   ``failsilent_rejoin``
+                                    not running, cut off or fail-silent
 ``monitor_failure``                 a tile's monitor reports a failure            ``transient_link``, ``detour_link``
 ``resource_named``                  diagnosis names a resource                    ``detour_link``, ``diag_router_fault``
 ``fence_applied``                   a bit of the fence vector rises               ``detour_link``, ``mode_switch``

@@ -62,6 +62,8 @@ module tb_cover
   logic [NumTiles-1:0] bank;
   logic [NumTiles-1:0] stopped;
   logic [NumTiles-1:0] cut_off;
+  logic [NumTiles-1:0] fail_silent;
+  logic [NumTiles-1:0] time_valid;
   logic [NumTiles-1:0] decision_lost;
   logic [NumTiles-1:0] mon_fail;
   logic [NumTiles-1:0] guard_event;
@@ -86,6 +88,8 @@ module tb_cover
     assign bank[t] = tile_stat[t].bank;
     assign stopped[t] = tile_stat[t].tt_stopped;
     assign cut_off[t] = tile_stat[t].cut_off;
+    assign fail_silent[t] = tile_stat[t].fail_silent;
+    assign time_valid[t] = tile_stat[t].time_valid;
     assign decision_lost[t] = tile_stat[t].decision_lost;
     assign mon_fail[t] = tile_stat[t].mon_fail;
     assign guard_event[t] = tile_stat[t].guard_event;
@@ -204,9 +208,19 @@ module tb_cover
   tile_rejoined: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     |($past(stopped) & ~stopped & running & $past(running)));
 
+  failsilent_rejoined: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |($past(fail_silent) & ~fail_silent & time_valid));
+
   // guardian, diagnosis and recovery
   guard_blocked_before_start: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     |(guard_event & ~running));
+
+  // the tile status crosses to the tile clock unsynchronized, which is good enough for a cover
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_be_blocked
+    be_written_while_blocked: cover property (@(posedge aclk[t]) disable iff (!rst_noc_n || !aresetn[t])
+      axi_req[t].aw_valid && axi_rsp[t].aw_ready && axi_req[t].aw.addr[15:8] == AxiBeTx[15:8] &&
+      (!running[t] || cut_off[t] || fail_silent[t]));
+  end
 
   monitor_failure: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     mon_fail != '0);
