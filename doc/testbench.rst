@@ -186,8 +186,8 @@ except at tiles that a test opens with its reason, whose counts are then
 printed. It is called by ``tt_latency``, ``cold_start``, ``prestart_block``,
 ``noc_reset``, ``tile_reset``, ``commit``, ``commit_switch``, ``detour12``,
 ``rx_atomic``, the power tests, ``gated_tile_be``, ``be_stall_drop``,
-``axi_mixed``, ``scrub``, ``rx_back_to_back`` and ``failsilent_rejoin``. The
-agreement, fault,
+``axi_mixed``, ``scrub``, ``rx_back_to_back``, ``failsilent_rejoin`` and
+``be_guard_loss``. The agreement, fault,
 count and stop tests end with checks of their own that do not read
 MON_OVERRUNS.
 
@@ -739,6 +739,15 @@ test                          checks
                               tile's messages of its silent cycles, which must not appear. The BE
                               load, the tile's own included after the rejoin, drains completely,
                               and the general health check ends the test.
+``be_guard_loss``             ``dense.txt`` in bank 1. Three BE packets written at a random tile
+                              before the start must leave its NI with no BE flit through its
+                              guardian. After the start every tile sends BE load, and the tile is
+                              cut off by a FENCE_SET of its own id late in a cycle. Three more
+                              packets written while it is cut off must leave the NI and pass no
+                              flit. FENCE_CLEAR must leave the tile cut off until GUARD_CLEAR. None
+                              of the six packets may arrive, every packet of the load must arrive in
+                              order, BE_DROPS must read zero everywhere, FAULT_LOG_COUNT must show
+                              the manual fence alone, and the general health check ends the test.
 ============================  ======================================================================
 
 Design review coverage
@@ -1328,7 +1337,7 @@ cover point                         shows                                       
                                     time valid
 ``guard_blocked_before_start``      a guardian blocks a TT flit of a tile that    ``prestart_block``
                                     is not running
-``be_written_while_blocked``        a BE_TX write is accepted at a tile that is   ``failsilent_rejoin``
+``be_written_while_blocked``        a BE_TX write is accepted at a tile that is   ``be_guard_loss``, ``failsilent_rejoin``
                                     not running, cut off or fail-silent
 ``monitor_failure``                 a tile's monitor reports a failure            ``transient_link``, ``detour_link``
 ``resource_named``                  diagnosis names a resource                    ``detour_link``, ``diag_router_fault``

@@ -14,6 +14,7 @@ class tb_be_traffic;
   bit            lossy      [NumTiles];
   bit            hold       [NumTiles];
   bit            mute       [NumTiles];
+  bit            pause      [NumTiles];
   bit            lossy_dst  [NumTiles];
   bit            avoid      [NumTiles];
   bit            avoid_pair [NumTiles] [NumTiles];
@@ -44,6 +45,7 @@ class tb_be_traffic;
       lossy[t] = 0;
       hold[t] = 0;
       mute[t] = 0;
+      pause[t] = 0;
       lossy_dst[t] = 0;
       avoid[t] = 0;
       foreach (avoid_pair[t][d]) avoid_pair[t][d] = 0;
@@ -113,7 +115,7 @@ class tb_be_traffic;
         end
       end
       if (vc < 0) vc = rnd(NumVc);
-      if (axi[src].in_reset() || hold[src]) axi[src].tick();
+      if (axi[src].in_reset() || hold[src] || pause[src]) axi[src].tick();
       else send_one(src, dst, vc, 1 + rnd(MaxWords));
       if (!full_load) axi[src].tick(send_gap_min + rnd(gap_max + 1));
     end

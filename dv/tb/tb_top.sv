@@ -254,6 +254,7 @@ module tb_top;
   `include "tb_sync_foreign.svh"
   `include "tb_eight_modes.svh"
   `include "tb_silent.svh"
+  `include "tb_be_guard.svh"
 
   // the reset synchronizers start from random state and clear their outputs only at their
   // first clock edge, so assertions and port checks wait until every clock has ticked three
