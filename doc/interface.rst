@@ -26,7 +26,6 @@ field                   default    meaning
 ``mgr_tile_b``          10         second manager attachment
 ``time_master``         0          tile that starts and keeps global time
 ``vc_depth``            4          flits per BE virtual channel buffer
-``msg_bufs``            16         TX and RX message buffers per tile
 ``bank_entries``        1024       schedule entries per bank
 ``guard_windows``       1024       guard windows per bank
 ``be_send_flits``       32         BE send queue depth, flits

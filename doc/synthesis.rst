@@ -533,14 +533,14 @@ words with 5-bit pointers. The wrappers are flow files, not RTL.
 ``syn/pnr_config.mk`` reads a wrapper with the file list of ``ppn_ni`` when
 ``UNIT`` names it, and the SDC times it as described under Constraints.
 
-===================  ================  ==================  ====  ==========  ==========
-layout unit          instance          payload             bits  write side  read side
-===================  ================  ==================  ====  ==========  ==========
-``ppn_afifo_wbeat``  ``u_wbeat_fifo``  ``ppn_ni_wbeat_t``  79    ``aclk``    ``clk_noc``
-``ppn_afifo_rcmd``   ``u_rcmd_fifo``   ``ppn_ni_rcmd_t``   23    ``aclk``    ``clk_noc``
-``ppn_afifo_b``      ``u_b_fifo``      ``logic [1:0]``     2     ``clk_noc`` ``aclk``
-``ppn_afifo_r``      ``u_r_fifo``      ``ppn_ni_rbeat_t``  67    ``clk_noc`` ``aclk``
-===================  ================  ==================  ====  ==========  ==========
+===================  ================  ==================  ====  ===========  ===========
+layout unit          instance          payload             bits  write side   read side
+===================  ================  ==================  ====  ===========  ===========
+``ppn_afifo_wbeat``  ``u_wbeat_fifo``  ``ppn_ni_wbeat_t``  79    ``aclk``     ``clk_noc``
+``ppn_afifo_rcmd``   ``u_rcmd_fifo``   ``ppn_ni_rcmd_t``   23    ``aclk``     ``clk_noc``
+``ppn_afifo_b``      ``u_b_fifo``      ``logic [1:0]``     2     ``clk_noc``  ``aclk``
+``ppn_afifo_r``      ``u_r_fifo``      ``ppn_ni_rbeat_t``  67    ``clk_noc``  ``aclk``
+===================  ================  ==================  ====  ===========  ===========
 
 Each unit holds the FIFO's storage, its two Gray-pointer synchronizers, the
 synchronizer of the read side's up flag and its two reset synchronizers. The

@@ -1397,13 +1397,13 @@ cover point                         shows                                       
 ``tile_reset_alone_axi_first_<t>``  AWVALID or ARVALID on the first edge after    ``tile_reset``
                                     the reset of tile ``t`` alone in mid-traffic
 ``noc_release_apb_idle``            an APB transfer set up on the first edge      ``noc_release``
-                                    after a NoC reset alone on an idle block ends
-                                    completes on the next edge
+                                    after a NoC reset alone on an idle block
+                                    ends completes on the next edge
 ``noc_release_apb_traffic``         the same after a NoC reset alone in           ``noc_release``
                                     mid-traffic
 ``noc_release_axi_idle``            an AW or AR first valid on the first tile     ``noc_release``
-                                    edge after a NoC reset alone on an idle block
-                                    ends is accepted
+                                    edge after a NoC reset alone on an idle
+                                    block ends is accepted
 ``noc_release_axi_traffic``         the same after a NoC reset alone in           ``noc_release``
                                     mid-traffic
 ``tile_release_axi_idle``           an AW or AR first valid on the first edge     ``tile_release``
