@@ -119,17 +119,7 @@ Credit flow control uses ``ppn_credit_t``. A credit pulse goes upstream for
 every flit that leaves a VC buffer, whether it is forwarded or discarded, and
 the ``empty`` level says that the VC buffer holds nothing. Both are
 registered. The downstream credit input is registered before it updates the
-output counters, which start full (``vc_depth``) after reset. A credit held in
-that input register can be spent in the same cycle, ahead of the counter
-update.
-
-The credit loop to a neighbor router is five cycles from the switch grant that
-spends a credit to the first grant that can reuse it: the output register, the
-neighbor's input register, its VC buffer and its registered credit, then this
-router's credit input register. One VC of four flits therefore carries at most
-four flits in five cycles on a router-to-router link, and both VCs together can
-fill the link. The ejector returns its credits without a register, so the loop
-on the local output is four cycles and one VC can fill the eject link.
+output counters, which start full (``vc_depth``) after reset.
 
 A BE flit that arrives at a full VC is dropped, no credit is returned for it,
 and ``be_drops_o`` counts it. A flit at the front of a buffer that belongs to no
@@ -246,9 +236,6 @@ tables. It checks:
 * truncated TT packets and a TT head on an open packet,
 * route errors at both routers,
 * a drop at a full VC,
-* one long worm on one VC into a downstream model with a neighbor router's
-  credit delay, which must carry at least 159 flits in 200 cycles (four
-  flits per five-cycle credit loop, less one),
 * a lost BE tail before the router (the next head closes the worm) and after
   it (the output counter recovers by resync and a stalled downstream then
   takes exactly ``vc_depth`` flits),

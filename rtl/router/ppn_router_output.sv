@@ -56,9 +56,7 @@ module ppn_router_output
       // also while a worm owns the VC and waits for flits
       resync[v]      = (idle_q[v] == IdleLimit) && credit_q.empty[v] && !send[v];
       overflow[v]    = credit_q.credit[v] && !send[v] && (count_q[v] == FullCount);
-      // A credit may be spent in the cycle it sits in credit_q, ahead of the counter update, so
-      // the loop to a neighbor router is five cycles and not six.
-      credit_ok_o[v] = (count_q[v] != '0) || credit_q.credit[v];
+      credit_ok_o[v] = count_q[v] != '0;
     end
   end
 
@@ -97,8 +95,7 @@ module ppn_router_output
 
   for (genvar v = 0; v < NumVc; v++) begin : g_vc_assert
     a_send_with_credit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send[v] |-> (count_q[v] != '0) || credit_q.credit[v]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send[v] |-> count_q[v] != '0);
 
     a_no_credit_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow[v]);

@@ -7,12 +7,6 @@ module tb_router;
   localparam int Depth = Cfg.vc_depth;
   localparam int Local = 4;
   localparam longint WatchdogCycles = 400000;
-  // A neighbor router registers the flit, buffers it, pops it and registers the credit, so the
-  // credit reaches this router's input three cycles after the flit left its output register.
-  localparam int NeighborCreditDelay = 3;
-  localparam int StreamFlits = 400;
-  localparam int StreamWindow = 200;
-  localparam int StreamLoop = 5;
 
   // independent turn tables: the heading after entering on port p is the opposite side
   localparam int LeftOf[4] = '{3, 0, 1, 2};
@@ -102,7 +96,6 @@ module tb_router;
   bit          be_random;
   int          tt_rate;
   int          pop_pct             [NumPorts];
-  bit          ds_neighbor         [NumPorts];
   bit          drv_resync_ok;
 
   // upstream drivers
@@ -124,7 +117,6 @@ module tb_router;
   int          ds_lose_body        [NumPorts] [NumVc];
   int          ds_received         [NumPorts] [NumVc];
   ppn_credit_t ds_credit           [NumPorts];
-  longint      ds_due              [NumPorts] [NumVc] [$];
   tt_expect_t  tt_expect           [NumPorts] [    $];
   BePacket     be_expect           [NumPorts] [NumVc] [NumPorts][$];
   BePacket     be_current          [NumPorts] [NumVc];
@@ -403,7 +395,6 @@ module tb_router;
           end
           ds_count[o][vc]++;
           ds_received[o][vc]++;
-          if (ds_neighbor[o]) ds_due[o][vc].push_back(cyc + NeighborCreditDelay);
           if (be_current[o][vc] == null) begin
             if (!flit.head) begin
               fail($sformatf("be flit without a head on output %0d vc %0d: %h", o, vc, flit));
@@ -507,13 +498,7 @@ module tb_router;
     for (int o = 0; o < NumPorts; o++) begin
       for (int v = 0; v < NumVc; v++) begin
         ds_credit[o].credit[v] = 1'b0;
-        if (ds_neighbor[o]) begin
-          if (ds_due[o][v].size() != 0 && ds_due[o][v][0] <= cyc) begin
-            void'(ds_due[o][v].pop_front());
-            ds_count[o][v]--;
-            ds_credit[o].credit[v] = 1'b1;
-          end
-        end else if (ds_count[o][v] > 0 && rand_range(0, 99) < pop_pct[o]) begin
+        if (ds_count[o][v] > 0 && rand_range(0, 99) < pop_pct[o]) begin
           ds_count[o][v]--;
           ds_credit[o].credit[v] = 1'b1;
         end
@@ -861,32 +846,6 @@ module tb_router;
     $display("lost flit phase done");
   endtask
 
-  // one worm on one vc into a neighbor router: the output must stream at vc_depth flits per
-  // credit loop of StreamLoop cycles
-  task automatic phase_stream();
-    int first;
-    int sent;
-    int want;
-
-    ds_neighbor[PortEast] = 1'b1;
-    start_be(PortWest, 0, new_be(PortWest, 0, PortEast, StreamFlits, 1'b1));
-    run(50);
-    first = ds_received[PortEast][0];
-    run(StreamWindow);
-    sent = ds_received[PortEast][0] - first;
-    want = StreamWindow * Depth / StreamLoop - 1;
-    $display("stream: %0d flits in %0d cycles on one vc, at least %0d required", sent,
-             StreamWindow, want);
-    if (sent < want) begin
-      fail($sformatf("one vc carried %0d flits in %0d cycles into a neighbor router, expected %0d",
-                     sent, StreamWindow, want));
-    end
-    drain("stream");
-    ds_neighbor[PortEast] = 1'b0;
-    check_credits("stream");
-    $display("stream phase done");
-  endtask
-
   // every credit of a VC lost in mid-worm: the owned output must restore them once idle
   task automatic phase_lost_credits_mid_worm();
     int seen;
@@ -1111,7 +1070,6 @@ module tb_router;
       force_valid[p] = 1'b0;
       force_credit[p] = 1'b0;
       pop_pct[p] = 100;
-      ds_neighbor[p] = 1'b0;
       for (int v = 0; v < NumVc; v++) begin
         drv_pkt[p][v] = null;
         drv_credit[p][v] = Depth;
@@ -1134,7 +1092,6 @@ module tb_router;
     phase_truncation();
     phase_route_error();
     phase_full_drop();
-    phase_stream();
     phase_lost_tail();
     phase_lost_credits_mid_worm();
     phase_timeout();
