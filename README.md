@@ -359,14 +359,43 @@ Targets not met or not measured:
 - `be_eject_rate` fails and is listed in dv/known_failures.txt. Delivery into
   the receive queue keeps up with the eject link in every case (0.994 of the
   packets on the link or more), but when six sources offer more than the link
-  carries, the eject link carries only 0.63 to 0.80 of its free ticks with
-  one VC and 0.73 to 0.88 with two, against the 0.95 that the test requires.
-  Where the link is held back (the router's credit loop at four-flit VCs, or
-  the ejector holding a VC whose complete packet waits for the copy) has not
-  been found. One source cannot fill the link, because BE_TX takes one packet
-  per write response (0.27 flits per cycle at one word, 0.56 at eight). A BE
-  packet still reaches the receive queue its length plus two cycles after its
-  tail, because the ejector copies it from a staging buffer.
+  carries, the eject link carries only 0.63 to 0.80 of its free ticks with one
+  VC and 0.73 to 0.88 with two, against the 0.95 that the test requires. Two
+  limits were found with display probes on the destination router, its four
+  upstream neighbors and the ejector over 300 cycles of every overload case
+  (seed 1), and neither is in the ejector's copy. On one VC, the output VC
+  passes to the next worm only in the cycle after the tail leaves, because VC
+  allocation waits for the registered busy flag to clear, so one cycle per
+  packet is lost and the link can carry at most words + 2 flits in words + 3
+  cycles (0.75 at one word, 0.91 at eight). The one-VC cases of one and two
+  words run at that bound (0.750 and 0.795). Packets longer than four flits
+  lose more, because the credit loop of a router-to-router link is six cycles
+  (grant, output register, neighbor's input register, VC buffer, registered
+  credit, credit input register), so a four-flit VC streams at four flits in
+  six cycles and the worm that holds the eject VC runs dry in mid-packet while
+  the other inputs wait with full buffers. On two VCs, every cycle in which
+  the ejector takes no flit is a head waiting for room for its packet in the
+  receive queue. The testbench's readers take one packet per BE_RX burst of
+  `words + 1` beats, and the rates seen fit about two more cycles per packet,
+  so the queue drains more slowly than the link fills it. These ejector
+  figures come from the build with the credit change below, whose two-VC rates
+  equal those of this tree to within 0.001 at one to seven words. The
+  interface specification, section Best-effort traffic, lets such a head wait
+  with its packet behind it in the network, so the test counts as free link
+  ticks that the receiver does not take. One source cannot fill the link,
+  because BE_TX takes one packet per write response (0.27 flits per cycle at
+  one word, 0.56 at eight). A BE packet still reaches the receive queue its
+  length plus two cycles after its tail, because the ejector copies it from a
+  staging buffer.
+- Spending a returned credit in the cycle it sits in the router's credit input
+  register shortens that loop to five cycles. It keeps the router's credit
+  proofs (`router:link`, `router:worm`, `router:wait`, `router:bmc` pass) and
+  raises the one-VC overload cases to 0.71 to 0.80, but it makes
+  `be_stall_drop` fail at seeds 1 to 3 (first drop 71 to 73 cycles after the
+  last eject flit, against at least 88), so it is not in this tree. A full
+  rate on one VC would need a loop of four cycles or VCs of six flits, and the
+  customer's requirements fix the VC at four flits. Even then the one-cycle
+  handover keeps a single VC below 0.95 at every packet length.
 
 Waivers and bounded proofs:
 
