@@ -115,11 +115,26 @@ flit has a downstream credit and whose output TT leaves free, then each output
 grants one input (round robin). A head therefore leaves at the earliest four
 cycles after it arrives, and a body or tail flit three cycles after.
 
+An output VC is released in the cycle after its tail is switched. The next
+head is granted the VC in that cycle and the switch in the following one, so
+one cycle without a flit of that VC passes between two worms. A single VC can
+therefore carry at most ``F`` flits in ``F + 1`` cycles for packets of ``F``
+flits, and the other VC can use the free cycle.
+
 Credit flow control uses ``ppn_credit_t``. A credit pulse goes upstream for
 every flit that leaves a VC buffer, whether it is forwarded or discarded, and
 the ``empty`` level says that the VC buffer holds nothing. Both are
 registered. The downstream credit input is registered before it updates the
 output counters, which start full (``vc_depth``) after reset.
+
+The credit loop to a neighbor router is six cycles, from the switch grant that
+spends a credit to the first grant that can use it again: the output register,
+the neighbor's input register and VC buffer, its registered credit, this
+router's credit input register and the counter update. One VC of four flits
+therefore streams at most four flits in six cycles on a router-to-router link,
+and the two VCs together can fill it. The ejector pops a flit the cycle after
+it arrives and returns its credit without a register, so the loop on the local
+output is four cycles and one VC can fill the eject link.
 
 A BE flit that arrives at a full VC is dropped, no credit is returned for it,
 and ``be_drops_o`` counts it. A flit at the front of a buffer that belongs to no
