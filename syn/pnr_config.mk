@@ -74,15 +74,28 @@ DIE_SIDE_ppn_mon         = 142
 DIE_SIDE_ppn_ni_axi      = 42
 DIE_SIDE_ppn_ni_exec     = 96
 DIE_SIDE_ppn_ni_inject   = 154
-DIE_SIDE_ppn_ni_eject    = 156
 DIE_SIDE_ppn_regs_mgr    = 104
-DIE_SIDE_ppn_regs_commit = 314
 DIE_SIDE_ppn_regs_scrub  = 24
-DIE_SIDE_ppn_diag_intake = 220
-DIE_SIDE_ppn_diag_eval   = 332
 DIE_SIZE_ppn_guard       = 90 200
 DIE_SIZE_ppn_sched       = 110 200
 DIE_SIZE_ppn_ni_txbuf    = 44 54
+
+# Detailed routing memory grows with the die, and the rule above gave the widest
+# units dies of 156 to 332 um (ppn_regs_commit reached 14.6 GB in its first
+# iteration). Those units put their pins on two layers per edge with about 0.2 um
+# of edge per port bit, so each layer keeps the pin density of the rule above.
+# The supply pins of the grid are on M6, and the pin placer keeps clear of them.
+# ppn_ni_eject needs 80 um for its cell area.
+WIDE_PORT_UNITS = ppn_ni_eject ppn_regs_commit ppn_diag_intake ppn_diag_eval
+DIE_SIDE_ppn_ni_eject    = 80
+DIE_SIDE_ppn_regs_commit = 158
+DIE_SIDE_ppn_diag_intake = 110
+DIE_SIDE_ppn_diag_eval   = 166
+ifneq ($(filter $(UNIT),$(WIDE_PORT_UNITS)),)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
+
 ifneq ($(DIE_SIDE_$(UNIT)),)
   DIE_SIZE_$(UNIT) = $(DIE_SIDE_$(UNIT)) $(DIE_SIDE_$(UNIT))
 endif
