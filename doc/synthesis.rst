@@ -395,12 +395,25 @@ slow corner at 0.63 V and 100 C and the fast corner at 0.77 V and 25 C. The
 fake macros' Liberty files, which have one corner, are added to both. The RAM
 wrappers take the macro branches (``PPN_ASAP7_MACROS``), the macros are placed
 by the flow with a halo of 2 um, and their GDS is allowed to be empty. The
-placement density is 0.60, and the die is sized by one of three rules:
+placement density is 0.60, and the die is sized by one of four rules:
 
 - A unit whose port bits need more edge than its cell area gives has a
-  square die with about 0.4 um of edge per port bit. A denser edge leaves the
-  detailed router too little room near the pins (``ppn_time``, 502 port bits
-  on a 25 um die, took over 15 minutes in its first router iteration).
+  square die with about 0.4 um of edge per port bit. Its pins are on M4 at
+  the left and right edges and on M5 at the top and bottom, the platform's
+  defaults. A denser edge leaves the detailed router too little room near the
+  pins (``ppn_time``, 502 port bits on a 25 um die, took over 15 minutes in
+  its first router iteration).
+- The four units with the most port bits (``ppn_ni_eject``,
+  ``ppn_regs_commit``, ``ppn_diag_intake`` and ``ppn_diag_eval``) place their
+  pins on two layers per edge, M4 and M6 at the left and right and M5 and M7
+  at the top and bottom, with about 0.2 um of edge per port bit. Each layer
+  then holds its pins as densely as under the rule above, on a die of half
+  the side. That rule gave them dies of 156 to 332 um, and the detailed
+  router of ``ppn_regs_commit`` on its 314 um die was stopped at 14.6 and
+  12.2 GB in the first iteration of its two attempts. The power grid
+  has its supply pins on M6 at the left and right edges, and the pin placer
+  leaves them clear. ``ppn_ni_eject`` has an 80 um die, which its cell area
+  needs for 40% utilization.
 - The schedule and guard RAMs (``fakeram7_2048x39``) are 166.6 um tall, so
   ``ppn_guard`` has a die of 90 x 200 um and ``ppn_sched`` one of
   110 x 200 um. The TX buffer RAM (``fakeram_256x64``) is 42 um tall, and
@@ -408,26 +421,26 @@ placement density is 0.60, and the die is sized by one of three rules:
   ``ppn_ni_txbuf``, so that unit has a die of 44 x 54 um.
 - Every other unit has a core sized for 40% utilization.
 
-=====================  =========  ===============
-unit                   port bits  die (um)
-=====================  =========  ===============
-``ppn_time``           502        56 x 56
-``ppn_agree_agent``    1,207      124 x 124
-``ppn_agree_mgr``      1,260      130 x 130
-``ppn_recover``        929        96 x 96
-``ppn_mon``            1,385      142 x 142
-``ppn_guard``          459        90 x 200
-``ppn_sched``          772        110 x 200
-``ppn_ni_axi``         410        42 x 42
-``ppn_ni_exec``        923        96 x 96
-``ppn_ni_inject``      1,489      154 x 154
-``ppn_ni_eject``       1,503      156 x 156
-``ppn_regs_mgr``       1,006      104 x 104
-``ppn_regs_commit``    3,062      314 x 314
-``ppn_regs_scrub``     208        24 x 24
-``ppn_diag_intake``    2,134      220 x 220
-``ppn_diag_eval``      3,234      332 x 332
-=====================  =========  ===============
+=====================  =========  ===============  =====================
+unit                   port bits  die (um)         pin layers
+=====================  =========  ===============  =====================
+``ppn_time``           502        56 x 56          M4, M5
+``ppn_agree_agent``    1,207      124 x 124        M4, M5
+``ppn_agree_mgr``      1,260      130 x 130        M4, M5
+``ppn_recover``        929        96 x 96          M4, M5
+``ppn_mon``            1,385      142 x 142        M4, M5
+``ppn_guard``          459        90 x 200         M4, M5
+``ppn_sched``          772        110 x 200        M4, M5
+``ppn_ni_axi``         410        42 x 42          M4, M5
+``ppn_ni_exec``        923        96 x 96          M4, M5
+``ppn_ni_inject``      1,489      154 x 154        M4, M5
+``ppn_ni_eject``       1,503      80 x 80          M4 and M6, M5 and M7
+``ppn_regs_mgr``       1,006      104 x 104        M4, M5
+``ppn_regs_commit``    3,062      158 x 158        M4 and M6, M5 and M7
+``ppn_regs_scrub``     208        24 x 24          M4, M5
+``ppn_diag_intake``    2,134      110 x 110        M4 and M6, M5 and M7
+``ppn_diag_eval``      3,234      166 x 166        M4 and M6, M5 and M7
+=====================  =========  ===============  =====================
 
 The port bits of the layout units are counted on their RTL as elaborated by
 ``read_slang``. Every other layout unit has a core for 40% utilization.
@@ -1048,6 +1061,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_regs_counters``     6bb6dc9  30554  3787.9      +45.7     +54.2    +599.1    +18.7    0 of 29654  0
 ``ppn_diag_charge``       6bb6dc9  18552  2146.5      +137.9    +48.2    +1229.0   +18.0    0 of 17902  0
 ``ppn_diag_counters``     6bb6dc9  21050  2353.3      +352.7    +51.0    +1243.6   +21.2    0 of 20360  0
+``ppn_diag_intake``       e4ff536  2781   186.9       +530.1    +48.8    +884.3    +22.1    0 of 2201   0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
 ``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
@@ -1186,6 +1200,17 @@ setup path at WC runs from ``offset_i`` to ``data_o`` (+62.4 ps).
 repairs hold after detailed routing. That step found no hold violation and
 changed nothing. The run took 26 minutes with a peak of 6.2 GB on its 96 um
 die.
+
+``ppn_diag_intake`` passes on the 110 um die with its pins on two layers per
+edge, on the tree of adcd622, whose RTL is that of e4ff536. It was run in two
+steps in one build folder, to global routing with ``PNR_TARGET=grt`` (4
+minutes, peak 0.6 GB) and then to the end (11 minutes). The pin placer put
+the 2,134 pins in clusters at the middle of each edge, mostly at its minimum
+spacing of two tracks, on all four layers. Global routing had no overflow on
+any layer (6.1% of the resources used), with +443.9 ps of setup and +20.1 ps
+of hold slack on its estimated wires. The detailed router ended with no
+violation after four iterations, in 9.6 minutes with a peak of 7.0 GB, and
+the hold repair after it found no violation.
 
 
 Known limits

@@ -274,7 +274,7 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_regs_commit, as above | as above | MISS after two attempts: no detailed route (stopped for memory at 14.6 GB and 12.2 GB). 6,462 cells in synthesis, setup after global routing -87.4 ps at WC on the RTL of this README (-267.8 ps before the time view's increments moved ahead of their registers) | `make pnr UNIT=ppn_regs_commit` (RTL of this README, stopped in detailed routing) | not met |
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) | met |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) | met |
-| layout of ppn_diag_intake, as above | as above | no result yet | `make pnr UNIT=ppn_diag_intake` | not measured |
+| layout of ppn_diag_intake, as above | as above | PASS: 2,781 cells, 186.9 um2, setup +530.1 ps (WC) and +884.3 ps (BC), hold +48.8 ps (WC) and +22.1 ps (BC), 2,201 of 2,201 nets routed, 0 DRC violations, on a 110 um die with pins on M4 and M6, M5 and M7 | `make pnr UNIT=ppn_diag_intake PNR_TARGET=grt`, then `make pnr UNIT=ppn_diag_intake` (tree of commit adcd622) | met |
 | layout of ppn_diag_queue, as above | as above | PASS: 13,811 cells, 1,772.7 um2, setup +749.5 ps (WC) and +973.4 ps (BC), hold +36.1 ps (WC) and +16.1 ps (BC), 13,885 of 13,885 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_queue` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_charge, as above | as above | PASS: 18,552 cells, 2,146.5 um2, setup +137.9 ps (WC) and +1,229.0 ps (BC), hold +48.2 ps (WC) and +18.0 ps (BC), 17,902 of 17,902 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_charge` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_counters, as above | as above | PASS: 21,050 cells, 2,353.3 um2, setup +352.7 ps (WC) and +1,243.6 ps (BC), hold +51.0 ps (WC) and +21.2 ps (BC), 20,360 of 20,360 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
@@ -308,25 +308,22 @@ Targets not met or not measured:
   ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
   ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
   ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge,
-  ppn_diag_counters, ppn_afifo_rcmd and ppn_afifo_b pass at both corners,
-  each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
+  ppn_diag_counters, ppn_diag_intake, ppn_afifo_rcmd and ppn_afifo_b pass
+  at both corners, each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
   result, because their detailed routing was ended for lack of memory beside
   testbench builds.
-- These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
-  ppn_diag_intake and ppn_diag_eval. Their dies are set by their port bits
-  (156, 314, 220 and 332 um). ppn_regs_commit missed after two attempts. The
-  first failed setup after global routing by 268 ps at WC on the time view's
-  64-bit increment into `now_o`, and its detailed routing was ended by the
-  kernel at 14.6 GB with three threads. The RTL now steps the time and the
-  next cycle ahead of their registers, and the second attempt, on one
-  thread, failed setup after global routing by 87 ps at WC (view tick
-  compare to the broadcast register, with 169 ps of clock skew across the
-  die) and had reached 12.2 GB at 10% of its first detailed-routing
-  iteration when it was stopped. The memory grows with the die, not with
-  the threads, so these units need a smaller die (pins on more layers) or
-  to be laid out inside their parent. ppn_diag_intake was stopped for memory
-  in detailed routing beside other work, and ppn_ni_eject (new RTL) and
-  ppn_diag_eval have not been run.
+- These layout units have no result yet: ppn_ni_eject, ppn_regs_commit and
+  ppn_diag_eval. On the rule of 0.4 um of die edge per port bit their dies
+  were 156, 314 and 332 um, and the detailed routing of ppn_regs_commit was
+  stopped at 14.6 and 12.2 GB in the first iteration of its two attempts.
+  These units and ppn_diag_intake now have their pins on two layers per edge
+  and dies of half the side (80, 158, 166 and 110 um), and ppn_diag_intake
+  passes on its die. ppn_regs_commit missed after two attempts on the old
+  die. The first failed setup after global routing by 268 ps at WC on the
+  time view's 64-bit increment into `now_o`, and the second, after the RTL
+  stepped the time and the next cycle ahead of their registers, by 87 ps at
+  WC (view tick compare to the broadcast register, with 169 ps of clock skew
+  across the die).
 - `noc_reset` and `tile_reset` start their first access in the first cycle
   after the port's reset input rises, and it waits through the two cycles of
   the reset synchronizer. `noc_release` and `tile_release` start an AXI and
