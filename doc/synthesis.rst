@@ -1062,6 +1062,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_diag_charge``       6bb6dc9  18552  2146.5      +137.9    +48.2    +1229.0   +18.0    0 of 17902  0
 ``ppn_diag_counters``     6bb6dc9  21050  2353.3      +352.7    +51.0    +1243.6   +21.2    0 of 20360  0
 ``ppn_diag_intake``       e4ff536  2781   186.9       +530.1    +48.8    +884.3    +22.1    0 of 2201   0
+``ppn_ni_eject``           e4ff536  19478  2515.5      +252.3    +53.6    +744.0    +22.8    0 of 18460  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
 ``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
@@ -1211,6 +1212,13 @@ any layer (6.1% of the resources used), with +443.9 ps of setup and +20.1 ps
 of hold slack on its estimated wires. The detailed router ended with no
 violation after four iterations, in 9.6 minutes with a peak of 7.0 GB, and
 the hold repair after it found no violation.
+
+``ppn_ni_eject`` passes on the 80 um die, with ``CollectReports`` at 1, on
+the same tree and in the same two steps (7 minutes to global routing, then
+25 minutes to the end). Global routing had no overflow (12.9% of the
+resources used), with +187.1 ps of setup and +21.9 ps of hold slack. The
+detailed router ended with no violation after four iterations, in 20 minutes
+with a peak of 6.2 GB, and the hold repair after it found no violation.
 
 
 Known limits

@@ -267,7 +267,7 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) | met |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) | met |
 | layout of the clock-crossing FIFOs of ppn_ni, as above, each Gray pointer within one receiving period | as above, and the skew between the bits of each pointer after routing | ppn_afifo_rcmd PASS: 2,371 cells, 320.2 um2, setup +1,314 ps (WC) and +1,738 ps (BC), hold +46.0 ps (WC) and +19.3 ps (BC), 0 DRC violations, worst pointer skew 58.7 ps. ppn_afifo_b PASS: 481 cells, 59.6 um2, setup +1,614 ps (WC) and +1,880 ps (BC), hold +49.9 ps (WC) and +22.4 ps (BC), 0 DRC violations, worst pointer skew 52.5 ps. Every net routed in both. ppn_afifo_wbeat and ppn_afifo_r: no result (detailed routing ended for lack of memory on the shared machine) | `make pnr UNIT=ppn_afifo_rcmd` and the like (tree of commit 293ce58) | met for two of four, not measured for ppn_afifo_wbeat and ppn_afifo_r |
-| layout of ppn_ni_eject, as above | as above | no result yet | `make pnr UNIT=ppn_ni_eject` | not measured |
+| layout of ppn_ni_eject, as above | as above | PASS: 19,478 cells, 2,515.5 um2, setup +252.3 ps (WC) and +744.0 ps (BC), hold +53.6 ps (WC) and +22.8 ps (BC), 18,460 of 18,460 nets routed, 0 DRC violations, with `CollectReports` at 1 on an 80 um die with pins on M4 and M6, M5 and M7 | `make pnr UNIT=ppn_ni_eject PNR_TARGET=grt`, then `make pnr UNIT=ppn_ni_eject` (tree of commit adcd622) | met |
 | layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
 | layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) | met |
@@ -303,27 +303,28 @@ Targets not met or not measured:
   run of an earlier tree of this release was stopped when the kernel ended a
   compiler job for lack of memory beside two layouts, so it gave no figure.
   No clean eight-core run was made on this tree.
-- Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
-  ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
-  ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
-  ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
-  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge,
-  ppn_diag_counters, ppn_diag_intake, ppn_afifo_rcmd and ppn_afifo_b pass
-  at both corners, each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
-  result, because their detailed routing was ended for lack of memory beside
-  testbench builds.
-- These layout units have no result yet: ppn_ni_eject, ppn_regs_commit and
-  ppn_diag_eval. On the rule of 0.4 um of die edge per port bit their dies
-  were 156, 314 and 332 um, and the detailed routing of ppn_regs_commit was
-  stopped at 14.6 and 12.2 GB in the first iteration of its two attempts.
-  These units and ppn_diag_intake now have their pins on two layers per edge
-  and dies of half the side (80, 158, 166 and 110 um), and ppn_diag_intake
-  passes on its die. ppn_regs_commit missed after two attempts on the old
-  die. The first failed setup after global routing by 268 ps at WC on the
-  time view's 64-bit increment into `now_o`, and the second, after the RTL
-  stepped the time and the next cycle ahead of their registers, by 87 ps at
-  WC (view tick compare to the broadcast register, with 169 ps of clock skew
-  across the die).
+- Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr, ppn_recover,
+  ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon, ppn_ni_axi,
+  ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec, ppn_ni_inject,
+  ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub, ppn_regs_route_check,
+  ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters,
+  ppn_diag_intake, ppn_ni_eject, ppn_afifo_rcmd and ppn_afifo_b pass at both
+  corners, each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r
+  have no result, because their detailed routing was ended for lack of
+  memory beside testbench builds.
+- ppn_regs_commit and ppn_diag_eval have no layout result yet. The rule of
+  0.4 um of die edge per port bit gave them dies of 314 and 332 um, and the
+  detailed routing of ppn_regs_commit was stopped at 14.6 and 12.2 GB in the
+  first iteration of its two attempts. The four widest units now have their
+  pins on two layers per edge and dies of about half the side, 80 um for
+  ppn_ni_eject, 110 um for ppn_diag_intake, 158 um for ppn_regs_commit and
+  166 um for ppn_diag_eval, and ppn_ni_eject and ppn_diag_intake pass on
+  them. ppn_regs_commit missed after two attempts on the old die. The first
+  failed setup after global routing by 268 ps at WC on the time view's
+  64-bit increment into `now_o`, and the second, after the RTL stepped the
+  time and the next cycle ahead of their registers, by 87 ps at WC (view
+  tick compare to the broadcast register, with 169 ps of clock skew across
+  the die).
 - `noc_reset` and `tile_reset` start their first access in the first cycle
   after the port's reset input rises, and it waits through the two cycles of
   the reset synchronizer. `noc_release` and `tile_release` start an AXI and
