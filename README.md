@@ -267,14 +267,14 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) | met |
 | layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) | met |
 | layout of the clock-crossing FIFOs of ppn_ni, as above, each Gray pointer within one receiving period | as above, and the skew between the bits of each pointer after routing | ppn_afifo_rcmd PASS: 2,371 cells, 320.2 um2, setup +1,314 ps (WC) and +1,738 ps (BC), hold +46.0 ps (WC) and +19.3 ps (BC), 0 DRC violations, worst pointer skew 58.7 ps. ppn_afifo_b PASS: 481 cells, 59.6 um2, setup +1,614 ps (WC) and +1,880 ps (BC), hold +49.9 ps (WC) and +22.4 ps (BC), 0 DRC violations, worst pointer skew 52.5 ps. Every net routed in both. ppn_afifo_wbeat and ppn_afifo_r: no result (detailed routing ended for lack of memory on the shared machine) | `make pnr UNIT=ppn_afifo_rcmd` and the like (tree of commit 293ce58) | met for two of four, not measured for ppn_afifo_wbeat and ppn_afifo_r |
-| layout of ppn_ni_eject, as above | as above | no result yet | `make pnr UNIT=ppn_ni_eject` | not measured |
+| layout of ppn_ni_eject, as above | as above | PASS: 19,478 cells, 2,515.5 um2, setup +252.3 ps (WC) and +744.0 ps (BC), hold +53.6 ps (WC) and +22.8 ps (BC), 18,460 of 18,460 nets routed, 0 DRC violations, with `CollectReports` at 1 on an 80 um die with pins on M4 and M6, M5 and M7 | `make pnr UNIT=ppn_ni_eject PNR_TARGET=grt`, then `make pnr UNIT=ppn_ni_eject` (tree of commit adcd622) | met |
 | layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
 | layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) | met |
 | layout of ppn_regs_commit, as above | as above | MISS after two attempts: no detailed route (stopped for memory at 14.6 GB and 12.2 GB). 6,462 cells in synthesis, setup after global routing -87.4 ps at WC on the RTL of this README (-267.8 ps before the time view's increments moved ahead of their registers) | `make pnr UNIT=ppn_regs_commit` (RTL of this README, stopped in detailed routing) | not met |
 | layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) | met |
 | layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) | met |
-| layout of ppn_diag_intake, as above | as above | no result yet | `make pnr UNIT=ppn_diag_intake` | not measured |
+| layout of ppn_diag_intake, as above | as above | PASS: 2,781 cells, 186.9 um2, setup +530.1 ps (WC) and +884.3 ps (BC), hold +48.8 ps (WC) and +22.1 ps (BC), 2,201 of 2,201 nets routed, 0 DRC violations, on a 110 um die with pins on M4 and M6, M5 and M7 | `make pnr UNIT=ppn_diag_intake PNR_TARGET=grt`, then `make pnr UNIT=ppn_diag_intake` (tree of commit adcd622) | met |
 | layout of ppn_diag_queue, as above | as above | PASS: 13,811 cells, 1,772.7 um2, setup +749.5 ps (WC) and +973.4 ps (BC), hold +36.1 ps (WC) and +16.1 ps (BC), 13,885 of 13,885 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_queue` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_charge, as above | as above | PASS: 18,552 cells, 2,146.5 um2, setup +137.9 ps (WC) and +1,229.0 ps (BC), hold +48.2 ps (WC) and +18.0 ps (BC), 17,902 of 17,902 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_charge` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_counters, as above | as above | PASS: 21,050 cells, 2,353.3 um2, setup +352.7 ps (WC) and +1,243.6 ps (BC), hold +51.0 ps (WC) and +21.2 ps (BC), 20,360 of 20,360 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
@@ -303,30 +303,28 @@ Targets not met or not measured:
   run of an earlier tree of this release was stopped when the kernel ended a
   compiler job for lack of memory beside two layouts, so it gave no figure.
   No clean eight-core run was made on this tree.
-- Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
-  ppn_recover, ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon,
-  ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec,
-  ppn_ni_inject, ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub,
-  ppn_regs_route_check, ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge,
-  ppn_diag_counters, ppn_afifo_rcmd and ppn_afifo_b pass at both corners,
-  each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r have no
-  result, because their detailed routing was ended for lack of memory beside
-  testbench builds.
-- These layout units have no result yet: ppn_ni_eject, ppn_regs_commit,
-  ppn_diag_intake and ppn_diag_eval. Their dies are set by their port bits
-  (156, 314, 220 and 332 um). ppn_regs_commit missed after two attempts. The
-  first failed setup after global routing by 268 ps at WC on the time view's
-  64-bit increment into `now_o`, and its detailed routing was ended by the
-  kernel at 14.6 GB with three threads. The RTL now steps the time and the
-  next cycle ahead of their registers, and the second attempt, on one
-  thread, failed setup after global routing by 87 ps at WC (view tick
-  compare to the broadcast register, with 169 ps of clock skew across the
-  die) and had reached 12.2 GB at 10% of its first detailed-routing
-  iteration when it was stopped. The memory grows with the die, not with
-  the threads, so these units need a smaller die (pins on more layers) or
-  to be laid out inside their parent. ppn_diag_intake was stopped for memory
-  in detailed routing beside other work, and ppn_ni_eject (new RTL) and
-  ppn_diag_eval have not been run.
+- Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr, ppn_recover,
+  ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon, ppn_ni_axi,
+  ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec, ppn_ni_inject,
+  ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub, ppn_regs_route_check,
+  ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters,
+  ppn_diag_intake, ppn_ni_eject, ppn_afifo_rcmd and ppn_afifo_b pass at both
+  corners, each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r
+  have no result, because their detailed routing was ended for lack of
+  memory beside testbench builds.
+- ppn_regs_commit and ppn_diag_eval have no layout result yet. The rule of
+  0.4 um of die edge per port bit gave them dies of 314 and 332 um, and the
+  detailed routing of ppn_regs_commit was stopped at 14.6 and 12.2 GB in the
+  first iteration of its two attempts. The four widest units now have their
+  pins on two layers per edge and dies of about half the side, 80 um for
+  ppn_ni_eject, 110 um for ppn_diag_intake, 158 um for ppn_regs_commit and
+  166 um for ppn_diag_eval, and ppn_ni_eject and ppn_diag_intake pass on
+  them. ppn_regs_commit missed after two attempts on the old die. The first
+  failed setup after global routing by 268 ps at WC on the time view's
+  64-bit increment into `now_o`, and the second, after the RTL stepped the
+  time and the next cycle ahead of their registers, by 87 ps at WC (view
+  tick compare to the broadcast register, with 169 ps of clock skew across
+  the die).
 - `noc_reset` and `tile_reset` start their first access in the first cycle
   after the port's reset input rises, and it waits through the two cycles of
   the reset synchronizer. `noc_release` and `tile_release` start an AXI and
