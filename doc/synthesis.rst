@@ -576,21 +576,22 @@ corner. The skew of the receiving clock between the first-stage flip-flops
 is not part of the figure.
 
 The figures below were measured by ``make pnr UNIT=<unit>`` on the tree of
-commit 293ce58, whose RTL is that of commit 7181fa3, and printed by ``make
-pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
+commit 293ce58 (``ppn_afifo_rcmd`` and ``ppn_afifo_b``) and of commit e4ff536
+(``ppn_afifo_wbeat`` and ``ppn_afifo_r``), which elaborate to the same logic
+as this release (``make unit-same``), and printed by ``make pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
 of the two pointers at the two corners.
 
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
 unit                 cells      area (um2)  setup WC  hold WC  setup BC  hold BC  DRC  skew (ps)  make target
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
-``ppn_afifo_wbeat``  no result                                                                    ``make pnr UNIT=ppn_afifo_wbeat``
+``ppn_afifo_wbeat``  7,100      1,007.0     +1080.4   +46.4    +1627.0   +22.5    0    53.1       ``make pnr UNIT=ppn_afifo_wbeat``
 ``ppn_afifo_rcmd``   2,371      320.2       +1314.3   +46.0    +1737.8   +19.3    0    58.7       ``make pnr UNIT=ppn_afifo_rcmd``
 ``ppn_afifo_b``      481        59.6        +1614.0   +49.9    +1879.5   +22.4    0    52.5       ``make pnr UNIT=ppn_afifo_b``
-``ppn_afifo_r``      no result                                                                    ``make pnr UNIT=ppn_afifo_r``
+``ppn_afifo_r``      6,079      854.1       +1129.1   +53.5    +1665.2   +21.9    0    53.2       ``make pnr UNIT=ppn_afifo_r``
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
 
-The worst skew is at WC and on the write pointer in both units. In
-``ppn_afifo_b`` its latest bit is the top bit, which synthesis takes from
+Every net is routed in the four units. The worst skew of ``ppn_afifo_b`` is
+on its write pointer, whose latest bit is the top bit, which synthesis takes from
 the binary pointer's register, since the top bits of a binary and a Gray
 count are equal, so the same register also drives the write side's logic.
 The period between two steps of a pointer is 3,000 ps.
@@ -601,14 +602,10 @@ removed the crossing exceptions, so their final stage was run again by
 results. That stage does not change the layout or the slack. Their runs took
 4 and 8 minutes on two threads, with peaks of 1.1 and 1.7 GB.
 
-``ppn_afifo_wbeat`` and ``ppn_afifo_r`` have no result. Both ran beside
-testbench builds that left the machine without free memory for most of an
-hour. The detailed router of ``ppn_afifo_wbeat`` was ended by the kernel for
-lack of memory at 2.7 GB, after 11.5 minutes and its first iteration (1,730
-violations), and the run of ``ppn_afifo_r`` was stopped in its second
-iteration (1,369 violations) to free the machine. Neither had reached a
-timing figure after routing, and their placement and clock-tree results
-were not examined.
+``ppn_afifo_wbeat`` and ``ppn_afifo_r`` pass at their second runs, which
+took 19 and 17 minutes on two threads beside ``make synth``, with peaks of
+3.2 and 2.7 GB. Their first runs, beside testbench builds, were stopped for
+lack of memory in detailed routing.
 
 Netlist checks
 --------------
@@ -737,14 +734,15 @@ the nine units laid out whole                                  PASS     0 of 71
 the seven layout units of ``ppn_ni``                           PASS     0 of 45
 the five layout units of ``ppn_diag``                          PASS     0 of 16
 the six layout units of ``ppn_regs``                           PASS     0 of 35
-``ppn_afifo_b`` and ``ppn_afifo_rcmd``, layout netlists        PASS     0 of 4
+the four FIFO units, layout netlists                           PASS     0 of 8
 =============================================================  =======  =====================
 
 The two FIFO units were checked by ``make netlist-check UNIT="ppn_afifo_b
 ppn_afifo_rcmd"`` on the layout netlists of the runs under Clock-crossing
 FIFOs. A copy of the ``ppn_afifo_b`` layout netlist with every reset pin
 tied inactive fails, with both ``wready_o`` and ``rvalid_o`` left X.
-``ppn_afifo_wbeat`` and ``ppn_afifo_r`` have not been checked.
+``ppn_afifo_wbeat`` and ``ppn_afifo_r`` were checked the same way on their
+layout netlists of the tree of e4ff536.
 
 Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of an earlier run with
 the reset and set pins tied inactive, checked by
@@ -1178,18 +1176,17 @@ root of the register tree about 145 um away. The port paths of
 ``router_flit_o``, ``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the
 input delays of the Constraints section.
 
-``ppn_time`` passes on the 56 um die, on the tree of bc599c6, which predates
-the hold repair after detailed routing. The run took 9.6 minutes on two
-threads with a peak of 3.5 GB. Its worst setup path at WC runs from
-``cycle_last_i`` to ``time_next_o`` (+313.8 ps), and its worst hold check is
-the removal check of ``rst_ni`` at ``now_q`` (+25.4 ps at BC). Two earlier
-runs gave no result. The first, on a 25 um die with 502 port bits, still had
+``ppn_time`` passes on the 56 um die, on the tree of e4ff536, whose time
+base takes a sync only from the time master. The run took 5.9 minutes on two
+threads with a peak of 2.1 GB, and it gave 2,533 cells, setup +332.5 ps (WC)
+and +785.0 ps (BC), and hold +55.8 ps (WC) and +30.7 ps (BC). Its pass on the
+tree of bc599c6, before that change and before the hold repair after
+detailed routing, had +313.8 ps at WC from ``cycle_last_i`` to
+``time_next_o``. An earlier run on a 25 um die with 502 port bits still had
 392 router violations after the first detailed-routing iteration and was
-stopped, and the die rule above comes from it. The second, on the 56 um die,
-ran at low priority on a machine at a load average of about 20 and was
-stopped after 23 minutes of detailed routing.
+stopped, and the die rule above comes from it.
 
-``ppn_ni_rxbuf`` passes at its first run, on the same tree, in 34 minutes
+``ppn_ni_rxbuf`` passes at its first run, on the tree of bc599c6, in 34 minutes
 with a peak of 5.1 GB in detailed routing. Its worst hold check at BC ends at
 the read enable of one of its two ``fakeregfile_128x64`` macros (+9.6 ps).
 
