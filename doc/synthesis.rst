@@ -1203,15 +1203,15 @@ changed nothing. The run took 26 minutes with a peak of 6.2 GB on its 96 um
 die.
 
 ``ppn_diag_intake`` passes on the 110 um die with its pins on two layers per
-edge, on the tree of adcd622, whose RTL is that of e4ff536. It was run in two
-steps in one build folder, to global routing with ``PNR_TARGET=grt`` (4
-minutes, peak 0.6 GB) and then to the end (11 minutes). The pin placer put
-the 2,134 pins in clusters at the middle of each edge, mostly at its minimum
+edge, with the configuration of adcd622 and the RTL of e4ff536. It was run in
+two steps in one build folder, to global routing with ``PNR_TARGET=grt`` (4
+minutes, peak 0.6 GB) and then to the end (11 minutes). The pin placer put the
+2,134 pins in clusters at the middle of each edge, mostly at its minimum
 spacing of two tracks, on all four layers. Global routing had no overflow on
 any layer (6.1% of the resources used), with +443.9 ps of setup and +20.1 ps
 of hold slack on its estimated wires. The detailed router ended with no
-violation after four iterations, in 9.6 minutes with a peak of 7.0 GB, and
-the hold repair after it found no violation.
+violation after four iterations, in 9.6 minutes with a peak of 7.0 GB, and the
+hold repair after it found no violation.
 
 ``ppn_ni_eject`` passes on the 80 um die, with ``CollectReports`` at 1, on
 the same tree and in the same two steps (7 minutes to global routing, then
@@ -1219,6 +1219,24 @@ the same tree and in the same two steps (7 minutes to global routing, then
 resources used), with +187.1 ps of setup and +21.9 ps of hold slack. The
 detailed router ended with no violation after four iterations, in 20 minutes
 with a peak of 6.2 GB, and the hold repair after it found no violation.
+
+``ppn_diag_eval`` has no result on its 166 um die. Its run to global routing
+took 13 minutes with a peak of 1.3 GB and had no overflow (8.8% of the
+resources used), with +376.9 ps of setup and +20.2 ps of hold slack. Detailed
+routing from that result was stopped twice in its first iteration, because
+the router had passed 9 GB while the machine had less than 4 GiB free beside
+other work, at 9.5 GB after 10% of the iteration and at 13.6 GB at 80% of the
+iteration (4,340 violations after 13.5 minutes). A third run had not ended
+for this release. On these dies the router's memory follows the die more than
+the cells. It peaked at 7.0 GB for the 2,781 cells of ``ppn_diag_intake`` on
+110 um and at 6.2 GB for the 19,478 cells of ``ppn_ni_eject`` on 80 um.
+
+``ppn_regs_commit`` was run to global routing on its 158 um die, on the same
+tree (7 minutes, peak 0.8 GB). It had no overflow (4.1% of the resources
+used), with +171.3 ps of setup and +21.5 ps of hold slack, where the second
+attempt on the 314 um die had -87.4 ps of setup slack at WC. It has not been
+routed in detail. The slack after global routing is the flow's worst over
+both corners.
 
 
 Known limits
