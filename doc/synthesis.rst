@@ -1223,11 +1223,11 @@ with a peak of 6.2 GB, and the hold repair after it found no violation.
 ``ppn_diag_eval`` has no result on its 166 um die. Its run to global routing
 took 13 minutes with a peak of 1.3 GB and had no overflow (8.8% of the
 resources used), with +376.9 ps of setup and +20.2 ps of hold slack. Detailed
-routing from that result was stopped twice in its first iteration, because
-the router had passed 9 GB while the machine had less than 4 GiB free beside
-other work, at 9.5 GB after 10% of the iteration and at 13.6 GB at 80% of the
-iteration (4,340 violations after 13.5 minutes). A third run had not ended
-for this release. On these dies the router's memory follows the die more than
+routing from that result was stopped three times in its first iteration,
+because the router had passed 9 GB while the machine had less than 4 GiB free
+beside other work. It was at 9.5 GB after 10% of the iteration, at 13.6 GB at
+80% of it (4,340 violations after 13.5 minutes), and at 9.1 GB in the third
+run. On these dies the router's memory follows the die more than
 the cells. It peaked at 7.0 GB for the 2,781 cells of ``ppn_diag_intake`` on
 110 um and at 6.2 GB for the 19,478 cells of ``ppn_ni_eject`` on 80 um.
 

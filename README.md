@@ -278,7 +278,7 @@ Each row not met or not measured has a line under Known issues.
 | layout of ppn_diag_queue, as above | as above | PASS: 13,811 cells, 1,772.7 um2, setup +749.5 ps (WC) and +973.4 ps (BC), hold +36.1 ps (WC) and +16.1 ps (BC), 13,885 of 13,885 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_queue` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_charge, as above | as above | PASS: 18,552 cells, 2,146.5 um2, setup +137.9 ps (WC) and +1,229.0 ps (BC), hold +48.2 ps (WC) and +18.0 ps (BC), 17,902 of 17,902 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_charge` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
 | layout of ppn_diag_counters, as above | as above | PASS: 21,050 cells, 2,353.3 um2, setup +352.7 ps (WC) and +1,243.6 ps (BC), hold +51.0 ps (WC) and +21.2 ps (BC), 20,360 of 20,360 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
-| layout of ppn_diag_eval, as above | as above | no result: on the 166 um die with pins on M4 and M6, M5 and M7, global routing had no overflow, worst setup +376.9 ps and hold +20.2 ps over both corners, and detailed routing was stopped twice in its first iteration at 9.5 and 13.6 GB while the machine had less than 4 GiB free. A third run had not ended for this release | `make pnr UNIT=ppn_diag_eval PNR_TARGET=grt`, then `make pnr UNIT=ppn_diag_eval` (tree of commit adcd622) | not measured |
+| layout of ppn_diag_eval, as above | as above | no result: on the 166 um die with pins on M4 and M6, M5 and M7, global routing had no overflow, worst setup +376.9 ps and hold +20.2 ps over both corners, and detailed routing was stopped three times in its first iteration, at 9.5, 13.6 and 9.1 GB, while the machine had less than 4 GiB free | `make pnr UNIT=ppn_diag_eval PNR_TARGET=grt`, then `make pnr UNIT=ppn_diag_eval` (tree of commit adcd622) | not measured |
 | top-level test on netlists | the synthesized netlist passes one top-level test | `tt_latency` and `cold_start` pass with u_pwr, u_agent, u_time, u_guard, u_sched, u_router and the eight layout-unit instances of u_ni of tile 0, and the manager's u_recover, u_mgr and the layout units of u_regs and u_diag, from their synthesis netlists, every other instance from RTL. `tt_latency` checked 7,131 RX reads against the formula, 0 mismatches, 5,353 BE packets, none lost (build 1,567 s, run 95 s) | `make netlist-test NETLIST_TEST=tt_latency SEED=1`, then its binary with `+TEST=cold_start`. `cold_start` also by `make netlist-test SEED=1` with the same 26 units named in NETLIST_UNITS (RTL of commit bc599c6, netlist test of commit f73da47) | met for the units named, not measured for ppn_mon and the whole ppn_top |
 | reset from X in Icarus | started from X, the netlist leaves reset with every control output known | 0 of 167 control fields left X in the synthesis netlists of the 27 layout units: ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_mon, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit ad59901, of 64d2100 for ppn_mon and of 714c3b9 for ppn_ni_eject) | met for the 27 layout units, not measured for ppn_top |
 
@@ -319,16 +319,16 @@ Targets not met or not measured:
   pins on two layers per edge and dies of about half the side, 80 um for
   ppn_ni_eject, 110 um for ppn_diag_intake, 158 um for ppn_regs_commit and
   166 um for ppn_diag_eval, and ppn_ni_eject and ppn_diag_intake pass on
-  them. The detailed routing of ppn_diag_eval on its die was stopped twice
-  at 9.5 and 13.6 GB, in the first iteration, while the machine had less
-  than 4 GiB free, and a third run had not ended for this release. After
-  global routing on its new die, ppn_regs_commit has +171.3 ps of setup
-  slack, and it has not been routed in detail. ppn_regs_commit missed after
-  two attempts on the old die. The first failed setup after global routing
-  by 268 ps at WC on the time view's 64-bit increment into `now_o`, and the
-  second, after the RTL stepped the time and the next cycle ahead of their
-  registers, by 87 ps at WC (view tick compare to the broadcast register,
-  with 169 ps of clock skew across the die).
+  them. The detailed routing of ppn_diag_eval on its die was stopped three
+  times in its first iteration, at 9.5, 13.6 and 9.1 GB, while the machine
+  had less than 4 GiB free. After global routing on its new die,
+  ppn_regs_commit has +171.3 ps of setup slack, and it has not been routed
+  in detail. ppn_regs_commit missed after two attempts on the old die. The
+  first failed setup after global routing by 268 ps at WC on the time view's
+  64-bit increment into `now_o`, and the second, after the RTL stepped the
+  time and the next cycle ahead of their registers, by 87 ps at WC (view
+  tick compare to the broadcast register, with 169 ps of clock skew across
+  the die).
 - `noc_reset` and `tile_reset` start their first access in the first cycle
   after the port's reset input rises, and it waits through the two cycles of
   the reset synchronizer. `noc_release` and `tile_release` start an AXI and
