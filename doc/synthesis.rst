@@ -1062,7 +1062,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_diag_charge``       6bb6dc9  18552  2146.5      +137.9    +48.2    +1229.0   +18.0    0 of 17902  0
 ``ppn_diag_counters``     6bb6dc9  21050  2353.3      +352.7    +51.0    +1243.6   +21.2    0 of 20360  0
 ``ppn_diag_intake``       e4ff536  2781   186.9       +530.1    +48.8    +884.3    +22.1    0 of 2201   0
-``ppn_ni_eject``           e4ff536  19478  2515.5      +252.3    +53.6    +744.0    +22.8    0 of 18460  0
+``ppn_ni_eject``          e4ff536  19478  2515.5      +252.3    +53.6    +744.0    +22.8    0 of 18460  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
 ``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
