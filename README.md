@@ -12,12 +12,12 @@ version 1.0.
 
 ```
                  APB4 (clk_noc)                     tile AXI4 ports (aclk[t]), Q-channel, perf level
-                      |                                  |
+                      |                                |
                  +----------+   config bus, control   +--------------------------------+
                  | ppn_regs |------------------------>| ppn_tile x16                   |
                  +----------+                         |  ppn_ni: AXI4 slave, async     |
-                   ^      |  settings, event table     |    FIFOs, TX/RX buffers, BE    |
-                   |      v                            |    queues, injector, ejector   |
+                   ^      |  settings, event table    |    FIFOs, TX/RX buffers, BE    |
+                   |      v                           |    queues, injector, ejector   |
    +---------------------------------+   reports      |  ppn_sched: banks, walker,     |
    | manager (attached at tiles 5/10)|<---------------|    branch chain                |
    |  ppn_diag: suspicion, naming    |   decisions    |  ppn_mon: expectations, fault  |
@@ -26,8 +26,9 @@ version 1.0.
    |  ppn_agree manager: context,    |--------------->|  ppn_time: global time, sync   |
    |    decision word                |                |  ppn_guard: windows, cut-off   |
    +---------------------------------+                |  ppn_pwr: Q-channel, perf level|
-                                                      |  ppn_router: 5 ports, TT 2-cycle|
-                                                      |    path, BE 2 VCs x 4 flits    |
+                                                      |  ppn_router: 5 ports, TT       |
+                                                      |    2-cycle path, BE 2 VCs x 4  |
+                                                      |    flits                       |
                                                       +--------------------------------+
                       tile 0 -- tile 1 -- tile 2 -- tile 3
                         |         |         |         |
@@ -189,10 +190,11 @@ make model-test                   # the C model's self-test alone (part of make 
 make model-cases                  # rewrites the generated cases of dv/tests/cases from the model
 make model-sweep                  # the model's own prediction of the fault sweep (not in CI)
 make model-transients             # one-flit faults of every kind and site in the model, about 4 minutes (not in CI)
-make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 45 min and 11 GB)
+make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 40 min and 11 GB)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
 make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both corners (not in CI)
 make pnr-summary                  # one line per unit from the layouts made so far
+make unit-same TREE=<commit> UNIT=ppn_sched   # whether a unit elaborates to the same logic at that commit
 make netlist-check                # the unit netlists from X in Icarus: every control output known after reset
 make netlist-test                 # cold_start with units of tile 0 and the manager from their netlists
 make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"   # the same with the whole tile 0 and manager units
@@ -204,370 +206,197 @@ bash .ci/run                      # CI: lint, elab, test COVERAGE=1, coverage, f
 that is `fault_sweep`, which `make test TEST=fault_sweep` runs in eight
 shards side by side.
 
-The layout is made unit by unit, because the whole block has about 2.6
+The layout is made unit by unit, because the whole block has about 2.7
 million cells. Units past 40,000 cells are laid out at their submodules,
 whose cells are given in Synthesis, layout and netlist checks, section
 Cells and area per unit:
 
 | unit | cells, one instance | layout units |
 |---|---|---|
-| ppn_ni | 100,820 to 101,969 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject |
-| ppn_regs | 52,374 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
-| ppn_diag | 91,238 | ppn_diag_intake (1,625), ppn_diag_queue (12,246), ppn_diag_charge (16,307), ppn_diag_counters (17,951, twice), ppn_diag_eval (23,376) |
+| ppn_ni | 100,673 to 102,019 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, and the clock-crossing FIFOs ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r |
+| ppn_regs | 52,582 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
+| ppn_diag | 91,124 | ppn_diag_intake, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters (twice), ppn_diag_eval |
 
 The unit counts are those of `make synth`, and the layout units' counts are
 those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 
 ## Measured results
 
-Unless a row names another tree, the figures come from the RTL and tests of
-this README's commit, run on a shared 8-core machine beside other work, with
-the make target given. The second column gives the specification's target
-as the customer's requirements state it.
-Each row not met or not measured has a line under Known issues.
+The figures were measured with the make target given on commit d870d31,
+whose RTL, testbench and scripts are those of this release (the later
+commits change documents and the layout configuration), on a shared
+eight-core machine beside other work, unless the row names another tree. A
+figure from an earlier tree stands for this one only because `make
+unit-same` shows that each unit concerned elaborates to the same logic
+there and here, which holds for every unit named below and for ppn_top at
+e4ff536. The second column is the specification's target as the customer's
+requirements state it. Every row not met has a line under Known issues.
 
 | figure | specification's target | measured | make target | status |
 |---|---|---|---|---|
-| clocks, full-size block, slow corner, before placement | NoC clock and every tile AXI clock at 333 MHz, no negative slack | clk_noc +442 ps, every aclk +872 ps, register to register +947 ps, no failing endpoint | `make synth` (RTL of commit 714c3b9) | met |
-| latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks, equal to the formula and the model | `make test TEST=tt_latency SEED=1` | met |
-| jitter of scheduled messages under full BE load from every tile, 203 cycles | zero | zero: every RX read's arrival stamp equals the formula's tick and the tail seen on the eject link plus 4 ticks (7,143 reads checked, 0 mismatches) | `make test TEST=tt_latency SEED=1` | met |
-| BE packets lost in that run (5,251 sent) | none given (the interface specification, sections Best-effort traffic and BE queues, says where a BE packet can be lost and which counter counts it) | none | `make test TEST=tt_latency SEED=1` | met |
-| BE delivery at the ejector, packets of 1 to 8 words from one, two and six sources on one or both VCs to one tile that drains its receive queue | the ejector delivers at the link rate: at least 95% of the packets that arrive on the eject link reach the receive queue, and (the test's own rule) the eject link carries at least 95% of its free ticks when the offered load exceeds them | packets delivered against packets on the eject link 0.994 to 1.007 in every case. Under six sources the eject link carried 0.63 to 0.80 of its free ticks on one VC and 0.73 to 0.88 on two | `make test TEST=be_eject_rate SEED=1` | delivery met; eject link utilization under overload not met |
-| latency, twelve-hop detour, 13 routers and 10 flits | the formula's tick | 41 ticks, equal to the formula | `make test TEST=detour12 SEED=1` | met |
-| mode switches, 46 cycles with 44 events at random ticks | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 switches, each on one boundary at every tile. 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
-| firmware sequence and fault log | the customer's APB sequence, and `apb_read(FAULT_LOG)` returns the resource id, the fault class and the cycle | `firmware_sequence` passes: one entry, valid, with the model's class, the link's id and the naming cycle, and a second read returns zero. The cycle field holds bits 20:0 of the cycle count | `make test COVERAGE=1` (seed 1), in the CI run below | met |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 detected in the fault's first cycle, none missed | `make test TEST=fault_sweep SEED=1 JOBS=4` | met |
-| fault localization, the same 320 faults | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 named exactly within four cycles (links after two, but three misrouted links after four, as the model also names them), none ambiguous or missed, every run agreeing with the model. 1,151 s with four shards at a time after a 520 s build, beside other work | `make test TEST=fault_sweep SEED=1 JOBS=4` | met |
-| corner cases | an event on a branch point's own tick, a fault on the time master's tile, a fault on the diagnosis tile's router, a one-flit transient that fences nothing, a bank commit that meets a pending mode switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile` and `transient_link`, and `commit_switch` pass | `make test COVERAGE=1` (seed 1), in the CI run below | met |
-| correctness invariants | every scheduled message arrives on its tick or is named in a fault report. Two scheduled flits never meet at one router output in a conflict-free schedule. Recovery BE routes obey the west-first turn model, and the model rejects any that do not | the agreement and latency tests check that every message of the cycle's mode leaves its eject link exactly once on its tick, and the fault tests compare diagnosis and recovery with the model's fault simulation. `mesh tt` proves no collision unbounded, and most tests end by requiring COLLISIONS zero at every tile. `model_rules` refuses `bad_be_westfirst.txt`, and `detour12` sees a route that goes north before west refused with PSLVERR. All pass | `make test COVERAGE=1` and `make formal FORMAL_JOBS=6`, in the CI run below | met |
-| top-level, unit and model tests | self-checking, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, assertions on | 84 tests pass (top-level, unit and the model test) and `be_eject_rate` fails as a known failure. The fault sweep is run on its own (rows above) | `make test COVERAGE=1` (seed 1), in the eight-core CI run below | met |
-| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | the NoC reset and each tile's reset alone in mid-traffic, with an access on the first edge after the port's reset input rises, are among the 66 cover points hit. `noc_release` and `tile_release` pass at seeds 1 to 3: an APB read set up on the first edge after the release inside the block completes on the next edge, and an AXI write and read presented in the first cycle after it are accepted within the specification's bound of five tile and three NoC cycles, AW 2.0 to 2.7 and AR 4.3 to 5.7 tile cycles after the reset ends, never on the first edge. Their eight cover points are among the 75 hit | `make tb-run TEST=noc_release SEED=1` to 3 and `TEST=tile_release`; `make test COVERAGE=1` then `make coverage` for the older points | met, AXI within the specification's bound rather than on the first edge |
-| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason, RTL formatted with Verible | passes, 35 s. The Verible check was added after that run and passes with `make lint` on this tree | `make lint`, in the CI run below | met |
-| elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passes, 51 s | `make elab`, in the CI run below | met |
-| coverage | 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | rtl/ni lowest at 92.3% of lines and rtl/diag at 95.1% of branches, every directory at 90% or more. 75 of 75 cover points hit | `make test COVERAGE=1` then `make coverage`, in the eight-core CI run below | met |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, a bounded proof stating its depth | nine proofs pass: guard bmc 20 and unbounded, router credit and worm unbounded at 4-flit VCs, switch progress bmc 16, router bmc 8, and the mesh's TT, credit and cut-off proofs unbounded, with start-up syncs among their TT flits. The mesh cover task reaches its seven covers within 13 cycles. 195 s on six jobs in the CI run below. 361 s with 491 s of processor time on two cores at a load average of about 9, on an earlier tree with the same proofs | `make formal FORMAL_JOBS=6`, in the CI run below. `taskset -c 6,7 make formal FORMAL_JOBS=2` (an earlier tree) | met |
-| mutants | 30 one-line RTL faults, each caught or proved equivalent, at most two waived | 28 of 30 rows killed by their tests. M06 and M19 survive and are proved equivalent by eqy (dv/mutants/waivers.tsv). 448 s on six cores | `make mutants COVERAGE=1`, in the CI run below | met |
-| protocol models | agreement and bank commit model-checked in Murphi, a model past five minutes cut down | `agree` 859,082 states in 111 s and `commit_pipe` 1,382,016 states in 28 s, no error. Each of the seven runs with a rule undone found its counterexample within 15 s. The whole target took 3 min 21 s on two cores (Agreement and bank-commit models, section Results, which names no tree) | `make model` | met |
-| CI, `.ci/run` on a clean clone, eight cores | aims at half an hour | lint 31 s, elab 43 s, test 703 s, coverage 0 s, formal 135 s, then mutants, about 25 minutes in all. Mutant M12 stopped the run as an error because its line had moved by five lines. The table now names the new lines of M11 and M12, and `bash dv/mutants/run.sh regs` then killed M11, M12 and M13, so 28 rows are killed and 2 proved equivalent. The whole run was not repeated after that commit | `JOBS=8 bash .ci/run` (commit c4b6d9b), then `bash dv/mutants/run.sh regs` | met for the steps run, not rerun whole after the mutant table fix |
-| CI, `.ci/run` on a clean clone, two cores | aims at half an hour | passed in 71.4 minutes on commit f7b9579. A two-core run of this tree was killed with the rest of the machine's work when memory ran out, so it gave no figure | `JOBS=2 taskset -c 0,1 bash .ci/run` (commit f7b9579) | not met on that tree, not measured on this one |
-| cells, area (macros included) | the full-size design synthesized and timed | 2,750,420 cells, 542,771 um2, 96 RAM macros. 46 minutes beside layouts and test runs, 11.0 GB | `make synth` (RTL of commit 714c3b9) | met |
-| layout of ppn_pwr, 333 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | PASS: 674 cells, 72.7 um2, setup +1,410 ps (WC) and +1,785 ps (BC), hold +16.6 ps (WC) and +7.1 ps (BC), 605 of 605 nets routed, 0 DRC violations | `make pnr UNIT=ppn_pwr` (tree of commit 6b354df) | met |
-| layout of ppn_agree_agent, as above | as above | PASS: 2,709 cells, 165.6 um2, setup +512 ps (WC) and +857 ps (BC), hold +23.2 ps (WC) and +6.0 ps (BC), 1,153 of 1,153 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_agent` (tree of commit 6b354df) | met |
-| layout of ppn_recover, as above | as above | PASS: 5,560 cells, 563.6 um2, setup +1,030 ps (WC) and +1,602 ps (BC), hold +15.6 ps (WC) and +6.0 ps (BC), 5,048 of 5,048 nets routed, 0 DRC violations | `make pnr UNIT=ppn_recover` (tree of commit 6b354df) | met |
-| layout of ppn_agree_mgr, as above | as above | PASS: 3,646 cells, 170.4 um2, setup +778 ps (WC) and +979 ps (BC), hold +25.6 ps (WC) and +8.0 ps (BC), 1,609 of 1,609 nets routed, 0 DRC violations | `make pnr UNIT=ppn_agree_mgr` (tree of commit 6b354df) | met |
-| layout of ppn_guard, as above | as above | PASS: 6,739 cells, 4,022.0 um2, setup +685 ps (WC) and +1,433 ps (BC), hold +40.2 ps (WC) and +2.4 ps (BC), 4,688 of 4,688 nets routed, 0 DRC violations, with the hold repair after detailed routing, which added 40 hold buffers to a routed layout at -14.4 ps on the window RAM's data inputs | `make pnr UNIT=ppn_guard` (tree of commit a49d995) | met |
-| layout of ppn_sched, as above | as above | PASS: 9,825 cells, 7,847.0 um2, setup +97 ps (WC) and +674 ps (BC), hold +26.1 ps (WC) and +3.3 ps (BC), 7,894 of 7,894 nets routed, 0 DRC violations | `make pnr UNIT=ppn_sched` (tree of commit 9f038de) | met |
-| layout of ppn_time, as above | as above | PASS: 2,552 cells, 256.0 um2, setup +314 ps (WC) and +775 ps (BC), hold +59.1 ps (WC) and +25.4 ps (BC), 1,985 of 1,985 nets routed, 0 DRC violations | `make pnr UNIT=ppn_time` (tree of commit bc599c6) | met |
-| layout of ppn_router, as above | as above | PASS: 28,583 cells, 3,710.6 um2, setup +707.7 ps (WC) and +1,422.3 ps (BC), hold +49.8 ps (WC) and +19.7 ps (BC), 27,549 of 27,549 nets routed, 0 DRC violations | `make pnr UNIT=ppn_router` (tree of commit e3ba9e5, with the BE discard counts) | met |
-| layout of ppn_mon, as above | as above | PASS: 19,115 cells, 2,276.1 um2, setup +141.3 ps (WC) and +683.1 ps (BC), hold +44.8 ps (WC) and +18.9 ps (BC), 16,901 of 16,901 nets routed, 0 DRC violations, with the RX walk asking for its next read from the response's pointer alone | `make pnr UNIT=ppn_mon` (tree of commit 64d2100) | met |
-| layout of ppn_ni_axi, as above | as above | PASS: 2,407 cells, 271.3 um2, setup +559 ps (WC) and +902 ps (BC), hold +32.9 ps (WC) and +19.0 ps (BC), 2,261 of 2,261 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_axi` (tree of commit 3698781) | met |
-| layout of ppn_ni_txbuf, as above | as above | PASS: 1,096 cells, 800.5 um2, setup +925 ps (WC) and +1,069 ps (BC), hold +7.2 ps (WC) and +2.2 ps (BC), 867 of 867 nets routed, 0 DRC violations, with the hold repair after detailed routing, which added 84 hold buffers to a routed layout at -14.8 ps at BC on the RAM's chip enable | `make pnr UNIT=ppn_ni_txbuf` (tree of commit a49d995) | met |
-| layout of ppn_ni_rxbuf, as above | as above | PASS: 15,610 cells, 2,457.9 um2, setup +294 ps (WC) and +725 ps (BC), hold +49.3 ps (WC) and +9.6 ps (BC), 14,908 of 14,908 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_rxbuf` (tree of commit bc599c6) | met |
-| layout of ppn_ni_beq, as above | as above | PASS: 18,775 cells, 2,278.4 um2, setup +62 ps (WC) and +642 ps (BC), hold +46.1 ps (WC) and +21.2 ps (BC), 17,779 of 17,779 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_beq` (tree of commit bc599c6, detailed routing and the later steps rerun in the same build folder after two runs were stopped for memory) | met |
-| layout of ppn_ni_exec, as above | as above | PASS: 13,015 cells, 1,608.2 um2, setup +243 ps (WC) and +752 ps (BC), hold +50.6 ps (WC) and +21.3 ps (BC), 12,334 of 12,334 nets routed, 0 DRC violations | `make pnr UNIT=ppn_ni_exec` (tree of commit 9ce9c4b) | met |
-| layout of ppn_ni_inject, as above | as above | PASS: 9,939 cells, 844.6 um2, setup +441 ps (WC) and +806 ps (BC), hold +26.8 ps (WC) and +15.9 ps (BC), 8,539 of 8,539 nets routed, 0 DRC violations, the same figures as its first layout on the tree of 84b8453 | `make pnr UNIT=ppn_ni_inject` (tree of commit 7814a5b) | met |
-| layout of the clock-crossing FIFOs of ppn_ni, as above, each Gray pointer within one receiving period | as above, and the skew between the bits of each pointer after routing | ppn_afifo_rcmd PASS: 2,371 cells, 320.2 um2, setup +1,314 ps (WC) and +1,738 ps (BC), hold +46.0 ps (WC) and +19.3 ps (BC), 0 DRC violations, worst pointer skew 58.7 ps. ppn_afifo_b PASS: 481 cells, 59.6 um2, setup +1,614 ps (WC) and +1,880 ps (BC), hold +49.9 ps (WC) and +22.4 ps (BC), 0 DRC violations, worst pointer skew 52.5 ps. Every net routed in both. ppn_afifo_wbeat and ppn_afifo_r: no result (detailed routing ended for lack of memory on the shared machine) | `make pnr UNIT=ppn_afifo_rcmd` and the like (tree of commit 293ce58) | met for two of four, not measured for ppn_afifo_wbeat and ppn_afifo_r |
-| layout of ppn_ni_eject, as above | as above | PASS: 19,478 cells, 2,515.5 um2, setup +252.3 ps (WC) and +744.0 ps (BC), hold +53.6 ps (WC) and +22.8 ps (BC), 18,460 of 18,460 nets routed, 0 DRC violations, with `CollectReports` at 1 on an 80 um die with pins on M4 and M6, M5 and M7 | `make pnr UNIT=ppn_ni_eject PNR_TARGET=grt`, then `make pnr UNIT=ppn_ni_eject` (tree of commit adcd622) | met |
-| layout of ppn_regs_mgr, as above | as above | PASS: 17,318 cells, 2,039.7 um2, setup +80 ps (WC) and +598 ps (BC), hold +20.6 ps (WC) and +20.5 ps (BC), 16,183 of 16,183 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_mgr` (tree of commit a697ad3, whose RTL of the unit is that of this README, detailed routing and the later steps rerun in the same build folder after runs stopped for memory) | met |
-| layout of ppn_regs_counters, as above | as above | PASS: 30,554 cells, 3,787.9 um2, setup +45.7 ps (WC) and +599.1 ps (BC), hold +54.2 ps (WC) and +18.7 ps (BC), 29,654 of 29,654 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
-| layout of ppn_regs_fault_log, as above | as above | PASS: 2,799 cells, 415.5 um2, setup +1,259 ps (WC) and +1,705 ps (BC), hold +39.9 ps (WC) and +19.4 ps (BC), 2,517 of 2,517 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_fault_log PNR_TARGET=grt`, then `make pnr UNIT=ppn_regs_fault_log` (tree of commit ef4067e) | met |
-| layout of ppn_regs_commit, as above | as above | MISS after two attempts: no detailed route (stopped for memory at 14.6 GB and 12.2 GB). 6,462 cells in synthesis, setup after global routing -87.4 ps at WC on the RTL of this README (-267.8 ps before the time view's increments moved ahead of their registers). On the 158 um die with pins on M4 and M6, M5 and M7, global routing had no overflow, worst setup +171.3 ps and hold +21.5 ps over both corners, and the unit was not routed in detail | `make pnr UNIT=ppn_regs_commit` (RTL of this README, stopped in detailed routing), then `make pnr UNIT=ppn_regs_commit PNR_TARGET=grt` (tree of commit adcd622) | not met |
-| layout of ppn_regs_scrub, as above | as above | PASS: 1,134 cells, 122.4 um2, setup +638 ps (WC) and +943 ps (BC), hold +47.2 ps (WC) and +19.9 ps (BC), 1,041 of 1,041 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_scrub` (tree of commit 890a9c1) | met |
-| layout of ppn_regs_route_check, as above | as above | PASS: 1,489 cells, 161.1 um2, setup +1,303 ps (WC) and +1,739 ps (BC), hold +44.6 ps (WC) and +19.2 ps (BC), 1,383 of 1,383 nets routed, 0 DRC violations | `make pnr UNIT=ppn_regs_route_check` (tree of commit 890a9c1) | met |
-| layout of ppn_diag_intake, as above | as above | PASS: 2,781 cells, 186.9 um2, setup +530.1 ps (WC) and +884.3 ps (BC), hold +48.8 ps (WC) and +22.1 ps (BC), 2,201 of 2,201 nets routed, 0 DRC violations, on a 110 um die with pins on M4 and M6, M5 and M7 | `make pnr UNIT=ppn_diag_intake PNR_TARGET=grt`, then `make pnr UNIT=ppn_diag_intake` (tree of commit adcd622) | met |
-| layout of ppn_diag_queue, as above | as above | PASS: 13,811 cells, 1,772.7 um2, setup +749.5 ps (WC) and +973.4 ps (BC), hold +36.1 ps (WC) and +16.1 ps (BC), 13,885 of 13,885 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_queue` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
-| layout of ppn_diag_charge, as above | as above | PASS: 18,552 cells, 2,146.5 um2, setup +137.9 ps (WC) and +1,229.0 ps (BC), hold +48.2 ps (WC) and +18.0 ps (BC), 17,902 of 17,902 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_charge` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
-| layout of ppn_diag_counters, as above | as above | PASS: 21,050 cells, 2,353.3 um2, setup +352.7 ps (WC) and +1,243.6 ps (BC), hold +51.0 ps (WC) and +21.2 ps (BC), 20,360 of 20,360 nets routed, 0 DRC violations | `make pnr UNIT=ppn_diag_counters` (tree of commit 6bb6dc9, whose RTL is that of this README) | met |
-| layout of ppn_diag_eval, as above | as above | no result: on the 166 um die with pins on M4 and M6, M5 and M7, global routing had no overflow, worst setup +376.9 ps and hold +20.2 ps over both corners, and detailed routing was stopped three times in its first iteration, at 9.5, 13.6 and 9.1 GB, while the machine had less than 4 GiB free | `make pnr UNIT=ppn_diag_eval PNR_TARGET=grt`, then `make pnr UNIT=ppn_diag_eval` (tree of commit adcd622) | not measured |
-| top-level test on netlists | the synthesized netlist passes one top-level test | `tt_latency` and `cold_start` pass with u_pwr, u_agent, u_time, u_guard, u_sched, u_router and the eight layout-unit instances of u_ni of tile 0, and the manager's u_recover, u_mgr and the layout units of u_regs and u_diag, from their synthesis netlists, every other instance from RTL. `tt_latency` checked 7,131 RX reads against the formula, 0 mismatches, 5,353 BE packets, none lost (build 1,567 s, run 95 s) | `make netlist-test NETLIST_TEST=tt_latency SEED=1`, then its binary with `+TEST=cold_start`. `cold_start` also by `make netlist-test SEED=1` with the same 26 units named in NETLIST_UNITS (RTL of commit bc599c6, netlist test of commit f73da47) | met for the units named, not measured for ppn_mon and the whole ppn_top |
-| reset from X in Icarus | started from X, the netlist leaves reset with every control output known | 0 of 167 control fields left X in the synthesis netlists of the 27 layout units: ppn_router, ppn_sched, ppn_guard, ppn_time, ppn_mon, ppn_agree_agent, ppn_pwr, ppn_recover, ppn_agree_mgr and the eighteen layout units of ppn_ni, ppn_diag and ppn_regs | `make netlist-check` on the netlists of `make pnr PNR_TARGET=synth` (RTL of commit ad59901, of 64d2100 for ppn_mon and of 714c3b9 for ppn_ni_eject) | met for the 27 layout units, not measured for ppn_top |
+| latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met |
+| jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met |
+| mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep` (tree of e4ff536, JOBS=4, 27 minutes) | met |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 named exactly within four cycles, every run agreeing with the model, and the four error counters of every tile equal to the model's | `make test TEST=fault_sweep` (as above) | met |
+| firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes with the model's class, the link's id and the naming cycle | `make test COVERAGE=1`, in CI | met |
+| corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met |
+| correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met |
+| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met |
+| BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met, test a known failure |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 86 pass (unit, model and top-level, `failsilent_rejoin` and `be_guard_loss` among them). `be_eject_rate` fails as a known failure. `fault_sweep` is long and run on its own (rows above) | `make test COVERAGE=1`, in CI | met |
+| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met |
+| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.3%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.6% of branches in all. 77 of 77 cover points hit | `make coverage`, in CI | met |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16 and router bmc to depth 8. 148 s on eight jobs | `make formal`, in CI | met |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 28 of 30 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 385 s | `make mutants COVERAGE=1`, in CI | met |
+| protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
+| CI, eight cores | aims at half an hour | passes in 26.0 minutes beside one layout: lint 42 s, elab 51 s, test 929 s, coverage 0 s, formal 148 s, mutants 385 s | `JOBS=8 bash .ci/run` | met |
+| CI, two cores | aims at half an hour, within the 120-minute limit | {CI2} | `JOBS=2 taskset -c 0,1 bash .ci/run` | {CI2_STATUS} |
+| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +385 ps, every `aclk` +864 ps, register to register +1,033 ps, no failing endpoint | `make synth` (RTL of e4ff536) | met |
+| cells and area | the full-size design synthesized and timed | 2,746,317 cells, 542,333 um2, 96 RAM macros. 37 minutes, 11.0 GB | `make synth` (RTL of e4ff536) | met |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 29 of 31 layout units pass (table below). ppn_regs_commit and ppn_diag_eval have no routed layout | `make pnr UNIT=<unit>` | not met for ppn_regs_commit and ppn_diag_eval |
+| netlist in a top-level test | the synthesized netlist passes one top-level test | {NLT} | `make netlist-test` | {NLT_STATUS} |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborate to the same logic as here but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on this release's netlists | met for the units, not run for ppn_top |
 
-The latency formula and its fixed delays are in the interface
-specification, section Scheduled transmission and latency. Synthesis, layout
-and netlist checks gives the worst paths of the synthesis run (section Worst
-paths), the cells and area of each unit from its own synthesis (section Cells
-and area per unit) and the layout flow with its port budgets (section
-Layout). The per-directory coverage table in Top-level testbench, section
-Coverage, is from an earlier tree than the figures above. No power figure is
-claimed, and the specification states no power target.
+Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
+worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
+0 router DRC violations and every net routed. The clock-crossing FIFOs bound
+each Gray pointer to one receiving period, and their worst pointer-bit skew
+after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
+
+| unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | tree |
+|---|---|---|---|---|---|---|---|
+| ppn_router | 28,583 | 3,710.6 | +707.7 | +1,422.3 | +49.8 | +19.7 | e3ba9e5 |
+| ppn_sched | 9,825 | 7,847.0 | +97 | +674 | +26.1 | +3.3 | 9f038de |
+| ppn_guard | 6,739 | 4,022.0 | +685 | +1,433 | +40.2 | +2.4 | a49d995 |
+| ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
+| ppn_mon | 19,115 | 2,276.1 | +141.3 | +683.1 | +44.8 | +18.9 | 64d2100 |
+| ppn_agree_agent | 2,709 | 165.6 | +512 | +857 | +23.2 | +6.0 | 6b354df |
+| ppn_pwr | 674 | 72.7 | +1,410 | +1,785 | +16.6 | +7.1 | 6b354df |
+| ppn_ni_axi | 2,407 | 271.3 | +559 | +902 | +32.9 | +19.0 | 3698781 |
+| ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
+| ppn_ni_rxbuf | 15,610 | 2,457.9 | +294 | +725 | +49.3 | +9.6 | bc599c6 |
+| ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
+| ppn_ni_exec | 13,015 | 1,608.2 | +243 | +752 | +50.6 | +21.3 | 9ce9c4b |
+| ppn_ni_inject | 9,939 | 844.6 | +441 | +806 | +26.8 | +15.9 | 7814a5b |
+| ppn_ni_eject | 19,478 | 2,515.5 | +252.3 | +744.0 | +53.6 | +22.8 | adcd622 |
+| ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
+| ppn_afifo_rcmd | 2,371 | 320.2 | +1,314 | +1,738 | +46.0 | +19.3 | 293ce58 |
+| ppn_afifo_b | 481 | 59.6 | +1,614 | +1,880 | +49.9 | +22.4 | 293ce58 |
+| ppn_afifo_r | 6,079 | 854.1 | +1,129.1 | +1,665.2 | +53.5 | +21.9 | e4ff536 |
+| ppn_diag_intake | 2,781 | 186.9 | +530.1 | +884.3 | +48.8 | +22.1 | adcd622 |
+| ppn_diag_queue | 13,811 | 1,772.7 | +749.5 | +973.4 | +36.1 | +16.1 | 6bb6dc9 |
+| ppn_diag_charge | 18,552 | 2,146.5 | +137.9 | +1,229.0 | +48.2 | +18.0 | 6bb6dc9 |
+| ppn_diag_counters | 21,050 | 2,353.3 | +352.7 | +1,243.6 | +51.0 | +21.2 | 6bb6dc9 |
+| ppn_diag_eval | no result (detailed routing stopped for memory) |  |  |  |  |  |  |
+| ppn_recover | 5,560 | 563.6 | +1,030 | +1,602 | +15.6 | +6.0 | 6b354df |
+| ppn_agree_mgr | 3,646 | 170.4 | +778 | +979 | +25.6 | +8.0 | 6b354df |
+| ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
+| ppn_regs_counters | 30,554 | 3,787.9 | +45.7 | +599.1 | +54.2 | +18.7 | 6bb6dc9 |
+| ppn_regs_fault_log | 2,799 | 415.5 | +1,259 | +1,705 | +39.9 | +19.4 | ef4067e |
+| ppn_regs_commit | no routed layout |  |  |  |  |  |  |
+| ppn_regs_scrub | 1,134 | 122.4 | +638 | +943 | +47.2 | +19.9 | 890a9c1 |
+| ppn_regs_route_check | 1,489 | 161.1 | +1,303 | +1,739 | +44.6 | +19.2 | 890a9c1 |
 
 ## Known issues
 
-Targets not met or not measured:
+Targets missed and checks not complete:
 
-- The two-core CI figure (71.4 minutes) was taken on commit f7b9579, with
-  other work on the machine's other six cores. It is over the half hour that
-  CI aims at, and `.ci/run` has not been timed on two cores since. The last
-  six-core run, on this tree, took 22.5 minutes beside two layouts, and
-  tests have been added since the two-core run. A two-core
-  run of an earlier tree of this release was stopped when the kernel ended a
-  compiler job for lack of memory beside two layouts, so it gave no figure.
-  No clean eight-core run was made on this tree.
-- Layout (`make pnr`): ppn_pwr, ppn_agree_agent, ppn_agree_mgr, ppn_recover,
-  ppn_guard, ppn_sched, ppn_time, ppn_router, ppn_mon, ppn_ni_axi,
-  ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq, ppn_ni_exec, ppn_ni_inject,
-  ppn_regs_mgr, ppn_regs_counters, ppn_regs_scrub, ppn_regs_route_check,
-  ppn_regs_fault_log, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters,
-  ppn_diag_intake, ppn_ni_eject, ppn_afifo_rcmd and ppn_afifo_b pass at both
-  corners, each on the tree its row names. ppn_afifo_wbeat and ppn_afifo_r
-  have no result, because their detailed routing was ended for lack of
-  memory beside testbench builds.
-- ppn_regs_commit and ppn_diag_eval have no layout result yet. The rule of
-  0.4 um of die edge per port bit gave them dies of 314 and 332 um, and the
-  detailed routing of ppn_regs_commit was stopped at 14.6 and 12.2 GB in the
-  first iteration of its two attempts. The four widest units now have their
-  pins on two layers per edge and dies of about half the side, 80 um for
-  ppn_ni_eject, 110 um for ppn_diag_intake, 158 um for ppn_regs_commit and
-  166 um for ppn_diag_eval, and ppn_ni_eject and ppn_diag_intake pass on
-  them. The detailed routing of ppn_diag_eval on its die was stopped three
-  times in its first iteration, at 9.5, 13.6 and 9.1 GB, while the machine
-  had less than 4 GiB free. After global routing on its new die,
-  ppn_regs_commit has +171.3 ps of setup slack, and it has not been routed
-  in detail. ppn_regs_commit missed after two attempts on the old die. The
-  first failed setup after global routing by 268 ps at WC on the time view's
-  64-bit increment into `now_o`, and the second, after the RTL stepped the
-  time and the next cycle ahead of their registers, by 87 ps at WC (view
-  tick compare to the broadcast register, with 169 ps of clock skew across
-  the die).
-- `noc_reset` and `tile_reset` start their first access in the first cycle
-  after the port's reset input rises, and it waits through the two cycles of
-  the reset synchronizer. `noc_release` and `tile_release` start an AXI and
-  an APB access in the first cycle after the release inside the block, for
-  the NoC reset and one tile's reset, each alone on an idle block and in
-  mid-traffic, and check acceptance against the release latency and the
-  READY bound of the interface specification (Clocks and resets). Both pass
-  at seeds 1 to 3. The AXI accesses are accepted two to six tile edges after
-  the reset ends, which that bound allows, and never on the first edge. Their
-  eight cover points are hit in the CI run of this tree.
-- The reset check of the ppn_top netlist of an earlier `make synth` in
-  Icarus (`make netlist-check UNIT=ppn_top`) was stopped by the kernel at
-  11.2 GB while compiling, and the whole netlist has not been simulated in
-  Verilator.
-- `make netlist-test` takes 26 unit and layout-unit netlists, but not
-  ppn_mon, and not the whole ppn_ni, ppn_diag and ppn_regs. So the NI's
-  clock-crossing FIFOs and synchronizers, the register block's APB decode
-  and read multiplexer and the diagnosis glue run from RTL, as do tiles 1
-  to 15 with the report-collecting ejectors of tiles 5 and 10. Its build
-  needs about 5.5 GB for the Verilator front end and two compiler jobs
-  beside it. `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"`
-  takes the whole tile 0 (ppn_mon and the NI's crossings and glue included)
-  and the whole ppn_diag and ppn_regs instead. It has not been run, and
-  the three netlists it needs (`make pnr UNIT=ppn_tile PNR_TARGET=synth`,
-  and the same for ppn_diag and ppn_regs) have not been synthesized, because
-  the shared machine never had the 12 GiB free that each synthesis was to
-  wait for. By its cell count its build is expected to need about 14 GB
-  with JOBS=2 (Synthesis, layout and netlist checks, section Top-level test
-  on netlists).
-- `be_eject_rate` fails and is listed in dv/known_failures.txt. Delivery into
-  the receive queue keeps up with the eject link in every case (0.994 of the
-  packets on the link or more), but when six sources offer more than the link
-  carries, the eject link carries only 0.63 to 0.80 of its free ticks with one
-  VC and 0.73 to 0.88 with two, against the 0.95 that the test requires. Two
-  limits were found with display probes on the destination router, its four
-  upstream neighbors and the ejector over 300 cycles of every overload case
-  (seed 1), and neither is in the ejector's copy. On one VC, the output VC
-  passes to the next worm only in the cycle after the tail leaves, because VC
-  allocation waits for the registered busy flag to clear, so one cycle per
-  packet is lost and the link can carry at most words + 2 flits in words + 3
-  cycles (0.75 at one word, 0.91 at eight). The one-VC cases of one and two
-  words run at that bound (0.750 and 0.795). Packets longer than four flits
-  lose more, because the credit loop of a router-to-router link is six cycles
-  (grant, output register, neighbor's input register, VC buffer, registered
-  credit, credit input register), so a four-flit VC streams at four flits in
-  six cycles and the worm that holds the eject VC runs dry in mid-packet while
-  the other inputs wait with full buffers. On two VCs, every cycle in which
-  the ejector takes no flit is a head waiting for room for its packet in the
-  receive queue. The testbench's readers take one packet per BE_RX burst of
-  `words + 1` beats, and the rates seen fit about two more cycles per packet,
-  so the queue drains more slowly than the link fills it. These ejector
-  figures come from the build with the credit change below, whose two-VC rates
-  equal those of this tree to within 0.001 at one to seven words. The
-  interface specification, section Best-effort traffic, lets such a head wait
-  with its packet behind it in the network, so the test counts as free link
-  ticks that the receiver does not take. One source cannot fill the link,
-  because BE_TX takes one packet per write response (0.27 flits per cycle at
-  one word, 0.56 at eight). A BE packet still reaches the receive queue its
-  length plus two cycles after its tail, because the ejector copies it from a
-  staging buffer.
-- Spending a returned credit in the cycle it sits in the router's credit input
-  register shortens that loop to five cycles. It keeps the router's credit
-  proofs (`router:link`, `router:worm`, `router:wait`, `router:bmc` pass) and
-  raises the one-VC overload cases to 0.71 to 0.80, but it makes
-  `be_stall_drop` fail at seeds 1 to 3 (first drop 71 to 73 cycles after the
-  last eject flit, against at least 88), so it is not in this tree. A full
-  rate on one VC would need a loop of four cycles or VCs of six flits, and the
-  customer's requirements fix the VC at four flits. Even then the one-cycle
-  handover keeps a single VC below 0.95 at every packet length.
+- `be_eject_rate` fails (dv/known_failures.txt). Under an offered load above
+  the link rate the eject link carries 0.63 to 0.80 of its free ticks on one
+  VC and 0.73 to 0.88 on two, against the test's 0.95, because a router hands
+  an output VC to the next worm one cycle after the tail and its
+  router-to-router credit loop is six cycles for four-flit VCs, and on two VCs
+  the testbench's readers drain the receive queue more slowly than the link
+  fills it (Router, section BE path). Spending a credit in the cycle it is
+  registered made `be_stall_drop` fail and was not taken.
+- ppn_regs_commit has no routed layout, a miss after two attempts: setup after
+  global routing was -87.4 ps at WC (view tick compare to the broadcast
+  register, with 169 ps of clock skew on the 314 um die), and detailed routing
+  was stopped for memory at 12.2 GB. On a 158 um die with pins on two layers
+  per edge it meets setup after global routing (+171.3 ps), but it has not
+  been routed in detail there.
+- ppn_diag_eval has no routed layout. On a 166 um die with pins on two layers
+  per edge, global routing has no overflow and +376.9 ps of setup, but
+  detailed routing passed 13.6 GB in its first iteration and was stopped three
+  times for memory beside other work. Its placed area would fit a die of about
+  110 um, which has not been tried.
+- The layouts of ppn_pwr, ppn_agree_agent, ppn_recover, ppn_agree_mgr,
+  ppn_sched, ppn_ni_axi, ppn_ni_rxbuf, ppn_ni_beq, ppn_regs_fault_log,
+  ppn_regs_scrub and ppn_regs_route_check were made before the flow repaired
+  hold again on the routed design. Their final hold slack is at least 2 ps,
+  the repair's target, so by the script the step would change nothing, but
+  they were not rerun with it.
+- {NLT_KNOWN}
+- The ppn_top netlist's reset check in Icarus (`make netlist-check
+  UNIT=ppn_top`) was stopped by the kernel at 11.2 GB while compiling, and the
+  whole ppn_top netlist has not been simulated.
+- {CI2_KNOWN}
+- `fault_sweep` is left out of CI's `make test` as long (27 minutes with four
+  shards at a time). Its figures are from the tree of e4ff536, whose RTL
+  elaborates to the same logic as this one (`make unit-same`), and the
+  testbench has since gained two tests and a pause flag in the BE generator.
+- `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
+  driven only there. The late-start tests run at seed 1 only, with their
+  diagnosis checks from the specification, because the model does not model a
+  resync.
+- `failsilent_rejoin` accepts the fail-silent and time-valid changes up to
+  four ticks after the specified tick and prints the silent tile's MON_FAILS
+  without comparing it, and `be_guard_loss` counts the fault log entry of the
+  manual fence without reading its class.
+- MON_OVERRUNS is checked at the end of the tests that call the general health
+  check, not in the agreement, fault, count and stop tests.
+- Two test-plan items have no cover point: a scrub write-back dropped for an
+  APB write (not visible at the ports) and an ambiguity group (reached only by
+  `fault_sweep`).
+- The register unit test compares the header's macros through a list made by
+  hand, so a macro added to sw/ppn_regs.h is compared only once it is listed.
 
 Waivers and bounded proofs:
 
-- Mutants M06 and M19 survive their unit tests and are waived as proved
-  equivalent by eqy (dv/mutants/waivers.tsv). Each extends a generate loop by
-  one iteration past the top of an array, and the language drops that write.
-  The M19 proofs cover `ppn_secded_dec` at both data widths that the RTL
-  instantiates (32 and 70 bits).
-- Mutant M06 is proved equivalent by eqy for the NI of tile 5, the tile of
-  the NI unit test that runs the mutant; the other tiles are not proved in CI.
-- Router progress (`router wait`) is proved to depth 16 only, at 2-flit VCs,
-  because an unbounded pdr run did not converge within seven minutes, and a
-  head that waits for a VC owned by another worm has no bound. `router bmc`
-  checks the router's properties together to depth 8 and `guard bmc` to
-  depth 20 (`guard prove` is unbounded). The mesh cover task runs to depth
-  13, the least that reaches all seven covers.
-- The proofs leave out parts of the design (Top-level testbench, section
-  Formal). The router proofs leave out fences, the worm timeout, a head that
-  closes an open worm and the poisoned tails these make, TT collisions and TT
-  timing, and data bits other than the marks, and they need a power-of-two VC
-  depth. The mesh proofs leave out fences between routers, BE worm order and
-  integrity across the mesh, TT routes of more than three hops, data bits
-  other than the mark bit and the route, kind and start-up bits of a head,
-  and the real window walk, whose decisions are free.
-- The Murphi models leave out what Agreement and bank-commit models, section
-  Limits of the models, lists, among them TT data messages, stops for causes
-  other than lost decisions, fences, diagnosis, the start-up sync and RAM
-  port contention.
+- Mutants M06 and M19 survive and are waived as proved equivalent by eqy
+  (dv/mutants/waivers.tsv), because each extends a generate loop one step past
+  the top of an array, whose write the language drops. M06 is proved for the
+  NI of tile 5 only, and M19 at both data widths of `ppn_secded_dec`.
+- Router progress (`router wait`) is proved to depth 16 at 2-flit VCs, because
+  an unbounded run did not converge in seven minutes. `router bmc` reaches
+  depth 8 and `guard bmc` depth 20. The mesh cover task runs to depth 13.
+- The proofs leave out fences, the worm timeout, TT collisions and timing,
+  data bits other than the marks, TT routes past three hops and the real
+  window walk (Top-level testbench, section Formal).
+- The Murphi models leave out TT data, stops other than lost decisions,
+  fences, diagnosis, the start-up sync and RAM port contention (Agreement and
+  bank-commit models, section Limits of the models).
 
-Tests and checks with gaps:
+Limits of the design:
 
-- Lost time, fail-silent and the rejoin of a fail-silent tile after RESYNC
-  (interface specification, Per-cycle sync and lost time) run only in the
-  time base unit test (`tb_time`), with `timed_ok_i` driven by the test. The
-  top-level tests that read TILE_FAILSILENT require it to be zero, and RESYNC
-  is written at top level only for a tile that missed its start-up sync.
-- A BE packet that the NI sends while its guardian passes no BE flit
-  (before the tile runs, or while it is cut off or fail-silent) is lost and
-  counted in no register (interface specification, Best-effort traffic). The
-  top-level tests start BE traffic on a running network, and none checks
-  this case.
-- By reading the time base, a tile that is stopped, or whose only arrival
-  in a cycle is its sync, has no good arrival to keep its time, so a single
-  delayed or mismatching sync makes it fail-silent.
-- The guardian's walk keeps up with transmit windows of three ticks or
-  more. Shorter windows back to back are not covered by the injection
-  guardian document and have not been tested.
-- fault_sweep is marked long and left out of CI's `make test`, because its
-  320 runs take about 12 minutes on eight cores.
-- The unit test of the diagnosis unit (`tb_diag`) has run at seeds 1 to 5
-  only. Its route search and record picker must stay out-of-line functions
-  that touch no module variable, because Verilator copies an inlined function
-  into every caller and the front end then runs for over 25 minutes.
-- SCHED_ERRORS, ROUTE_ERRORS, BE_DISCARDS and BE_REJECTS are compared at the
-  end of every top-level test but `model_rules`, which runs no network.
-  `fault_sweep` compares them at every tile after each run, ROUTE_ERRORS
-  with the model's run of the same fault ended on the same tick and the
-  other three with zero. With this check only shards 0 and 1 of 8 have run
-  (`make tb-run TEST=fault_sweep SEED=1 TB_ARGS="+SHARD=i +SHARDS=8"`), 80
-  drop and corrupt runs, which pass with all four counters zero at every
-  tile, and two misroute runs alone (`+SWEEP_ONLY=3` and `+SWEEP_ONLY=67`,
-  tile 0 and router 0), which pass with 128 and 123 route-error ticks at
-  tile 0, as the model gives. The delay runs, the other misroute runs and
-  `fault_sweep_table` have not run with the check. In `scrub`, SCHED_ERRORS
-  of tile 0 is printed and not compared. MON_OVERRUNS must read zero at
-  every tile at the end of the tests that call the general health check
-  (`tt_latency`, `cold_start`, `prestart_block`, `noc_reset`, `tile_reset`,
-  `commit`, `commit_switch`, `detour12`, `rx_atomic`, the power tests,
-  `gated_tile_be`, `be_stall_drop`, `axi_mixed`, `scrub` and
-  `rx_back_to_back`). The agreement, fault, count and stop tests do not
-  read it. That no expectation is armed late or overrun at the shipped
-  schedules was
-  checked for tt_latency, mode_switch, transient_link, scrub and one
-  fault_sweep shard with a probe outside the repository, and the densest
-  legal RX list is checked in the monitor's unit test.
-- A report copy that reaches the manager while the diagnosis intake queue
-  (four entries) is full is not taken, and a later copy of that tile can
-  still be. The diagnosis document, section Intake, names the only timing
-  that fills the queue. `tb_diag` drives that timing and passes at seeds 1
-  to 5: the copy that finds no room is not taken, a later copy of its tile
-  is, and the cover point `refused_copy` of `tb_diag` is hit. No top-level
-  test fills the queue, and `make coverage` checks the cover points of
-  `tb_cover.sv` only, so that point is checked by the unit test's own count.
-- A tile whose start-up sync is lost or arrives after the epoch starts after
-  firmware writes its bit in RESYNC, and joins through the next decision it
-  hears (interface specification, Late start). This has run in the time base
-  and scheduler unit tests and in the top-level tests `late_sync_start` and
-  `late_sync_delay` at seed 1, whose diagnosis checks come from the
-  specification because the C model's fault simulation does not model a
-  resync. Until such a tile runs, the network stays starting and refuses
-  commits, and in an image whose running modes all have `agreed` clear it
-  never joins.
-- The register unit test compares every value of sw/ppn_regs.h, field
-  shifts, masks and reset values included, with its own register map, which
-  is written from the interface specification. The C file through which it
-  reads the header lists the header's macros by hand, so a macro added to
-  the header is compared only once it is added there too.
-- No top-level test runs an image with eight modes (the mode image has
-  seven), and the scheduler's unit test runs four.
-- Two items of the test plan have no cover point. A scrub write-back dropped
-  for an APB write is not visible at the ports or top-level nets, and
-  ambiguity groups are reached only by `fault_sweep`, which `make test` runs
-  only when it is named.
-- The flow repairs hold once more after detailed routing, on extracted
-  parasitics, and routes the changed nets again (Synthesis, layout and
-  netlist checks, section Layout). The layouts other than those of
-  ppn_guard, ppn_ni_txbuf, ppn_router, ppn_mon, ppn_ni_inject,
-  ppn_regs_mgr, ppn_diag_queue, ppn_regs_counters, ppn_diag_charge and
-  ppn_diag_counters were made before this step and have not been run again.
-  Their final hold slack is at least 2 ps at both corners, the repair's
-  target, so the step would add no cell and leave them as routed. That follows from the script and was not
-  checked by a run. ppn_guard and ppn_ni_txbuf pass with the step and failed
-  without it on the data inputs and the chip enable of their RAMs, because
-  clock-tree synthesis balances a RAM's clock branch with delay buffers
-  against a placement estimate that routing undercuts. In the layouts of
-  ppn_router, ppn_mon, ppn_ni_inject and ppn_regs_mgr it found no hold
-  violation.
-
-Limits of the design and the flow:
-
-- FAULT_LOG returns bits 20:0 of the cycle count with each entry, so
-  firmware must read the log within 2^21 schedule cycles of an entry to
-  know its cycle without doubt (interface specification, Fault log).
-- A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises qreqn
-  before the answer, against the LPI rules. The clock controller should be
-  reset with rst_noc_n (Power controller, section Reset).
-- A healthy tile that is stopped for four cycles or more in a row is charged
-  like a dead one, because the third held evaluation then applies. A
-  misrouted message charges no path, and its expectation ends as an omission
-  at its destination. The model does not follow RX buffers, so it does not
-  model that only a data message classified good or delay is published
-  (Reference model, section Known behaviour).
-- The monitor takes as unexpected an arrival that comes before its slot is
-  armed (before tick 5 to 7 for the first entry), and a report fired before
-  tick 3 can miss a late result of the previous cycle. On-time messages are
-  always in time. If the RX port is never granted, which needs a fault in the
-  scheduler, the cycle's arrivals are classified as unexpected and the
-  overrun is reported only at the next boundary (Monitor, section Limits).
-- An AW for BE_TX waits for room for nine flits whatever the packet's size.
-  A report shorter than eight words is handed over with the missing words
-  zero, and a head whose `words` exceeds eight is never complete. The FIFO
-  term of the NI's idle output cannot change the level in the NI unit test,
-  so that test would pass without it (Network interface, section Known
-  limits).
-- The hold repair after detailed routing pads the RAM inputs and leaves the
-  delay buffers on the RAM's clock branch, and it times the nets it changes
-  on global-route estimates, with its 2 ps target as the only allowance.
-- The slack of `make synth` is an estimate before placement, with ideal wires,
-  unbuffered high-fanout nets and no hold, recovery or removal check. The fake
-  macros' Liberty files have one corner (0.7 V, 25 C), which is used at every
-  corner. The 1R1W macro branch is simulated against a testbench stand-in,
-  because the platform has no two-port model, and the single-port branches
-  without overwrites, because the platform's model ORs a write into the old
-  word.
-- A laid-out unit's port budgets are assumptions about its neighbours in the
-  tile, so a unit that passes alone can still fail in the tile on a path that
-  crosses units without a register. ppn_ni_eject is synthesized alone with
-  `CollectReports` at 1, as in the larger ejector of a manager attachment,
-  and its layout is not yet measured that way.
-- The four clock-crossing FIFOs of ppn_ni are laid out alone through
-  wrappers (`make pnr UNIT=ppn_afifo_wbeat` and the like), with each Gray
-  pointer bounded to one period of the receiving clock and its bit skew
-  measured after routing at both corners. In `make synth` and in ppn_ni as a
-  whole the asynchronous clock groups still cut these paths, and the skew is
-  measured without the wires to the FIFO's neighbours and without the skew
-  of the receiving clock between the first-stage flops. The rest of the logic
-  in the modules of ppn_ni, ppn_diag and ppn_regs themselves (the NI's level
-  and reset synchronizers and glue, the APB decode and read multiplexer, the
-  diagnosis glue) is in none of the layouts. The other limits of the flow are
-  listed in Synthesis, layout and netlist checks, section Known limits.
+- FAULT_LOG carries bits 20:0 of the cycle count, so an entry must be read
+  within 2^21 cycles to know its cycle (interface specification, Fault log).
+- A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises QREQn
+  before the answer, so the clock controller should take `rst_noc_n` too
+  (Power controller, section Reset).
+- A healthy tile stopped four cycles in a row is charged like a dead one, and
+  a misrouted message charges no path (Reference model, section Known
+  behaviour).
+- A tile that is stopped, or whose only arrival in a cycle is its sync, has no
+  good arrival to vouch for its time, so one delayed sync makes it fail-silent
+  (Time base).
+- The monitor takes an arrival before its slot is armed (before tick 5 to 7
+  for the first entry) as unexpected (Monitor, section Limits).
+- A BE packet sent while the guardian passes no BE flit is lost and counted
+  nowhere, as the interface specification, section Best-effort traffic, says
+  (`be_guard_loss` checks it). An AW for BE_TX waits for room for nine flits
+  whatever its length (Network interface, section Known limits).
+- The guardian's walk keeps up with transmit windows of three ticks or more.
+  Shorter windows back to back are untested.
+- `make synth` slack is an estimate before placement, and the fake macros'
+  Liberty files have one corner, used at both. A unit's port budgets are
+  assumptions about its neighbours, so a path that crosses units without a
+  register is timed only in `make synth`. The logic of ppn_ni, ppn_diag and
+  ppn_regs outside their layout units (level and reset synchronizers, APB
+  decode and read multiplexer, diagnosis glue) is in no layout (Synthesis,
+  layout and netlist checks, section Known limits).
 
 Not in this release: dual-path replication of critical messages, a second
 time master with failover, a rate-constrained class with per-flow policing,
