@@ -1,8 +1,8 @@
 Design review
 =============
 
-Each row below is a failing case that held for the design as it then stood,
-with its fix and the test or run that covers it. Rows DR1 to DR10 come from
+Each row below is a failing case that held for the plan, or later for the
+design, as it then stood, with its fix and the test or run that covers it. Rows DR1 to DR10 come from
 the review of the plan against the requirements and rows R1 to R6 from a
 second review of the plan. The fixes of these rows went into the plan or the
 specification.
@@ -306,7 +306,7 @@ in ``dv/tb/tests.txt`` run only when named, as in
    * - M12
      - Hold repair before routing worked on estimated wires, so the data
        inputs of the guard RAM and the chip enable of the TX buffer RAM
-       failed hold after routing, up to -20.5 ps at BC.
+       failed hold after routing (-14.4 ps and -14.8 ps at BC).
      - medium
      - The flow repairs hold again on the routed design with extracted
        parasitics and routes the changed nets again.
