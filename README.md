@@ -239,7 +239,7 @@ requirements state it. Every row not met has a line under Known issues.
 | mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
 | fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep` (tree of e4ff536, JOBS=4, 27 minutes) | met |
 | fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 named exactly within four cycles, every run agreeing with the model, and the four error counters of every tile equal to the model's | `make test TEST=fault_sweep` (as above) | met |
-| firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes with the model's class, the link's id and the naming cycle | `make test COVERAGE=1`, in CI | met |
+| firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met |
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met |
 | resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met |
@@ -252,11 +252,11 @@ requirements state it. Every row not met has a line under Known issues.
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 28 of 30 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 385 s | `make mutants COVERAGE=1`, in CI | met |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | passes in 26.0 minutes beside one layout: lint 42 s, elab 51 s, test 929 s, coverage 0 s, formal 148 s, mutants 385 s | `JOBS=8 bash .ci/run` | met |
-| CI, two cores | aims at half an hour, within the 120-minute limit | {CI2} | `JOBS=2 taskset -c 0,1 bash .ci/run` | {CI2_STATUS} |
+| CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +385 ps, every `aclk` +864 ps, register to register +1,033 ps, no failing endpoint | `make synth` (RTL of e4ff536) | met |
 | cells and area | the full-size design synthesized and timed | 2,746,317 cells, 542,333 um2, 96 RAM macros. 37 minutes, 11.0 GB | `make synth` (RTL of e4ff536) | met |
 | layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 29 of 31 layout units pass (table below). ppn_regs_commit and ppn_diag_eval have no routed layout | `make pnr UNIT=<unit>` | not met for ppn_regs_commit and ppn_diag_eval |
-| netlist in a top-level test | the synthesized netlist passes one top-level test | {NLT} | `make netlist-test` | {NLT_STATUS} |
+| netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this tree: the build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (line below). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this tree |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborate to the same logic as here but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on this release's netlists | met for the units, not run for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
@@ -272,9 +272,9 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_guard | 6,739 | 4,022.0 | +685 | +1,433 | +40.2 | +2.4 | a49d995 |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
 | ppn_mon | 19,115 | 2,276.1 | +141.3 | +683.1 | +44.8 | +18.9 | 64d2100 |
-| ppn_agree_agent | 2,709 | 165.6 | +512 | +857 | +23.2 | +6.0 | 6b354df |
+| ppn_agree_agent | 2,720 | 166.4 | +512.5 | +857.5 | +42.7 | +20.9 | e4ff536 |
 | ppn_pwr | 674 | 72.7 | +1,410 | +1,785 | +16.6 | +7.1 | 6b354df |
-| ppn_ni_axi | 2,407 | 271.3 | +559 | +902 | +32.9 | +19.0 | 3698781 |
+| ppn_ni_axi | 2,407 | 271.3 | +558.8 | +901.7 | +32.9 | +19.0 | e4ff536 |
 | ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
 | ppn_ni_rxbuf | 15,610 | 2,457.9 | +294 | +725 | +49.3 | +9.6 | bc599c6 |
 | ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
@@ -291,13 +291,13 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_diag_counters | 21,050 | 2,353.3 | +352.7 | +1,243.6 | +51.0 | +21.2 | 6bb6dc9 |
 | ppn_diag_eval | no result (detailed routing stopped for memory) |  |  |  |  |  |  |
 | ppn_recover | 5,560 | 563.6 | +1,030 | +1,602 | +15.6 | +6.0 | 6b354df |
-| ppn_agree_mgr | 3,646 | 170.4 | +778 | +979 | +25.6 | +8.0 | 6b354df |
+| ppn_agree_mgr | 3,656 | 171.2 | +767.1 | +966.6 | +45.8 | +21.4 | e4ff536 |
 | ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
 | ppn_regs_counters | 30,554 | 3,787.9 | +45.7 | +599.1 | +54.2 | +18.7 | 6bb6dc9 |
 | ppn_regs_fault_log | 2,799 | 415.5 | +1,259 | +1,705 | +39.9 | +19.4 | ef4067e |
 | ppn_regs_commit | no routed layout |  |  |  |  |  |  |
-| ppn_regs_scrub | 1,134 | 122.4 | +638 | +943 | +47.2 | +19.9 | 890a9c1 |
-| ppn_regs_route_check | 1,489 | 161.1 | +1,303 | +1,739 | +44.6 | +19.2 | 890a9c1 |
+| ppn_regs_scrub | 1,134 | 122.4 | +637.6 | +943.1 | +47.2 | +19.9 | e4ff536 |
+| ppn_regs_route_check | 1,489 | 161.1 | +1,302.8 | +1,738.8 | +44.6 | +19.2 | e4ff536 |
 
 ## Known issues
 
@@ -328,11 +328,20 @@ Targets missed and checks not complete:
   hold again on the routed design. Their final hold slack is at least 2 ps,
   the repair's target, so by the script the step would change nothing, but
   they were not rerun with it.
-- {NLT_KNOWN}
+- `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"` has no
+  result. On this release's netlists (ppn_tile 132,998 cells, ppn_diag 87,440,
+  ppn_regs 50,724, from `make pnr PNR_TARGET=synth`) Verilator's front end
+  took about 20 minutes and 5.6 GB and wrote 369 MB of C++ in 361 files, of
+  which 21 had compiled after 25 minutes at four jobs of up to 3 GB each, so
+  the build was stopped. The 26-unit netlist test passed `tt_latency` and
+  `cold_start` on the tree of bc599c6, whose ppn_time, ppn_ni_eject and
+  ppn_regs_commit differ in logic from this release, and has not been rerun.
 - The ppn_top netlist's reset check in Icarus (`make netlist-check
   UNIT=ppn_top`) was stopped by the kernel at 11.2 GB while compiling, and the
   whole ppn_top netlist has not been simulated.
-- {CI2_KNOWN}
+- `.ci/run` on two cores has no figure on this tree (see the table). The last,
+  on commit f7b9579, took 71.4 minutes, within the 120-minute limit and over
+  the half hour that CI aims at.
 - `fault_sweep` is left out of CI's `make test` as long (27 minutes with four
   shards at a time). Its figures are from the tree of e4ff536, whose RTL
   elaborates to the same logic as this one (`make unit-same`), and the
