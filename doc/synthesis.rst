@@ -893,18 +893,13 @@ reach the RTL body beside the netlist, among them ``ni_flit``, which the
 fault and mode tests watch and force. ``syn/netlist_sim/run.sh`` prints the
 peak memory of the largest process of the build.
 
-This run has not been made, and neither have the three syntheses it needs.
-Each synthesis was to start only with 12 GiB of memory available, and on the
-shared machine the available memory stayed between 0 and 9 GiB while they
-waited. The syntheses alone of ``ppn_diag`` and ``ppn_regs`` under Cells and
-area per unit (87,440 and 51,009 cells) predate this. The units of a tile
-add up to about 137,000 cells in that table, so the three netlists hold
-about 275,000 cells or more, against 265,000 in the default list. The
-Verilator front end is therefore expected to peak at 6 GB or more, and with
-two compiler jobs of up to 3.8 GB beside it the build should need about
-14 GB. The RTL of
-``ppn_ni_eject`` and of the time base is changing, so a ``ppn_tile`` netlist
-must be synthesized from the RTL that is to be tested.
+The three syntheses were made on the release RTL (commit e4ff536): 132,998
+cells for ``ppn_tile``, 87,440 for ``ppn_diag`` and 50,724 for ``ppn_regs``,
+each in under four minutes. The build of the test did not finish. Verilator's
+front end ran about 20 minutes and peaked at 5.6 GB, and it wrote 361 C++
+files of 369 MB in all, the largest 4.3 MB. After 25 minutes of compiling at
+four jobs, each of up to 3 GB, 21 of the files were compiled, so the build
+was stopped and no test ran. At that rate the build needs several hours.
 
 The ``ppn_top`` netlist of ``make synth`` (commit bc599c6) did not fit the
 reset check: ``make netlist-check UNIT=ppn_top`` was stopped by the kernel

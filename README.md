@@ -69,8 +69,9 @@ version 1.0.
 - A 64-bit global time in every tile, started by a sync broadcast with the hop
   delay compensated and rechecked every cycle. A tile takes a sync only from
   the time master, and its monitor reports any other sync-kind message as a
-  misroute. A tile that loses time goes fail-silent. A tile that missed its start-up sync is brought in by RESYNC
-  and joins through the next decision it hears.
+  misroute. A tile that loses time goes fail-silent, and RESYNC brings it
+  back, as it brings in a tile that missed its start-up sync. Such a tile
+  joins through the next decision it hears.
 - Every reset is asserted asynchronously and released through a two-flop
   synchronizer on its own clock.
 - Tile side: an AXI4 slave with INCR, FIXED and WRAP bursts behind
