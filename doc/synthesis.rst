@@ -408,7 +408,8 @@ placement density is 0.60, and the die is sized by one of four rules:
 - The four units with the most port bits (``ppn_ni_eject``,
   ``ppn_regs_commit``, ``ppn_diag_intake`` and ``ppn_diag_eval``) place their
   pins on two layers per edge, M4 and M6 at the left and right and M5 and M7
-  at the top and bottom, with about 0.2 um of edge per port bit. Each layer
+  at the top and bottom, with about 0.2 um of edge per port bit (0.14 um for
+  ``ppn_regs_commit``, under Layout results). Each layer
   then holds its pins as densely as under the rule above, on a die of half
   the side. That rule gave them dies of 156 to 332 um, and the detailed
   router of ``ppn_regs_commit`` on its 314 um die was stopped at 14.6 and
@@ -438,7 +439,7 @@ unit                   port bits  die (um)         pin layers
 ``ppn_ni_inject``      1,489      154 x 154        M4, M5
 ``ppn_ni_eject``       1,503      80 x 80          M4 and M6, M5 and M7
 ``ppn_regs_mgr``       1,006      104 x 104        M4, M5
-``ppn_regs_commit``    3,062      158 x 158        M4 and M6, M5 and M7
+``ppn_regs_commit``    3,062      110 x 110        M4 and M6, M5 and M7
 ``ppn_regs_scrub``     208        24 x 24          M4, M5
 ``ppn_diag_intake``    2,134      110 x 110        M4 and M6, M5 and M7
 ``ppn_diag_eval``      3,234      166 x 166        M4 and M6, M5 and M7
@@ -1225,13 +1226,15 @@ run. On these dies the router's memory follows the die more than
 the cells. It peaked at 7.0 GB for the 2,781 cells of ``ppn_diag_intake`` on
 110 um and at 6.2 GB for the 19,478 cells of ``ppn_ni_eject`` on 80 um.
 
-``ppn_regs_commit`` was run to global routing on its 158 um die, on the same
-tree (7 minutes, peak 0.8 GB). It had no overflow (4.1% of the resources
-used), with +171.3 ps of setup and +21.5 ps of hold slack, where the second
-attempt on the 314 um die had -87.4 ps of setup slack at WC. It has not been
-routed in detail. The slack after global routing is the flow's worst over
-both corners.
-
+``ppn_regs_commit`` passes on a 110 um die, about 0.14 um of edge per port
+bit, on the release tree, in 22 minutes with a peak of 7.3 GB. Its layout has
+11,780 cells and 1,102.0 um2, setup +249.0 ps (WC) and +837.7 ps (BC), hold
++29.8 ps (WC) and +16.6 ps (BC), every one of 12,460 nets routed and no
+router violation. This was its third attempt. The first two, on the 314 um
+die, ended without a detailed route (stopped at 14.6 and 12.2 GB), the second
+with -87.4 ps of setup at WC after global routing. A run to global routing on
+a 158 um die had +171.3 ps of setup and +21.5 ps of hold slack, the flow's
+worst over both corners.
 
 Known limits
 ------------

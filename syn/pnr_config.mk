@@ -85,10 +85,12 @@ DIE_SIZE_ppn_ni_txbuf    = 44 54
 # iteration). Those units put their pins on two layers per edge with about 0.2 um
 # of edge per port bit, so each layer keeps the pin density of the rule above.
 # The supply pins of the grid are on M6, and the pin placer keeps clear of them.
-# ppn_ni_eject needs 80 um for its cell area.
+# ppn_ni_eject needs 80 um for its cell area. ppn_regs_commit routed only on a
+# 110 um die, about 0.14 um of edge per port bit, because on 158 um its detailed
+# router took more memory than the machine had beside other work.
 WIDE_PORT_UNITS = ppn_ni_eject ppn_regs_commit ppn_diag_intake ppn_diag_eval
 DIE_SIDE_ppn_ni_eject    = 80
-DIE_SIDE_ppn_regs_commit = 158
+DIE_SIDE_ppn_regs_commit = 110
 DIE_SIDE_ppn_diag_intake = 110
 DIE_SIDE_ppn_diag_eval   = 166
 ifneq ($(filter $(UNIT),$(WIDE_PORT_UNITS)),)

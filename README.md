@@ -256,7 +256,7 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +385 ps, every `aclk` +864 ps, register to register +1,033 ps, no failing endpoint | `make synth` (RTL of e4ff536) | met |
 | cells and area | the full-size design synthesized and timed | 2,746,317 cells, 542,333 um2, 96 RAM macros. 37 minutes, 11.0 GB | `make synth` (RTL of e4ff536) | met |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 29 of 31 layout units pass (table below). ppn_regs_commit and ppn_diag_eval have no routed layout | `make pnr UNIT=<unit>` | not met for ppn_regs_commit and ppn_diag_eval |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 30 of 31 layout units pass (table below). ppn_diag_eval has no routed layout | `make pnr UNIT=<unit>` | not met for ppn_diag_eval |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this tree: the build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (line below). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this tree |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborate to the same logic as here but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on this release's netlists | met for the units, not run for ppn_top |
 
@@ -291,12 +291,12 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_diag_charge | 18,552 | 2,146.5 | +137.9 | +1,229.0 | +48.2 | +18.0 | 6bb6dc9 |
 | ppn_diag_counters | 21,050 | 2,353.3 | +352.7 | +1,243.6 | +51.0 | +21.2 | 6bb6dc9 |
 | ppn_diag_eval | no result (detailed routing stopped for memory) |  |  |  |  |  |  |
-| ppn_recover | 5,560 | 563.6 | +1,030 | +1,602 | +15.6 | +6.0 | 6b354df |
+| ppn_recover | 5,573 | 564.5 | +1,034.5 | +1,596.5 | +34.2 | +14.5 | e4ff536 |
 | ppn_agree_mgr | 3,656 | 171.2 | +767.1 | +966.6 | +45.8 | +21.4 | e4ff536 |
 | ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
 | ppn_regs_counters | 30,554 | 3,787.9 | +45.7 | +599.1 | +54.2 | +18.7 | 6bb6dc9 |
-| ppn_regs_fault_log | 2,799 | 415.5 | +1,259 | +1,705 | +39.9 | +19.4 | ef4067e |
-| ppn_regs_commit | no routed layout |  |  |  |  |  |  |
+| ppn_regs_fault_log | 2,799 | 415.5 | +1,259.4 | +1,705.2 | +39.9 | +19.4 | e4ff536 |
+| ppn_regs_commit | 11,780 | 1,102.0 | +249.0 | +837.7 | +29.8 | +16.6 | release tree, 110 um die |
 | ppn_regs_scrub | 1,134 | 122.4 | +637.6 | +943.1 | +47.2 | +19.9 | e4ff536 |
 | ppn_regs_route_check | 1,489 | 161.1 | +1,302.8 | +1,738.8 | +44.6 | +19.2 | e4ff536 |
 
@@ -312,12 +312,6 @@ Targets missed and checks not complete:
   the testbench's readers drain the receive queue more slowly than the link
   fills it (Router, section BE path). Spending a credit in the cycle it is
   registered made `be_stall_drop` fail and was not taken.
-- ppn_regs_commit has no routed layout, a miss after two attempts: setup after
-  global routing was -87.4 ps at WC (view tick compare to the broadcast
-  register, with 169 ps of clock skew on the 314 um die), and detailed routing
-  was stopped for memory at 12.2 GB. On a 158 um die with pins on two layers
-  per edge it meets setup after global routing (+171.3 ps), but it has not
-  been routed in detail there.
 - ppn_diag_eval has no routed layout. On a 166 um die with pins on two layers
   per edge, global routing has no overflow and +376.9 ps of setup, but
   detailed routing passed 13.6 GB in its first iteration and was stopped three
