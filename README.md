@@ -290,7 +290,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_diag_queue | 13,811 | 1,772.7 | +749.5 | +973.4 | +36.1 | +16.1 | 6bb6dc9 |
 | ppn_diag_charge | 18,552 | 2,146.5 | +137.9 | +1,229.0 | +48.2 | +18.0 | 6bb6dc9 |
 | ppn_diag_counters | 21,050 | 2,353.3 | +352.7 | +1,243.6 | +51.0 | +21.2 | 6bb6dc9 |
-| ppn_diag_eval | no result (detailed routing stopped for memory) |  |  |  |  |  |  |
+| ppn_diag_eval | no routed layout (Known issues) |  |  |  |  |  |  |
 | ppn_recover | 5,573 | 564.5 | +1,034.5 | +1,596.5 | +34.2 | +14.5 | e4ff536 |
 | ppn_agree_mgr | 3,656 | 171.2 | +767.1 | +966.6 | +45.8 | +21.4 | e4ff536 |
 | ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
@@ -312,17 +312,22 @@ Targets missed and checks not complete:
   the testbench's readers drain the receive queue more slowly than the link
   fills it (Router, section BE path). Spending a credit in the cycle it is
   registered made `be_stall_drop` fail and was not taken.
-- ppn_diag_eval has no routed layout. On a 166 um die with pins on two layers
-  per edge, global routing has no overflow and +376.9 ps of setup, but
-  detailed routing passed 13.6 GB in its first iteration and was stopped three
-  times for memory beside other work. Its placed area would fit a die of about
-  110 um, which has not been tried.
-- The layouts of ppn_pwr, ppn_agree_agent, ppn_recover, ppn_agree_mgr,
-  ppn_sched, ppn_ni_axi, ppn_ni_rxbuf, ppn_ni_beq, ppn_regs_fault_log,
-  ppn_regs_scrub and ppn_regs_route_check were made before the flow repaired
-  hold again on the routed design. Their final hold slack is at least 2 ps,
-  the repair's target, so by the script the step would change nothing, but
-  they were not rerun with it.
+- ppn_diag_eval has no routed layout, a miss after two attempts. On a 166 um
+  die with pins on two layers per edge, global routing had no overflow and
+  +376.9 ps of setup, but detailed routing passed 13.6 GB in its first
+  iteration and was stopped three times for memory beside other work. On a
+  110 um die its global routing has no overflow (16% of the resources used)
+  and +544.6 ps of setup, and its detailed routing, at 9.5 GB, had 7,517
+  violations after the first iteration and was still running when this
+  release was made.
+- The layouts of ppn_pwr, ppn_sched, ppn_ni_rxbuf and ppn_ni_beq were made
+  before the flow repaired hold again on the routed design. Their final hold
+  slack is at least 2 ps, the repair's target, so by the script the step
+  would change nothing, but they were not rerun with it. Of the seven units
+  in that case that were rerun on the release RTL, ppn_ni_axi,
+  ppn_regs_fault_log, ppn_regs_scrub and ppn_regs_route_check gave the same
+  figures, and ppn_agree_agent, ppn_agree_mgr and ppn_recover more hold
+  slack, with ten to thirteen more cells.
 - `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"` has no
   result. On this release's netlists (ppn_tile 132,998 cells, ppn_diag 87,440,
   ppn_regs 50,724, from `make pnr PNR_TARGET=synth`) Verilator's front end
