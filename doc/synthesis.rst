@@ -1222,8 +1222,11 @@ routing from that result was stopped three times in its first iteration,
 because the router had passed 9 GB while the machine had less than 4 GiB free
 beside other work. It was at 9.5 GB after 10% of the iteration, at 13.6 GB at
 80% of it (4,340 violations after 13.5 minutes), and at 9.1 GB in the third
-run. On these dies the router's memory follows the die more than
-the cells. It peaked at 7.0 GB for the 2,781 cells of ``ppn_diag_intake`` on
+run. A third run, on a 110 um die on the release tree, had no overflow in
+global routing (16% of the resources used) and +544.6 ps of setup, and its
+detailed router had 7,517 violations after the first iteration at 9.5 GB. It
+had not finished when the release was made. On these dies the router's
+memory follows the die more than the cells. It peaked at 7.0 GB for the 2,781 cells of ``ppn_diag_intake`` on
 110 um and at 6.2 GB for the 19,478 cells of ``ppn_ni_eject`` on 80 um.
 
 ``ppn_regs_commit`` passes on a 110 um die, about 0.14 um of edge per port
