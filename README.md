@@ -269,7 +269,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | tree |
 |---|---|---|---|---|---|---|---|
 | ppn_router | 28,583 | 3,710.6 | +707.7 | +1,422.3 | +49.8 | +19.7 | e3ba9e5 |
-| ppn_sched | 9,825 | 7,847.0 | +97 | +674 | +26.1 | +3.3 | 9f038de |
+| ppn_sched | 9,917 | 7,853.7 | +100.5 | +676.5 | +33.5 | +2.9 | e4ff536 |
 | ppn_guard | 6,739 | 4,022.0 | +685 | +1,433 | +40.2 | +2.4 | a49d995 |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
 | ppn_mon | 19,115 | 2,276.1 | +141.3 | +683.1 | +44.8 | +18.9 | 64d2100 |
@@ -320,14 +320,14 @@ Targets missed and checks not complete:
   and +544.6 ps of setup, and its detailed routing, at 9.5 GB, had 7,517
   violations after the first iteration and was still running when this
   release was made.
-- The layouts of ppn_pwr, ppn_sched, ppn_ni_rxbuf and ppn_ni_beq were made
-  before the flow repaired hold again on the routed design. Their final hold
-  slack is at least 2 ps, the repair's target, so by the script the step
-  would change nothing, but they were not rerun with it. Of the seven units
-  in that case that were rerun on the release RTL, ppn_ni_axi,
-  ppn_regs_fault_log, ppn_regs_scrub and ppn_regs_route_check gave the same
-  figures, and ppn_agree_agent, ppn_agree_mgr and ppn_recover more hold
-  slack, with ten to thirteen more cells.
+- The layouts of ppn_pwr, ppn_ni_rxbuf and ppn_ni_beq were made before the
+  flow repaired hold again on the routed design. Their final hold slack is
+  at least 2 ps, the repair's target, so by the script the step would change
+  nothing, but they were not rerun with it. Of the eight units in that case
+  that were rerun on the release RTL, ppn_ni_axi, ppn_regs_fault_log,
+  ppn_regs_scrub and ppn_regs_route_check gave the same figures, and
+  ppn_agree_agent, ppn_agree_mgr, ppn_recover and ppn_sched more hold slack
+  at WC, with 10 to 92 more cells.
 - `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"` has no
   result. On this release's netlists (ppn_tile 132,998 cells, ppn_diag 87,440,
   ppn_regs 50,724, from `make pnr PNR_TARGET=synth`) Verilator's front end
