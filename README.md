@@ -274,7 +274,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
 | ppn_mon | 19,115 | 2,276.1 | +141.3 | +683.1 | +44.8 | +18.9 | 64d2100 |
 | ppn_agree_agent | 2,720 | 166.4 | +512.5 | +857.5 | +42.7 | +20.9 | e4ff536 |
-| ppn_pwr | 674 | 72.7 | +1,410 | +1,785 | +16.6 | +7.1 | 6b354df |
+| ppn_pwr | 680 | 73.2 | +1,410.4 | +1,788.4 | +48.3 | +22.4 | e4ff536 |
 | ppn_ni_axi | 2,407 | 271.3 | +558.8 | +901.7 | +32.9 | +19.0 | e4ff536 |
 | ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
 | ppn_ni_rxbuf | 15,610 | 2,457.9 | +294 | +725 | +49.3 | +9.6 | bc599c6 |
@@ -320,14 +320,14 @@ Targets missed and checks not complete:
   and +544.6 ps of setup, and its detailed routing, at 9.5 GB, had 7,517
   violations after the first iteration and was still running when this
   release was made.
-- The layouts of ppn_pwr, ppn_ni_rxbuf and ppn_ni_beq were made before the
-  flow repaired hold again on the routed design. Their final hold slack is
-  at least 2 ps, the repair's target, so by the script the step would change
-  nothing, but they were not rerun with it. Of the eight units in that case
+- The layouts of ppn_ni_rxbuf and ppn_ni_beq were made before the flow
+  repaired hold again on the routed design. Their final hold slack is at
+  least 2 ps, the repair's target, so by the script the step would change
+  nothing, but they were not rerun with it. Of the nine units in that case
   that were rerun on the release RTL, ppn_ni_axi, ppn_regs_fault_log,
   ppn_regs_scrub and ppn_regs_route_check gave the same figures, and
-  ppn_agree_agent, ppn_agree_mgr, ppn_recover and ppn_sched more hold slack
-  at WC, with 10 to 92 more cells.
+  ppn_pwr, ppn_agree_agent, ppn_agree_mgr, ppn_recover and ppn_sched more
+  hold slack at WC, with 6 to 92 more cells.
 - `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"` has no
   result. On this release's netlists (ppn_tile 132,998 cells, ppn_diag 87,440,
   ppn_regs 50,724, from `make pnr PNR_TARGET=synth`) Verilator's front end
