@@ -73,6 +73,13 @@ class tb_be_traffic;
     return count;
   endfunction
 
+  // the BE_TX burst of one packet, its head beat and then its words
+  function void packet_beats(int src, int dst, int vc, int words, int serial, output logic [63:0] beats[$]);
+    beats = {};
+    beats.push_back(64'(dst) | (64'(vc) << 4) | (64'(words) << 8));
+    for (int k = 0; k < words; k++) beats.push_back(be_word(src, dst, vc, words, k, serial));
+  endfunction
+
   task automatic send_one(int src, int dst, int vc, int words);
     logic [63:0] beats[$];
     tb_axi_txn txn;
@@ -81,8 +88,7 @@ class tb_be_traffic;
     packet.serial = serial_next[src]++;
     packet.words = words;
     packet.optional = all_optional;
-    beats.push_back(64'(dst) | (64'(vc) << 4) | (64'(words) << 8));
-    for (int k = 0; k < words; k++) beats.push_back(be_word(src, dst, vc, words, k, packet.serial));
+    packet_beats(src, dst, vc, words, packet.serial, beats);
     expected[src][dst][vc].push_back(packet);
     axi[src].write_burst(AxiBeTx, beats, (burst_mix && rnd(2)) ? AxiBurstFixed : AxiBurstIncr, txn, full_load);
     foreach (expected[src][dst][vc][i]) begin

@@ -100,8 +100,7 @@ task automatic be_send_lost(int src, int dst, int vc, int words);
   logic [63:0] beats[$];
   tb_axi_txn txn;
   int serial = be.serial_next[src]++;
-  beats.push_back(64'(dst) | (64'(vc) << 4) | (64'(words) << 8));
-  for (int k = 0; k < words; k++) beats.push_back(be_word(src, dst, vc, words, k, serial));
+  be.packet_beats(src, dst, vc, words, serial, beats);
   axi[src].write_burst(AxiBeTx, beats, AxiBurstIncr, txn);
   if (txn.lost || txn.resp[0] != AxiRespOkay)
     fail($sformatf("be %0d->%0d: BE_TX write of the blocked packet ended with %0d", src, dst, txn.resp[0]));
