@@ -18,29 +18,24 @@ if [ ! -d "$old" ]; then
   git -C "$root" archive "$commit" | tar -x -C "$old" || { echo "FAIL unit-same: cannot unpack $commit"; exit 1; }
 fi
 
-# the parameters that syn/pnr_config.mk gives a unit's synthesis
-params() {
-  case $1 in
-    ppn_regs | ppn_regs_mgr) echo "-G RecordsW=5" ;;
-    ppn_ni_eject) echo "-G CollectReports=1" ;;
-  esac
+# the sources, defines and top parameters that the tree's own layout configuration gives the unit
+config() {
+  printf 'unit-config:\n\t@echo $(VERILOG_DEFINES) $(VERILOG_FILES)\n\t@echo $(VERILOG_TOP_PARAMS)\n' |
+    make -s --no-print-directory -f "$1/syn/pnr_config.mk" -f - DESIGN_CONFIG="$1/syn/pnr_config.mk" UNIT="$2" unit-config
 }
 
 # elaborated, processes to netlists, unused wires gone, generated names numbered in order,
 # written without source attributes, so that only the logic is compared
 elaborate() {
-  local tree=$1 unit=$2 netlist=$3 list extra=""
-  list=$(cd "$tree" && grep -l "/$unit.sv\$" rtl/ppn_*.f | grep -v -e ppn_top.f -e ppn_common.f | head -1)
-  if [ -f "$tree/syn/afifo/$unit.sv" ]; then
-    list=rtl/ppn_ni.f
-    extra=syn/afifo/$unit.sv
-  fi
-  # a tile is elaborated from the block's file list, as make pnr synthesizes it
-  [ -n "$list" ] || list=$(cd "$tree" && grep -l "/$unit.sv\$" rtl/ppn_top.f)
-  [ -n "$list" ] || { echo "no file list holds $unit"; return 1; }
-  (cd "$tree" && TMPDIR=/tmp yosys -q -l "$netlist.log" -p "read_slang -D PPN_ASAP7_MACROS \
-      -f rtl/ppn_common.f -f $list $extra syn/asap7_macros.sv --top $unit $(params "$unit"); \
-      proc; opt_clean -purge; rename -enumerate; write_verilog -noattr $netlist" > /dev/null)
+  local tree=$1 unit=$2 netlist=$3 lines params=""
+  lines=$(config "$tree" "$unit") || { echo "no layout configuration of $unit"; return 1; }
+  set -- $(sed -n 2p <<< "$lines")
+  while [ $# -ge 2 ]; do
+    params+=" -G $1=$2"
+    shift 2
+  done
+  TMPDIR=/tmp yosys -q -l "$netlist.log" -p "read_slang $(sed -n 1p <<< "$lines") --top $unit $params; \
+    proc; opt_clean -purge; rename -enumerate; write_verilog -noattr $netlist" > /dev/null
 }
 
 status=0
