@@ -224,8 +224,10 @@ those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 ## Measured results
 
 The figures were measured with the make target given on commit d870d31,
-whose RTL, testbench and scripts are those of this release (the later
-commits change documents and the layout configuration), on a shared
+whose RTL is that of this release (the later commits change documents,
+the layout configuration, `make unit-same`, and one testbench function that
+two tests share, after which `be_guard_loss`, `failsilent_rejoin`,
+`tt_latency` and `cold_start` were run again and pass), on a shared
 eight-core machine beside other work, unless the row names another tree. A
 figure from an earlier tree stands for this one only because `make
 unit-same` shows that each unit concerned elaborates to the same logic
