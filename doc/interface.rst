@@ -251,7 +251,8 @@ bits       field          meaning
 56:54      ``kind``       0 data, 1 sync, 2 probe, 3 report, 4 decision, 5 BE
 60:57      ``hops``       router-to-router hops of the route, 1 to 12
 61         ``startup``    start-up sync (kind 1 only)
-63:62      ``spare``      zero
+62         ``copy``       1 for copy B of a replicated message, else 0
+63         ``spare``      zero
 =========  =============  =====================================================
 
 Message ports 0 to 15 name the tile's message buffers: a TT data message sent
@@ -529,7 +530,11 @@ bits     field            meaning
 30       ``valid``        the mode exists in this bank
 31       ``agreed``       the mode's branch is taken by agreement (it has
                           decision slots)
-69:32    spare            zero
+47:32    ``tx_pairs``     bit ``p`` set: TX buffer ``p`` is replicated in
+                          this mode (Replicated messages)
+63:48    ``rx_pairs``     bit ``p`` set: RX buffer ``p`` is replicated in
+                          this mode
+69:64    spare            zero
 =======  ===============  ===============================================
 
 Every list entry starts with ``kind`` (bits 1:0), ``instant`` (bits 21:2,
@@ -561,7 +566,9 @@ level) and ``level`` (bits 37:34). They sit in the TX list and are handed to
 the power controller on their instant.
 
 A mode's TX list holds TX and power entries in instant order, and ends with
-a next pointer of zero. Its RX list holds RX entries in instant order. The
+a next pointer of zero. Its RX list holds RX entries in instant order, except
+that the two entries of a replicated message are consecutive (Replicated
+messages). The
 branch chain is reached only through ``branch_root``. A chain in which no
 entry is taken keeps the current mode and is reported as an overrun. So is a
 TX list that holds an RX or branch entry, a pointer into entries 1 to 7, a
@@ -651,6 +658,16 @@ lowest-numbered rule that is broken.
    at its destination, which is not its source. BE routes obey the
    west-first turn model: every west hop comes before every other hop.
 10. A cycle is at least ``MinCycleTicks`` (64) and at most 2^20 ticks.
+11. In every mode, the TX entries of a TX buffer marked in ``tx_pairs`` come
+    in pairs, and copy B is the next TX entry after copy A in the tile's TX
+    list, with the same buffer, destination and words. The destination's RX
+    buffer of that port is marked in ``rx_pairs`` of the same mode, and a
+    marked RX buffer receives only copies of pairs.
+12. The two routes of a pair share no link and no router other than the
+    source's and the destination's.
+13. No single fault of the fault model (Replicated messages) at a resource
+    of either route, other than the source and destination tiles and their
+    routers, makes both copies of a pair fail in a cycle.
 
 Scheduled transmission and latency
 ----------------------------------
@@ -687,6 +704,88 @@ previous TT message is still being sent.
 A TX walker that reaches an entry on or after its instant, for example the
 second of two entries with one instant, stops TT transmission at its tile
 (status ``overrun``) and nothing is sent off its tick.
+
+Replicated messages
+-------------------
+
+A TX buffer marked in ``tx_pairs`` of the current mode sends each of its
+messages twice, as copy A and copy B, over two routes that share no link and
+no router other than the source's and the destination's. Copy B is the next
+TX entry after copy A in the TX list (power entries between them are allowed),
+with the same buffer, destination and words, its own route and its own
+instant. Both copies carry the same ``seq`` and ``mode``, and the head's
+``copy`` bit is 0 for copy A and 1 for copy B. The scheduler takes the copy
+of an entry from the list order alone. A TX entry of a marked buffer is copy
+A, and the tile's next TX entry in the same cycle is its copy B. Messages of
+unmarked buffers and of ports 16 to 19 have ``copy`` 0.
+
+Both copies carry the words of the copy of the TX buffer that was last
+published before copy A's fire tick. From copy A's fire tick until copy B's
+last payload word has been read, the buffer is held. A TX write burst whose
+last beat is written while its buffer is held is published on the first tick
+after the hold ends, and its B response follows that publish as usual. While
+that publish waits, the NI takes no further write beat from the tile port (for
+any buffer), so the held buffer never receives a second burst before the
+first is published. No error is returned and no beat is lost. The hold also
+ends when the next TT message fired at the tile is not copy B of that buffer,
+when copy B sends nothing (Scheduled transmission and latency), when the tile's
+TT transmission stops or the tile becomes fail-silent, at the end of the
+cycle, and at a NoC reset.
+
+At the destination an RX buffer marked in ``rx_pairs`` of the current mode
+has two RX entries per message, which are consecutive in the RX list, copy A's
+first. The list is in instant order with each pair placed at the earlier of
+its two instants. Each copy is an expectation of its own, with its own route
+and delivery tick, and is matched only by an arrival with its own ``copy``
+bit. The monitor arms, matches, classifies and reports each copy as it does
+any expected message, so a failed copy gives one failure result on its own
+path, counts in MON_FAILS and is charged by diagnosis like any other.
+
+A copy of a replicated message is published only if its CRC is good, its
+destination is the tile's own, the monitor classifies it good, and the other
+copy of its pair has not been published. A delayed copy is never published.
+The copy that is not published is written into the unpublished half of the
+buffer and dropped, with no RX_NEW, no status change and no count. The RX
+status of a replicated message has ``paired`` set and ``copy`` naming the
+published copy (RX buffers). When both copies fail, nothing is published and
+the buffer keeps its previous message. Duplicates are removed per pair, so a
+buffer that is sent twice in one cycle, with one sequence number for both
+pairs, is published twice. While the monitor checks nothing (Monitor and fault
+classes) the pair rule does not apply, and every data message with a good CRC
+and the tile's own destination is published with ``paired`` clear.
+
+=====================================  ===========================================================
+case                                   outcome
+=====================================  ===========================================================
+both copies good                       the first to arrive is published, the other is dropped
+one copy fails                         the other is published on its own publish tick, the failed
+                                       copy is classified, reported and charged on its own path
+both copies fail                       nothing is published, two failure results
+two pairs of one buffer in one cycle   each pair publishes once
+=====================================  ===========================================================
+
+SINGLE_COPY in the tile window counts the pairs of which exactly one copy was
+published. It adds one on the tick the monitor decides the later of the two
+copies' results.
+
+The delivery tick of a replicated message is ``L`` of the copy that arrives
+first in the fault-free schedule, and when that copy fails it is ``L`` of the
+other. Both are fixed by the schedule, so replication adds no jitter. Measured
+from copy A's fire tick ``i_A``, copy B fired on ``i_B`` is delivered after
+``(i_B - i_A) + 9 + 2 hops_B + words`` ticks. For seven routers and ten flits
+on both copies with one idle tick between them (``i_B = i_A + 11``) that is
+40 ticks, against 29 for copy A, as ``make test TEST=replica_latency SEED=1``
+measures. The latency limit of 36 ticks applies to the fault-free delivery.
+
+The fault model of source rule 13 is a permanent fault at one link or router
+that drops every TT flit it carries, corrupts one data bit of every flit,
+delays every flit by one tick, or sends every head to the wrong output. A late
+copy A can meet copy B at the destination router's eject output, and a
+misrouted copy can cross the other copy's route, so the C model simulates each
+such fault at every resource of both routes and refuses an image in which one
+of them makes both copies fail. In practice this needs an idle tick between
+the two copies wherever both pass. A detour mode can leave a buffer unmarked
+where the fenced mesh has no disjoint pair, since the marking is per mode.
 
 Start and bank commit
 ---------------------
@@ -1147,7 +1246,9 @@ words 8 and 9 its status. Only messages that the monitor classifies good or
 delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit
 0), class code (bits 3:1, the monitor's result, 0 good or 3 delay), ``words``
 (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16), source tile (bits
-23:20) and a publish counter (bits 63:32) that counts every publication into
+23:20), ``copy`` (bit 24, the published copy of a replicated message, 0 for
+copy A), ``paired`` (bit 25, set for a replicated message) and a publish
+counter (bits 63:32) that counts every publication into
 that buffer since reset. Word 9 is the arrival time. A read burst inside one
 buffer, of any burst type, returns words of one published message and its
 status, whatever arrives meanwhile. A NoC reset clears words 8 and 9, the publish
@@ -1520,6 +1621,8 @@ offset            name               type  reset  contents
                                                   router
 0x5138            BE_REJECTS         CW    0      count of BE packets discarded whole at the
                                                   ejector
+0x513C            SINGLE_COPY        CW    0      count of replicated messages published from
+                                                  one copy only
 ================  =================  ====  =====  ==============================================
 
 A read of an entry or window returns the corrected data, and a read of an
@@ -1553,6 +1656,9 @@ injector and AXI access on the TX RAM              The injector goes first. The 
                                                    nothing is lost.
 TX publish and a message of that buffer            A message is sent whole from the copy last
                                                    published before its fire tick.
+TX write burst to a replicated buffer during a     The publish waits until the pair has been read,
+pair                                               and the NI takes no further write beat until it
+                                                   is published, so both copies carry one burst.
 two write bursts to one TX buffer, from one        In AW order, whatever their IDs. The later
 master or from two masters behind an interconnect  burst's copy is published last, and a message
                                                    fired between the two publications sends the
@@ -1564,6 +1670,8 @@ AXI read and write of one tile register            Order free. The read returns 
 RX arrival while a read burst runs on the buffer   The burst returns the copy it started on.
 two messages for one RX buffer                     Each is published on its own publish tick, and the
                                                    later publication wins.
+both copies of a pair good at the destination      The first to be published wins and the other is
+                                                   dropped without a publish.
 BE_RX read and an arriving BE packet               The burst returns the packet at the head of the
                                                    queue when it starts, or zeros from an empty
                                                    queue, and removes only that packet.
@@ -1695,6 +1803,8 @@ line                                                      meaning
 ``beroute <src> <dst> <dirs>``                            BE route table entry (default XY), at most
                                                           once for a pair of two different tiles
 ``eval <tick>``                                           diagnosis evaluation tick, at most once
+``mark <tile> tx|rx <port>``                              TX or RX buffer ``port`` (0 to 15) of
+                                                          ``tile`` is replicated in this mode
 ========================================================  ==============================================
 
 Numbers are decimal or ``0x`` hexadecimal, without a sign, and hop letters
@@ -1714,7 +1824,9 @@ message line makes a TX entry at its source and an RX entry at its
 destination, a power line makes one entry at its tile, a branch line makes
 one entry on every tile, and default branches come last. TX and RX lists are
 sorted by instant with ties in text order, and a branch chain keeps text
-order. The header of every mode of the image has
+order. In a buffer marked ``tx`` the ``tx`` lines of that buffer pair up in
+list order, so the first is copy A and the second copy B, and the RX entries
+of each pair are linked as Replicated messages gives. The header of every mode of the image has
 ``valid`` set, and ``agreed`` set when the mode has a ``decision`` line.
 Headers of other modes are zero. Windows follow mode order and merge when one
 starts where the previous one ends, up to 2,047 ticks. A mode in which a tile

@@ -194,6 +194,7 @@
 #define PPN_ROUTE_ERRORS           0x5130u
 #define PPN_BE_DISCARDS            0x5134u
 #define PPN_BE_REJECTS             0x5138u
+#define PPN_SINGLE_COPY            0x513Cu
 
 #define PPN_SCHED_ENTRY_ADDR(t, e, w) (PPN_TILE(t) + PPN_SCHED_ENTRY + PPN_SCHED_ENTRY_STRIDE * (unsigned)(e) + (w))
 #define PPN_WINDOW_ADDR(t, w)      (PPN_TILE(t) + PPN_WINDOW + 4u * (unsigned)(w))
@@ -236,6 +237,8 @@
 #define PPN_HEADER_BRANCH_ROOT_SHIFT 20
 #define PPN_HEADER_VALID_SHIFT     30
 #define PPN_HEADER_AGREED_SHIFT    31
+#define PPN_HEADER_TX_PAIRS_SHIFT  32
+#define PPN_HEADER_RX_PAIRS_SHIFT  48
 
 /* guard windows */
 #define PPN_WINDOW_START_SHIFT     0
@@ -271,6 +274,8 @@
 #define PPN_RX_STATUS_SEQ_SHIFT    8
 #define PPN_RX_STATUS_MODE_SHIFT   16
 #define PPN_RX_STATUS_SRC_SHIFT    20
+#define PPN_RX_STATUS_COPY         (1ull << 24)
+#define PPN_RX_STATUS_PAIRED       (1ull << 25)
 #define PPN_RX_STATUS_COUNT_SHIFT  32
 
 /* BE descriptors */

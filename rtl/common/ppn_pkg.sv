@@ -174,7 +174,8 @@ package ppn_pkg;
 
   // head flit data word
   typedef struct packed {
-    logic [1:0]         spare;
+    logic               spare;
+    logic               copy;
     logic               startup;
     logic [3:0]         hops;
     logic [2:0]         kind;
@@ -232,7 +233,9 @@ package ppn_pkg;
 
   // bank header, one per mode at entry address = mode
   typedef struct packed {
-    logic [37:0]     spare;
+    logic [5:0]      spare;
+    logic [15:0]     rx_pairs;
+    logic [15:0]     tx_pairs;
     logic            agreed;
     logic            valid;
     logic [PtrW-1:0] branch_root;
@@ -259,6 +262,8 @@ package ppn_pkg;
     logic [2:0]         words_m1;
     logic [ModeW-1:0]   mode;
     logic [SeqW-1:0]    seq;
+    logic               paired;
+    logic               copy;
   } ppn_inj_cmd_t;
 
   // time base view shared inside a tile
@@ -337,6 +342,7 @@ package ppn_pkg;
     logic                     be_reject;
     logic                     mon_fail;
     logic                     mon_overrun;
+    logic                     single_copy;
     logic                     decision_lost;
     logic                     pwr_deny;
     logic                     pwr_timeout;

@@ -27,6 +27,9 @@ module ppn_mon
     input  ppn_arrival_end_t                  arrival_end_i,
     input  logic                              sync_mismatch_i,
     output logic              [          2:0] rx_class_o,
+    output logic                              rx_paired_o,
+    output logic                              rx_veto_o,
+    output logic                              single_copy_o,
     output logic                              timed_ok_o,
     output ppn_payload_t                      report_o,
     output ppn_msg_rx_t                       report_local_o,
@@ -150,7 +153,12 @@ module ppn_mon
       .fail_o        (fail_o)
   );
 
-  assign overrun_o = overrun_q;
+  assign overrun_o     = overrun_q;
+
+  // pair linking
+  assign rx_paired_o   = 1'b0;
+  assign rx_veto_o     = 1'b0;
+  assign single_copy_o = 1'b0;
 
 `ifndef SYNTHESIS
   // assertions sample the reset on the clock, which verilator takes for a synchronous reset

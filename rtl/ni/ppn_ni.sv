@@ -26,6 +26,8 @@ module ppn_ni #(
     output ppn_pkg::ppn_arrival_head_t                      arrival_head_o,
     output ppn_pkg::ppn_arrival_end_t                       arrival_end_o,
     input  logic                       [               2:0] rx_class_i,
+    input  logic                                            rx_paired_i,
+    input  logic                                            rx_veto_i,
     input  ppn_pkg::ppn_payload_t                           report_i,
     input  logic                       [ppn_pkg::DataW-1:0] decision_word_i,
     output ppn_pkg::ppn_msg_rx_t                            report_rx_o,
@@ -297,6 +299,7 @@ module ppn_ni #(
   logic                              rx_publish;
   logic            [    BufIdxW-1:0] rx_publish_buf;
   ppn_ni_rx_info_t                   rx_publish_info;
+  ppn_ni_rx_info_t                   rx_eject_info;
   logic                              rx_read;
   logic            [BufRamAddrW-1:0] rx_read_addr;
   logic            [      DataW-1:0] rx_rdata;
@@ -307,7 +310,12 @@ module ppn_ni #(
 
   // the monitor classifies an arrival combinationally on its publish tick
   assign rx_class_ok = rx_class_i == 3'(ResultGood) || rx_class_i == 3'(ResultDelay);
-  assign rx_publish  = rx_complete && rx_class_ok;
+  assign rx_publish  = rx_complete && rx_class_ok && !rx_veto_i;
+
+  always_comb begin
+    rx_publish_info        = rx_eject_info;
+    rx_publish_info.paired = rx_paired_i;
+  end
 
   ppn_ni_rxbuf u_rxbuf (
       .clk_i          (clk_i),
@@ -490,7 +498,7 @@ module ppn_ni #(
       .rx_write_data_o  (rx_write_data),
       .rx_publish_o     (rx_complete),
       .rx_publish_buf_o (rx_publish_buf),
-      .rx_publish_info_o(rx_publish_info),
+      .rx_publish_info_o(rx_eject_info),
       .sync_rx_o        (sync_rx_o),
       .report_rx_o      (report_rx_o),
       .decision_rx_o    (decision_rx_o),

@@ -190,6 +190,8 @@ module ppn_ni_eject #(
             to_decision: rx_is_decision,
             buffer: rx_head_q.port[BufIdxW-1:0],
             info: '{
+                paired: 1'b0,
+                copy: rx_head_q.copy,
                 words: rx_head_q.words,
                 seq: rx_head_q.seq,
                 mode: rx_head_q.mode,

@@ -77,6 +77,8 @@ package ppn_ni_pkg;
 
   // RX buffer status as published
   typedef struct packed {
+    logic               paired;
+    logic               copy;
     logic [WordsW-1:0]  words;
     logic [SeqW-1:0]    seq;
     logic [ModeW-1:0]   mode;

@@ -112,7 +112,9 @@ module ppn_ni_rxbuf (
   assign status_word9_o = arrival_q[status_buf_i];
   assign status_word8_o = {
     count_q[status_buf_i],
-    8'd0,
+    6'd0,
+    info_q[status_buf_i].paired,
+    info_q[status_buf_i].copy,
     info_q[status_buf_i].src,
     1'b0,
     info_q[status_buf_i].mode,

@@ -94,6 +94,9 @@ module ppn_tile
   ppn_arrival_head_t arrival_head;
   ppn_arrival_end_t arrival_end;
   logic [2:0] rx_class;
+  logic rx_paired;
+  logic rx_veto;
+  logic single_copy;
   logic timed_ok;
   ppn_payload_t report_payload;
   ppn_msg_rx_t report_local;
@@ -178,6 +181,8 @@ module ppn_tile
       .arrival_head_o(arrival_head),
       .arrival_end_o(arrival_end),
       .rx_class_i(rx_class),
+      .rx_paired_i(rx_paired),
+      .rx_veto_i(rx_veto),
       .report_i(report_payload),
       .decision_word_i,
       .report_rx_o(report_rx),
@@ -302,6 +307,9 @@ module ppn_tile
       .arrival_end_i(arrival_end),
       .sync_mismatch_i(sync_mismatch),
       .rx_class_o(rx_class),
+      .rx_paired_o(rx_paired),
+      .rx_veto_o(rx_veto),
+      .single_copy_o(single_copy),
       .timed_ok_o(timed_ok),
       .report_o(report_payload),
       .report_local_o(report_local),
@@ -426,6 +434,7 @@ module ppn_tile
     stat_o.be_reject = ni_be_reject;
     stat_o.mon_fail = mon_fail;
     stat_o.mon_overrun = mon_overrun;
+    stat_o.single_copy = single_copy;
     stat_o.decision_lost = decision_lost;
     stat_o.pwr_deny = pwr_deny;
     stat_o.pwr_timeout = pwr_timeout;
