@@ -4,7 +4,8 @@ Design review
 Each row below is a failing case that held for the plan, or later for the
 design, as it then stood, with its fix and the test or run that covers it. Rows DR1 to DR10 come from
 the review of the plan against the requirements and rows R1 to R6 from a
-second review of the plan. The fixes of these rows went into the plan or the
+second review of the plan. Rows DR11 to DR15 come from the review of the
+plan for dual-path replication. The fixes of these rows went into the plan or the
 specification.
 
 Rows M1 to M19 are faults found later in the RTL, the C model, the layout
@@ -177,6 +178,52 @@ in ``dv/tb/tests.txt`` run only when named, as in
        instant.
      - tb_regs, tb_sched, top-level ``commit``, ``commit_switch``,
        ``commit_bank_locked``, ``stopped_bank_switch`` and ``commit_late``
+   * - DR11
+     - A replicated buffer sent twice in one cycle carries one sequence
+       number in both pairs. Duplicate removal by source and sequence number
+       would drop both copies of the second pair, so half the updates would
+       be lost with no fault report.
+     - high
+     - Duplicates are removed per pair. The two RX entries of a pair are
+       linked, and a copy is dropped only when its partner was published.
+     - ``tb_mon``, top-level ``replica_two_pairs``
+   * - DR12
+     - A tile burst ends during copy A and its publish is deferred. The next
+       burst starts during copy B and writes the unpublished half, so the
+       deferred flip would publish a mix of two bursts with a valid CRC.
+     - critical
+     - While a publish is deferred, the NI takes no further write beat, so the
+       buffer receives no new write until the flip.
+     - ``tb_ni``, top-level ``replica_axi_burst``
+   * - DR13
+     - Back-to-back copies on routes of equal length. A one-tick delay fault
+       on copy A's path makes its tail meet copy B's head at the destination's
+       eject output, the collision drops B and A is off its tick, so the
+       message is lost every cycle until the fence.
+     - high
+     - The C model simulates every single fault at every resource of both
+       routes and refuses an image in which one fault loses both copies
+       (source rule 13), which in practice needs an idle tick between the
+       copies wherever both pass.
+     - model self-test, top-level ``replica_sweep``
+   * - DR14
+     - Marking per bank would force every mode of the bank to pair a marked
+       buffer. After a fenced link at a corner router the detour mode has one
+       outgoing link, so no disjoint pair exists and the model would refuse
+       the whole image.
+     - high
+     - Marking is per mode in the bank header, so a detour mode can leave a
+       message unpaired.
+     - model self-test, top-level ``replica_detour``
+   * - DR15
+     - If copy A fails, the message reaches its buffer through copy B, ten
+       flits and a gap later, past 36 ticks for seven routers and ten flits
+       when measured from copy A's instant.
+     - medium
+     - Both copies are measured from copy A's instant. The latency limit
+       applies to the fault-free delivery, which replication leaves
+       unchanged, and the fallback tick is given by formula and measured.
+     - top-level ``replica_latency``
    * - M1
      - A FENCE_CLEAR left the resource's suspicion frozen, and the reports
        taken in the cycle of the clear and the next still carried the
