@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants for a unit and append them to the mutant table.
 
-usage: draw.py UNIT TEST COUNT SEED FILE...
+usage: draw.py [--since REV] UNIT TEST COUNT SEED FILE...
 
 Candidate lines are drawn once with shuf (seeded); the first operator from the
 fixed list below that applies to a drawn line gives its fault. Half of each
-draw is taken from control lines (conditions, state, handshakes).
+draw is taken from control lines (conditions, state, handshakes). With --since,
+only lines added or changed after commit REV are candidates.
 """
 import re
 import subprocess
@@ -46,10 +47,21 @@ def mutate(text):
     return None, None
 
 
-def candidates(files):
+def changed_lines(rev, path):
+    out = subprocess.run(["git", "diff", "-U0", rev, "--", path], capture_output=True, text=True,
+                         check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out.stdout, re.MULTILINE):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidates(files, since=None):
     lines = []
     for path in files:
         in_assert = False
+        wanted = changed_lines(since, path) if since else None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 if "ifndef SYNTHESIS" in text:
@@ -59,6 +71,8 @@ def candidates(files):
                         in_assert = False
                     continue
                 if SKIP.search(text) or not text.strip():
+                    continue
+                if wanted is not None and number not in wanted:
                     continue
                 name, new = mutate(text.rstrip("\n"))
                 if name:
@@ -74,9 +88,13 @@ def shuffled(items, seed):
 
 
 def main():
-    unit, test, count, seed = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
-    files = sys.argv[5:]
-    pool = shuffled(candidates(files), seed)
+    args = sys.argv[1:]
+    since = None
+    if args and args[0] == "--since":
+        since, args = args[1], args[2:]
+    unit, test, count, seed = args[0], args[1], int(args[2]), args[3]
+    files = args[4:]
+    pool = shuffled(candidates(files, since), seed)
     control = [c for c in pool if c[4]]
     data = [c for c in pool if not c[4]]
     picked = control[: (count + 1) // 2] + data[: count // 2]
