@@ -50,56 +50,57 @@ module ppn_sched
   localparam logic [TagW-1:0] TagTx = 1'b0;
   localparam logic [TagW-1:0] TagBranch = 1'b1;
 
-  logic                                        restart;
-  logic                                        cycle_start;
-  logic                                        fetch_bank;
+  logic                                          restart;
+  logic                                          cycle_start;
+  logic                                          fetch_bank;
 
-  logic         [  Walkers-1:0]                walk_req;
-  logic         [  Walkers-1:0]                walk_prio;
-  logic         [  Walkers-1:0][BankAddrW-1:0] walk_addr;
-  logic         [  Walkers-1:0][     TagW-1:0] walk_tag;
-  logic         [  Walkers-1:0]                walk_gnt;
-  logic         [  Walkers-1:0]                walk_rsp_valid;
-  logic         [     TagW-1:0]                walk_rsp_tag;
-  logic         [   EntryW-1:0]                walk_rsp_data;
-  logic                                        walk_rsp_fatal;
+  logic         [    Walkers-1:0]                walk_req;
+  logic         [    Walkers-1:0]                walk_prio;
+  logic         [    Walkers-1:0][BankAddrW-1:0] walk_addr;
+  logic         [    Walkers-1:0][     TagW-1:0] walk_tag;
+  logic         [    Walkers-1:0]                walk_gnt;
+  logic         [    Walkers-1:0]                walk_rsp_valid;
+  logic         [       TagW-1:0]                walk_rsp_tag;
+  logic         [     EntryW-1:0]                walk_rsp_data;
+  logic                                          walk_rsp_fatal;
 
-  logic                                        tx_req;
-  logic                                        tx_fast;
-  logic         [BankAddrW-1:0]                tx_addr;
-  logic                                        tx_gnt;
-  logic                                        tx_rsp_valid;
-  logic                                        br_req;
-  logic                                        br_urgent;
-  logic                                        br_first;
-  logic         [BankAddrW-1:0]                br_addr;
-  logic                                        br_gnt;
-  logic                                        br_rsp_valid;
+  logic                                          tx_req;
+  logic                                          tx_fast;
+  logic         [  BankAddrW-1:0]                tx_addr;
+  logic                                          tx_gnt;
+  logic                                          tx_rsp_valid;
+  logic                                          br_req;
+  logic                                          br_urgent;
+  logic                                          br_first;
+  logic         [  BankAddrW-1:0]                br_addr;
+  logic                                          br_gnt;
+  logic                                          br_rsp_valid;
 
-  logic                                        decide;
-  logic         [    ModeW-1:0]                decide_mode;
-  logic                                        decide_skip;
-  logic                                        list_start;
-  logic         [     PtrW-1:0]                list_root;
-  logic                                        list_bank;
-  logic                                        tx_overrun;
-  logic                                        tx_fatal;
-  logic                                        br_overrun;
-  logic                                        br_fatal;
-  logic                                        cycle_start_ahead;
-  logic                                        running_ahead;
-  logic                                        late_ahead;
-  logic                                        active;
-  logic                                        waiting;
-  logic                                        agreed;
-  logic         [    ModeW-1:0]                mode_ahead;
-  logic                                        tt_stopped_ahead;
-  ppn_inj_cmd_t                                tx_inj_cmd;
-  logic                                        tx_power_valid;
-  logic         [          1:0]                tx_power_op;
-  logic         [          3:0]                tx_power_level;
-  logic                                        fire_open;
-  logic                                        rx_fatal_q;
+  logic                                          decide;
+  logic         [      ModeW-1:0]                decide_mode;
+  logic                                          decide_skip;
+  logic                                          list_start;
+  logic         [       PtrW-1:0]                list_root;
+  logic         [PortNumSync-1:0]                list_pairs;
+  logic                                          list_bank;
+  logic                                          tx_overrun;
+  logic                                          tx_fatal;
+  logic                                          br_overrun;
+  logic                                          br_fatal;
+  logic                                          cycle_start_ahead;
+  logic                                          running_ahead;
+  logic                                          late_ahead;
+  logic                                          active;
+  logic                                          waiting;
+  logic                                          agreed;
+  logic         [      ModeW-1:0]                mode_ahead;
+  logic                                          tt_stopped_ahead;
+  ppn_inj_cmd_t                                  tx_inj_cmd;
+  logic                                          tx_power_valid;
+  logic         [            1:0]                tx_power_op;
+  logic         [            3:0]                tx_power_level;
+  logic                                          fire_open;
+  logic                                          rx_fatal_q;
 
   ppn_sched_ctl u_ctl (
       .clk_i              (clk_i),
@@ -161,6 +162,7 @@ module ppn_sched
       .decide_skip_o   (decide_skip),
       .list_start_o    (list_start),
       .list_root_o     (list_root),
+      .list_pairs_o    (list_pairs),
       .list_bank_o     (list_bank),
       .branch_now_o    (branch_now_o),
       .branch_instant_o(branch_instant_o),
@@ -176,6 +178,7 @@ module ppn_sched
       .list_start_i       (list_start && !restart),
       .list_root_i        (list_root),
       .list_bank_i        (list_bank),
+      .list_pairs_i       (list_pairs),
       .hold_i             (tt_stopped_o),
       .cycle_start_i      (cycle_start),
       .cycle_start_ahead_i(cycle_start_ahead),

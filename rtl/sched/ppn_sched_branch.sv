@@ -1,43 +1,44 @@
 module ppn_sched_branch
   import ppn_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      restart_i,
-    input  logic                      cycle_start_i,
-    input  logic                      active_i,
-    input  logic                      waiting_i,
-    input  logic                      stopped_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        restart_i,
+    input  logic                        cycle_start_i,
+    input  logic                        active_i,
+    input  logic                        waiting_i,
+    input  logic                        stopped_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the tick is read
-    input  ppn_time_t                 time_i,
+    input  ppn_time_t                   time_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [    TickW-1:0] cycle_last_i,
-    input  logic      [    ModeW-1:0] mode_i,
-    input  logic                      bank_i,
-    input  logic                      fetch_bank_i,
-    input  logic      [     CtxW-1:0] context_i,
-    input  logic                      decision_ok_i,
-    input  logic                      decision_heard_i,
-    input  logic      [    ModeW-1:0] decision_mode_i,
-    output logic                      req_o,
-    output logic                      req_urgent_o,
-    output logic      [BankAddrW-1:0] addr_o,
-    input  logic                      gnt_i,
-    input  logic                      rsp_valid_i,
-    input  logic      [   EntryW-1:0] rsp_data_i,
-    input  logic                      rsp_fatal_i,
-    output logic                      decide_o,
-    output logic      [    ModeW-1:0] decide_mode_o,
-    output logic                      decide_skip_o,
-    output logic                      list_start_o,
-    output logic      [     PtrW-1:0] list_root_o,
-    output logic                      list_bank_o,
-    output logic                      branch_now_o,
-    output logic      [    TickW-1:0] branch_instant_o,
-    output logic                      agreed_o,
-    output logic                      overrun_o,
-    output logic                      fatal_o
+    input  logic      [      TickW-1:0] cycle_last_i,
+    input  logic      [      ModeW-1:0] mode_i,
+    input  logic                        bank_i,
+    input  logic                        fetch_bank_i,
+    input  logic      [       CtxW-1:0] context_i,
+    input  logic                        decision_ok_i,
+    input  logic                        decision_heard_i,
+    input  logic      [      ModeW-1:0] decision_mode_i,
+    output logic                        req_o,
+    output logic                        req_urgent_o,
+    output logic      [  BankAddrW-1:0] addr_o,
+    input  logic                        gnt_i,
+    input  logic                        rsp_valid_i,
+    input  logic      [     EntryW-1:0] rsp_data_i,
+    input  logic                        rsp_fatal_i,
+    output logic                        decide_o,
+    output logic      [      ModeW-1:0] decide_mode_o,
+    output logic                        decide_skip_o,
+    output logic                        list_start_o,
+    output logic      [       PtrW-1:0] list_root_o,
+    output logic      [PortNumSync-1:0] list_pairs_o,
+    output logic                        list_bank_o,
+    output logic                        branch_now_o,
+    output logic      [      TickW-1:0] branch_instant_o,
+    output logic                        agreed_o,
+    output logic                        overrun_o,
+    output logic                        fatal_o
 );
 
   typedef enum logic [3:0] {
@@ -53,71 +54,72 @@ module ppn_sched_branch
     BrJoinWait
   } br_state_e;
 
-  br_state_e                     state_q;
-  br_state_e                     state_d;
-  logic                          pending_q;
-  logic                          drop_q;
-  logic              [ModeW-1:0] fetch_mode_q;
-  logic                          fetch_bank_q;
-  logic              [ PtrW-1:0] ptr_q;
-  logic              [ PtrW-1:0] ptr_d;
-  logic                          chain_next_q;
-  logic                          join_q;
-  logic              [ModeW-1:0] join_mode_q;
-  ppn_branch_entry_t             first_q;
-  logic              [ CtxW-1:0] context_q;
-  logic              [TickW-1:0] margin_tick_q;
+  br_state_e                           state_q;
+  br_state_e                           state_d;
+  logic                                pending_q;
+  logic                                drop_q;
+  logic              [      ModeW-1:0] fetch_mode_q;
+  logic                                fetch_bank_q;
+  logic              [       PtrW-1:0] ptr_q;
+  logic              [       PtrW-1:0] ptr_d;
+  logic                                chain_next_q;
+  logic                                join_q;
+  logic              [      ModeW-1:0] join_mode_q;
+  ppn_branch_entry_t                   first_q;
+  logic              [       CtxW-1:0] context_q;
+  logic              [      TickW-1:0] margin_tick_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the RX root belongs to the monitor, and spare bits are ignored
-  ppn_header_entry_t             rsp_header;
+  // the RX root and marking belong to the monitor, and spare bits are ignored
+  ppn_header_entry_t                   rsp_header;
   /* verilator lint_on UNUSEDSIGNAL */
-  ppn_branch_entry_t             rsp_branch;
-  logic                          rsp_use;
-  logic                          rsp_branch_ok;
-  logic                          current;
-  logic                          watch;
-  logic                          first_due;
-  logic                          first_past;
-  logic                          late_start;
-  logic                          open_cycle;
-  logic                          past_margin;
-  logic                          join_go;
-  logic                          hold_go;
-  logic                          force_eval;
+  ppn_branch_entry_t                   rsp_branch;
+  logic                                rsp_use;
+  logic                                rsp_branch_ok;
+  logic                                current;
+  logic                                watch;
+  logic                                first_due;
+  logic                                first_past;
+  logic                                late_start;
+  logic                                open_cycle;
+  logic                                past_margin;
+  logic                                join_go;
+  logic                                hold_go;
+  logic                                force_eval;
 
   // the tick on which context and decision_ok are sampled
-  logic                          sample_armed;
-  logic                          sample_join;
-  logic                          sample;
+  logic                                sample_armed;
+  logic                                sample_join;
+  logic                                sample;
 
   // chain evaluation, on the first entry or on a fetched entry
-  logic                          eval;
+  logic                                eval;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the first entry of a chain uses its instant
-  ppn_branch_entry_t             eval_entry;
+  ppn_branch_entry_t                   eval_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              [ CtxW-1:0] eval_context;
-  logic                          taken;
-  logic                          chain_end;
-  logic                          keep;
-  logic                          join_fail;
+  logic              [       CtxW-1:0] eval_context;
+  logic                                taken;
+  logic                                chain_end;
+  logic                                keep;
+  logic                                join_fail;
 
-  logic                          decide_d;
-  logic              [ModeW-1:0] decide_mode_d;
-  logic                          decide_skip_d;
-  logic                          list_start_d;
-  logic              [ PtrW-1:0] list_root_d;
-  logic                          overrun_d;
-  logic                          fatal_d;
-  logic                          branch_now_q;
-  logic                          branch_now_d;
-  logic                          fetch_new;
+  logic                                decide_d;
+  logic              [      ModeW-1:0] decide_mode_d;
+  logic                                decide_skip_d;
+  logic                                list_start_d;
+  logic              [       PtrW-1:0] list_root_d;
+  logic              [PortNumSync-1:0] list_pairs_d;
+  logic                                overrun_d;
+  logic                                fatal_d;
+  logic                                branch_now_q;
+  logic                                branch_now_d;
+  logic                                fetch_new;
   // the running mode takes its branch by agreement; a mode without decision slots never waits for one
-  logic                          agreed_q;
-  logic                          agreed_next_q;
-  logic                          agreed;
-  logic              [ModeW-1:0] fetch_mode_d;
+  logic                                agreed_q;
+  logic                                agreed_next_q;
+  logic                                agreed;
+  logic              [      ModeW-1:0] fetch_mode_d;
 
   assign rsp_header = ppn_header_entry_t'(rsp_data_i);
   assign rsp_branch = ppn_branch_entry_t'(rsp_data_i);
@@ -197,6 +199,7 @@ module ppn_sched_branch
     decide_skip_d = 1'b0;
     list_start_d  = 1'b0;
     list_root_d   = PtrNull;
+    list_pairs_d  = '0;
     overrun_d     = (first_past && !branch_now_q && !join_q) || force_eval;
     fatal_d       = 1'b0;
     fetch_new     = 1'b0;
@@ -224,7 +227,8 @@ module ppn_sched_branch
             if (rsp_header.tx_root != PtrNull && rsp_header.tx_root < PtrW'(FirstListEntry)) begin
               overrun_d = 1'b1;
             end else begin
-              list_root_d = rsp_header.tx_root;
+              list_root_d  = rsp_header.tx_root;
+              list_pairs_d = rsp_header.tx_pairs;
             end
             if (rsp_header.branch_root < PtrW'(FirstListEntry)) begin
               overrun_d = 1'b1;
@@ -360,6 +364,7 @@ module ppn_sched_branch
       decide_skip_o <= 1'b0;
       list_start_o  <= 1'b0;
       list_root_o   <= '0;
+      list_pairs_o  <= '0;
       list_bank_o   <= 1'b0;
       overrun_o     <= 1'b0;
       fatal_o       <= 1'b0;
@@ -393,6 +398,7 @@ module ppn_sched_branch
         decide_skip_o <= decide_skip_d;
         list_start_o  <= list_start_d;
         list_root_o   <= list_root_d;
+        list_pairs_o  <= list_pairs_d;
         list_bank_o   <= fetch_bank_q;
         overrun_o     <= overrun_d || late_start;
         fatal_o       <= fatal_d;
@@ -466,6 +472,7 @@ module ppn_sched_branch
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> !pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(decide_o && list_start_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_pairs_o != '0 |-> list_start_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) branch_now_q |-> state_q == BrArmed);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({join_go, hold_go, sample}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) join_q |-> state_q != BrHeaderWait);

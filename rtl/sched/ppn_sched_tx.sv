@@ -1,88 +1,96 @@
 module ppn_sched_tx
   import ppn_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         flush_i,
-    input  logic                         list_start_i,
-    input  logic         [     PtrW-1:0] list_root_i,
-    input  logic                         list_bank_i,
-    input  logic                         hold_i,
-    input  logic                         cycle_start_i,
-    input  logic                         cycle_start_ahead_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    input  logic                           list_start_i,
+    input  logic         [       PtrW-1:0] list_root_i,
+    input  logic                           list_bank_i,
+    input  logic         [PortNumSync-1:0] list_pairs_i,
+    input  logic                           hold_i,
+    input  logic                           cycle_start_i,
+    input  logic                           cycle_start_ahead_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // now is not read, and of the next time only the cycle
-    input  ppn_time_t                    time_i,
-    input  ppn_time_t                    time_next_i,
+    input  ppn_time_t                      time_i,
+    input  ppn_time_t                      time_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [    ModeW-1:0] mode_i,
-    input  logic         [    ModeW-1:0] mode_ahead_i,
-    output logic                         req_o,
-    output logic                         req_fast_o,
-    output logic         [BankAddrW-1:0] addr_o,
-    input  logic                         gnt_i,
-    input  logic                         rsp_valid_i,
-    input  logic         [   EntryW-1:0] rsp_data_i,
-    input  logic                         rsp_fatal_i,
+    input  logic         [      ModeW-1:0] mode_i,
+    input  logic         [      ModeW-1:0] mode_ahead_i,
+    output logic                           req_o,
+    output logic                           req_fast_o,
+    output logic         [  BankAddrW-1:0] addr_o,
+    input  logic                           gnt_i,
+    input  logic                           rsp_valid_i,
+    input  logic         [     EntryW-1:0] rsp_data_i,
+    input  logic                           rsp_fatal_i,
     // fires of the next tick
-    output ppn_inj_cmd_t                 inj_cmd_ahead_o,
-    output logic                         power_valid_ahead_o,
-    output logic         [          1:0] power_op_ahead_o,
-    output logic         [          3:0] power_level_ahead_o,
-    output logic                         overrun_o,
-    output logic                         fatal_o
+    output ppn_inj_cmd_t                   inj_cmd_ahead_o,
+    output logic                           power_valid_ahead_o,
+    output logic         [            1:0] power_op_ahead_o,
+    output logic         [            3:0] power_level_ahead_o,
+    output logic                           overrun_o,
+    output logic                           fatal_o
 );
 
   // head slot plus two prefetched entries
   localparam int unsigned Slots = 3;
   localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned PairIdxW = $clog2(PortNumSync);
 
-  ppn_msg_entry_t                slot_q          [Slots];
-  ppn_msg_entry_t                slot_d          [Slots];
-  logic             [CountW-1:0] count_q;
-  logic             [CountW-1:0] count_d;
-  logic                          list_next_q;
-  logic                          list_bank_q;
-  logic             [  PtrW-1:0] ptr_q;
-  logic                          ptr_valid_q;
-  logic                          pending_q;
-  logic                          drop_q;
+  ppn_msg_entry_t                     slot_q          [Slots];
+  ppn_msg_entry_t                     slot_d          [Slots];
+  logic             [     CountW-1:0] count_q;
+  logic             [     CountW-1:0] count_d;
+  logic                               list_next_q;
+  logic                               list_bank_q;
+  logic             [       PtrW-1:0] ptr_q;
+  logic                               ptr_valid_q;
+  logic                               pending_q;
+  logic                               drop_q;
 
   // next list held back while a stopped tile still hands on the running one
-  logic                          defer_q;
-  logic             [  PtrW-1:0] defer_root_q;
-  logic                          defer_bank_q;
-  logic                          drained;
-  logic                          defer;
-  logic                          defer_go;
-  logic                          start;
-  logic             [  PtrW-1:0] start_root;
-  logic                          start_bank;
+  logic                               defer_q;
+  logic             [       PtrW-1:0] defer_root_q;
+  logic                               defer_bank_q;
+  logic                               drained;
+  logic                               defer;
+  logic                               defer_go;
+  logic                               start;
+  logic             [       PtrW-1:0] start_root;
+  logic                               start_bank;
 
-  ppn_msg_entry_t                head;
-  ppn_msg_entry_t                rsp_entry;
-  logic                          head_valid;
-  logic                          current;
-  logic                          zero_fire_q;
-  logic                          zero_next;
-  logic                          due;
-  logic                          past;
-  logic                          pop;
-  logic                          rsp_use;
-  logic                          rsp_kind_ok;
-  logic                          rsp_next_bad;
-  logic                          push;
-  logic                          overrun_d;
-  logic                          leftover;
-  logic                          fast_req;
+  // replication marking of the list, and a copy A waiting for its copy B
+  logic             [PortNumSync-1:0] pairs_q;
+  logic                               pair_open_q;
+  logic                               ahead_paired;
+  logic                               ahead_copy;
+
+  ppn_msg_entry_t                     head;
+  ppn_msg_entry_t                     rsp_entry;
+  logic                               head_valid;
+  logic                               current;
+  logic                               zero_fire_q;
+  logic                               zero_next;
+  logic                               due;
+  logic                               past;
+  logic                               pop;
+  logic                               rsp_use;
+  logic                               rsp_kind_ok;
+  logic                               rsp_next_bad;
+  logic                               push;
+  logic                               overrun_d;
+  logic                               leftover;
+  logic                               fast_req;
 
   // fire of the next tick
-  logic                          fire_ahead;
-  logic                          zero_fire_ahead;
-  ppn_msg_entry_t                ahead_entry;
+  logic                               fire_ahead;
+  logic                               zero_fire_ahead;
+  ppn_msg_entry_t                     ahead_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // power view of an entry, only op and level are read
-  ppn_power_entry_t              ahead_power;
+  ppn_power_entry_t                   ahead_power;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign head = slot_q[0];
@@ -205,6 +213,16 @@ module ppn_sched_tx
     end
   end
 
+  // A deferred list takes its marking at once: the running list it waits for belongs to a stopped
+  // tile, whose TX fires are not sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_q <= '0;
+    end else if (list_start_i) begin
+      pairs_q <= list_pairs_i;
+    end
+  end
+
   // the head of the next tick at instant 0 of a list that starts with that tick
   assign zero_fire_ahead = !flush_i && !start && count_d != '0 && list_next_q && !cycle_start_i
                         && cycle_start_ahead_i && slot_d[0].instant == '0;
@@ -231,6 +249,23 @@ module ppn_sched_tx
 
   assign ahead_power = ppn_power_entry_t'(ahead_entry);
 
+  // copy A opens a pair, and the next TX fire closes it; power entries leave it open
+  assign ahead_paired = ahead_entry.kind == EntryTx && ahead_entry.port < PortNumSync &&
+                        pairs_q[ahead_entry.port[PairIdxW-1:0]];
+  assign ahead_copy = pair_open_q && ahead_paired;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_open_q <= 1'b0;
+    end else if (flush_i || start) begin
+      pair_open_q <= 1'b0;
+    end else if (inj_cmd_ahead_o.valid) begin
+      pair_open_q <= ahead_paired && !ahead_copy;
+    end else if (cycle_start_ahead_i) begin
+      pair_open_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     inj_cmd_ahead_o = '0;
     inj_cmd_ahead_o.valid = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryTx;
@@ -240,6 +275,8 @@ module ppn_sched_tx
     inj_cmd_ahead_o.words_m1 = ahead_entry.words_m1;
     inj_cmd_ahead_o.mode = zero_fire_ahead ? mode_ahead_i : mode_i;
     inj_cmd_ahead_o.seq = zero_fire_ahead ? time_next_i.cycle[SeqW-1:0] : time_i.cycle[SeqW-1:0];
+    inj_cmd_ahead_o.paired = ahead_paired;
+    inj_cmd_ahead_o.copy = ahead_copy;
   end
 
   assign power_valid_ahead_o = (zero_fire_ahead || fire_ahead) && ahead_entry.kind == EntryPower;
@@ -276,6 +313,10 @@ module ppn_sched_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({zero_fire_q, due, past}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(list_start_i && defer_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !list_next_q);
+  // a pair never reaches across a cycle boundary, except from a copy A fired on instant 0
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cycle_start_i && pair_open_q |-> $past(
+      zero_fire_ahead
+  ));
 `endif
 
 endmodule
