@@ -272,6 +272,8 @@ module ppn_ni #(
   logic                   tx_publish;
   logic [    BufIdxW-1:0] tx_publish_buf;
   logic [    NumBufs-1:0] tx_published;
+  logic                   tx_hold;
+  logic [    BufIdxW-1:0] tx_hold_buf;
 
   ppn_ni_txbuf u_txbuf (
       .clk_i        (clk_i),
@@ -428,6 +430,8 @@ module ppn_ni #(
       .tx_published_i   (tx_published),
       .tx_publish_o     (tx_publish),
       .tx_publish_buf_o (tx_publish_buf),
+      .tx_hold_i        (tx_hold),
+      .tx_hold_buf_i    (tx_hold_buf),
       .rx_read_o        (rx_read),
       .rx_read_addr_o   (rx_read_addr),
       .rx_rdata_i       (rx_rdata),
@@ -472,6 +476,8 @@ module ppn_ni #(
       .ram_addr_o     (inj_ram_addr),
       .ram_rdata_i    (tx_rdata),
       .published_i    (tx_published),
+      .hold_o         (tx_hold),
+      .hold_buf_o     (tx_hold_buf),
       .be_packets_i   (sq_packets),
       .be_offset_o    (sq_offset),
       .be_data_i      (sq_rdata),

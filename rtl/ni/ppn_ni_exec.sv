@@ -28,6 +28,8 @@ module ppn_ni_exec #(
     input  logic                      [    ppn_ni_pkg::NumBufs-1:0] tx_published_i,
     output logic                                                    tx_publish_o,
     output logic                      [    ppn_ni_pkg::BufIdxW-1:0] tx_publish_buf_o,
+    input  logic                                                    tx_hold_i,
+    input  logic                      [    ppn_ni_pkg::BufIdxW-1:0] tx_hold_buf_i,
     output logic                                                    rx_read_o,
     output logic                      [ppn_ni_pkg::BufRamAddrW-1:0] rx_read_addr_o,
     input  logic                      [         ppn_pkg::DataW-1:0] rx_rdata_i,
@@ -96,6 +98,12 @@ module ppn_ni_exec #(
     endcase
   endfunction
 
+  // publish of a TX burst that ended on a held buffer, waiting with its B response
+  logic                        defer_q;
+  logic         [ BufIdxW-1:0] defer_buf_q;
+  logic                        defer_start;
+  logic                        defer_go;
+
   // read run state
   logic                        run_q;
   ppn_ni_rcmd_t                run_cmd_q;
@@ -161,7 +169,8 @@ module ppn_ni_exec #(
                      (rcmd_i.region == RegionTx || rcmd_i.region == RegionRx) &&
                      rcmd_i.burst != AxiBurstFixed) ? 5'(rcmd_i.len) + 1'b1 : 5'd1;
   assign run_start = !run_q && rcmd_valid_i && !stage_valid_q &&
-                     (read_turn_q || !wbeat_valid_i) && (RespCountW + 1)'(run_need) <= resp_room;
+                     (read_turn_q || !wbeat_valid_i || defer_q) &&
+                     (RespCountW + 1)'(run_need) <= resp_room;
   assign rcmd_ready_o = run_start;
   assign rx_status_buf_o = rcmd_i.index;
   assign start_mask = rcmd_i.len[WordIdxW-1:0];
@@ -227,6 +236,7 @@ module ppn_ni_exec #(
   ppn_ni_be_tx_desc_t       be_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     tx_write_need;
+  logic                     tx_last_ok;
 
   assign be_desc = ppn_ni_be_tx_desc_t'(wbeat_i.data);
   assign be_desc_ok = be_desc.words != '0 && be_desc.words <= 4'(MaxWords) &&
@@ -235,7 +245,8 @@ module ppn_ni_exec #(
   );
   assign beat_resp = (!wbeat_i.first && write_resp_q != AxiRespOkay) ? write_resp_q : wbeat_i.resp;
   assign tx_write_need = wbeat_i.region == RegionTx && beat_resp == AxiRespOkay;
-  assign write_go = wbeat_valid_i && !run_q && !run_start && (!wbeat_i.last || b_ready_i);
+  assign write_go = wbeat_valid_i && !run_q && !run_start && !defer_q &&
+                    (!wbeat_i.last || b_ready_i);
   assign write_step = write_go && (!tx_write_need || tx_gnt_i);
   assign wbeat_ready_o = write_step;
 
@@ -275,11 +286,29 @@ module ppn_ni_exec #(
                     run_cmd_q.resp == AxiRespOkay && run_packet_q;
   assign rq_pop_count_o = RecvPtrW'(rq_head_i[11:8]) + 1'b1;
 
-  assign tx_publish_o     = write_step && wbeat_i.region == RegionTx && wbeat_i.last &&
-                            burst_resp == AxiRespOkay;
-  assign tx_publish_buf_o = wbeat_i.index;
-  assign b_valid_o = write_step && wbeat_i.last;
-  assign b_resp_o = burst_resp;
+  // The last beat of a burst to a held buffer is written into the unpublished half, and the flip
+  // and B response wait for the hold to end. No write beat is taken meanwhile, so the next burst
+  // cannot write into the half that is about to be published.
+  assign tx_last_ok = wbeat_i.region == RegionTx && wbeat_i.last && burst_resp == AxiRespOkay;
+  assign defer_start = write_step && tx_last_ok && tx_hold_i && tx_hold_buf_i == wbeat_i.index;
+  assign defer_go = defer_q && !(tx_hold_i && tx_hold_buf_i == defer_buf_q) && b_ready_i;
+
+  assign tx_publish_o = (write_step && tx_last_ok && !defer_start) || defer_go;
+  assign tx_publish_buf_o = defer_q ? defer_buf_q : wbeat_i.index;
+  assign b_valid_o = (write_step && wbeat_i.last && !defer_start) || defer_go;
+  assign b_resp_o = defer_q ? AxiRespOkay : burst_resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_q     <= 1'b0;
+      defer_buf_q <= '0;
+    end else if (defer_start) begin
+      defer_q     <= 1'b1;
+      defer_buf_q <= wbeat_i.index;
+    end else if (defer_go) begin
+      defer_q <= 1'b0;
+    end
+  end
 
   assign sq_push_o = write_step && wbeat_i.region == RegionBeTx && burst_resp == AxiRespOkay;
   assign sq_data_o = wbeat_i.data;
@@ -435,6 +464,10 @@ module ppn_ni_exec #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |-> resp_wready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_o |-> b_ready_i);
+  // a held TX buffer is never published, and a waiting publish stops the write stream
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tx_publish_o |-> !(tx_hold_i && tx_hold_buf_i == tx_publish_buf_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !write_step);
   // an RX read run is never paused once it has started
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_q && run_cmd_q.region == RegionRx && run_cmd_q.resp == AxiRespOkay &&

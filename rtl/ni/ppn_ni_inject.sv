@@ -6,7 +6,7 @@ module ppn_ni_inject #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // running and boundary are not needed
+    // running is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input ppn_pkg::ppn_time_t time_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,8 @@ module ppn_ni_inject #(
     output logic [ppn_ni_pkg::BufRamAddrW-1:0] ram_addr_o,
     input logic [ppn_pkg::DataW-1:0] ram_rdata_i,
     input logic [ppn_ni_pkg::NumBufs-1:0] published_i,
+    output logic hold_o,
+    output logic [ppn_ni_pkg::BufIdxW-1:0] hold_buf_o,
     input logic [BePtrW-1:0] be_packets_i,
     output logic [BeAddrW-1:0] be_offset_o,
     input logic [ppn_pkg::DataW-1:0] be_data_i,
@@ -85,6 +87,7 @@ module ppn_ni_inject #(
       start_head.words   = WordsW'(inj_cmd_i.words_m1) + 1'b1;
       start_head.kind    = start_kind;
       start_head.startup = 1'b0;
+      start_head.copy    = inj_cmd_i.copy;
       start_word1        = {time_i.cycle, time_i.tick};
     end else begin
       start_head.route   = route_table_i[sync_cmd_i.dst];
@@ -175,6 +178,48 @@ module ppn_ni_inject #(
       ram_addr_o = {tt_buffer_q, tt_copy_q, 3'(tt_count_q + 1'b1)};
     end
   end
+
+  // Replicated pair: the buffer is held from copy A's start until copy B's last RAM read, so both
+  // copies read the half that was published when copy A started. Once copy B has started, only
+  // its last read ends the hold, to keep the half it reads from being written.
+  logic               hold_q;
+  logic [BufIdxW-1:0] hold_buf_q;
+  logic               hold_b_q;
+  logic               hold_set;
+  logic               hold_b_start;
+  logic               hold_b_done;
+  logic               hold_drop;
+
+  assign hold_set = inj_start && start_from_ram && inj_cmd_i.paired && !inj_cmd_i.copy;
+  assign hold_b_start = inj_start && start_from_ram && inj_cmd_i.copy && hold_q && !hold_b_q &&
+                        inj_cmd_i.port[BufIdxW-1:0] == hold_buf_q;
+  assign hold_b_done = (hold_b_start && start_words == WordsW'(1)) ||
+                       (hold_b_q && tt_payload_step && tt_count_q + WordsW'(2) == tt_words_q);
+
+  // copy B did not come
+  assign hold_drop = !hold_b_q && ((tt_start && !hold_b_start) || (inj_cmd_i.valid && !inj_start) ||
+                                   !tt_enable_i || time_i.boundary);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      hold_buf_q <= '0;
+      hold_b_q   <= 1'b0;
+    end else if (hold_set) begin
+      hold_q     <= 1'b1;
+      hold_buf_q <= inj_cmd_i.port[BufIdxW-1:0];
+      hold_b_q   <= 1'b0;
+    end else if (hold_b_done || hold_drop) begin
+      hold_q   <= 1'b0;
+      hold_b_q <= 1'b0;
+    end else if (hold_b_start) begin
+      hold_b_q <= 1'b1;
+    end
+  end
+
+  // the executor sees the hold from copy A's start tick on
+  assign hold_o     = hold_q || hold_set;
+  assign hold_buf_o = hold_set ? inj_cmd_i.port[BufIdxW-1:0] : hold_buf_q;
 
   // BE packet state
   logic               [ NumVc-1:0][CreditW-1:0] credit_q;
@@ -378,6 +423,27 @@ module ppn_ni_inject #(
                    !(out_credit_i.credit[0] && credit_q[0] == CreditFull && !g_vc[0].sent));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(out_credit_i.credit[1] && credit_q[1] == CreditFull && !g_vc[1].sent));
+
+  // half that copy A of the held buffer reads
+  logic hold_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_half_q <= 1'b0;
+    end else if (hold_set) begin
+      hold_half_q <= published_i[inj_cmd_i.port[BufIdxW-1:0]];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_q |-> published_i[hold_buf_q] == hold_half_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_b_start |-> ram_req_o && ram_addr_o == {hold_buf_q, hold_half_q, 3'd0});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_b_q |-> tt_active_q && tt_source_q == SourceRam && tt_buffer_q == hold_buf_q);
+  // a hold outlives no cycle boundary but the one copy B may run across
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_q && time_i.boundary && !hold_set && !hold_b_q |=> !hold_q);
 `endif
 
 endmodule
