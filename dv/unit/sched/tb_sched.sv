@@ -143,6 +143,7 @@ module tb_sched;
   logic            [69:0] image                [        2] [1024];
   bit                     image_used           [        2] [1024];
   int unsigned            tx_root              [        2] [   8];
+  int unsigned            tx_pairs             [        2] [   8];
   int unsigned            branch_root          [        2] [   8];
 
   // deliberate schedule faults, cleared by build_image
@@ -152,6 +153,20 @@ module tb_sched;
 
   // expected fire per bank, mode and tick, in list order up to any overrun point
   int                     fire_index           [        2] [   8] [int unsigned];
+
+  // expected replication marking per list position, and what the run has shown of it
+  bit                     exp_paired           [        2] [   8] [$];
+  bit                     exp_copy             [        2] [   8] [$];
+  int unsigned            pairs_fired;
+  int unsigned            pairs_power_between;
+  int unsigned            pairs_twice;
+  int unsigned            unmarked_fired;
+  int unsigned            marking_changes;
+  int unsigned            commit_marking_changes;
+  int unsigned            pair_flushes;
+  int unsigned            copy_b_count         [16];
+  int unsigned            cycle_marking;
+  bit                     cycle_marking_known;
   int unsigned            overrun_after        [        2] [   8];
 
   // reference state
@@ -315,7 +330,8 @@ module tb_sched;
   endfunction
 
   // entry layouts as the specification states them
-  function automatic logic [69:0] pack_header(int unsigned txr, int unsigned brr, bit valid);
+  function automatic logic [69:0] pack_header(int unsigned txr, int unsigned brr, bit valid,
+                                              int unsigned pairs);
     logic [69:0] e;
     e = '0;
     e[9:0] = txr[9:0];
@@ -324,6 +340,9 @@ module tb_sched;
     e[30] = valid;
     // every mode of these images takes its branch by agreement
     e[31] = 1'b1;
+    e[47:32] = pairs[15:0];
+    // RX marking belongs to the monitor and must not reach the TX side
+    e[63:48] = ~pairs[15:0];
     return e;
   endfunction
 
@@ -410,6 +429,10 @@ module tb_sched;
       int unsigned hi;
       int unsigned t;
       int unsigned gap;
+      int partner;
+      // about a quarter of the buffers marked, and most marked entries followed by a partner
+      tx_pairs[b][m] = $urandom_range(0, 65535) & $urandom_range(0, 65535);
+      partner = -1;
       n = (m == LongMode) ? LongChain : $urandom_range(1, 4);
       hi = cycle_len[b] - max2(32, 16 + 4 * n);
       branch_instant[b][m] = (m == LongMode) ? hi : $urandom_range(hi - 60, hi);
@@ -433,6 +456,12 @@ module tb_sched;
           x.kind  = 0;
           x.dst   = $urandom_range(0, 15);
           x.port  = $urandom_range(0, 19);
+          if (partner >= 0 && $urandom_range(0, 3) != 0) begin
+            x.port = partner;
+            partner = -1;
+          end else if (x.port < 16 && tx_pairs[b][m][x.port]) begin
+            partner = x.port;
+          end
           x.route = $urandom();
           x.route &= 32'h03FF_FFFF;
           x.words_m1 = $urandom_range(0, 7);
@@ -495,17 +524,22 @@ module tb_sched;
       int unsigned header_tx;
       int unsigned header_branch;
       bit cut;
+      bit open_pair;
       tx_root[b][m] = mode_ok[b][m] && tx_list[b][m].size() > 0 ? tx_list[b][m][0].addr : 0;
       branch_root[b][m] = mode_ok[b][m] ? chain[b][m][0].addr : 0;
       header_tx = header_fault[b][m] == HeaderTxRoot ? 5 : tx_root[b][m];
       header_branch = header_fault[b][m] == HeaderBranchRoot ? 3 : branch_root[b][m];
       image[b][m] = pack_header(header_tx, header_branch,
-                                mode_ok[b][m] && header_fault[b][m] != HeaderInvalid);
+                                mode_ok[b][m] && header_fault[b][m] != HeaderInvalid,
+                                mode_ok[b][m] ? tx_pairs[b][m] : 0);
       image_used[b][m] = 1'b1;
       fire_index[b][m].delete();
+      exp_paired[b][m].delete();
+      exp_copy[b][m].delete();
       overrun_after[b][m] = 0;
       cut = 1'b0;
       last = 0;
+      open_pair = 1'b0;
 
       // the list ends at an RX or branch entry, or after a pointer into the headers
       ends = lists_live(b, m) ? tx_list[b][m].size() : 0;
@@ -528,6 +562,8 @@ module tb_sched;
         end
         image[b][x.addr] = pack_list(x, next);
         image_used[b][x.addr] = 1'b1;
+        exp_paired[b][m].push_back(1'b0);
+        exp_copy[b][m].push_back(1'b0);
         if (k >= ends) begin
           continue;
         end
@@ -541,6 +577,12 @@ module tb_sched;
         end else begin
           fire_index[b][m][x.instant] = k;
           last = x.instant;
+          // a marked TX entry is copy A, unless the TX entry fired before it was a copy A
+          if (x.kind == 0) begin
+            exp_paired[b][m][k] = x.port < 16 && tx_pairs[b][m][x.port];
+            exp_copy[b][m][k] = exp_paired[b][m][k] && open_pair;
+            open_pair = exp_paired[b][m][k] && !exp_copy[b][m][k];
+          end
         end
       end
       foreach (chain[b][m][k]) begin
@@ -949,7 +991,9 @@ module tb_sched;
     bit expect_power;
     bit expect_slot;
     bit joined;
+    bit committed;
     t = tm.tick;
+    committed = 1'b0;
 
     // rest of the cycle in which a resync set the time: nothing runs before the next boundary
     if (model_late_pending && !tm.boundary) begin
@@ -992,6 +1036,7 @@ module tb_sched;
         if (commit_armed && tm.cycle == commit_cycle) begin
           model_bank   = commit_bank;
           commit_armed = 1'b0;
+          committed    = 1'b1;
           commits_done++;
           if (model_next != model_mode) begin
             commit_switches++;
@@ -1023,6 +1068,17 @@ module tb_sched;
         end
       end
       modes_seen[model_mode] = 1'b1;
+      if (cycle_marking_known && tx_pairs[model_bank][model_mode] != cycle_marking && !model_skip) begin
+        marking_changes++;
+        if (committed) begin
+          commit_marking_changes++;
+        end
+      end
+      cycle_marking = tx_pairs[model_bank][model_mode];
+      cycle_marking_known = !model_skip;
+      foreach (copy_b_count[p]) begin
+        copy_b_count[p] = 0;
+      end
       branch_pulses = 0;
       head_slack = -1;
       plan_cycle();
@@ -1116,6 +1172,31 @@ module tb_sched;
           || inj_cmd.route !== 26'(x.route) || inj_cmd.words_m1 !== 3'(x.words_m1)
           || inj_cmd.mode !== 3'(model_mode) || inj_cmd.seq !== tm.cycle[7:0]) begin
         fail($sformatf("inj_cmd_o fields %p wrong for entry at %0d", inj_cmd, x.addr));
+      end
+      if (inj_cmd.paired !== exp_paired[model_bank][model_mode][idx]
+          || inj_cmd.copy !== exp_copy[model_bank][model_mode][idx]) begin
+        fail($sformatf(
+             "entry at %0d (port %0d, marking %h) fired as paired %0d copy %0d, expected %0d %0d",
+             x.addr,
+             x.port,
+             tx_pairs[model_bank][model_mode],
+             inj_cmd.paired,
+             inj_cmd.copy,
+             exp_paired[model_bank][model_mode][idx],
+             exp_copy[model_bank][model_mode][idx]
+             ));
+      end
+      if (inj_cmd.copy) begin
+        pairs_fired++;
+        if (idx > 0 && tx_list[model_bank][model_mode][idx-1].kind == 3) begin
+          pairs_power_between++;
+        end
+        copy_b_count[x.port]++;
+        if (copy_b_count[x.port] == 2) begin
+          pairs_twice++;
+        end
+      end else if (x.port < 16 && !inj_cmd.paired) begin
+        unmarked_fired++;
       end
       tx_fired++;
       if (t == 0) begin
@@ -1461,6 +1542,55 @@ module tb_sched;
       fail("decision not dropped as planned");
     end
     wait_cycles(1);
+  endtask
+
+  // A start between copy A and copy B. The new bank's first TX entry is marked, so a pair left
+  // open by the flush would turn it into a copy B.
+  task automatic flush_mid_pair();
+    int unsigned b;
+    int unsigned first;
+    int idx;
+    bit cut_now;
+    longint unsigned give_up;
+    b = model_bank ^ 1;
+    build_image(b);
+    first = 0;
+    while (tx_list[b][0][first].kind != 0) begin
+      first++;
+    end
+    if (tx_list[b][0][first].port >= 16) begin
+      tx_list[b][0][first].port = $urandom_range(0, 15);
+    end
+    tx_pairs[b][0][tx_list[b][0][first].port] = 1'b1;
+    pack_image(b);
+    if (b == 0) begin
+      ctl.cycle_last0 = 20'(cycle_len[0] - 1);
+    end else begin
+      ctl.cycle_last1 = 20'(cycle_len[1] - 1);
+    end
+    load_image(b);
+    cut_now  = 1'b0;
+    give_up  = tm.cycle + 40;
+    while (!cut_now) begin
+      @(negedge clk);
+      if (tm.cycle > give_up) begin
+        fail("no copy A with its copy B still due");
+      end
+      if (inj_cmd.valid && fire_index[model_bank][model_mode].exists(tm.tick)) begin
+        idx = fire_index[model_bank][model_mode][tm.tick];
+        if (exp_paired[model_bank][model_mode][idx] && !exp_copy[model_bank][model_mode][idx]) begin
+          for (int k = idx + 1; k < tx_list[model_bank][model_mode].size(); k++) begin
+            if (tx_list[model_bank][model_mode][k].kind == 0) begin
+              cut_now = exp_copy[model_bank][model_mode][k];
+              break;
+            end
+          end
+        end
+      end
+    end
+    start_bank(b, 1'b0);
+    pair_flushes++;
+    run_normal(4);
   endtask
 
   initial begin
@@ -2124,6 +2254,19 @@ module tb_sched;
              late_joins, late_waits, late_refusals);
     if (late_joins != 4 || late_refusals < 3 || model_late) begin
       fail("late start cases did not all join after their planned waits");
+    end
+
+    // starts between the two copies of a pair
+    for (int unsigned i = 0; i < 3; i++) begin
+      flush_mid_pair();
+    end
+    $display(
+        "tb_sched: %0d copy B fires, %0d behind a power entry, %0d second pairs of a buffer in a cycle, %0d unmarked buffer fires, %0d marking changes (%0d by a commit), %0d starts inside a pair",
+        pairs_fired, pairs_power_between, pairs_twice, unmarked_fired, marking_changes,
+        commit_marking_changes, pair_flushes);
+    if (pairs_fired < 50 || pairs_power_between == 0 || pairs_twice == 0 || unmarked_fired < 50
+        || marking_changes == 0 || commit_marking_changes == 0 || pair_flushes != 3) begin
+      fail("coverage of the replication marking too thin");
     end
 
     $display(
