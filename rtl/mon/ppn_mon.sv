@@ -85,6 +85,8 @@ module ppn_mon
   logic free_next;
   logic arm;
   ppn_msg_entry_t arm_entry;
+  logic arm_paired;
+  logic arm_copy;
 
   ppn_mon_walk u_walk (
       .clk_i         (clk_i),
@@ -104,6 +106,8 @@ module ppn_mon
       .rx_rsp_fatal_i(rx_rsp_fatal_i),
       .arm_o         (arm),
       .arm_entry_o   (arm_entry),
+      .arm_paired_o  (arm_paired),
+      .arm_copy_o    (arm_copy),
       .overrun_o     (walk_overrun),
       .busy_o        (walk_busy)
   );
@@ -123,12 +127,16 @@ module ppn_mon
       .begin_i        (cycle_begin),
       .arm_i          (arm && check),
       .arm_entry_i    (arm_entry),
+      .arm_paired_i   (arm_paired),
+      .arm_copy_i     (arm_copy),
       .free_now_o     (free_now),
       .free_next_o    (free_next),
       .arrival_head_i (arrival_head_i),
       .arrival_end_i  (arrival_end_i),
       .sync_mismatch_i(sync_mismatch_i),
       .rx_class_o     (rx_class_o),
+      .rx_paired_o    (rx_paired_o),
+      .rx_veto_o      (rx_veto_o),
       .timed_ok_o     (timed_ok_o),
       .result_o       (result)
   );
@@ -150,15 +158,11 @@ module ppn_mon
       .events_i      (events_i),
       .report_o      (report_o),
       .report_local_o(report_local_o),
-      .fail_o        (fail_o)
+      .fail_o        (fail_o),
+      .single_copy_o (single_copy_o)
   );
 
-  assign overrun_o     = overrun_q;
-
-  // pair linking
-  assign rx_paired_o   = 1'b0;
-  assign rx_veto_o     = 1'b0;
-  assign single_copy_o = 1'b0;
+  assign overrun_o = overrun_q;
 
 `ifndef SYNTHESIS
   // assertions sample the reset on the clock, which verilator takes for a synchronous reset
@@ -171,9 +175,25 @@ module ppn_mon
   a_cut_off_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    report_local_o.valid |-> inj_cmd_i.valid && inj_cmd_i.port == PortNumReport);
+  a_pair_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_paired_o |-> check);
+  a_veto_only_paired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_veto_o |-> rx_paired_o);
+  a_single_with_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_copy_o |-> $past(result.valid));
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rx_req_o, rx_class_o, timed_ok_o, report_local_o.valid, fail_o, overrun_o}
+      {
+        rx_req_o,
+        rx_class_o,
+        rx_paired_o,
+        rx_veto_o,
+        single_copy_o,
+        timed_ok_o,
+        report_local_o.valid,
+        fail_o,
+        overrun_o
+      }
   ));
   a_addr_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_req_o |-> !$isunknown(rx_addr_o));

@@ -20,7 +20,8 @@ module ppn_mon_report
     input  logic            [CtxW-1:0] events_i,
     output ppn_payload_t               report_o,
     output ppn_msg_rx_t                report_local_o,
-    output logic                       fail_o
+    output logic                       fail_o,
+    output logic                       single_copy_o
 );
 
   localparam int unsigned CountW = $clog2(ReportRecords + 1);
@@ -62,6 +63,7 @@ module ppn_mon_report
   logic [CtxW-1:0] events_q;
   logic cut_done_q;
   logic fail_q;
+  logic single_q;
 
   // failures go to the record list of their cycle
   ppn_record_t record;
@@ -143,8 +145,10 @@ module ppn_mon_report
       events_q   <= '0;
       cut_done_q <= 1'b0;
       fail_q     <= 1'b0;
+      single_q   <= 1'b0;
     end else begin
-      fail_q <= failure;
+      fail_q   <= failure;
+      single_q <= result_i.valid && record_i && result_i.single;
       if (!active_i) begin
         acc_q      <= '0;
         rep_q      <= '0;
@@ -183,6 +187,7 @@ module ppn_mon_report
   assign report_local_o.src   = TileIdW'(TileId);
   assign report_local_o.words = report_o;
   assign fail_o               = fail_q;
+  assign single_copy_o        = single_q;
 
 `ifndef SYNTHESIS
   a_count_range :
@@ -200,7 +205,7 @@ module ppn_mon_report
                                                     3'(ResultDelay), 3'(ResultMisroute)});
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {report_o, report_local_o.valid, fail_o}
+      {report_o, report_local_o.valid, fail_o, single_copy_o}
   ));
 `endif
 

@@ -16,12 +16,16 @@ module ppn_mon_table
     // kind and next pointer were checked by the walker
     input  ppn_msg_entry_t                arm_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          arm_paired_i,
+    input  logic                          arm_copy_i,
     output logic                          free_now_o,
     output logic                          free_next_o,
     input  ppn_arrival_head_t             arrival_head_i,
     input  ppn_arrival_end_t              arrival_end_i,
     input  logic                          sync_mismatch_i,
     output logic              [      2:0] rx_class_o,
+    output logic                          rx_paired_o,
+    output logic                          rx_veto_o,
     output logic                          timed_ok_o,
     output ppn_mon_result_t               result_o
 );
@@ -59,6 +63,11 @@ module ppn_mon_table
       end
     end
     return found;
+  endfunction
+
+  // copy A sits in the slot before its copy B
+  function automatic logic [SlotW-1:0] partner_of(input logic [SlotW-1:0] index, input logic copy);
+    return copy ? index - 1'b1 : index + 1'b1;
   endfunction
 
   ppn_mon_slot_t [Slots-1:0] slot_q;
@@ -107,6 +116,8 @@ module ppn_mon_table
     arm_slot.seq     = seq_i;
     arm_slot.mode    = mode_i;
     arm_slot.tag     = seq_i[0];
+    arm_slot.paired  = arm_paired_i;
+    arm_slot.copy    = arm_copy_i;
   end
 
   // a head for this tile claims the oldest open expectation of its source and port; a head for
@@ -128,7 +139,8 @@ module ppn_mon_table
 
   for (genvar k = 0; k < Slots; k++) begin : g_candidate
     assign candidate[k] = valid_q[k] && !claimed_q[k] && !stale[k] && in_window[k] && own_dst
-                       && slot_q[k].src == head.src && slot_q[k].port == head.port;
+                       && slot_q[k].src == head.src && slot_q[k].port == head.port
+                       && slot_q[k].copy == head.copy;
   end
 
   assign pick  = oldest(candidate, wr_q);
@@ -189,18 +201,21 @@ module ppn_mon_table
   assign timed_ok_o = end_known && end_class == 3'(ResultGood) && !ending.sync;
 
   ppn_mon_result_t end_result;
+  logic end_single;
+  logic omit_single;
   ppn_mon_result_t stage1_q;
   ppn_mon_result_t stage2_q;
   logic stage1_sync_q;
   logic stage2_sync_q;
 
   always_comb begin
-    end_result       = '0;
-    end_result.valid = end_known;
-    end_result.cls   = end_class;
-    end_result.src   = ending.claimed ? matched_src : ending.src;
-    end_result.route = ending.claimed ? matched_route : '0;
-    end_result.tag   = ending.claimed ? matched_tag : seq_i[0];
+    end_result        = '0;
+    end_result.valid  = end_known;
+    end_result.cls    = end_class;
+    end_result.src    = ending.claimed ? matched_src : ending.src;
+    end_result.route  = ending.claimed ? matched_route : '0;
+    end_result.tag    = ending.claimed ? matched_tag : seq_i[0];
+    end_result.single = end_single;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,6 +244,124 @@ module ppn_mon_table
   assign omit_pick = oldest(expired, wr_q);
   assign omit      = check_i && expired != '0 && !stage2_q.valid;
 
+  // Each copy of a pair keeps the publish state of the other. A copy that is decided while its
+  // partner still waits writes its outcome into the partner's slot and drops the link, so a slot
+  // freed and armed again is never taken for a partner.
+  ppn_mon_pair_e [Slots-1:0] pair_q;
+  logic last_a_q;
+  logic lone_q;
+  logic lone_pub_q;
+  logic [SlotW-1:0] last_slot;
+
+  assign last_slot = wr_q - 1'b1;
+
+  // the ending copy, decided on its publish tick
+  ppn_mon_pair_e end_pair;
+  logic [SlotW-1:0] end_partner;
+  logic end_paired;
+  logic end_partner_pub;
+  logic end_pub;
+
+  assign end_paired      = end_claimed && slot_q[ending.slot].paired;
+  assign end_pair        = pair_q[ending.slot];
+  assign end_partner     = partner_of(ending.slot, slot_q[ending.slot].copy);
+  assign end_partner_pub = end_pair == PairLaterPub;
+  assign end_pub         = end_paired && end_class == 3'(ResultGood) && !end_partner_pub;
+
+  assign rx_paired_o     = end_paired;
+  assign rx_veto_o       = end_paired && !end_pub;
+
+  // the omitted copy
+  ppn_mon_pair_e omit_pair;
+  logic [SlotW-1:0] omit_partner;
+  logic omit_paired;
+
+  assign omit_paired  = omit && slot_q[omit_pick].paired;
+  assign omit_pair    = pair_q[omit_pick];
+  assign omit_partner = partner_of(omit_pick, slot_q[omit_pick].copy);
+
+  // both copies of one pair on one tick, where the arrival carries the pulse
+  logic meet;
+
+  assign meet = end_paired && omit_paired && end_pair == PairLinked && end_partner == omit_pick;
+
+  // a copy whose partner is decided is the later one
+  logic end_later;
+  logic omit_later;
+
+  assign end_later   = end_pair == PairLater || end_pair == PairLaterPub;
+  assign omit_later  = omit_pair == PairLater || omit_pair == PairLaterPub;
+  assign end_single  = end_paired && (meet ? end_pub : end_later && (end_pub || end_partner_pub));
+  assign omit_single = omit_paired && !meet && omit_pair == PairLaterPub;
+
+  // Copy A can be decided before its copy B is armed when the walker waits for a slot. Its outcome
+  // is then held here for copy B, which is always the next entry armed.
+  logic end_lone;
+  logic omit_lone;
+  logic lone_now;
+  logic lone_pub_now;
+
+  assign end_lone     = end_paired && end_pair == PairWait && last_a_q && ending.slot == last_slot;
+  assign omit_lone    = omit_paired && omit_pair == PairWait && last_a_q && omit_pick == last_slot;
+  assign lone_now     = lone_q || end_lone || omit_lone;
+  assign lone_pub_now = lone_pub_q || (end_lone && end_pub);
+
+  // state of a copy when armed
+  logic arm_b;
+  ppn_mon_pair_e arm_pair;
+
+  assign arm_b = arm_i && arm_paired_i && arm_copy_i;
+
+  always_comb begin
+    arm_pair = PairWait;
+    if (arm_b && lone_now) begin
+      arm_pair = lone_pub_now ? PairLaterPub : PairLater;
+    end else if (arm_b) begin
+      arm_pair = PairLinked;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q     <= '{default: PairWait};
+      last_a_q   <= 1'b0;
+      lone_q     <= 1'b0;
+      lone_pub_q <= 1'b0;
+    end else if (!check_i) begin
+      pair_q     <= '{default: PairWait};
+      last_a_q   <= 1'b0;
+      lone_q     <= 1'b0;
+      lone_pub_q <= 1'b0;
+    end else begin
+      if (end_paired && end_pair == PairLinked && !meet) begin
+        pair_q[end_partner] <= end_pub ? PairLaterPub : PairLater;
+      end
+      if (omit_paired && omit_pair == PairLinked && !meet) begin
+        pair_q[omit_partner] <= PairLater;
+      end
+      if (arm_i) begin
+        pair_q[wr_q] <= arm_pair;
+        if (arm_b && !lone_now) begin
+          pair_q[last_slot] <= PairLinked;
+        end
+      end
+
+      // a walk ends at the boundary, so a copy A left without its copy B stays unlinked
+      if (begin_i) begin
+        last_a_q   <= 1'b0;
+        lone_q     <= 1'b0;
+        lone_pub_q <= 1'b0;
+      end else if (arm_i) begin
+        last_a_q   <= arm_paired_i && !arm_copy_i;
+        lone_q     <= 1'b0;
+        lone_pub_q <= 1'b0;
+      end else if (end_lone || omit_lone) begin
+        lone_q     <= 1'b1;
+        lone_pub_q <= lone_pub_now;
+      end
+    end
+  end
+
   // the decided result is registered before it reaches the report
   ppn_mon_result_t decided;
   ppn_mon_result_t result_q;
@@ -239,12 +372,13 @@ module ppn_mon_table
       decided.cls = 3'(ResultDelay);
     end
     if (omit) begin
-      decided       = '0;
-      decided.valid = 1'b1;
-      decided.cls   = 3'(ResultOmission);
-      decided.src   = slot_q[omit_pick].src;
-      decided.route = slot_q[omit_pick].route;
-      decided.tag   = slot_q[omit_pick].tag;
+      decided        = '0;
+      decided.valid  = 1'b1;
+      decided.cls    = 3'(ResultOmission);
+      decided.src    = slot_q[omit_pick].src;
+      decided.route  = slot_q[omit_pick].route;
+      decided.tag    = slot_q[omit_pick].tag;
+      decided.single = omit_single;
     end
   end
 
@@ -345,9 +479,57 @@ module ppn_mon_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_claimed |-> arrival_end_i.dst_ok);
   a_claimed_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed_q & ~valid_q) == '0 || !check_i);
+  a_veto_paired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_veto_o |-> rx_paired_o && check_i);
+  a_never_both_published :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   end_paired && end_partner_pub |-> rx_veto_o && !end_pub);
+  a_published_partner_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   end_pub && end_pair == PairLinked |-> pair_q[end_partner] == PairLinked);
+  a_unpaired_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_i && !arm_paired_i |-> !arm_copy_i);
+  a_copy_b_after_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arm_b && check_i |-> last_a_q && (lone_now || (valid_q[last_slot]
+                   && pair_q[last_slot] == PairWait && slot_q[last_slot].paired
+                   && !slot_q[last_slot].copy && slot_q[last_slot].port == arm_entry_i.port)));
+  a_single_later :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   end_single || omit_single |-> end_later || omit_later || meet);
+  a_meet_linked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   meet |-> omit_pair == PairLinked && omit_partner == ending.slot);
+
+  // a link always points at a waiting slot that links back, so no freed slot stays linked
+  for (genvar k = 0; k < Slots; k++) begin : g_link_check
+    logic [SlotW-1:0] partner;
+    assign partner = partner_of(SlotW'(k), slot_q[k].copy);
+    a_link_partner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_q[k] && pair_q[k] == PairLinked |-> valid_q[partner]
+                     && pair_q[partner] == PairLinked && slot_q[k].paired
+                     && slot_q[partner].paired && slot_q[partner].copy != slot_q[k].copy);
+    a_arm_not_partner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     arm_i && check_i && valid_q[k] && pair_q[k] == PairLinked |-> partner != wr_q);
+    a_later_paired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_q[k] && pair_q[k] != PairWait |-> slot_q[k].paired);
+  end
+
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rx_class_o, timed_ok_o, decided.valid, result_o.valid, free_now_o, free_next_o}
+      {
+        rx_class_o,
+        rx_paired_o,
+        rx_veto_o,
+        timed_ok_o,
+        decided.valid,
+        result_o.valid,
+        free_now_o,
+        free_next_o
+      }
   ));
 `endif
 

@@ -19,6 +19,8 @@ module ppn_mon_walk
     input  logic                           rx_rsp_fatal_i,
     output logic                           arm_o,
     output ppn_msg_entry_t                 arm_entry_o,
+    output logic                           arm_paired_o,
+    output logic                           arm_copy_o,
     output logic                           overrun_o,
     output logic                           busy_o
 );
@@ -32,7 +34,7 @@ module ppn_mon_walk
   logic                              drop_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the valid bit and the RX root of a header are read
+  // only the valid bit, the RX root and the RX marking of a header are read
   ppn_header_entry_t                 rsp_header;
   /* verilator lint_on UNUSEDSIGNAL */
   ppn_msg_entry_t                    rsp_entry;
@@ -80,6 +82,34 @@ module ppn_mon_walk
 
   assign arm_entry_o = rsp_entry;
   assign overrun_o   = bad;
+
+  // copies of marked RX buffers
+  logic [MarkBufs-1:0] pairs_q;
+  logic                last_a_q;
+  logic [MarkBufW-1:0] last_buf_q;
+  logic [MarkBufW-1:0] rsp_buf;
+
+  assign rsp_buf      = rsp_entry.port[MarkBufW-1:0];
+  assign arm_paired_o = rsp_entry.port < PortW'(MarkBufs) && pairs_q[rsp_buf];
+  assign arm_copy_o   = arm_paired_o && last_a_q && last_buf_q == rsp_buf;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_q    <= '0;
+      last_a_q   <= 1'b0;
+      last_buf_q <= '0;
+    end else begin
+      if (start_i) begin
+        pairs_q  <= '0;
+        last_a_q <= 1'b0;
+      end else if (rsp_take && pend_hdr_q) begin
+        pairs_q <= rsp_header.valid ? rsp_header.rx_pairs : '0;
+      end else if (arm_o) begin
+        last_a_q   <= arm_paired_o && !arm_copy_o;
+        last_buf_q <= rsp_buf;
+      end
+    end
+  end
 
   // The next read is asked for from the response's pointer alone, because the RAM's read data
   // has no time left for the entry checks before the port arbiter. A bad entry drops that read
@@ -183,9 +213,11 @@ module ppn_mon_walk
   a_dropped_ignored :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rx_rsp_valid_i && drop_q |-> !arm_o && !overrun_o);
+  a_copy_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_copy_o |-> arm_paired_o);
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rx_req_o, arm_o, overrun_o, busy_o}
+      {rx_req_o, arm_o, arm_paired_o, arm_copy_o, overrun_o, busy_o}
   ));
 `endif
 
