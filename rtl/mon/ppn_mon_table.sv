@@ -285,13 +285,16 @@ module ppn_mon_table
 
   assign meet = end_paired && omit_paired && end_pair == PairLinked && end_partner == omit_pick;
 
-  // a copy whose partner is decided is the later one
+  // A copy whose partner is decided is the later one. The pair counts when exactly one copy is good,
+  // and a good copy is published unless its partner was.
   logic end_later;
+  logic end_good;
   logic omit_later;
 
   assign end_later   = end_pair == PairLater || end_pair == PairLaterPub;
   assign omit_later  = omit_pair == PairLater || omit_pair == PairLaterPub;
-  assign end_single  = end_paired && (meet ? end_pub : end_later && (end_pub || end_partner_pub));
+  assign end_good    = end_class == 3'(ResultGood);
+  assign end_single  = end_paired && (meet ? end_good : end_later && end_good != end_partner_pub);
   assign omit_single = omit_paired && !meet && omit_pair == PairLaterPub;
 
   // Copy A can be decided before its copy B is armed when the walker waits for a slot. Its outcome
