@@ -45,6 +45,7 @@ module tb_mon #(
     VarMismatch,
     VarCorruptDst,
     VarWrongDstFirst,
+    VarWrongCopy,
     NumVariants
   } variant_e;
 
@@ -61,7 +62,9 @@ module tb_mon #(
     CycleOrder,
     CycleUnfinished,
     CycleDense,
-    CycleStopMid
+    CycleStopMid,
+    CyclePair,
+    NumKinds
   } cycle_kind_e;
 
   typedef enum int unsigned {
@@ -78,6 +81,8 @@ module tb_mon #(
     int unsigned words;
     logic [25:0] route;
     int unsigned addr;
+    bit paired;
+    bit copy;
   } rx_ent_t;
 
   typedef struct {
@@ -91,6 +96,7 @@ module tb_mon #(
     int unsigned words;
     int unsigned seq;
     int unsigned mode;
+    bit copy;
     bit crc_ok;
     bit dst_ok;
     bit mismatch;
@@ -110,6 +116,7 @@ module tb_mon #(
     int unsigned mode;
     grant_e grant;
     bit stopped;
+    int unsigned scenario;
   } cycle_cfg_t;
 
   typedef struct {
@@ -139,6 +146,9 @@ module tb_mon #(
   ppn_arrival_end_t arrival_end;
   logic sync_mismatch;
   logic [2:0] rx_class;
+  logic rx_paired;
+  logic rx_veto;
+  logic single_copy;
   logic timed_ok;
   ppn_payload_t report;
   ppn_msg_rx_t report_local;
@@ -168,6 +178,9 @@ module tb_mon #(
       .arrival_end_i  (arrival_end),
       .sync_mismatch_i(sync_mismatch),
       .rx_class_o     (rx_class),
+      .rx_paired_o    (rx_paired),
+      .rx_veto_o      (rx_veto),
+      .single_copy_o  (single_copy),
       .timed_ok_o     (timed_ok),
       .report_o       (report),
       .report_local_o (report_local),
@@ -178,6 +191,7 @@ module tb_mon #(
   // image
   int unsigned cycle_len[2];
   bit header_valid[2][8];
+  logic [15:0] rx_marks[2][8];
   rx_ent_t lists[2][8][$];
   logic [69:0] image[2][1024];
   bit image_used[2][1024];
@@ -192,6 +206,9 @@ module tb_mon #(
   bit timed_at[longint];
   bit mismatch_at[longint];
   bit fail_at[longint];
+  bit paired_at[longint];
+  bit veto_at[longint];
+  bit single_at[longint];
   ppn_inj_cmd_t cmd_at[longint];
   report_t expected[longint];
 
@@ -233,7 +250,7 @@ module tb_mon #(
   int unsigned checks;
   int unsigned seen_variant[NumVariants];
   int unsigned seen_class[5];
-  int unsigned seen_kind[CycleStopMid+1];
+  int unsigned seen_kind[NumKinds];
   int unsigned unexpected_count;
   int unsigned foreign_syncs;
   int unsigned first_tick_heads;
@@ -242,6 +259,21 @@ module tb_mon #(
   int unsigned overflow_max;
   int unsigned reads;
   int unsigned stopped_reports;
+
+  // pairs
+  int unsigned single_count;
+  int unsigned seen_single[5];
+  int unsigned both_good;
+  int unsigned both_failed;
+  int unsigned b_first_published;
+  int unsigned b_first_failed;
+  int unsigned same_buffer_pairs;
+  int unsigned unmarked_cycles;
+  int unsigned reuse_arms;
+  int unsigned lone_arms;
+  int unsigned lone_same_tick;
+  int unsigned meets;
+  int unsigned pairs_checked;
 
   // arms of the running cycle, in list order
   int unsigned arm_index;
@@ -300,13 +332,16 @@ module tb_mon #(
   endfunction
 
   // entry layouts as the specification gives them
-  function automatic logic [69:0] pack_header(int unsigned rx_root, bit valid);
+  function automatic logic [69:0] pack_header(int unsigned rx_root, bit valid, logic [15:0] marks);
     logic [69:0] e;
     e = '0;
     e[9:0] = 10'd8;
     e[19:10] = rx_root[9:0];
     e[29:20] = 10'd9;
     e[30] = valid;
+    e[63:48] = marks;
+    // the TX marking belongs to the scheduler and must not change what the monitor arms
+    e[47:32] = 16'($urandom());
     return e;
   endfunction
 
@@ -351,6 +386,8 @@ module tb_mon #(
     x.words   = words_of(port);
     x.route   = random_route(src);
     x.addr    = 0;
+    x.paired  = 1'b0;
+    x.copy    = 1'b0;
     return x;
   endfunction
 
@@ -389,6 +426,131 @@ module tb_mon #(
     end
   endtask
 
+  // copies of the pair lists in list order: P0 A and B, P1, P2 (copy B first), P3, then P4 after the
+  // six unmarked entries, and P5, whose copy B is omitted on the publish tick of its copy A
+  localparam int unsigned PairCopies = 12;
+  localparam int unsigned PairScenarios = 5;
+  localparam int unsigned PairRandom = PairScenarios;
+  localparam int unsigned PairUnmarked = 100;
+  localparam variant_e PairPlan[PairScenarios][PairCopies] = '{
+      '{
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarGood,
+          VarDropped
+      },
+      '{
+          VarDropped,
+          VarGood,
+          VarCorrupt,
+          VarGood,
+          VarGood,
+          VarLate,
+          VarGood,
+          VarDropped,
+          VarGood,
+          VarGood,
+          VarCorrupt,
+          VarDropped
+      },
+      '{
+          VarLate,
+          VarGood,
+          VarDropped,
+          VarCorrupt,
+          VarGood,
+          VarCorrupt,
+          VarWrongMode,
+          VarGood,
+          VarWrongCopy,
+          VarGood,
+          VarGood,
+          VarDropped
+      },
+      '{
+          VarStale,
+          VarGood,
+          VarCorrupt,
+          VarLate,
+          VarDropped,
+          VarGood,
+          VarDropped,
+          VarDropped,
+          VarDropped,
+          VarWrongMode,
+          VarDropped,
+          VarDropped
+      },
+      '{
+          VarGood,
+          VarWrongCopy,
+          VarTruncated,
+          VarGood,
+          VarEarly,
+          VarGood,
+          VarGood,
+          VarStale,
+          VarGood,
+          VarDropped,
+          VarLate,
+          VarDropped
+      }
+  };
+  localparam variant_e PairPool[11] = '{
+      VarGood,
+      VarGood,
+      VarGood,
+      VarDropped,
+      VarCorrupt,
+      VarLate,
+      VarEarly,
+      VarStale,
+      VarWrongMode,
+      VarTruncated,
+      VarWrongCopy
+  };
+
+  function automatic variant_e pair_variant(cycle_cfg_t cfg, int i);
+    int copy;
+    if (cfg.scenario == PairUnmarked) begin
+      return (i == 1) ? VarWrongCopy : VarGood;
+    end
+    copy = (i < 8) ? i : (i >= 14) ? i - 6 : -1;
+    if (copy >= int'(PairCopies)) begin
+      $fatal(1, "%s: pair list entry %0d has no variant", Name, i);
+    end
+    if (copy < 0) begin
+      return VarGood;
+    end
+    if (cfg.scenario >= PairRandom) begin
+      return PairPool[$urandom_range(10)];
+    end
+    return PairPlan[cfg.scenario][copy];
+  endfunction
+
+  // the list holds a pair at the earlier of its two instants, copy A first
+  task automatic add_pair(int unsigned b, int unsigned m, int unsigned src, int unsigned port,
+                          int unsigned words, int unsigned instant_a, int unsigned instant_b);
+    rx_ent_t x;
+    x        = make_entry(instant_a, port, src);
+    x.words  = words;
+    x.paired = 1'b1;
+    lists[b][m].push_back(x);
+    x.instant = instant_b;
+    x.route   = random_route(src);
+    x.copy    = 1'b1;
+    lists[b][m].push_back(x);
+    rx_marks[b][m][port] = 1'b1;
+  endtask
+
   // entries at random addresses, linked in instant order
   task automatic write_list(int unsigned b, int unsigned m);
     int unsigned addr;
@@ -404,7 +566,7 @@ module tb_mon #(
           pack_rx(lists[b][m][i], root, (m == bad_list_mode && b == 0 && i == 2) ? 0 : 1);
       root = addr;
     end
-    image[b][m] = pack_header(root, header_valid[b][m]);
+    image[b][m] = pack_header(root, header_valid[b][m], rx_marks[b][m]);
   endtask
 
   task automatic build_image();
@@ -419,6 +581,7 @@ module tb_mon #(
       for (int m = 0; m < 8; m++) begin
         lists[b][m].delete();
         header_valid[b][m] = 1'b0;
+        rx_marks[b][m] = '0;
       end
     end
     cycle_len[0]  = 400;
@@ -485,6 +648,53 @@ module tb_mon #(
       lists[1][2].push_back(x);
     end
 
+    // bank 1 modes 3, 5 and 6: two pairs of buffer 5 from one source, a pair whose copy B comes
+    // first, and a pair whose copy B still waits when the slot of its copy A is armed again, by copy
+    // A of the next pair. In mode 3 that copy A is still waiting when the copy B ahead of it is
+    // decided. In mode 5 it is decided before its own copy B finds a slot, and in mode 6 on the tick
+    // its copy B is armed when the port is free.
+    begin
+      int unsigned src_same;
+      int unsigned src_first;
+      int unsigned src_reuse;
+      int unsigned src_last;
+      int unsigned src_meet;
+      src_meet  = random_src();
+      src_same  = random_src();
+      src_first = random_src();
+      src_reuse = random_src();
+      src_last  = random_src();
+      for (int m = 3; m <= 6; m++) begin
+        if (m == 4) begin
+          continue;
+        end
+        add_pair(1, m, src_same, 5, 2, 100, 120);
+        add_pair(1, m, src_same, 5, 2, 170, 190);
+        add_pair(1, m, src_first, 9, 2, 262, 240);
+        add_pair(1, m, src_reuse, 11, 1, 400, 470);
+        for (int n = 0; n < 6; n++) begin
+          x = make_entry(410 + 8 * n, 1 + n % 3, DenseSources[n%3]);
+          x.words = 1;
+          lists[1][m].push_back(x);
+        end
+        case (m)
+          3: add_pair(1, m, src_last, 12, 1, 480, 510);
+          5: add_pair(1, m, src_last, 12, 1, 455, 500);
+          default: add_pair(1, m, src_last, 12, 1, 473, 500);
+        endcase
+        add_pair(1, m, src_meet, 14, 1, 600, 601);
+      end
+
+      // mode 4: the same buffers unmarked, one entry each
+      foreach (lists[1][3][i]) begin
+        if (!lists[1][3][i].copy) begin
+          x = lists[1][3][i];
+          x.paired = 1'b0;
+          lists[1][4].push_back(x);
+        end
+      end
+    end
+
     for (int m = 0; m < 7; m++) begin
       header_valid[0][m] = m != 4;
       write_list(0, m);
@@ -492,9 +702,17 @@ module tb_mon #(
     header_valid[1][0] = 1'b1;
     header_valid[1][1] = 1'b1;
     header_valid[1][2] = 1'b1;
+    header_valid[1][3] = 1'b1;
+    header_valid[1][4] = 1'b1;
+    header_valid[1][5] = 1'b1;
+    header_valid[1][6] = 1'b1;
     write_list(1, 0);
     write_list(1, 1);
     write_list(1, 2);
+    write_list(1, 3);
+    write_list(1, 4);
+    write_list(1, 5);
+    write_list(1, 6);
   endtask
 
   // the eject link carries one flit per tick, so an arrival is placed only where it is free
@@ -522,6 +740,7 @@ module tb_mon #(
     a.words    = x.words;
     a.seq      = c_seq;
     a.mode     = c_mode;
+    a.copy     = x.copy;
     a.crc_ok   = 1'b1;
     a.dst_ok   = 1'b1;
     a.mismatch = 1'b0;
@@ -535,6 +754,10 @@ module tb_mon #(
                              arrival_t arr[$], bit checking, int unsigned stop_at);
     bit claimed[$];
     bit decided[$];
+    int settle[$];
+    bit settle_end[$];
+    bit published[$];
+    int unsigned ex_class[$];
     result_t at_tick[int];
     report_t rep;
     int unsigned seq;
@@ -544,6 +767,10 @@ module tb_mon #(
     foreach (ex[i]) begin
       claimed.push_back(1'b0);
       decided.push_back(1'b0);
+      settle.push_back(-1);
+      settle_end.push_back(1'b0);
+      published.push_back(1'b0);
+      ex_class.push_back(Omission);
     end
     arr.sort() with (item.h);
 
@@ -555,7 +782,7 @@ module tb_mon #(
         int eh;
         eh = int'(ex[i].instant) - int'(ex[i].words) - int'(HeadToPublish);
         if (!claimed[i] && arr[n].dst == TileId && ex[i].src == arr[n].src
-            && ex[i].port == arr[n].port
+            && ex[i].port == arr[n].port && ex[i].copy == arr[n].copy
             && arr[n].h >= eh - int'(Window) && arr[n].h <= eh + int'(Window)) begin
           claimed[i]   = 1'b1;
           arr[n].match = i;
@@ -594,6 +821,7 @@ module tb_mon #(
       hd.head.words = 4'(arr[n].words);
       hd.head.kind = 3'(arr[n].kind);
       hd.head.hops = 4'($urandom_range(12, 1));
+      hd.head.copy = arr[n].copy;
       head_at[base+arr[n].h] = hd;
       en.valid = 1'b1;
       en.crc_ok = arr[n].crc_ok;
@@ -629,6 +857,7 @@ module tb_mon #(
           if (!claimed[i] && !decided[i] && t >= int'(ex[i].instant) - int'(ex[i].words)) begin
             result_t r;
             decided[i] = 1'b1;
+            settle[i] = t;
             r.cls = Omission;
             r.src = ex[i].src;
             r.route = ex[i].route[23:0];
@@ -641,6 +870,73 @@ module tb_mon #(
     foreach (ex[i]) begin
       if (!claimed[i] && !decided[i]) begin
         fail("model left an expectation without a result");
+      end
+    end
+
+    // a copy is published when good and its partner was not, in end order
+    foreach (arr[n]) begin
+      int i;
+      int partner;
+      i = arr[n].match;
+      if (i < 0 || !ex[i].paired || !checking || arr[n].e >= int'(stop_at)) begin
+        continue;
+      end
+      partner = ex[i].copy ? i - 1 : i + 1;
+      settle[i] = arr[n].e;
+      settle_end[i] = 1'b1;
+      ex_class[i] = arr[n].cls;
+      published[i] = arr[n].cls == Good && !published[partner];
+      paired_at[base+arr[n].e] = 1'b1;
+      veto_at[base+arr[n].e] = !published[i];
+    end
+
+    // the copy settled later carries the single-copy pulse with its result, an arrival ahead of an
+    // omission on one tick
+    for (int i = 0; i + 1 < ex.size(); i++) begin
+      int later;
+      int decide;
+      int pubs;
+      int goods;
+      int failed;
+      if (!ex[i].paired || ex[i].copy || !checking) begin
+        continue;
+      end
+      later  = (settle[i] > settle[i+1] || (settle[i] == settle[i+1] && settle_end[i])) ? i : i + 1;
+      decide = settle_end[later] ? settle[later] + 2 : settle[later];
+      pubs   = int'(published[i]) + int'(published[i+1]);
+      goods  = int'(ex_class[i] == Good) + int'(ex_class[i+1] == Good);
+      if (pubs != int'(goods != 0)) begin
+        fail("model published a pair other than once per good copy");
+      end
+      pairs_checked++;
+      // one copy good and published, the other failed
+      if (goods == 1 && decide + 1 < int'(stop_at)) begin
+        single_at[base+decide+2] = 1'b1;
+        single_count++;
+        failed = published[i] ? i + 1 : i;
+        seen_single[ex_class[failed]]++;
+        if (published[i+1] && settle[i+1] < settle[i]) begin
+          b_first_published++;
+        end
+        if (published[i] && settle[i+1] < settle[i]) begin
+          b_first_failed++;
+        end
+      end
+      if (pubs == 0) begin
+        both_failed++;
+      end
+      if (ex_class[i] == Good && ex_class[i+1] == Good) begin
+        both_good++;
+        if (settle[i+1] < settle[i]) begin
+          b_first_published++;
+        end
+      end
+      // two pairs of one buffer in one cycle, each published once
+      for (int k = i + 2; k + 1 < ex.size(); k++) begin
+        if (ex[k].paired && !ex[k].copy && ex[k].port == ex[i].port && ex[k].src == ex[i].src
+            && pubs == 1 && int'(published[k]) + int'(published[k+1]) == 1) begin
+          same_buffer_pairs++;
+        end
       end
     end
 
@@ -697,6 +993,9 @@ module tb_mon #(
     first_head = 0;
     link_busy.delete();
     seen_kind[cfg.kind]++;
+    if (cfg.kind == CyclePair && rx_marks[cfg.bank][cfg.mode] == '0) begin
+      unmarked_cycles++;
+    end
 
     case (cfg.kind)
       CycleStarved, CycleFatal, CycleBadList: begin
@@ -736,6 +1035,7 @@ module tb_mon #(
             words: 1,
             seq: seq,
             mode: cfg.mode,
+            copy: 1'b0,
             crc_ok: 1'b0,
             dst_ok: 1'b1,
             mismatch: 1'b0,
@@ -802,6 +1102,7 @@ module tb_mon #(
         a.kind = 0;
         a.seq = seq;
         a.mode = cfg.mode;
+        a.copy = 1'b0;
         a.crc_ok = $urandom_range(1);
         a.dst_ok = 1'b1;
         a.mismatch = 1'b0;
@@ -840,6 +1141,7 @@ module tb_mon #(
         end
         CycleOverflow: v = VarDropped;
         CycleOrder: v = (i < 2) ? VarGood : VarDropped;
+        CyclePair: v = pair_variant(cfg, i);
         default: v = VarGood;
       endcase
       if (first_head != 0 && eh < int'(first_head) + 8) begin
@@ -871,6 +1173,7 @@ module tb_mon #(
           a.dst_ok = 1'b0;
           a.dst = (TileId + 1 + $urandom_range(14)) % 16;
         end
+        VarWrongCopy: a.copy = !a.copy;
         default: begin
         end
       endcase
@@ -1096,6 +1399,9 @@ module tb_mon #(
     #1;
     check_outputs();
     check_arm();
+    if (u_dut.u_table.meet) begin
+      meets++;
+    end
 
     // RAM port with one read in flight and a grant within one tick unless starved
     if (rx_req) begin
@@ -1149,6 +1455,33 @@ module tb_mon #(
           || u_dut.u_table.arm_entry_i.port != 5'(x.port)) begin
         fail($sformatf("entry %0d armed out of list order", arm_index));
       end
+      if (u_dut.u_table.arm_paired_i !== x.paired || u_dut.u_table.arm_copy_i !== x.copy) begin
+        fail($sformatf(
+             "entry %0d armed with paired %b copy %b, the list has %b %b",
+             arm_index,
+             u_dut.u_table.arm_paired_i,
+             u_dut.u_table.arm_copy_i,
+             x.paired,
+             x.copy
+             ));
+      end
+
+      // copy A armed in the slot before a copy B of another pair that still waits, and a copy B
+      // armed after its copy A was decided
+      begin
+        logic [2:0] next;
+        next = u_dut.u_table.wr_q + 3'd1;
+        if (x.paired && !x.copy && u_dut.u_table.valid_q[next] && u_dut.u_table.slot_q[next].paired
+            && u_dut.u_table.slot_q[next].copy) begin
+          reuse_arms++;
+        end
+        if (x.paired && x.copy && u_dut.u_table.lone_now) begin
+          lone_arms++;
+        end
+        if (x.paired && x.copy && u_dut.u_table.lone_now && !u_dut.u_table.lone_q) begin
+          lone_same_tick++;
+        end
+      end
       head = int'(x.instant) - int'(x.words) - int'(HeadToPublish);
       if (int'(tick) >= head) begin
         fail($sformatf(
@@ -1176,6 +1509,8 @@ module tb_mon #(
     int unsigned want_class;
     bit want_timed;
     bit want_fail;
+    bit want_paired;
+    bit want_veto;
     want_class = class_at.exists(abs_tick) ? class_at[abs_tick] : Good;
     want_timed = timed_at.exists(abs_tick) ? timed_at[abs_tick] : 1'b0;
     want_fail  = fail_at.exists(abs_tick);
@@ -1187,6 +1522,16 @@ module tb_mon #(
     end
     if (fail_pulse !== want_fail) begin
       fail($sformatf("fail_o %b, expected %b", fail_pulse, want_fail));
+    end
+    want_paired = paired_at.exists(abs_tick);
+    want_veto   = veto_at.exists(abs_tick) && veto_at[abs_tick];
+    if (rx_paired !== want_paired || rx_veto !== want_veto) begin
+      fail($sformatf(
+           "rx_paired_o %b rx_veto_o %b, expected %b %b", rx_paired, rx_veto, want_paired, want_veto
+           ));
+    end
+    if (single_copy !== single_at.exists(abs_tick)) begin
+      fail($sformatf("single_copy_o %b, expected %b", single_copy, single_at.exists(abs_tick)));
     end
     if (overrun && now_cfg.kind == CycleDense) begin
       fail("overrun in the densest list, an entry came on or after its head's on-time tick");
@@ -1252,7 +1597,14 @@ module tb_mon #(
     fatal_addr = lists[0][0][1].addr;
 
     // cycle sequence
-    c = '{kind: CycleNormal, bank: 0, mode: 0, grant: GrantContended, stopped: 1'b0};
+    c = '{
+        kind: CycleNormal,
+        bank: 0,
+        mode: 0,
+        grant: GrantContended,
+        stopped: 1'b0,
+        scenario: 0
+    };
     for (int n = 0; n < 44; n++) begin
       c.kind = CycleNormal;
       c.bank = 0;
@@ -1326,7 +1678,46 @@ module tb_mon #(
       endcase
       plan.push_back(c);
     end
-    c = '{kind: CycleStopMid, bank: 0, mode: 0, grant: GrantContended, stopped: 1'b0};
+
+    // replicated messages: the directed cases, the same buffers unmarked in the next mode, then
+    // copies failing at random
+    for (int n = 0; n < 23; n++) begin
+      c.kind = CyclePair;
+      c.bank = 1;
+      c.mode = 3;
+      c.grant = grant_e'($urandom_range(1));
+      c.stopped = 1'b0;
+      case (n)
+        0: c.scenario = 0;
+        1, 6, 13: begin
+          c.mode = 4;
+          c.scenario = PairUnmarked;
+        end
+        2, 3, 4, 5: c.scenario = n - 1;
+        7, 8, 9: begin
+          c.mode = 5;
+          c.scenario = (n == 7) ? 0 : n - 6;
+        end
+        20, 21, 22: begin
+          c.mode = 6;
+          c.grant = GrantFree;
+          c.scenario = (n == 20) ? 0 : (n == 21) ? 1 : 3;
+        end
+        default: begin
+          c.mode = 3 + 2 * (n % 2);
+          c.scenario = PairRandom;
+        end
+      endcase
+      plan.push_back(c);
+    end
+    c = '{
+        kind: CycleStopMid,
+        bank: 0,
+        mode: 0,
+        grant: GrantContended,
+        stopped: 1'b0,
+        scenario: 0
+    };
     plan.push_back(c);
 
     // reset and start
@@ -1427,7 +1818,14 @@ module tb_mon #(
     plan.delete();
     plan_index = 0;
     for (int n = 0; n < 4; n++) begin
-      c = '{kind: CycleNormal, bank: 0, mode: n % 2, grant: GrantContended, stopped: 1'b0};
+      c = '{
+          kind: CycleNormal,
+          bank: 0,
+          mode: n % 2,
+          grant: GrantContended,
+          stopped: 1'b0,
+          scenario: 0
+      };
       plan.push_back(c);
     end
     cycle = 0;
@@ -1460,6 +1858,9 @@ module tb_mon #(
     class_at.delete();
     timed_at.delete();
     fail_at.delete();
+    paired_at.delete();
+    veto_at.delete();
+    single_at.delete();
     repeat (3) begin
       step();
     end
@@ -1518,7 +1919,7 @@ module tb_mon #(
            foreign_syncs
            ));
     end
-    for (int k = 0; k <= CycleStopMid; k++) begin
+    for (int k = 0; k < NumKinds; k++) begin
       if (seen_kind[k] == 0) begin
         fail($sformatf("cycle kind %s never ran", cycle_kind_e'(k)));
       end
@@ -1539,6 +1940,34 @@ module tb_mon #(
            arms_on_last_tick
            ));
     end
+    if (pairs_checked == 0 || both_good == 0 || both_failed == 0 || b_first_published == 0 ||
+        b_first_failed == 0 || same_buffer_pairs == 0 || unmarked_cycles < 3 || reuse_arms == 0 ||
+        lone_arms == 0 || lone_same_tick == 0 || meets == 0 || seen_single[Omission] == 0 || seen_single[Corruption] == 0 ||
+        seen_single[Delay] == 0 || seen_single[Misroute] == 0) begin
+      fail($sformatf(
+           {
+             "coverage: pairs %0d, both good %0d, both failed %0d, copy B first %0d and failed %0d, ",
+             "two pairs of one buffer %0d, unmarked cycles %0d, reused slots %0d, copy B after its ",
+             "copy A %0d (same tick %0d), pairs settled on one tick %0d, single copies by class ",
+             "%0d %0d %0d %0d"
+           },
+           pairs_checked,
+           both_good,
+           both_failed,
+           b_first_published,
+           b_first_failed,
+           same_buffer_pairs,
+           unmarked_cycles,
+           reuse_arms,
+           lone_arms,
+           lone_same_tick,
+           meets,
+           seen_single[Omission],
+           seen_single[Corruption],
+           seen_single[Delay],
+           seen_single[Misroute]
+           ));
+    end
     $display("%s: %0d report checks, %0d reads, %0d timed_ok, %0d syncs from other tiles", Name,
              checks, reads, timed_count, foreign_syncs);
     $display("%s: %0d arms checked against their head ticks, %0d on the tick before the head",
@@ -1547,6 +1976,16 @@ module tb_mon #(
     $display("%s: results good %0d, omission %0d, corruption %0d, delay %0d, misroute %0d", Name,
              seen_class[Good], seen_class[Omission], seen_class[Corruption], seen_class[Delay],
              seen_class[Misroute]);
+    $display(
+        "%s: %0d pairs, %0d single copies (omission %0d, corruption %0d, delay %0d, misroute %0d)",
+        Name, pairs_checked, single_count, seen_single[Omission], seen_single[Corruption],
+        seen_single[Delay], seen_single[Misroute]);
+    $display(
+        "%s: %0d pairs both good, %0d both failed, %0d copy A slots armed before a waiting copy B",
+        Name, both_good, both_failed, reuse_arms);
+    $display("%s: %0d copies B armed after their copy A was decided, %0d on that tick", Name,
+             lone_arms, lone_same_tick);
+    $display("%s: %0d pairs settled on one tick by an arrival and an omission", Name, meets);
     $display("PASS %s", Name);
     $finish;
   end
