@@ -2489,8 +2489,10 @@ module tb_regs;
       int pick = rnd(8);
       @(negedge clk);
       ecc_tile = rnd(NumTiles);
-      // a walker correction elsewhere is not the scrub's
-      if (ecc_tile != int'(scrub_pos >> 12) && ecc_tile != int'((scrub_pos + 1) % pass >> 12)) begin
+      // a walker correction elsewhere is not the scrub's; the read in flight is the one before
+      // scrub_pos, which at a tile boundary belongs to the previous tile
+      if (ecc_tile != int'((scrub_pos + pass - 1) % pass >> 12) && ecc_tile != int'(scrub_pos >> 12)
+          && ecc_tile != int'((scrub_pos + 1) % pass >> 12)) begin
         ecc_ram = rnd(2);
         if (ecc_ram == 0) ev_ecc_entry[ecc_tile] = rnd(4) == 0;
         else ev_ecc_window[ecc_tile] = rnd(4) == 0;
