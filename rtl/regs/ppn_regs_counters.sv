@@ -66,6 +66,7 @@ module ppn_regs_counters
         event_q[t][CountRouteErrors] <= AmountW'(tile_stat_i[t].route_error);
         event_q[t][CountBeDiscards] <= tile_stat_i[t].be_discards;
         event_q[t][CountBeRejects] <= AmountW'(tile_stat_i[t].be_reject);
+        event_q[t][CountSingleCopy] <= AmountW'(tile_stat_i[t].single_copy);
       end
     end
   end

@@ -80,7 +80,7 @@ package ppn_regs_pkg;
   localparam logic [15:0] PwrTimeoutReset = 16'd256;
 
   // per-tile counters, in register order from GUARD_VIOLATIONS on, PWR_STATE skipped
-  localparam int unsigned NumTileCounters = 13;
+  localparam int unsigned NumTileCounters = 14;
   localparam int unsigned CountViolations = 0;
   localparam int unsigned CountBeDrops = 1;
   localparam int unsigned CountCollisions = 2;
@@ -94,5 +94,6 @@ package ppn_regs_pkg;
   localparam int unsigned CountRouteErrors = 10;
   localparam int unsigned CountBeDiscards = 11;
   localparam int unsigned CountBeRejects = 12;
+  localparam int unsigned CountSingleCopy = 13;
 
 endpackage

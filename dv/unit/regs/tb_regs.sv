@@ -93,7 +93,7 @@ module tb_regs;
   localparam int unsigned IrqDecisionLost = 11;
   localparam int unsigned IrqFaultLogLost = 12;
   localparam logic [31:0] IrqMask = 32'h1FFF;
-  localparam int unsigned NumCounters = 13;
+  localparam int unsigned NumCounters = 14;
   localparam int unsigned LogDepth = 16;
 
   localparam logic [31:0] TileBase = 32'h0010_0000;
@@ -105,6 +105,7 @@ module tb_regs;
   localparam logic [31:0] OffCounter = 32'h5104;
   localparam logic [31:0] OffPwrState = 32'h5128;
   localparam logic [31:0] OffSchedErrors = 32'h512C;
+  localparam logic [31:0] OffSingleCopy = 32'h513C;
 
   function automatic logic [31:0] tile_addr(int tile, logic [31:0] offset);
     return TileBase + TileStride * 32'(tile) + offset;
@@ -493,6 +494,7 @@ module tb_regs;
   bit ev_route_error[MaxTiles];
   logic [DiscardCountW-1:0] ev_be_discards[MaxTiles];
   bit ev_be_reject[MaxTiles];
+  bit ev_single_copy[MaxTiles];
   bit lv_quiescent[MaxTiles];
   bit lv_stopped[MaxTiles];
   bit lv_cut_off[MaxTiles];
@@ -617,6 +619,7 @@ module tb_regs;
         tile_stat[t].route_error = ev_route_error[t];
         tile_stat[t].be_discards = ev_be_discards[t];
         tile_stat[t].be_reject = ev_be_reject[t];
+        tile_stat[t].single_copy = ev_single_copy[t];
         tile_stat[t].quiescent = lv_quiescent[t];
       end
     end
@@ -1047,6 +1050,13 @@ module tb_regs;
     rd_expect(AddrId, 32'h5050_4E01, "ID unchanged by a write");
     rd_expect(AddrStatus, 0, "STATUS unchanged by a write");
 
+    // SINGLE_COPY of every tile
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_expect(tile_addr(t, OffSingleCopy), 0, $sformatf("SINGLE_COPY of tile %0d after reset", t));
+    end
+    wr_ok(tile_addr(NumTiles - 1, OffSingleCopy), {$urandom}, "SINGLE_COPY clear");
+    rd_expect(tile_addr(NumTiles - 1, OffSingleCopy), 0, "SINGLE_COPY after a clear");
+
     // TIME_HI is the upper half latched by the last TIME_LO read
     rd_ok(AddrTimeLo, data, "TIME_LO");
     value = 32'(done_now >> 32);
@@ -1087,7 +1097,6 @@ module tb_regs;
           32'h8010_0000,
           tile_addr(3, 32'h5060),
           tile_addr(3, 32'h50FC),
-          tile_addr(3, 32'h513C),
           tile_addr(3, 32'h5140),
           tile_addr(3, 32'h6000),
           tile_addr(3, 32'h8000),
@@ -1535,7 +1544,8 @@ module tb_regs;
       9: ev_sched_errors[tile] = 2'(amount);
       10: ev_route_error[tile] = amount != 0;
       11: ev_be_discards[tile] = DiscardCountW'(amount);
-      default: ev_be_reject[tile] = amount != 0;
+      12: ev_be_reject[tile] = amount != 0;
+      default: ev_single_copy[tile] = amount != 0;
     endcase
   endtask
 
@@ -1655,7 +1665,8 @@ module tb_regs;
           "SCHED_ERRORS",
           "ROUTE_ERRORS",
           "BE_DISCARDS",
-          "BE_REJECTS"
+          "BE_REJECTS",
+          "SINGLE_COPY"
       };
       foreach (counters[i]) begin
         rows.push_back('{counters[i], counter_addr(0, i) - TileBase});
@@ -1782,6 +1793,8 @@ module tb_regs;
     rows.push_back('{"HEADER_BRANCH_ROOT_SHIFT", 20});
     rows.push_back('{"HEADER_VALID_SHIFT", 30});
     rows.push_back('{"HEADER_AGREED_SHIFT", 31});
+    rows.push_back('{"HEADER_TX_PAIRS_SHIFT", 32});
+    rows.push_back('{"HEADER_RX_PAIRS_SHIFT", 48});
     rows.push_back('{"WINDOW_START_SHIFT", 0});
     rows.push_back('{"WINDOW_START_MASK", ones(20)});
     rows.push_back('{"WINDOW_LENGTH_SHIFT", 20});
@@ -1812,6 +1825,8 @@ module tb_regs;
     rows.push_back('{"RX_STATUS_SEQ_SHIFT", 8});
     rows.push_back('{"RX_STATUS_MODE_SHIFT", 16});
     rows.push_back('{"RX_STATUS_SRC_SHIFT", 20});
+    rows.push_back('{"RX_STATUS_COPY", 32'(1) << 24});
+    rows.push_back('{"RX_STATUS_PAIRED", 32'(1) << 25});
     rows.push_back('{"RX_STATUS_COUNT_SHIFT", 32});
     rows.push_back('{"BE_TX_DST_SHIFT", 0});
     rows.push_back('{"BE_TX_VC", 32'(1) << 4});
@@ -1889,6 +1904,31 @@ module tb_regs;
     wr_ok(tile_addr(5, OffCounter + 8), {$urandom}, "counter clear");
     rd_expect(tile_addr(5, OffCounter + 8), 0, "cleared counter");
     rd_expect(tile_addr(5, OffCounter + 4), 32'(counts[5][1]), "neighbour counter kept");
+
+    // SINGLE_COPY by its own offset, one count per pulse, its neighbours untouched
+    begin
+      int tile = rnd(NumTiles);
+      int other = (tile + 1) % NumTiles;
+      int pulses = 5 + rnd(20);
+      logic [31:0] rejects;
+      rd_expect(tile_addr(tile, OffSingleCopy), 32'(counts[tile][13]), "SINGLE_COPY of the traffic");
+      wr_ok(tile_addr(tile, OffSingleCopy), {$urandom}, "SINGLE_COPY clear");
+      rd_expect(tile_addr(tile, OffSingleCopy), 0, "SINGLE_COPY cleared");
+      rd_ok(tile_addr(tile, OffSingleCopy - 4), rejects, "BE_REJECTS before the pulses");
+      for (int k = 0; k < pulses; k++) begin
+        @(negedge clk);
+        set_event(tile, 13, 1);
+        @(negedge clk);
+        set_event(tile, 13, 0);
+        cycles(rnd(3));
+      end
+      cycles(3);
+      rd_expect(tile_addr(tile, OffSingleCopy), 32'(pulses), "SINGLE_COPY after its pulses");
+      rd_expect(tile_addr(tile, OffSingleCopy - 4), rejects, "BE_REJECTS beside SINGLE_COPY");
+      rd_expect(tile_addr(other, OffSingleCopy), 32'(counts[other][13]),
+                "SINGLE_COPY of another tile");
+      counts[tile][13] = pulses;
+    end
 
     // events on the tick of a clear count as the first ones after it
     for (int c = 0; c < NumCounters; c++) begin
@@ -2089,6 +2129,15 @@ module tb_regs;
     logic [EntryW-1:0] value = {$urandom, $urandom, $urandom};
     logic [EntryW-1:0] stored;
 
+    // a count that the NoC reset must clear
+    wr_ok(tile_addr(tile, OffSingleCopy), 0, "SINGLE_COPY clear");
+    @(negedge clk);
+    set_event(tile, 13, 1);
+    cycles(5);
+    set_event(tile, 13, 0);
+    cycles(3);
+    rd_expect(tile_addr(tile, OffSingleCopy), 5, "SINGLE_COPY before the reset");
+
     wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
     if (bank_v == 0) wr_ok(AddrBankSel, 1, "SCHED_BANK_SEL");
     entry_write(tile, bank_v ? 0 : 1, entry, value);
@@ -2114,6 +2163,7 @@ module tb_regs;
     status_expect('1, 0, "STATUS after a reset in mid-access");
     rd_expect(AddrBankSel, 0, "SCHED_BANK_SEL after reset");
     rd_expect(AddrGuardLimit, 32'(Cfg.guard_cut_cycles), "GUARD_LIMIT after reset");
+    rd_expect(tile_addr(tile, OffSingleCopy), 0, "SINGLE_COPY after reset");
 
     // an access in the first cycle after a reset ends
     @(negedge clk);
@@ -2584,6 +2634,7 @@ module tb_regs;
       ev_route_error[t] = 0;
       ev_be_discards[t] = 0;
       ev_be_reject[t] = 0;
+      ev_single_copy[t] = 0;
       lv_quiescent[t] = 0;
       lv_stopped[t] = 0;
       lv_cut_off[t] = 0;
