@@ -110,6 +110,8 @@ module tb_ni;
   ppn_arrival_head_t            arrival_head;
   ppn_arrival_end_t             arrival_end;
   logic              [     2:0] rx_class;
+  logic                         rx_paired;
+  logic                         rx_veto;
   ppn_payload_t                 report_in;
   word_t                        decision_word;
   ppn_msg_rx_t                  report_rx;
@@ -139,6 +141,8 @@ module tb_ni;
       .arrival_head_o  (arrival_head),
       .arrival_end_o   (arrival_end),
       .rx_class_i      (rx_class),
+      .rx_paired_i     (rx_paired),
+      .rx_veto_i       (rx_veto),
       .report_i        (report_in),
       .decision_word_i (decision_word),
       .report_rx_o     (report_rx),
@@ -193,6 +197,8 @@ module tb_ni;
       .arrival_head_o  (plain_arrival_head),
       .arrival_end_o   (plain_arrival_end),
       .rx_class_i      (rx_class),
+      .rx_paired_i     (rx_paired),
+      .rx_veto_i       (rx_veto),
       .report_i        (report_in),
       .decision_word_i (decision_word),
       .report_rx_o     (plain_report_rx),
@@ -3133,6 +3139,8 @@ module tb_ni;
     decision_load = 1'b0;
     report_hold_until = 0;
     rx_class = '0;
+    rx_paired = 1'b0;
+    rx_veto = 1'b0;
     class_any = 1'b0;
     rx_withheld = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
