@@ -764,9 +764,11 @@ both copies fail                       nothing is published, two failure results
 two pairs of one buffer in one cycle   each pair publishes once
 =====================================  ===========================================================
 
-SINGLE_COPY in the tile window counts the pairs of which exactly one copy was
-published. It adds one on the tick the monitor decides the later of the two
-copies' results.
+SINGLE_COPY in the tile window counts the pairs that were delivered by one
+copy alone, because the monitor classified exactly one copy of the pair good
+and that copy was published. It adds one on the tick the monitor decides the
+later of the two copies' results. A pair with both copies good, or with
+neither, adds nothing.
 
 The delivery tick of a replicated message is ``L`` of the copy that arrives
 first in the fault-free schedule, and when that copy fails it is ``L`` of the
@@ -785,7 +787,10 @@ misrouted copy can cross the other copy's route, so the C model simulates each
 such fault at every resource of both routes and refuses an image in which one
 of them makes both copies fail. In practice this needs an idle tick between
 the two copies wherever both pass. A detour mode can leave a buffer unmarked
-where the fenced mesh has no disjoint pair, since the marking is per mode.
+where the fenced mesh has no disjoint pair, since the marking is per mode. A
+corner tile with one link fenced has no disjoint pair of routes at all, so a
+detour mode around that link can carry no report or decision copies of that
+tile either (source rules 5 and 6).
 
 Start and bank commit
 ---------------------
