@@ -461,7 +461,7 @@ module tb_ni;
   end
 
   always @(negedge clk) begin
-    inj_cmd  <= '0;
+    inj_cmd  <= pair_cmd;
     sync_cmd <= '0;
     if (live && rst_n && sched_on && cyc >= next_instant) begin
       tt_expect_t e;
@@ -600,7 +600,7 @@ module tb_ni;
     if (tt_cur.startup) begin
       e = ppn_head_t'(tt_cur.head);
       if (h.route != e.route || h.dst != e.dst || h.kind != 3'd1 || h.words != 4'd2 ||
-          h.hops != e.hops || h.port != 5'd16 || h.src != 4'(Tile)) begin
+          h.hops != e.hops || h.port != 5'd16 || h.src != 4'(Tile) || h.copy) begin
         fail($sformatf("start-up sync head %h, expected %h", out_flit.data, tt_cur.head));
       end
     end else begin
@@ -609,7 +609,7 @@ module tb_ni;
           h.words != 4'(tt_cur.words) || h.hops != hops_of(
               inj_cmd_q.route
           ) || h.startup || h.kind != ((tt_cur.port < 16) ? 3'd0 : 3'(tt_cur.port - 15)) ||
-              h.spare != '0) begin
+              h.spare != '0 || h.copy != inj_cmd_q.copy) begin
         fail($sformatf("TT head %h does not match its command", out_flit.data));
       end
     end
@@ -673,7 +673,7 @@ module tb_ni;
       if (same) break;
       if (!e.maybe) fail($sformatf("BE packet to %0d does not match the send queue", h.dst));
     end
-    if (h.route != routes[h.dst] || h.src != 4'(Tile) || h.kind != 3'd5 || h.port != '0 ||
+    if (h.route != routes[h.dst] || h.src != 4'(Tile) || h.kind != 3'd5 || h.port != '0 || h.copy ||
         h.hops != hops_of(
             routes[h.dst]
         )) begin
@@ -1778,6 +1778,372 @@ module tb_ni;
       end
     join
     drain_writes();
+  endtask
+
+  // Replicated pairs. Copy A and copy B of one TX buffer are fired while full bursts to that
+  // buffer stream in. Both copies must carry one whole burst, the same one, and every later
+  // burst must be answered only after the hold has ended.
+  typedef enum int unsigned {
+    PairBoth,
+    PairDisabled,
+    PairOther,
+    PairNone,
+    PairBusy,
+    PairForeign,
+    PairAgain,
+    PairCases
+  } pair_case_e;
+
+  typedef struct {
+    word_t       head;
+    word_t       payload[$];
+  } pair_msg_t;
+
+  typedef struct {
+    int unsigned burst;
+    time         hold_end;
+  } pair_done_t;
+
+  ppn_inj_cmd_t pair_cmd;
+  bit           pair_on;
+  bit           pair_writer_on;
+  int unsigned  pair_buffer;
+  word_t        pair_burst      [$][8];
+  time          pair_b_time     [$];
+  pair_msg_t    pair_seen       [$];
+  pair_msg_t    pair_open_msg;
+  bit           pair_msg_open;
+  pair_done_t   pair_done       [$];
+  int unsigned  pair_case_count [PairCases];
+  int unsigned  pair_deferred;
+  int unsigned  pair_defer_reads;
+  int unsigned  pair_again_waiting;
+  logic         pair_defer_last;
+
+  // TT messages on the link, and the phase's write responses in AW order
+  always @(negedge clk) begin
+    if (!pair_on) begin
+      pair_msg_open = 1'b0;
+    end else if (out_flit.valid && out_flit.cls) begin
+      if (out_flit.head) begin
+        pair_open_msg.head = out_flit.data;
+        pair_open_msg.payload = {};
+        pair_msg_open = 1'b1;
+      end else if (out_flit.tail) begin
+        if (pair_msg_open) pair_seen.push_back(pair_open_msg);
+        pair_msg_open = 1'b0;
+      end else begin
+        pair_open_msg.payload.push_back(out_flit.data);
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (pair_on && rsp.b_valid && req.b_ready) pair_b_time.push_back($time);
+  end
+
+  // deferred publishes, and read runs started while one waits (coverage only)
+  always @(posedge clk) begin
+    pair_defer_last <= dut.u_exec.defer_q;
+    if (pair_on && dut.u_exec.defer_q && !pair_defer_last) pair_deferred++;
+    if (pair_on && dut.u_exec.defer_q && dut.u_exec.run_start) pair_defer_reads++;
+  end
+
+  // A command for the next tick, set just after a clock edge; pair_tick() takes it away again.
+  // Returns the tick as the scheduler model counts it.
+  task automatic pair_fire(input int unsigned port, input int unsigned words, input bit paired,
+                           input bit copy, input bit enable, input bit starts,
+                           output longint unsigned instant);
+    tt_expect_t e;
+    pair_cmd          = '0;
+    pair_cmd.valid    = 1'b1;
+    pair_cmd.dst      = 4'(rnd(16));
+    pair_cmd.port     = 5'(port);
+    pair_cmd.route    = random_route();
+    pair_cmd.words_m1 = 3'(words - 1);
+    pair_cmd.mode     = 3'(rnd(8));
+    pair_cmd.seq      = 8'(rnd(256));
+    pair_cmd.paired   = paired;
+    pair_cmd.copy     = copy;
+    tt_enable         = enable;
+    instant           = cyc;
+    if (starts) begin
+      e.instant  = cyc;
+      e.head     = '0;
+      e.startup  = 1'b0;
+      e.port     = port;
+      e.words    = words;
+      e.word0    = '0;
+      e.word1    = '0;
+      e.unknown  = tx_unknown[port];
+      e.copies   = tx_copies[port];
+      e.internal = {};
+      tt_expect.push_back(e);
+    end
+  endtask
+
+  task automatic pair_tick();
+    @(posedge clk);
+    #1;
+    pair_cmd  = '0;
+    tt_enable = 1'b1;
+  endtask
+
+  // The hold as the executor sees it: set from copy A's tick, gone from the tick after its end.
+  // Each pair sets the first tick, and the last once it is known.
+  longint unsigned pair_hold_from;
+  longint unsigned pair_hold_to;
+  string           pair_hold_what;
+
+  always @(negedge clk) begin
+    if (pair_on && pair_hold_from != 0 && cyc > pair_hold_from) begin
+      if ((pair_hold_to == 0 || cyc < pair_hold_to) &&
+          (!dut.tx_hold || dut.tx_hold_buf != 4'(pair_buffer))) begin
+        fail($sformatf("TX buffer %0d not held %0d ticks after copy A (%s)", pair_buffer,
+                       cyc - pair_hold_from, pair_hold_what));
+      end
+      if (cyc == pair_hold_to && dut.tx_hold) begin
+        fail($sformatf("TX buffer %0d still held after %s", pair_buffer, pair_hold_what));
+      end
+    end
+  end
+
+  function automatic int pair_burst_of(input word_t payload[$]);
+    for (int k = pair_burst.size() - 1; k >= 0; k--) begin
+      bit same = 1'b1;
+      foreach (payload[w]) if (pair_burst[k][w] != payload[w]) same = 1'b0;
+      if (same) return k;
+    end
+    return -1;
+  endfunction
+
+  // copy A and copy B as the executor must have seen them, checked at the end of the phase
+  task automatic pair_record(input pair_msg_t a, input time hold_end);
+    ppn_head_t head;
+    int        burst;
+    head = ppn_head_t'(a.head);
+    if (head.port != 5'(pair_buffer) || head.copy) fail("copy A head");
+    burst = pair_burst_of(a.payload);
+    if (burst < 0) fail($sformatf("copy A of buffer %0d carries no whole burst", pair_buffer));
+    pair_done.push_back('{burst: burst, hold_end: hold_end});
+  endtask
+
+  task automatic pair_one(input int unsigned index);
+    pair_case_e      pick;
+    int unsigned     words;
+    int unsigned     gap;
+    int unsigned     other;
+    int unsigned     need;
+    int unsigned     sent;
+    longint unsigned at_a;
+    longint unsigned at_b;
+    time             first_end;
+    time             hold_end;
+    ppn_head_t       head;
+    string           what;
+    pick  = (index % 2 == 0) ? PairBoth : pair_case_e'(1 + index / 2 % (PairCases - 1));
+    words = 1 + rnd(8);
+    gap   = rnd(12);
+    other = (pair_buffer + 1 + rnd(15)) % 16;
+    need  = 3 * words + gap + 12;
+    // the pair stays inside one cycle, so the boundary ends only a pair without copy B
+    do @(negedge clk); while (time_base.tick < 2 || time_base.tick + need >= CycleLen);
+    pair_seen = {};
+    pair_tick();
+    pair_fire(pair_buffer, words, 1'b1, 1'b0, 1'b1, 1'b1, at_a);
+    pair_tick();
+    pair_hold_to   = 0;
+    pair_hold_from = at_a;
+    sent = 1;
+    first_end = 0;
+    // copy B can start once copy A's tail has been sent
+    unique case (pick)
+      PairBoth: begin
+        pair_hold_what = "copy B's last read";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b1, 1'b1, at_b);
+        pair_tick();
+        pair_hold_to = at_b + words;
+        sent = 2;
+      end
+      PairDisabled: begin
+        pair_hold_what = "a copy B with TT disabled";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b0, 1'b0, at_b);
+        pair_tick();
+        pair_hold_to = at_b + 1;
+      end
+      PairOther, PairForeign: begin
+        pair_hold_what = (pick == PairOther) ? "a message of another buffer" :
+            "copy B of another buffer";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(other, words, pick == PairForeign, pick == PairForeign, 1'b1, 1'b1, at_b);
+        pair_tick();
+        pair_hold_to = at_b + 1;
+        sent = 2;
+      end
+      PairBusy: begin
+        pair_hold_what = "a copy B fired during copy A";
+        repeat (rnd(words + 1)) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b1, 1'b0, at_b);
+        pair_tick();
+        pair_hold_to = at_b + 1;
+      end
+      PairAgain: begin
+        // copy B not sent, and a new pair of the buffer starts on the very next tick, while a
+        // publish held back by the first pair may still be waiting
+        pair_hold_what = "a new copy A right behind a copy B with TT disabled";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b0, 1'b0, at_b);
+        pair_hold_to = at_b + 1;
+        @(posedge clk);
+        #1;
+        first_end = $time - 1;
+        if (dut.u_exec.defer_q) pair_again_waiting++;
+        pair_fire(pair_buffer, words, 1'b1, 1'b0, 1'b1, 1'b1, at_a);
+        pair_tick();
+        pair_hold_to   = 0;
+        pair_hold_from = at_a;
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b1, 1'b1, at_b);
+        pair_tick();
+        pair_hold_to = at_b + words;
+        sent = 3;
+      end
+      default: begin
+        pair_hold_what = "the cycle boundary";
+        do @(negedge clk); while (!time_base.boundary);
+        pair_hold_to = cyc + 1;
+      end
+    endcase
+    while (cyc < pair_hold_to) @(negedge clk);
+    // no later than the edge that ends the hold, wherever the wait above stopped
+    hold_end = $time - NocHalf - 1;
+    pair_hold_from = 0;
+    what = pair_hold_what;
+    repeat (words + 6) @(negedge clk);
+    if (pair_seen.size() != sent) begin
+      fail($sformatf("%0d TT messages for a pair ended by %s, expected %0d", pair_seen.size(),
+                     what, sent));
+    end
+    if (pick == PairAgain) begin
+      pair_record(pair_seen[0], first_end);
+      void'(pair_seen.pop_front());
+    end
+    pair_record(pair_seen[0], hold_end);
+    if (sent >= 2) begin
+      head = ppn_head_t'(pair_seen[1].head);
+      if (head.copy != (pick != PairOther)) begin
+        fail($sformatf("head copy bit %0d after %s", head.copy, what));
+      end
+      if ((pick == PairBoth || pick == PairAgain) && pair_seen[1].payload != pair_seen[0].payload)
+      begin
+        fail($sformatf("copies A and B of buffer %0d differ (copy A has burst %0d)", pair_buffer,
+                       pair_done[$].burst));
+      end
+    end
+    pair_case_count[pick]++;
+  endtask
+
+  task automatic phase_tx_pairs(input int unsigned count);
+    word_t data[$];
+    logic [1:0] resp[$];
+    pause_schedule();
+    drain_writes();
+    pair_buffer = rnd(16);
+    pair_burst = {};
+    pair_b_time = {};
+    pair_done = {};
+    pair_hold_from = 0;
+    pair_on = 1'b1;
+    pair_writer_on = 1'b1;
+    fork
+      begin
+        while (pair_writer_on) begin
+          word_t burst[$];
+          logic [7:0] strb[$];
+          word_t row[8];
+          tx_copy_t copy;
+          copy.defined = '1;
+          for (int w = 0; w < 8; w++) begin
+            row[w] = {$urandom, $urandom};
+            burst.push_back(row[w]);
+            strb.push_back(8'hFF);
+            copy.data[w] = row[w];
+          end
+          copy.definite = 1'b0;
+          copy.tag = ++tx_tag;
+          tx_copies[pair_buffer].push_back(copy);
+          pair_burst.push_back(row);
+          axi_write('{addr: 16'(pair_buffer * 64), len: 7, size: 3, burst: AxiBurstIncr,
+                      id: 4'(rnd(16))}, burst, strb, AxiRespOkay, WrTx, pair_buffer, copy.tag);
+          wait_aclk_cycles(rnd(6));
+        end
+      end
+      begin
+        while (pair_writer_on) begin
+          tx_read_check();
+          wait_aclk_cycles(rnd(10));
+        end
+      end
+      begin
+        // the first burst is published before the first pair
+        while (pair_b_time.size() == 0) @(negedge clk);
+        for (int i = 0; i < int'(count); i++) pair_one(i);
+        pair_writer_on = 1'b0;
+      end
+    join
+    drain_writes();
+    // every burst after the one a pair carried is answered after the hold ended
+    foreach (pair_done[i]) begin
+      int unsigned next = pair_done[i].burst + 1;
+      if (next < pair_b_time.size() && pair_b_time[next] <= pair_done[i].hold_end) begin
+        fail($sformatf("burst %0d to held TX buffer %0d answered at %0t, before the hold ended at %0t",
+                       next, pair_buffer, pair_b_time[next], pair_done[i].hold_end));
+      end
+    end
+    if (pair_b_time.size() != pair_burst.size()) fail("write responses of the pair phase lost");
+    // the last burst is whole in the buffer and is what the next message sends
+    axi_read('{addr: 16'(pair_buffer * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+             data, resp);
+    foreach (data[w]) begin
+      if (resp[w] != AxiRespOkay || data[w] != pair_burst[$][w]) begin
+        fail($sformatf("TX buffer %0d word %0d after the pair phase", pair_buffer, w));
+      end
+    end
+    pair_seen = {};
+    pair_one_last();
+    pair_on = 1'b0;
+    sched_on = 1'b1;
+    $display(
+        "tb_ni: TX pairs on buffer %0d: %0d with both copies, %0d ended by TT disabled, %0d by another buffer, %0d by the boundary, %0d by a busy injector, %0d by another buffer's copy B, %0d by a new pair on the next tick (%0d with a publish waiting)",
+        pair_buffer, pair_case_count[PairBoth], pair_case_count[PairDisabled],
+        pair_case_count[PairOther], pair_case_count[PairNone], pair_case_count[PairBusy],
+        pair_case_count[PairForeign], pair_case_count[PairAgain], pair_again_waiting);
+    $display("tb_ni: %0d bursts, %0d publishes waited for a hold, %0d reads started meanwhile",
+             pair_burst.size(), pair_deferred, pair_defer_reads);
+    foreach (pair_case_count[i]) begin
+      if (pair_case_count[i] < 3) fail("too few pairs of one of the cases");
+    end
+    if (pair_deferred < 10) fail("too few bursts ended while their buffer was held");
+  endtask
+
+  task automatic pair_one_last();
+    longint unsigned at;
+    pair_tick();
+    pair_fire(pair_buffer, 8, 1'b0, 1'b0, 1'b1, 1'b1, at);
+    pair_tick();
+    repeat (14) @(negedge clk);
+    if (pair_seen.size() != 1 || pair_burst_of(pair_seen[0].payload) != pair_burst.size() - 1) begin
+      fail($sformatf("message of TX buffer %0d after the pair phase is not its last burst",
+                     pair_buffer));
+    end
   endtask
 
   task automatic phase_errors();
@@ -3141,6 +3507,8 @@ module tb_ni;
     rx_class = '0;
     rx_paired = 1'b0;
     rx_veto = 1'b0;
+    pair_cmd = '0;
+    pair_on = 1'b0;
     class_any = 1'b0;
     rx_withheld = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
@@ -3162,6 +3530,7 @@ module tb_ni;
     $display("tb_ni: TX phase done, %0d messages sent, %0d payloads and %0d reads checked",
              tt_sent, tt_payload_checked, tx_reads_checked);
     phase_tx(150, 1'b0);
+    phase_tx_pairs(120);
     phase_errors();
     phase_registers();
     phase_events(20);
