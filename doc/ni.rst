@@ -114,7 +114,8 @@ Both buffer RAMs hold two copies of eight words per buffer, at address
 copy.
 
 A TX write beat goes to the unpublished copy. The last beat of a good burst
-flips the published bit and pushes B in the same cycle. The injector has
+flips the published bit and pushes B in the same cycle, unless a replicated
+pair holds the buffer (Replicated pairs). The injector has
 priority on the single RAM port, so a write beat waits for any cycle the
 injector reads. The injector picks the published copy when it fires and reads
 one word per cycle from it. A burst published meanwhile writes the other copy,
@@ -180,11 +181,61 @@ destination and carries ``startup`` set, mode 0, the low cycle bits as
 number of route codes before the first eject code (12 if there is none). The
 CRC of both classes is computed with one ``ppn_crc32`` step per flit.
 
+The head's ``copy`` bit is ``inj_cmd_i.copy`` and is covered by the CRC like
+every other head bit. Start-up syncs and BE heads carry it clear.
+
 BE packets leave only when complete in the send queue and only in cycles
 without a TT flit, so a TT message pauses a BE packet. A BE flit needs a
 credit of its VC. The credit count per VC starts at ``vc_depth``. After
 ``CreditResyncIdle`` idle cycles on a VC that holds no open packet, the count
 is restored whenever the ``empty`` level of that VC is set.
+
+Replicated pairs
+----------------
+
+Copy A and copy B of a replicated message must carry the same words, so the
+injector holds the TX buffer from copy A's start until copy B has read its
+last payload word. A start of a data message with ``inj_cmd_i.paired`` set and
+``copy`` clear sets the hold and names the buffer. The executor sees the hold
+on copy A's start tick already, through a combinational term, because a
+publish on that tick would flip the buffer under copy A's first read. One
+hold is kept, because copy B is the tile's next TX entry.
+
+=====================================================  ==============================
+event                                                  hold
+=====================================================  ==============================
+copy A starts                                          set, naming its buffer
+copy B of the held buffer reads its last payload word  cleared
+(its first read for a one-word message)
+another TT message starts, a start-up sync included    cleared, or set anew by a
+                                                       copy A
+``inj_cmd_i`` arrives and does not start (injector     cleared
+busy, ``tt_enable_i`` low)
+``tt_enable_i`` low                                    cleared
+``time_i.boundary``                                    cleared
+NoC reset                                              cleared
+=====================================================  ==============================
+
+A cleared hold is low from the next tick on. Once copy B has started, only
+its last read clears the hold, so a publish cannot hand the copy it is
+reading to the next burst. A copy B never outlasts its message, which ends
+within ten ticks.
+
+The last beat of a good TX write burst to the held buffer is written into the
+unpublished copy like any other beat, but the flip and the B response wait.
+They are made on the first tick on which the hold no longer names the buffer
+and the B FIFO has room, so B still follows the publish. While they wait the
+executor takes no write beat of any region, and the write stream backs up
+into the write-beat FIFO and WREADY. Read runs start and proceed meanwhile,
+because they do not depend on the write stream, and a read of the held buffer
+returns the copy published before the pair. No error is returned and no beat
+is lost.
+
+Assertions at the end of ``ppn_ni_inject`` check that the published bit of a
+held buffer does not change, that copy B reads word 0 of the copy that copy A
+read, and that a hold outlives no boundary but one crossed by a running copy
+B. ``ppn_ni_exec`` asserts that a held buffer is never published and that no
+write beat is taken while a publish waits.
 
 Ejection
 --------
@@ -345,6 +396,21 @@ registers and interrupt, BE send and receive with drops after the stall limit,
 and a tile reset and a NoC reset in mid-traffic with an access right after
 each.
 
+A pair case stops the scheduler model, takes one TX buffer and streams full
+eight-beat bursts into it from the tile port, with random gaps, while TX
+reads of random buffers run. It fires 120 pairs at random lengths and gaps,
+each inside one cycle. Half of them send both copies. The others end the pair
+without copy B, ten each: copy B with TT disabled, a message of another
+buffer, no command until the boundary, copy B fired while copy A is still
+sent, copy B of another buffer, and copy B with TT disabled followed on the
+next tick by a new pair of the same buffer. Every copy must carry the words
+of exactly one burst, copy B those of copy A, and the heads their ``copy``
+bits. The hold is compared on every tick with the span the case expects, and
+the B response of the burst after the one a pair carried must come after the
+hold ended. Every burst must be answered, and after the case a read of the
+buffer and a final message must return the last burst. At least ten bursts
+must end while their buffer is held.
+
 A directed case cuts a 256-beat read and a half-written burst with a NoC reset
 and requires SLVERR for both. One case leaves a BE packet open on one VC
 without its tail and sends a whole packet on the other VC, which must be
@@ -403,14 +469,16 @@ arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
 ===============================================  =======================================================
 command                                          result
 ===============================================  =======================================================
-``Vtb_ni``, ``n`` = 1 to 10                      PASS, 2,733 to 4,752 TT messages, 1,290 to 2,045
-                                                 RX publications, 339 to 373 complete messages
-                                                 withheld for their class, 2,037 to 2,784 arrival
-                                                 reports, 47 to 79 reports and 39 to 57 decisions
-                                                 taken, 1,851 to 1,894 rises of ``tile_idle_o`` and
-                                                 289 to 312 WRAP, 136 to 170 INCR and 128 to 162
+``Vtb_ni``, ``n`` = 1 to 10                      PASS, 3,282 to 5,489 TT messages, 1,283 to 2,010
+                                                 RX publications, 336 to 374 complete messages
+                                                 withheld for their class, 2,023 to 2,767 arrival
+                                                 reports, 50 to 77 reports and 30 to 58 decisions
+                                                 taken, 2,005 to 2,060 rises of ``tile_idle_o`` and
+                                                 278 to 330 WRAP, 128 to 175 INCR and 126 to 160
                                                  FIXED reads during back-to-back arrivals checked
-                                                 per seed
+                                                 per seed. In the pair case 115 to 227 bursts, 41
+                                                 to 70 of them published after a hold, and 19 to
+                                                 64 read runs started while a publish waited
 ``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
                                                  project waivers)
 ``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS

@@ -165,7 +165,8 @@ it is compared on the boundary tick from the second slot.
 
 ``inj_cmd_o`` carries the entry's ``dst``, ``port``, ``route`` and
 ``words_m1``, the mode of the running cycle and the low eight bits of
-``time_i.cycle``, all of the instant.
+``time_i.cycle``, all of the instant, and the entry's ``paired`` and ``copy``
+marks (Replication marking).
 
 Entries one tick apart fire correctly as long as the slots hold them. Because
 the walker reads one entry per two ticks, a run of four or more entries on
@@ -179,6 +180,36 @@ end. A list start for the next cycle that arrives while that list has entries
 left, which happens when the tile rejoins through a chain that is decided
 early, waits until the list has run out. If the boundary comes first, the
 rest is dropped and ``overrun_o`` is set.
+
+Replication marking
+-------------------
+
+The header's ``tx_pairs`` is registered in ``ppn_sched_branch`` together with
+``tx_root`` and loaded into the TX walker when the list starts, so the marking
+changes only with a new list, at a mode switch or a bank commit. A list start
+that waits for a stopped tile's running list takes the new marking at once,
+because a stopped tile sends none of the running list's messages.
+
+The walker marks every TX fire from the list order alone, with one flag that
+is set by a copy A and cleared by the next TX fire. Power entries leave the
+flag as it is.
+
+=====================================  ==============  ==========  ========
+previous TX fire in the list           port marked     ``paired``  ``copy``
+=====================================  ==============  ==========  ========
+none, unpaired or copy B               no, or 16-19    0           0
+none, unpaired or copy B               yes             1           0
+copy A                                 yes             1           1
+copy A                                 no, or 16-19    0           0
+=====================================  ==============  ==========  ========
+
+A port counts as marked when it is below 16 and its bit in ``tx_pairs`` is
+set. The flag is cleared by a start, by every list start and on the tick before
+every boundary, unless a copy A at instant 0 of the next cycle fires on that
+tick. A copy A whose copy B never fires therefore leaves no mark on the next
+cycle. The mask bit is selected by the port of the entry being handed on, in
+parallel with the instant compare, so the marking adds no step to the walk and
+no path into the port arbiter.
 
 Branch chain and mode switch
 ----------------------------
@@ -368,6 +399,14 @@ cycle ``n - 1`` of a commit, the latest rejoin of Stop and rejoin, a power
 entry of the stale mode handed on after an early rejoin decision, and the
 densest lists that source rule 1 allows with the RX walker asking for the
 port whenever the scheduler does.
+Every image marks about a quarter of each mode's buffers in ``tx_pairs`` and
+follows most entries of a marked buffer with a partner entry of the same
+buffer, and ``rx_pairs`` holds the complement, which must not reach the TX
+side. The ``paired`` and ``copy`` marks of every fire are checked against the
+reference's marking of the list. The run must show at least 50 copy B fires,
+a copy B behind a power entry, two pairs of one buffer in one cycle, marking
+changes at mode switches and at a commit, and three starts issued between a
+copy A and its copy B into a bank whose first TX entry is marked.
 It also covers single-bit errors corrected in use and written back, a config
 read of a corrupted entry with a raw read of its check bits, a refused raw
 write, an uncorrectable TX entry, an uncorrectable entry read by the RX
@@ -380,3 +419,16 @@ no fire, no power entry or decision slot, mode 0, the stop status and
 ``running_o``, ``active_o`` and ``waiting_o``, and the tile must join in the
 network's mode at the boundary after its first usable decision. A cycle
 watchdog ends a hung run.
+
+Known limits
+------------
+
+A branch read goes ahead of the TX walker on the port. When a stopped or
+waiting tile reads its rejoin header and first chain entry during a run of
+power entries two ticks apart, the walker falls behind, a power entry is
+reached after its instant and ``overrun_o`` is set. ``tb_sched`` with
+``+SEED=4`` meets this in its first late start: the rejoin's reads on ticks
+48 and 51 of cycle 11 delay the densest list, and the run fails with an
+overrun on tick 58. The same run fails in the same way with the scheduler RTL
+from before the replication marking, whose testbench images drew other
+timings and did not meet the case. Seeds 1 to 3 and 5 to 10 pass.
