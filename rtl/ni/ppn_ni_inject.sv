@@ -179,9 +179,9 @@ module ppn_ni_inject #(
     end
   end
 
-  // Replicated pair: the buffer is held from copy A's start until copy B's last RAM read, so both
-  // copies read the half that was published when copy A started. Once copy B has started, only
-  // its last read ends the hold, to keep the half it reads from being written.
+  // The buffer of a replicated pair is held from copy A's start until copy B's last RAM read, so
+  // both copies read the half that was published when copy A started. Once copy B has started,
+  // only its last read ends the hold, to keep the half it reads from being written.
   logic               hold_q;
   logic [BufIdxW-1:0] hold_buf_q;
   logic               hold_b_q;

@@ -213,8 +213,8 @@ module ppn_sched_tx
     end
   end
 
-  // A deferred list takes its marking at once: the running list it waits for belongs to a stopped
-  // tile, whose TX fires are not sent.
+  // A deferred list takes its marking at once, because the running list it waits for belongs to a
+  // stopped tile, whose TX fires are not sent.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pairs_q <= '0;
