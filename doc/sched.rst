@@ -207,9 +207,9 @@ A port counts as marked when it is below 16 and its bit in ``tx_pairs`` is
 set. The flag is cleared by a start, by every list start and on the tick before
 every boundary, unless a copy A at instant 0 of the next cycle fires on that
 tick. A copy A whose copy B never fires therefore leaves no mark on the next
-cycle. The mask bit is selected by the port of the entry being handed on, in
-parallel with the instant compare, so the marking adds no step to the walk and
-no path into the port arbiter.
+cycle. The mark of each entry that can be handed on is looked up from its port
+before the choice between them, beside the instant compare, so the marking
+adds no step to the walk and no path into the port arbiter.
 
 Branch chain and mode switch
 ----------------------------

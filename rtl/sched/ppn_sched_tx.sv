@@ -249,9 +249,26 @@ module ppn_sched_tx
 
   assign ahead_power = ppn_power_entry_t'(ahead_entry);
 
-  // copy A opens a pair, and the next TX fire closes it; power entries leave it open
-  assign ahead_paired = ahead_entry.kind == EntryTx && ahead_entry.port < PortNumSync &&
-                        pairs_q[ahead_entry.port[PairIdxW-1:0]];
+  // Copy A opens a pair, and the next TX fire closes it. Power entries leave it open. The mark of
+  // each candidate entry is looked up before the entry is chosen, so that the lookup runs beside
+  // the instant compare instead of behind it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only kind and port are read
+  function automatic logic marked(ppn_msg_entry_t entry);
+    return entry.kind == EntryTx && entry.port < PortNumSync && pairs_q[entry.port[PairIdxW-1:0]];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    if (zero_fire_ahead) begin
+      ahead_paired = marked(slot_d[0]);
+    end else if (zero_next) begin
+      ahead_paired = marked(slot_q[1]);
+    end else begin
+      ahead_paired = marked(head);
+    end
+  end
+
   assign ahead_copy = pair_open_q && ahead_paired;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
