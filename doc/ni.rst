@@ -198,23 +198,21 @@ injector holds the TX buffer from copy A's start until copy B has read its
 last payload word. A start of a data message with ``inj_cmd_i.paired`` set and
 ``copy`` clear sets the hold and names the buffer. The executor sees the hold
 on copy A's start tick already, through a combinational term, because a
-publish on that tick would flip the buffer under copy A's first read. One
+publish on that tick would leave copy B reading another copy than copy A. One
 hold is kept, because copy B is the tile's next TX entry.
 
-=====================================================  ==============================
-event                                                  hold
-=====================================================  ==============================
-copy A starts                                          set, naming its buffer
-copy B of the held buffer reads its last payload word  cleared
-(its first read for a one-word message)
-another TT message starts, a start-up sync included    cleared, or set anew by a
-                                                       copy A
-``inj_cmd_i`` arrives and does not start (injector     cleared
-busy, ``tt_enable_i`` low)
-``tt_enable_i`` low                                    cleared
-``time_i.boundary``                                    cleared
-NoC reset                                              cleared
-=====================================================  ==============================
+=======================================================  ===============================
+event                                                    hold
+=======================================================  ===============================
+copy A starts                                            set, naming its buffer
+copy B of the held buffer reads its last payload word    cleared (a one-word copy B on
+                                                         its start)
+another TT message starts, a start-up sync included      cleared, or set anew by a copy A
+``inj_cmd_i`` that does not start (busy, TT disabled)    cleared
+``tt_enable_i`` low                                      cleared
+``time_i.boundary``                                      cleared
+NoC reset                                                cleared
+=======================================================  ===============================
 
 A cleared hold is low from the next tick on. Once copy B has started, only
 its last read clears the hold, so a publish cannot hand the copy it is
