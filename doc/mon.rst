@@ -7,16 +7,18 @@ unexpected arrival one misroute. It reads the RX list through the second
 walker port of ``ppn_sched``, keeps the expectations of the cycle in a table
 of flops, collects the cycle's results into a good-path vector and up to
 twelve failure records, and offers the previous cycle's results to the NI as
-the tile report.
+the tile report. For the RX buffers marked as replicated it links the two
+copies of each message and tells the NI which copy to publish.
 
 ========================  ======================================================
 sub-module                contents
 ========================  ======================================================
-``ppn_mon_walk``          header read, RX list walk, late-entry check
+``ppn_mon_walk``          header read, RX list walk, late-entry check, copy of
+                          each entry of a marked buffer
 ``ppn_mon_table``         expectation slots, arrivals in flight, classification,
-                          one result per tick
+                          one result per tick, pair links and publish decision
 ``ppn_mon_report``        cycle accumulator, path decoder, report swap, cut-off
-``ppn_mon_pkg``           table size, slot and result types
+``ppn_mon_pkg``           table size, slot, pair state and result types
 ========================  ======================================================
 
 Ports
@@ -46,6 +48,10 @@ port                   dir  type                      meaning
 ``arrival_end_i``      in   ``ppn_arrival_end_t``     publish tick of the oldest arrival in flight
 ``sync_mismatch_i``    in   logic                     ``sync_mismatch_o`` of ``ppn_time``
 ``rx_class_o``         out  logic [2:0]               class of the arrival ending on this tick
+``rx_paired_o``        out  logic                     the ending arrival is a copy of a pair
+``rx_veto_o``          out  logic                     the arrival ending on this tick must not be
+                                                      published
+``single_copy_o``      out  logic                     pulse per pair with exactly one good copy
 ``timed_ok_o``         out  logic                     a non-sync arrival classified good ends now
 ``report_o``           out  ``ppn_payload_t``         report payload, eight words
 ``report_local_o``     out  ``ppn_msg_rx_t``          the tile's own report on its cut-off tick
@@ -53,8 +59,9 @@ port                   dir  type                      meaning
 ``overrun_o``          out  logic                     pulse per monitor overrun
 =====================  ===  ========================  ==================================================
 
-``rx_class_o``, ``timed_ok_o``, ``report_local_o`` and word 0 of ``report_o``
-on the cut-off tick are combinational. ``rx_req_o`` and ``rx_addr_o`` are
+``rx_class_o``, ``rx_paired_o``, ``rx_veto_o``, ``timed_ok_o``,
+``report_local_o`` and word 0 of ``report_o`` on the cut-off tick are
+combinational. ``rx_req_o`` and ``rx_addr_o`` are
 combinational on the boundary tick and on the tick of a response. On a
 response tick ``rx_addr_o`` carries the root or next pointer of
 ``rx_rsp_data_i``, and ``rx_req_o`` depends on the response only through
@@ -86,11 +93,18 @@ RX walker
 
 On the first tick of a checked cycle the walker requests the header of
 ``mode_i`` at ``{bank_i, mode_i}``. A header whose ``valid`` bit is clear or
-whose ``rx_root`` is zero gives an empty list. Otherwise the walker follows
-the list from ``rx_root`` and arms one slot per RX entry. It keeps one read in
-flight and requests the next entry on the tick the previous response arrives,
-but only when the slot that entry will fill is free, so a read never waits for
-room. A response of an abandoned walk is dropped.
+whose ``rx_root`` is zero gives an empty list. Otherwise the walker keeps the
+header's ``rx_pairs`` for the cycle, follows the list from ``rx_root`` and
+arms one slot per RX entry. It keeps one read in flight and requests the next
+entry on the tick the previous response arrives, but only when the slot that
+entry will fill is free, so a read never waits for room. A response of an
+abandoned walk is dropped.
+
+An entry whose port is below 16 and marked in ``rx_pairs`` is armed as a copy
+of a pair. It is copy A, unless the entry armed just before it is copy A of
+the same port, in which case it is copy B. Every other entry is armed unpaired
+with copy 0. The walker takes the copy from the list order alone and does not
+compare sources or instants, and ``tx_pairs`` is not read.
 
 The next read is requested from the response's pointer alone, before the
 entry is checked, because the RAM's read data leaves no time for the lateness,
@@ -122,7 +136,10 @@ the unit meets setup at WC with a worst slack of +25.7 ps, on the path from
 ``time_i.cycle`` through the cycle start to ``rx_req_o``. In the same
 database ``report_checks`` gives +436.3 ps for the worst path from
 ``rx_rsp_data_i``, which ends at ``rx_req_o``, and ``rx_rsp_fatal_i`` reaches
-neither ``rx_req_o`` nor ``rx_addr_o``.
+neither ``rx_req_o`` nor ``rx_addr_o``. These figures were measured before the
+pair logic was added and have not been measured again since. The pair logic
+adds the pair state and the veto to the combinational path from
+``arrival_end_i`` to the NI's publish.
 
 The response comes two ticks after the grant. Each entry therefore takes two
 ticks with a free port and up to four when both grants wait one tick. The
@@ -169,10 +186,13 @@ field             bits  contents
 ``seq``           8     low eight bits of the cycle count when armed
 ``mode``          3     ``mode_i`` when armed
 ``tag``           1     bit 0 of the cycle count, the cycle the result belongs to
+``paired``        1     the entry is a copy of a pair
+``copy``          1     0 for copy A and for an unpaired entry, 1 for copy B
 ================  ====  ============================================================
 
 Each slot also has ``valid``, ``claimed`` (a head has matched it and its
-publish tick is awaited) and ``old`` (set for every slot at a boundary).
+publish tick is awaited), ``old`` (set for every slot at a boundary) and a
+two-bit pair state (Replicated messages).
 
 The head of a complete message of ``w`` words is taken by the ejector
 ``w + 5`` ticks before its publish tick (the payload, head and tail flits
@@ -185,10 +205,12 @@ Matching arrivals
 -----------------
 
 A head whose ``dst`` is the own tile claims the oldest slot that is valid, not
-claimed, not old, has the head's ``src`` and ``port`` and whose head window
-holds the current tick. A head outside every window, a second head for a slot
-already claimed and a head for another tile claim no slot, so a misrouted
-message never takes the expectation of the message meant for this tile. The
+claimed, not old, has the head's ``src``, ``port`` and ``copy`` and whose head
+window holds the current tick. A head with ``copy`` set therefore claims
+nothing in a mode where its buffer is not marked. A head outside every
+window, a second head for a slot already claimed and a head for another tile
+claim no slot, so a misrouted message never takes the expectation of the
+message meant for this tile. The
 arrival goes into an eight-entry queue with the claimed slot, or with no slot,
 and with the comparison of its sequence number and mode tag against the
 slot's. The NI reports the ends in head order, so each ``arrival_end_i`` pops
@@ -219,8 +241,74 @@ pulse on that tick makes it a delay. ``rx_class_o`` shows the class on the
 end tick without this check, which does not matter because a sync is never
 published into an RX buffer. ``timed_ok_o`` pulses on the end tick of every
 arrival classified good that is not a sync. The NI publishes a data message
-into its RX buffer only when ``rx_class_o`` is 0 or 3 on its end tick. While
-the monitor does not check, ``rx_class_o`` is 0 and ``timed_ok_o`` stays low.
+into its RX buffer only when ``rx_class_o`` is 0 or 3 and ``rx_veto_o`` is
+low on its end tick. While the monitor does not check, ``rx_class_o`` is 0 and
+``timed_ok_o``, ``rx_paired_o`` and ``rx_veto_o`` stay low.
+
+Replicated messages
+-------------------
+
+The two copies of a pair are armed as two expectations, each with its own
+route and instant, and are matched, classified and reported like any other
+expectation. A failed copy is one failure result with its own route, and
+counts in ``fail_o``. The pair adds a publish decision on the end tick of each
+copy and the ``single_copy_o`` pulse.
+
+On the end tick of an arrival that claimed a paired slot, ``rx_paired_o`` is
+high. ``rx_veto_o`` is high as well when the class is not good or the other
+copy has already been published, so a delayed copy is never published and at
+most one copy of a pair is. A copy that is good and not vetoed counts as
+published. An unpaired expectation and an arrival that claimed no slot leave
+both outputs low.
+
+Copy B is armed in the slot after copy A, since it is the next entry armed.
+Each slot of a pair holds the pair state below, so a copy never reads the
+other copy's slot. When a copy is decided while the other still waits (on its
+end tick or on the tick of its omission), it writes its outcome into the other
+slot and the link ends. A freed slot thus carries nothing of its pair, and an
+entry armed in it later is never taken for a partner. This matters because
+copy A often arrives first, and the walker can arm a new copy A of another pair
+in its slot, right before copy B, while copy B still waits. The opposite case,
+a new entry in copy B's slot while copy A waits, cannot occur, because the
+write pointer would have to pass copy A's slot first.
+
+==================  =========================================================
+pair state          meaning
+==================  =========================================================
+``PairWait``        copy A whose copy B has not been armed, or an unpaired
+                    slot
+``PairLinked``      the other copy waits in the adjacent slot
+``PairLater``       the other copy is decided and was not published
+``PairLaterPub``    the other copy is decided and was published
+==================  =========================================================
+
+When every slot is taken, copy A can be decided before copy B has a slot. Its
+outcome is then kept in one register and given to copy B, which is always the
+next entry armed. The register is cleared by every arm, at the boundary and
+while the monitor does not check. A copy A whose copy B is never armed in its
+cycle (the walk ended at the boundary) stays in ``PairWait`` and is published
+like a single message if good.
+
+The copy settled second, by its end tick or the tick of its omission, gives
+the pair's single-copy decision. When an arrival of one copy ends on the tick
+the other copy is omitted, the arrival is taken as the second. The pair counts
+when exactly one of its copies was good, which is the case exactly when one
+copy was published and the other failed (omission, corruption, delay or
+misroute). Two good copies and two failed copies do not count. The decision
+travels with the result of the copy settled second, and ``single_copy_o``
+pulses with it on the tick ``fail_o`` would pulse for a failure, which is four
+ticks after the end tick of an arrival and two ticks after an omission. Like a
+record, it is dropped when the tile is stopped on that tick. Because an
+arrival's result is decided two ticks after its end tick, a copy omitted one
+tick after the other copy's end tick gives the pulse one tick before the
+other copy's result is decided.
+
+All pair decisions use the slot of the ending arrival and the slot of the
+omission, which the table has already chosen, and their neighbours. Nothing is
+searched, the table still decides at most one result per tick, and the walker
+keeps its pace. The added state is two bits per slot in the slot fields, two
+bits of pair state per slot, the 16-bit marking and five bits in the walker,
+and three bits for copy A's held outcome.
 
 Results
 -------
@@ -305,8 +393,21 @@ an unexpected arrival is recorded with, when a failed sync is decided and in
 which order records are kept. The rules of Matching arrivals and Results
 settle these points, and the testbench's model follows the same rules.
 
+For replicated messages the specification (Replicated messages) counts in
+SINGLE_COPY the pairs of which exactly one copy was published, on the tick the
+later result is decided. When both copies are good one of them is published
+as well, so the monitor reads the rule as one copy published and the other
+failed, and does not count a pair of two good copies. The tick is the one
+given under Replicated messages above.
+
 Limits
 ------
+
+* The walker takes the copy of an entry from the list order and the marking
+  alone. It does not check that copy B has copy A's source and words, or that
+  every entry of a marked buffer has a partner, which source rule 11 requires
+  of the image. An entry of a marked buffer without a partner is armed as copy
+  A and published when good, with ``rx_paired_o`` set.
 
 * The earliest head that can match is the one that arrives after its slot is
   armed. The walker arms entries in list order as fast as the port allows, so
@@ -339,6 +440,16 @@ Assertions
 * No read and no ``timed_ok_o`` before cycle 0, nothing checked while
   stopped, ``report_local_o`` only with a report command, and no unknown
   value on any output.
+* Copy B is armed only right after copy A of the same port, which is still
+  waiting in the slot before or has left its outcome in the held register. An
+  unpaired entry is armed with copy 0.
+* A linked slot's neighbour is valid, paired, linked and of the other copy,
+  and no slot is armed where a linked slot expects its partner.
+* A copy whose partner was published is vetoed, a published copy whose link
+  is still open finds its partner still linked, ``rx_veto_o`` is high only with
+  ``rx_paired_o`` and ``rx_paired_o`` only while the monitor checks.
+* A single-copy decision comes only from the copy settled second, and
+  ``single_copy_o`` only follows a result.
 
 Verification
 ------------
@@ -348,13 +459,15 @@ a testbench time base, a bank model that grants within one tick at random
 and answers two ticks after the grant, and arrivals written directly on
 ``arrival_head_i`` and ``arrival_end_i``. Its expected values come from its
 own model of the rules above: matching by head window, the class table,
-syncs checked two ticks late, one result per tick, records in decision order
-and the report layout. Every tick it compares ``rx_class_o``,
+syncs checked two ticks late, one result per tick, records in decision order,
+the report layout and, for pairs, publication in end order, the veto and the
+single-copy decision of the copy settled second. Every tick it compares
+``rx_class_o``, ``rx_paired_o``, ``rx_veto_o``, ``single_copy_o``,
 ``timed_ok_o``, ``fail_o``, ``overrun_o`` and, from the cut-off tick on,
 ``report_o`` and ``report_local_o`` with the events driven on the cut-off
 tick.
 
-The run covers 49 cycles in two banks with seven modes: on-time messages,
+The run covers 72 cycles in two banks: on-time messages,
 early and late within the window, beyond it on both sides, stale sequence
 numbers, wrong mode tags, wrong destinations inside the head window, a message
 for another tile with the expected source and port ahead of the on-time
@@ -378,8 +491,30 @@ uncorrectable entry and the TX entry run with a free port, so the read
 requested on the tick of the bad entry is granted and must be dropped, and the
 test fails if no such read was granted.
 
+Replicated messages run in 23 cycles of three marked modes and one unmarked
+mode of bank 1, after the cycles above. Each marked mode holds two pairs of
+buffer 5 from one source, which carry one sequence number, a pair whose copy B
+comes first on a shorter route, a pair whose copy B still waits when the
+walker arms copy A of a further pair in the slot of its copy A, six unmarked
+entries, and a pair whose copy B is omitted on the end tick of its copy A. In
+the first mode the further copy A still waits when the copy B ahead of it is
+decided. In the second it is decided before its own copy B finds a slot, and
+in the third, with a free port, on the tick its copy B is armed. The unmarked
+mode has copy A's entries of the same buffers alone, and a head with ``copy``
+set for one of them. Five directed cycles give both copies good, copy A
+omitted, corrupted, truncated, late, early, with a stale sequence number or a
+wrong mode tag, copy B omitted, corrupted, late or misrouted, both copies
+failed, and heads with the wrong copy bit. The remaining cycles give each copy
+a variant at random. The test fails unless both copies good, both failed, a
+single copy for each of omission, corruption, delay and misroute, copy B
+published first, copy B failed first, two pairs of one buffer each published
+once, at least three unmarked cycles, the reuse of copy A's slot, copy A
+decided before copy B is armed and on that tick, and an arrival and an
+omission of one pair on one tick have all occurred.
+
 On every tick the testbench also checks each entry written into the table
-against its own list. Entries must come in list order, each before its head's
+against its own list, with its ``paired`` and ``copy`` bits. Entries must come
+in list order, each before its head's
 on-time tick, and every entry of a list that runs to its end must be armed.
 After the late start the first entry of the densest list must be armed on the
 tick before its head, the latest tick the overrun rule allows.
