@@ -793,6 +793,8 @@ module tb_ni;
     bit          good;
     int unsigned buffer;
     bit          to_sync;
+    bit          paired;
+    bit          veto;
   } arrival_t;
 
   typedef struct {
@@ -803,6 +805,8 @@ module tb_ni;
     word_t       payload[8];
     word_t       arrival;
     logic [2:0]  cls;
+    bit          paired;
+    bit          copy;
   } rx_msg_t;
 
   typedef struct {
@@ -814,6 +818,7 @@ module tb_ni;
     word_t           word1;
     int unsigned     hops;
     bit              startup;
+    bit              veto;
   } publish_t;
 
   arrival_t    tt_arrivals      [ $];
@@ -823,6 +828,7 @@ module tb_ni;
   be_packet_t  be_rx_sent       [ $];
   int unsigned rx_publish_count;
   int unsigned rx_withheld;
+  int unsigned rx_vetoed;
   bit          class_any;
   int unsigned sync_rx_count;
   int unsigned be_drop_count;
@@ -967,6 +973,9 @@ module tb_ni;
             p.msg.seq   = h.seq;
             p.msg.mode  = h.mode;
             p.msg.src   = h.src;
+            p.msg.copy  = h.copy;
+            p.msg.paired = tt_cur_arrival.paired;
+            p.veto      = tt_cur_arrival.veto;
             for (int w = 0; w < 8; w++) begin
               p.msg.payload[w] = (w < int'(h.words)) ? tt_cur_arrival.flits[w+1].data : '0;
             end
@@ -1051,7 +1060,7 @@ module tb_ni;
                  ));
           end
           sync_rx_count++;
-        end else if (rx_class == 3'(ResultGood) || rx_class == 3'(ResultDelay)) begin
+        end else if ((rx_class == 3'(ResultGood) || rx_class == 3'(ResultDelay)) && !rx_veto) begin
           expect_buffer = 1'b1;
           if (!dut.rx_publish || dut.rx_publish_buf != 4'(p.buffer)) begin
             fail($sformatf("RX buffer %0d not published on tick L", p.buffer));
@@ -1060,6 +1069,9 @@ module tb_ni;
           p.msg.cls = rx_class;
           rx_published[p.buffer].push_back(p.msg);
           rx_publish_count++;
+        end else if (rx_veto) begin
+          // the other copy of the pair was published, or this one is not good enough
+          rx_vetoed++;
         end else begin
           // the monitor's class forbids the publication: the buffer and its status stay
           rx_withheld++;
@@ -1074,6 +1086,18 @@ module tb_ni;
   // class code from the monitor, a new random value on every tick; directed phases that need a
   // publication keep it at good or delay
   always @(posedge clk) rx_class <= class_any ? 3'(rnd(8)) : (rnd(2) != 0 ? 3'(ResultDelay) : '0);
+
+  // pair inputs: the arrival's own on the publish tick of a data message, random on other ticks
+  always @(posedge clk) begin
+    if (publish_expect.size() != 0 && publish_expect[0].when == cyc + 1 && !publish_expect[0].to_sync)
+    begin
+      rx_paired <= publish_expect[0].msg.paired;
+      rx_veto   <= publish_expect[0].veto;
+    end else begin
+      rx_paired <= rnd(2) != 0;
+      rx_veto   <= rnd(2) != 0;
+    end
+  end
 
   // arrival records and internal sinks, from the flits on the ejection link: a TT head opens a
   // message, and the first flit that is not one of its payload words closes it; the end is
@@ -1663,7 +1687,8 @@ module tb_ni;
     if (count == 0) return;
     m = rx_published[buffer][count-1];
     if (data[8][7:4] != 4'(m.words) || data[8][15:8] != 8'(m.seq) || data[8][18:16] != 3'(m.mode) ||
-        data[8][23:20] != 4'(m.src) || data[8][3:1] != m.cls) begin
+        data[8][23:20] != 4'(m.src) || data[8][3:1] != m.cls || data[8][24] != m.copy ||
+        data[8][25] != m.paired || data[8][31:26] != '0 || data[8][19] != 1'b0) begin
       fail($sformatf("RX status word %h for message %0d of buffer %0d", data[8], count, buffer));
     end
     if (data[9] != m.arrival) fail($sformatf("RX arrival %0d, expected %0d", data[9], m.arrival));
@@ -1948,6 +1973,8 @@ module tb_ni;
     word[15:8] = 8'(m.seq);
     word[18:16] = 3'(m.mode);
     word[23:20] = 4'(m.src);
+    word[24] = m.copy;
+    word[25] = m.paired;
     word[63:32] = 32'(k + 1);
     return word;
   endfunction
@@ -2011,6 +2038,37 @@ module tb_ni;
     end
   endtask
 
+  // a legal read burst inside one RX buffer: WRAP, INCR or FIXED
+  function automatic ax_t random_rx_burst(input int unsigned buffer);
+    ax_t a;
+    int unsigned start;
+    int unsigned span;
+    int unsigned pick;
+    a.size = 3'd3;
+    a.id = 4'(rnd(16));
+    pick = rnd(4);
+    unique case (pick)
+      0, 1: begin
+        span = 2 << rnd(3);
+        start = (span == 2) ? rnd(10) : rnd(8);
+        a.burst = AxiBurstWrap;
+        a.len = 8'(span - 1);
+      end
+      2: begin
+        start = rnd(10);
+        a.burst = AxiBurstIncr;
+        a.len = 8'(rnd(10 - start));
+      end
+      default: begin
+        start = rnd(10);
+        a.burst = AxiBurstFixed;
+        a.len = 8'(rnd(4));
+      end
+    endcase
+    a.addr = 16'h0800 + 16'(buffer * 128) + 16'(start * 8);
+    return a;
+  endfunction
+
   task automatic phase_whole_reads(input int unsigned count);
     int unsigned buffer;
     bit reading;
@@ -2027,39 +2085,254 @@ module tb_ni;
       end
       begin
         for (int i = 0; i < int'(count); i++) begin
-          ax_t a;
-          int unsigned start;
-          int unsigned span;
-          int unsigned pick;
-          a.size = 3'd3;
-          a.id = 4'(rnd(16));
-          pick = rnd(4);
-          unique case (pick)
-            0, 1: begin
-              span = 2 << rnd(3);
-              start = (span == 2) ? rnd(10) : rnd(8);
-              a.burst = AxiBurstWrap;
-              a.len = 8'(span - 1);
-            end
-            2: begin
-              start = rnd(10);
-              a.burst = AxiBurstIncr;
-              a.len = 8'(rnd(10 - start));
-            end
-            default: begin
-              start = rnd(10);
-              a.burst = AxiBurstFixed;
-              a.len = 8'(rnd(4));
-            end
-          endcase
-          a.addr = 16'h0800 + 16'(buffer * 128) + 16'(start * 8);
-          rx_whole_read(buffer, a);
+          rx_whole_read(buffer, random_rx_burst(buffer));
           if (rnd(2) != 0) wait_noc(rnd(10));
         end
         reading = 1'b0;
       end
     join
     wait_publications();
+  endtask
+
+  // replicated messages at the receiver: the monitor's pair inputs decide per copy
+  localparam int unsigned IrqRxNew = 1;
+  int unsigned pair_rounds;
+  int unsigned pair_reads;
+
+  // one copy of a pair for RX buffer `buffer`, with the pair inputs of its publish tick
+  function automatic arrival_t make_copy_arrival(input ppn_head_t head, input word_t payload[$],
+                                                 input bit copy, input bit veto);
+    arrival_t  a;
+    ppn_flit_t f;
+    head.copy = copy;
+    f = '0;
+    f.valid = 1'b1;
+    f.cls = 1'b1;
+    f.head = 1'b1;
+    f.data = head;
+    a.flits.push_back(f);
+    foreach (payload[i]) begin
+      f = '0;
+      f.valid = 1'b1;
+      f.cls = 1'b1;
+      f.data = payload[i];
+      a.flits.push_back(f);
+    end
+    f = '0;
+    f.valid = 1'b1;
+    f.cls = 1'b1;
+    f.tail = 1'b1;
+    f.data = {32'd0, crc_of(head, payload)};
+    a.flits.push_back(f);
+    a.good = 1'b1;
+    a.buffer = head.port;
+    a.to_sync = 1'b0;
+    a.paired = 1'b1;
+    a.veto = veto;
+    return a;
+  endfunction
+
+  function automatic ppn_head_t random_data_head(input int unsigned buffer,
+                                                 input int unsigned words);
+    return ppn_head_t'(make_head(random_route(), rnd(16), Tile, buffer, rnd(256), rnd(8), words, 0,
+                                 1'b0));
+  endfunction
+
+  task automatic rx_words(input int unsigned buffer, output word_t data[$]);
+    ax_t a;
+    logic [1:0] resp[$];
+    a = '{
+        addr: 16'h0800 + 16'(buffer * 128),
+        len: 8'd9,
+        size: 3'd3,
+        burst: AxiBurstIncr,
+        id: 4'(rnd(16))
+    };
+    axi_read(a, data, resp);
+    foreach (resp[i]) if (resp[i] != AxiRespOkay) fail("RX read response");
+  endtask
+
+  task automatic rx_new_expect(input bit value, input string what);
+    word_t v;
+    logic [1:0] r;
+    reg_read(16'h1208, v, r);
+    if (r != AxiRespOkay || v[IrqRxNew] != value) begin
+      fail($sformatf("%s: IRQ_STATUS %h, RX_NEW %0d expected", what, v, value));
+    end
+  endtask
+
+  // the vetoed copy's words are in the buffer's unpublished half (white box)
+  task automatic unpublished_expect(input int unsigned buffer, input word_t payload[$]);
+    logic half;
+    half = ~dut.u_rxbuf.published_q[buffer];
+    foreach (payload[w]) begin
+      if (dut.u_rxbuf.u_ram.mem_q[{4'(buffer), half, 3'(w)}] != payload[w]) begin
+        fail($sformatf("vetoed copy's word %0d not in the unpublished half of buffer %0d", w,
+                       buffer));
+      end
+    end
+  endtask
+
+  // after one copy: published whole with its copy bit, or the buffer exactly as it was
+  task automatic copy_outcome(input int unsigned buffer, input word_t earlier[$],
+                              input word_t payload[$], input bit copy, input bit veto,
+                              input string what);
+    word_t now_words[$];
+    rx_words(buffer, now_words);
+    if (veto) begin
+      foreach (now_words[w]) begin
+        if (now_words[w] != earlier[w]) begin
+          fail($sformatf("%s: word %0d of buffer %0d changed by a vetoed copy", what, w, buffer));
+        end
+      end
+      unpublished_expect(buffer, payload);
+      rx_new_expect(1'b0, what);
+    end else begin
+      foreach (payload[w]) begin
+        if (now_words[w] != payload[w]) fail($sformatf("%s: word %0d of the published copy", what, w));
+      end
+      if (now_words[8][25:24] != {1'b1, copy} || now_words[8][63:32] != earlier[8][63:32] + 1) begin
+        fail($sformatf("%s: status %h after copy %0d, %h before it", what, now_words[8], copy,
+                       earlier[8]));
+      end
+      rx_new_expect(1'b1, what);
+    end
+  endtask
+
+  // directed pairs: either copy published and the other vetoed, both vetoed, and either order
+  task automatic phase_pairs(input int unsigned rounds);
+    int unsigned buffer;
+    ppn_head_t head;
+    word_t payload[2][$];
+    word_t earlier[$];
+    word_t mid[$];
+    bit veto[2];
+    bit first;
+    int unsigned words;
+    int unsigned count;
+    buffer = rnd(16);
+    wait_publications();
+
+    // an unpaired message, as while the monitor checks nothing
+    tt_arrivals.push_back(make_tt_arrival(buffer, 1 + rnd(8), 0));
+    wait_publications();
+    rx_words(buffer, earlier);
+    if (earlier[8][25:24] != 2'b00) fail($sformatf("unpaired message with status %h", earlier[8]));
+
+    for (int i = 0; i < int'(rounds); i++) begin
+      words = 1 + rnd(8);
+      head = random_data_head(buffer, words);
+      for (int c = 0; c < 2; c++) begin
+        payload[c] = {};
+        for (int w = 0; w < int'(words); w++) payload[c].push_back({$urandom, $urandom});
+      end
+      // 0 first published, 1 second published, 2 both vetoed
+      unique case (i % 3)
+        0: veto = '{1'b0, 1'b1};
+        1: veto = '{1'b1, 1'b0};
+        default: veto = '{1'b1, 1'b1};
+      endcase
+      // copy B is the first to arrive in every other round of each kind
+      first = 1'(i / 3 % 2);
+      count = rx_published[buffer].size();
+      clear_irq(4'(1 << IrqRxNew));
+      rx_words(buffer, earlier);
+      tt_arrivals.push_back(make_copy_arrival(head, payload[first], first, veto[0]));
+      wait_publications();
+      copy_outcome(buffer, earlier, payload[first], first, veto[0], $sformatf(
+                   "pair %0d, copy %0d first", i, first));
+      clear_irq(4'(1 << IrqRxNew));
+      rx_words(buffer, mid);
+      tt_arrivals.push_back(make_copy_arrival(head, payload[!first], !first, veto[1]));
+      wait_publications();
+      copy_outcome(buffer, mid, payload[!first], !first, veto[1], $sformatf(
+                   "pair %0d, copy %0d second", i, !first));
+      if (rx_published[buffer].size() != count + int'(!veto[0]) + int'(!veto[1])) begin
+        fail("publications of a pair");
+      end
+      rx_read_check(buffer, 1'b1);
+      pair_rounds++;
+    end
+
+    // both copies back to back, the second head right after the first tail
+    for (int i = 0; i < int'(rounds); i++) begin
+      words = 1 + rnd(8);
+      head = random_data_head(buffer, words);
+      for (int c = 0; c < 2; c++) begin
+        payload[c] = {};
+        for (int w = 0; w < int'(words); w++) payload[c].push_back({$urandom, $urandom});
+      end
+      veto[0] = rnd(3) == 0;
+      veto[1] = !veto[0] || rnd(2) == 0;
+      first = 1'(rnd(2));
+      count = rx_published[buffer].size();
+      clear_irq(4'(1 << IrqRxNew));
+      rx_words(buffer, earlier);
+      tt_arrivals.push_back(make_copy_arrival(head, payload[first], first, veto[0]));
+      tt_arrivals.push_back(make_copy_arrival(head, payload[!first], !first, veto[1]));
+      wait_publications();
+      if (veto[0] && veto[1]) begin
+        copy_outcome(buffer, earlier, payload[!first], !first, 1'b1, $sformatf(
+                     "back-to-back pair %0d, both vetoed", i));
+      end else if (veto[1]) begin
+        // the second copy lands in the half that the first left unpublished
+        copy_outcome(buffer, earlier, payload[first], first, 1'b0, $sformatf(
+                     "back-to-back pair %0d, first published", i));
+        unpublished_expect(buffer, payload[!first]);
+      end else begin
+        copy_outcome(buffer, earlier, payload[!first], !first, 1'b0, $sformatf(
+                     "back-to-back pair %0d, second published", i));
+      end
+      if (rx_published[buffer].size() != count + int'(!veto[0] || !veto[1])) begin
+        fail("publications of a back-to-back pair");
+      end
+      pair_rounds++;
+    end
+    clear_irq('1);
+  endtask
+
+  // whole reads of one buffer while pairs arrive back to back with random vetoes
+  task automatic phase_pair_reads(input int unsigned count);
+    int unsigned buffer;
+    bit reading;
+    buffer = rnd(16);
+    // eight words from the start, since a read compares every word
+    tt_arrivals.push_back(make_tt_arrival(buffer, 8, 0));
+    wait_publications();
+    reading = 1'b1;
+    fork
+      begin
+        while (reading) begin
+          if (tt_arrivals.size() < 3) begin
+            ppn_head_t head;
+            word_t payload[2][$];
+            bit first;
+            bit veto_first;
+            head = random_data_head(buffer, 8);
+            for (int c = 0; c < 2; c++) begin
+              payload[c] = {};
+              for (int w = 0; w < 8; w++) payload[c].push_back({$urandom, $urandom});
+            end
+            first = 1'(rnd(2));
+            veto_first = rnd(3) == 0;
+            tt_arrivals.push_back(make_copy_arrival(head, payload[first], first, veto_first));
+            tt_arrivals.push_back(make_copy_arrival(head, payload[!first], !first,
+                                                    !veto_first || rnd(4) == 0));
+          end
+          wait_noc(1);
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          rx_whole_read(buffer, random_rx_burst(buffer));
+          pair_reads++;
+          if (rnd(2) != 0) wait_noc(rnd(10));
+        end
+        reading = 1'b0;
+      end
+    join
+    wait_publications();
+    rx_read_check(buffer, 1'b1);
   endtask
 
   // BE send
@@ -3143,6 +3416,9 @@ module tb_ni;
     rx_veto = 1'b0;
     class_any = 1'b0;
     rx_withheld = 0;
+    rx_vetoed = 0;
+    pair_rounds = 0;
+    pair_reads = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
     #(20 * NocHalf + 700);
     rst_n = 1'b1;
@@ -3181,6 +3457,11 @@ module tb_ni;
     if (whole_split < 10 || whole_across[1] < 10 || whole_across[2] < 10) begin
       fail("too few RX reads of a message replaced during the read");
     end
+    phase_pairs(24);
+    phase_pair_reads(400);
+    $display("tb_ni: %0d pairs checked copy by copy, %0d whole reads during pairs, %0d copies vetoed",
+             pair_rounds, pair_reads, rx_vetoed);
+    if (pair_rounds != 48 || rx_vetoed < 100) fail("too few copies of pairs were checked");
     phase_sinks(150);
     $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
              sync_rx_count);
