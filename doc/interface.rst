@@ -1494,7 +1494,7 @@ an address in no register                        the global offsets missing from
                                                  0x100 to 0x3FF, FAULT_COUNT and FAULT_EVENT
                                                  entries 80 to 127 (0x540 to 0x5FF, 0x740 to
                                                  0x7FF), 0x800 to 0xF_FFFF, a tile window of a tile
-                                                 outside the mesh, 0x5060 to 0x50FF and 0x513C to
+                                                 outside the mesh, 0x5060 to 0x50FF and 0x5140 to
                                                  0xFFFF of a tile window, and 0x20_0000 upward
 a write to a read-only register                  the RO registers of both tables, TILE_STAT and
                                                  PWR_STATE included
