@@ -94,6 +94,10 @@ one after its last open tick.
 The walk sustains adjacent windows of three ticks or more. The shortest legal
 message is three flits, and the C model merges adjacent windows.
 
+Copy B of a replicated message is a TX entry with its own window, so the
+windows cover both copies, and the guardian reads only ``kind`` and
+``startup`` of a head, never its ``copy`` bit.
+
 Config access
 -------------
 

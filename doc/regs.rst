@@ -196,13 +196,14 @@ ends elsewhere than tile ``d``. For ``d`` equal to the tile's own id, and for a
 Counters and interrupts
 -----------------------
 
-Every tile status input is registered once. The thirteen per-tile counters
+Every tile status input is registered once. The fourteen per-tile counters
 take an amount per tick: ``be_drops`` (0 to 7) for BE_DROPS, ``be_discards``
 (0 to 10) for BE_DISCARDS, ``sched_errors`` (0 to 3) for SCHED_ERRORS, one for
 each of ``ecc_corrected_entry`` and ``ecc_corrected_window`` for ECC_CORRECTED
 (so two when both RAMs correct a word on one tick), and one for a pulse of
 ``guard_event``, ``collision``, ``mon_fail``, ``mon_overrun``, ``pwr_deny``,
-``pwr_timeout``, ``decision_lost``, ``route_error`` and ``be_reject``. Each
+``pwr_timeout``, ``decision_lost``, ``route_error``, ``be_reject`` and
+``single_copy``. Each
 counter adds its amount and stops at 0xFFFF. The amount of the tick a counter
 is cleared becomes its new value. ``be_drop``, ``overrun`` and ``ecc_fatal``
 are not counted here. PWR_STATE reads the registered ``quiescent`` level.
@@ -213,7 +214,9 @@ Each latch adds one on the tick it rises, so a cause counts once until a start
 (for the scheduler) or GUARD_CLEAR (for the guardian) clears it. The router
 registers ``route_error`` and ``be_discards`` like its other event outputs,
 and ``be_reject`` comes straight from the ejector, like the ejector's share of
-``be_drops``.
+``be_drops``. ``single_copy`` is the monitor's pulse for a replicated message
+of which exactly one copy was published, and SINGLE_COPY at 0x513C is the
+last word of the tile status block, so the block has no unmapped word left.
 
 IRQ_STATUS.TT_STOPPED and CUT_OFF are set on a rising edge of any tile's
 ``tt_stopped`` or ``cut_off``. A level that stays high does not set the bit
@@ -306,14 +309,17 @@ A queue model of the fault log, kept by the monitor, checks every FAULT_LOG
 and FAULT_LOG_COUNT read of the test. Directed cases cover pops in order, an
 empty read, drops while full and their saturation, a clear of the drop count,
 and a read and a new entry on one tick with the log full, partly full and
-empty, followed by random traffic. The thirteen counters, the clear under
-events and saturation (BE_DROPS with counts of seven, the four counters after
+empty, followed by random traffic. The fourteen counters, the clear under
+events and saturation (BE_DROPS with counts of seven, the five counters after
 PWR_STATE together with their largest counts), PWR_STATE, each new interrupt
 source with its enable and clear, DIAG_RECORDS, DIAG_NAMED, DIAG_GROUP, the
 suspicion readout through a model of ``ppn_diag``'s port, FENCED, CONTEXT,
 FAULT_COUNT (with a clear under charges and saturation) and FAULT_EVENT are
-checked against values the testbench drives. The EVAL_TICK write rules are
-checked while running, while a commit is pending and after it.
+checked against values the testbench drives. SINGLE_COPY is also read at
+its own offset after reset, after a run of pulses beside an unchanged
+BE_REJECTS, and after the final NoC reset, which must clear a count. The
+EVAL_TICK write rules are checked while running, while a commit is pending and
+after it.
 
 The scrub test injects single and double errors into the tile model, which
 answers a double error with ``err`` and a single one with a pulse of the RAM
