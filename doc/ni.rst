@@ -58,6 +58,10 @@ port                   dir  type                    clock  meaning
 ``arrival_head_o``     out  ``ppn_arrival_head_t``  NoC    TT head taken by the ejector
 ``arrival_end_o``      out  ``ppn_arrival_end_t``   NoC    end of that TT message, on its publish tick
 ``rx_class_i``         in   logic [2:0]             NoC    monitor class code, sampled with ``arrival_end_o``
+``rx_paired_i``        in   logic                   NoC    the message is a copy of a pair, sampled with
+                                                           ``arrival_end_o``
+``rx_veto_i``          in   logic                   NoC    the monitor forbids the publication, sampled with
+                                                           ``arrival_end_o``
 ``cfg_req_i``          in   ``ppn_cfg_req_t``       NoC    config bus, target CfgRoute
 ``cfg_rsp_o``          out  ``ppn_cfg_rsp_t``       NoC    one ack the cycle after a request for this tile
 ``tile_status_i``      in   logic [15:0]            NoC    TILE_STATUS bits
@@ -195,16 +199,27 @@ contiguous and the payload count equals ``words`` (1 to 8). A complete
 message whose ``dst`` is the own tile and whose port fits its kind is
 accepted. Its publication is made exactly four ticks after the tail was on
 ``in_flit_i``, which is tick ``L`` of the specification. An accepted data
-message is written into its RX buffer only if ``rx_class_i`` is 0 (good) or
-3 (delay) on that tick. Otherwise the buffer's published bit, status and
-publish counter stay as they were, RX_NEW is not set, and the payload already
-written into the unpublished copy is overwritten by the next message for that
-buffer. Syncs, reports and decisions are handed over whatever the class.
+message is published into its RX buffer only if ``rx_class_i`` is 0 (good)
+or 3 (delay) and ``rx_veto_i`` is low on that tick. Otherwise the buffer's
+published bit, status and publish counter stay as they were, RX_NEW is not
+set, and the payload already written into the unpublished copy is overwritten
+by the next message for that buffer. Syncs, reports and decisions are handed
+over whatever the class and the veto.
+
+The two copies of a replicated message arrive as two messages, and each is
+written into the unpublished copy of its buffer like any other. The NI keeps
+no pair state. The monitor raises ``rx_veto_i`` on the publish tick of a copy
+that must not be published (interface specification, section Replicated
+messages), so a dropped copy is handled exactly as a withheld message. A
+publication takes ``copy`` from the head and ``paired`` from ``rx_paired_i``
+into status word 8. Because a dropped copy is written like a published one,
+the read rule of Message buffers holds during a pair, and a read returns one
+whole message.
 
 =========  ======  ================================================================
 port       kind    publication
 =========  ======  ================================================================
-0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 only
+0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 without a veto
 16         1       ``sync_rx_o`` with ``src``, whatever the source (the time base
                    takes a sync only from the time master)
 17         2       none, the monitor classifies the probe from its arrival report
@@ -369,6 +384,17 @@ FIXED bursts, from random start words. Every read must return the words of
 exactly one message, one that was the published message at some time between
 its AR and its last beat, with that message's status.
 
+Pair cases send both copies of a message to one buffer, with different
+payloads so that the copy read back is known, copy A or copy B first, apart
+or back to back. They cover one copy published and the other vetoed, the
+first vetoed and the second published, and both vetoed. After each copy a
+full read must show the published copy with its ``copy`` and ``paired``
+bits and one more publication, or a buffer exactly as before, with RX_NEW
+clear and the vetoed copy's words in the unpublished half of the RAM (read
+through the hierarchy). A further case reads one buffer with random bursts
+while pairs arrive back to back with random vetoes, and every read must
+return one published message.
+
 The monitor and manager side is checked as follows.
 
 * A model of the ejection link opens a message on every TT head and closes it
@@ -382,9 +408,11 @@ The monitor and manager side is checked as follows.
   RX traffic and back-to-back arrivals run, and is 0 or 3 in the directed
   cases. A complete message is expected in its RX buffer only when the value
   driven on its publish tick is 0 or 3, and is otherwise counted as withheld
-  (at least 20 are required). Every RX read compares payload, status and
-  publish counter with the model and the class code with the value driven
-  on the message's publish tick.
+  (at least 20 are required). ``rx_veto_i`` and ``rx_paired_i`` are random
+  on every tick but the publish tick of a data message, where they take the
+  values of that arrival. Every RX read compares payload, status (with
+  ``copy`` and ``paired``) and publish counter with the model and the class
+  code with the value driven on the message's publish tick.
 * ``report_i`` and ``decision_word_i`` change on every tick except while the
   injector may read them, and probe, report and decision payloads must equal
   ``now`` on the command's tick and the values held from the next tick on.
@@ -403,14 +431,15 @@ arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
 ===============================================  =======================================================
 command                                          result
 ===============================================  =======================================================
-``Vtb_ni``, ``n`` = 1 to 10                      PASS, 2,733 to 4,752 TT messages, 1,290 to 2,045
-                                                 RX publications, 339 to 373 complete messages
-                                                 withheld for their class, 2,037 to 2,784 arrival
-                                                 reports, 47 to 79 reports and 39 to 57 decisions
-                                                 taken, 1,851 to 1,894 rises of ``tile_idle_o`` and
-                                                 289 to 312 WRAP, 136 to 170 INCR and 128 to 162
-                                                 FIXED reads during back-to-back arrivals checked
-                                                 per seed
+``Vtb_ni``, ``n`` = 1 to 10                      PASS, 3,796 to 6,392 TT messages, 1,665 to 2,563
+                                                 RX publications, 334 to 366 complete messages
+                                                 withheld for their class, 442 to 729 copies
+                                                 vetoed, 2,846 to 4,023 arrival reports, 51 to 67
+                                                 reports and 41 to 53 decisions taken, 2,694 to
+                                                 2,758 rises of ``tile_idle_o``, 279 to 308 WRAP,
+                                                 136 to 175 INCR and 126 to 159 FIXED reads during
+                                                 back-to-back arrivals, 48 pairs copy by copy and
+                                                 400 reads during pairs checked per seed
 ``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
                                                  project waivers)
 ``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS
