@@ -4,8 +4,9 @@ FORMAL_JOBS ?= 2
 
 # proof name and sby task, longest first, with the depth of each bmc and cover task in its sby file
 FORMAL_MESH_RUNS := mesh:tt mesh:cover mesh:link mesh:cut
-FORMAL_RUNS := $(FORMAL_MESH_RUNS) guard:bmc guard:prove router:link router:worm router:wait router:bmc
 FORMAL_HOLD_RUNS := hold:prove hold:pair
+FORMAL_RUNS := $(FORMAL_MESH_RUNS) guard:bmc guard:prove router:link router:worm router:wait router:bmc \
+	$(FORMAL_HOLD_RUNS)
 
 .PHONY: formal formal-mesh formal-hold
 
