@@ -948,6 +948,9 @@ proof              engine            depth      time     size
 ``mesh link``      smtbmc, bitwuzla  unbounded  62       as above
 ``mesh cut``       smtbmc, bitwuzla  unbounded  56       as above
 ``mesh cover``     smtbmc, yices     13         162      as ``mesh tt``, cover mode
+``hold prove``     abc pdr           unbounded  0        ``ppn_ni_exec`` and ``ppn_ni_txbuf``,
+                                                         hold input free
+``hold pair``      abc pdr           unbounded  1        as above with ``ppn_ni_inject``
 =================  ================  =========  =======  ===================================
 
 The times are the processor time of each proof in seconds as sby reports it,
@@ -957,7 +960,9 @@ The whole run took 361 s and 491 s of processor time, of which the mesh
 tasks took 416 s. The same run without ``mesh cover``
 (``FORMAL_MESH_RUNS="mesh:tt mesh:link mesh:cut"``) took 256 s and 331 s of
 processor time. ``make formal FORMAL_JOBS=8`` took 406 s and 565 s of
-processor time at a load average of about 11.
+processor time at a load average of about 11. The two hold proofs were timed
+alone, by ``dv/formal/run.sh`` on the RTL of commit df3e727, which adds the
+hold, and not within a whole ``make formal`` run.
 
 Guardian
 ~~~~~~~~
@@ -1206,6 +1211,50 @@ In an earlier run at depth 15, before ``c_sync_eject`` was added, the first
 copy did not fail cleanly. No TT cover was reached up to step 13, but the
 check of step 14 did not finish within a 600 s limit, and the task ended in a
 time-out, which also prints ``FAIL``.
+
+TX hold
+~~~~~~~
+
+Two harnesses in ``dv/formal/hold.sby`` check the TX hold of a replicated
+pair (interface specification, Replicated messages). Both run
+``ppn_ni_exec`` and ``ppn_ni_txbuf`` with the buffer RAM's read data free, and
+every other input free apart from reset. ``make formal-hold`` runs them alone.
+
+``hold prove`` leaves the hold input of the executor free, so it holds for
+any hold the injector may give. It states that a held buffer keeps its
+published half on the next tick, that no write lands on a published half,
+that a publication leaves with its OKAY response, and that a burst waits for
+its response only while the hold covers its own buffer. While a publication
+waits, no write beat is taken and no other response leaves, and the
+publication leaves on the first tick its buffer is no longer held and B can
+be pushed.
+
+``hold pair`` adds ``ppn_ni_inject`` and lets it drive the hold. The harness
+keeps its own account of a pair from the specification: it opens on the fire
+of a TX command that is marked and copy A, waits for copy B of the same
+buffer, and ends without copy B on any other command, a start-up sync, TT
+transmission disabled or a cycle boundary. The only injector state it reads is
+whether a message is in flight, which decides whether a command fires. It
+states that copy B's first read and every later one use the half that was
+published at copy A's fire, that this half stays published and is never
+written until copy B's last read, and that the hold is high exactly from copy
+A's fire to copy B's last read, on the pair's buffer.
+
+Deliberate test bugs, each applied to a copy of the RTL, fail the proofs: an
+executor that never defers a publication, one that takes write beats while a
+publication waits and one that ignores the hold when it releases a waiting
+publication fail ``hold prove``, and an injector that never sets the hold, one
+whose hold ends during copy B, one whose hold ends one read early, one whose
+hold outlives the cycle boundary and one whose hold ignores a command that is
+not fired fail ``hold pair``. The hold that ends one read early would
+still keep both copies whole, because a publication on copy B's last read
+changes the half only from the next tick, and only the exact span of the
+specification fails it.
+
+The harnesses leave out the tile reset, which in ``ppn_ni`` resets the
+executor but not the buffers, BE traffic, reads of RX buffers and the data
+words themselves. They have no concurrent-SVA copy and are not run in
+``tb_formal_sim``.
 
 Coverage
 --------
