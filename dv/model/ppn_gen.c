@@ -1,5 +1,7 @@
 #include "ppn_gen.h"
 
+#include "ppn_model.h"
+
 #include <stdlib.h>
 #include <string.h>
 
@@ -767,15 +769,8 @@ static int modes_reports(plan_t *plan, const avoid_t *avoid) {
   return last;
 }
 
-static int modes_mode(plan_t *plan, int mode, int eval) {
-  const modes_plan_t *info = &modes_table[mode];
-  const int last_delivery = ModesCycle - GenOmitWindow - 1;
-  avoid_t avoid;
-  modes_avoid(mode, &avoid);
-  plan_mode(plan, mode);
-  if (modes_reports(plan, &avoid) < 0) return 1;
-
-  // decision copies longest first, after the eval tick
+// decision copies longest first, after the eval tick
+static int modes_decisions(plan_t *plan, const avoid_t *avoid, int eval, int last) {
   sweep_copy_t decisions[32];
   int count = 0;
   for (int t = 0; t < GenTiles; t++) {
@@ -783,10 +778,10 @@ static int modes_mode(plan_t *plan, int mode, int eval) {
     gen_msg_t from_a = make_msg(GenDecision, GenMgrA, t, 19, 2);
     gen_msg_t from_b = make_msg(GenDecision, GenMgrB, t, 19, 2);
     if (t != GenMgrA && t != GenMgrB) {
-      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, &avoid, &first, &second)) return fail("decision pair", &from_a);
+      if (!pick_pair(GenMgrA, t, GenMgrB, t, t, avoid, &first, &second)) return fail("decision pair", &from_a);
       use_path(&from_a, &first);
       use_path(&from_b, &second);
-    } else if (!route_clear(t == GenMgrA ? &from_b : &from_a, &avoid)) {
+    } else if (!route_clear(t == GenMgrA ? &from_b : &from_a, avoid)) {
       return fail("decision", &from_a);
     }
     if (t != GenMgrA) decisions[count++].msg = from_a;
@@ -795,8 +790,18 @@ static int modes_mode(plan_t *plan, int mode, int eval) {
   for (int k = 0; k < count; k++) decisions[k].latency = gen_latency(&decisions[k].msg);
   qsort(decisions, (size_t)count, sizeof(sweep_copy_t), compare_copy);
   for (int k = 0; k < count; k++)
-    if (place(plan, &decisions[k].msg, eval + 1, ModesBranch - 1, ModesBranch - 1) < 0)
-      return fail("decision", &decisions[k].msg);
+    if (place(plan, &decisions[k].msg, eval + 1, last, last) < 0) return fail("decision", &decisions[k].msg);
+  return 0;
+}
+
+static int modes_mode(plan_t *plan, int mode, int eval) {
+  const modes_plan_t *info = &modes_table[mode];
+  const int last_delivery = ModesCycle - GenOmitWindow - 1;
+  avoid_t avoid;
+  modes_avoid(mode, &avoid);
+  plan_mode(plan, mode);
+  if (modes_reports(plan, &avoid) < 0) return 1;
+  if (modes_decisions(plan, &avoid, eval, ModesBranch - 1)) return 1;
 
   for (int t = 1; t < GenTiles; t++) {
     gen_msg_t sync = make_msg(GenSync, 0, t, 16, 2);
@@ -914,6 +919,274 @@ static int gen_modes(FILE *out) {
   return status;
 }
 
+// replicated messages: every tile sends a pair from buffer 6, and mode 1 keeps off link 0>1
+enum {
+  ReplicaCycle = 320,
+  ReplicaBranch = ReplicaCycle - 32,
+  ReplicaModes = 2,
+  ReplicaBuffer = 6,
+  ReplicaLongBuffer = 7,
+  ReplicaShift = 5,
+  ReplicaTwice = 3,
+  ReplicaMaxGap = 40,
+  ReplicaFencedLink = 32,
+  ReplicaPairs = 64,
+  ReplicaAttempts = 400
+};
+
+// a pair that source rule 13 refused is placed again from a later instant
+typedef struct {
+  int mode;
+  int src;
+  int n;
+  int first;
+  int placed;
+} replica_pair_t;
+
+static replica_pair_t replica_pairs[ReplicaPairs];
+static int replica_pair_count;
+
+static replica_pair_t *replica_pair(int mode, int src, int n) {
+  for (int k = 0; k < replica_pair_count; k++) {
+    replica_pair_t *pair = &replica_pairs[k];
+    if (pair->mode == mode && pair->src == src && pair->n == n) return pair;
+  }
+  replica_pair_t *pair = &replica_pairs[replica_pair_count < ReplicaPairs ? replica_pair_count++ : 0];
+  memset(pair, 0, sizeof *pair);
+  pair->mode = mode;
+  pair->src = src;
+  pair->n = n;
+  return pair;
+}
+
+// a copy keeps one idle tick before and after its flits on every output it uses (2 marks an idle tick)
+static int copy_fits(const plan_t *plan, const gen_msg_t *msg, int instant, int mark) {
+  int flits = msg->words + 2;
+  for (int f = 0; f < flits; f++) {
+    unsigned char *slot = &plan->inject[msg->src * plan->cycle + instant + f];
+    if (!mark && *slot) return 0;
+    if (mark) *slot = 1;
+  }
+  int router = msg->src;
+  for (int k = 0; k <= msg->hops; k++) {
+    int port = k < msg->hops ? msg->dirs[k] : 4;
+    unsigned char *row = &plan->output[(router * GenPorts + port) * plan->cycle];
+    int first = instant + GenTxDelay + 2 * k + 1;
+    for (int tick = first - 1; tick <= first + flits; tick++) {
+      int flit = tick >= first && tick < first + flits;
+      if (tick < 0 || tick >= plan->cycle) {
+        if (flit) return 0;
+        continue;
+      }
+      if (mark)
+        row[tick] = flit ? 1 : row[tick] ? row[tick] : 2;
+      else if (flit ? row[tick] != 0 : row[tick] == 1)
+        return 0;
+    }
+    if (k < msg->hops) router = gen_step(router, msg->dirs[k]);
+  }
+  return 1;
+}
+
+static void push_placed(plan_t *plan, gen_msg_t *msg, int instant) {
+  msg->instant = instant;
+  msg->mode = plan->mode;
+  if (plan->count < GenMaxMessages) plan->messages[plan->count++] = *msg;
+}
+
+// copy B follows copy A in the tile's TX list with nothing between; exact asks for one idle injection tick
+static int place_pair(plan_t *plan, gen_msg_t *a, gen_msg_t *b, int n, int last_instant, int last_delivery,
+                      int exact) {
+  replica_pair_t *pair = replica_pair(plan->mode, a->src, n);
+  size_t output_size = (size_t)GenTiles * GenPorts * (size_t)plan->cycle;
+  size_t inject_size = (size_t)GenTiles * (size_t)plan->cycle;
+  unsigned char *output = (unsigned char *)malloc(output_size);
+  unsigned char *inject = (unsigned char *)malloc(inject_size);
+  int flits = a->words + 2;
+  int placed = 0;
+  for (int ia = pair->first > GenFirstInstant ? pair->first : GenFirstInstant; ia <= last_instant && !placed; ia++) {
+    if (ia + gen_latency(a) > last_delivery) break;
+    if (!copy_fits(plan, a, ia, 0)) continue;
+    memcpy(output, plan->output, output_size);
+    memcpy(inject, plan->inject, inject_size);
+    copy_fits(plan, a, ia, 1);
+    int last_b = exact ? ia + flits + 1 : ia + flits + ReplicaMaxGap;
+    for (int ib = exact ? last_b : ia + flits; ib <= last_b && ib <= last_instant && !placed; ib++) {
+      if (ib + gen_latency(b) > last_delivery) break;
+      if (plan->inject[a->src * plan->cycle + ib - 1] && ib > ia + flits) break;
+      if (!copy_fits(plan, b, ib, 0)) continue;
+      for (int tick = ia + flits; tick < ib; tick++) plan->inject[a->src * plan->cycle + tick] = 1;
+      copy_fits(plan, b, ib, 1);
+      push_placed(plan, a, ia);
+      push_placed(plan, b, ib);
+      pair->placed = ia;
+      placed = 1;
+    }
+    if (!placed) {
+      memcpy(plan->output, output, output_size);
+      memcpy(plan->inject, inject, inject_size);
+    }
+  }
+  free(output);
+  free(inject);
+  return placed ? 0 : fail("pair", a);
+}
+
+// shortest two clear paths that share no router but the end routers
+static int pick_copies(int src, int dst, const avoid_t *avoid, gen_msg_t *a, gen_msg_t *b) {
+  path_t *list = (path_t *)malloc(sizeof(path_t) * GenMaxPaths);
+  int count = find_paths(src, dst, list, GenMaxPaths);
+  int best = -1;
+  for (int i = 0; i < count; i++)
+    for (int j = i + 1; j < count; j++) {
+      int total = list[i].hops + list[j].hops;
+      if ((best >= 0 && total >= best) || !path_clear(&list[i], avoid) || !path_clear(&list[j], avoid)) continue;
+      int shared = list[i].hops == 1 && list[j].hops == 1;
+      for (int x = 1; x < list[i].hops && !shared; x++)
+        for (int y = 1; y < list[j].hops; y++)
+          if (list[i].routers[x] == list[j].routers[y]) shared = 1;
+      if (shared) continue;
+      best = total;
+      use_path(a, &list[i]);
+      use_path(b, &list[j]);
+    }
+  free(list);
+  return best >= 0;
+}
+
+static int replica_mode(plan_t *plan, int mode, int eval) {
+  const int last_delivery = ReplicaCycle - GenOmitWindow - 1;
+  avoid_t avoid;
+  memset(&avoid, 0, sizeof avoid);
+  if (mode == 1) avoid.res[ReplicaFencedLink] = 1;
+  plan_mode(plan, mode);
+  if (mode == 0 && modes_reports(plan, &avoid) < 0) return 1;
+
+  // seven routers and ten flits on both copies, one idle tick apart; a single copy in the detour mode
+  gen_msg_t a = make_msg(GenData, 0, 15, ReplicaLongBuffer, 8);
+  gen_msg_t b = a;
+  set_dirs(&a, "EEESSS");
+  set_dirs(&b, "SSSEEE");
+  if (mode == 0 && place_pair(plan, &a, &b, 0, ReplicaBranch - 1, last_delivery, 1)) return 1;
+  if (mode == 1 && (!route_clear(&a, &avoid) || place(plan, &a, 0, ReplicaBranch - 1, last_delivery) < 0))
+    return fail("data", &a);
+
+  for (int s = 0; s < GenTiles; s++) {
+    int dst = (s + ReplicaShift) % GenTiles;
+    a = make_msg(GenData, s, dst, ReplicaBuffer, lcg_words());
+    b = a;
+    if (mode == 1 && s == 0) {
+      if (!route_clear(&a, &avoid) || place(plan, &a, 0, ReplicaBranch - 1, last_delivery) < 0)
+        return fail("data", &a);
+      continue;
+    }
+    if (!pick_copies(s, dst, &avoid, &a, &b)) return fail("copies", &a);
+    for (int n = 0; n < (s == ReplicaTwice ? 2 : 1); n++)
+      if (place_pair(plan, &a, &b, n + 1, ReplicaBranch - 1, last_delivery, 0)) return 1;
+  }
+
+  if (mode == 0 && modes_decisions(plan, &avoid, eval, ReplicaBranch - 1)) return 1;
+  for (int t = 1; t < GenTiles; t++) {
+    gen_msg_t sync = make_msg(GenSync, 0, t, 16, 2);
+    if (!route_clear(&sync, &avoid) || place(plan, &sync, 0, ReplicaBranch - 1, last_delivery) < 0)
+      return fail("sync", &sync);
+  }
+  for (int r = 0; r < 2; r++)
+    for (int s = 0; s < GenTiles; s++) {
+      gen_msg_t msg = make_msg(GenData, s, (s + round_shift[r]) % GenTiles, r, lcg_words());
+      if (!route_clear(&msg, &avoid) || place(plan, &msg, 0, ReplicaBranch - 1, last_delivery) < 0)
+        return fail("data", &msg);
+    }
+  return 0;
+}
+
+static int replica_place(plan_t *plan, int *eval) {
+  plan_mode(plan, 0);
+  plan->count = 0;
+  *eval = modes_reports(plan, NULL) + ModesEvalSlack;
+  if (*eval < ModesEvalSlack) return 1;
+  plan->count = 0;
+  lcg_state = 13;
+  int status = 0;
+  for (int mode = 0; mode < ReplicaModes && !status; mode++) status = replica_mode(plan, mode, *eval);
+  return status;
+}
+
+static void replica_print(FILE *out, plan_t *plan, int eval) {
+  fprintf(out, "# generated by \"ppn_model gen-replica\" from dv/model/ppn_gen.c, do not edit\n");
+  fprintf(out, "# replicated messages: every tile sends a pair from TX buffer %d to tile s + %d, tile %d two pairs,\n",
+          ReplicaBuffer, ReplicaShift, ReplicaTwice);
+  fprintf(out, "# and tile 0 a pair from buffer %d to tile 15 over EEESSS and SSSEEE, seven routers and ten flits\n",
+          ReplicaLongBuffer);
+  fprintf(out, "# each, one idle tick apart; syncs and two rounds of ordinary data, and reports and decisions in mode 0\n");
+  fprintf(out, "# context bit 4 (fault on link 0>1, id %d) selects mode 1, which keeps off that link and sends\n",
+          ReplicaFencedLink);
+  fprintf(out, "# tile 0's two messages unpaired, with buffer %d of tile %d and buffer %d of tile 15 unmarked; it has\n",
+          ReplicaBuffer, ReplicaShift, ReplicaLongBuffer);
+  fprintf(out, "# no reports or decisions, because source rule 6 allows no report pair from tile 0 without that link,\n");
+  fprintf(out, "# and it stays in mode 1\n");
+  fprintf(out, "cycle %d\n", ReplicaCycle);
+  fprintf(out, "eval %d\n", eval);
+  qsort(plan->messages, (size_t)plan->count, sizeof(gen_msg_t), compare_placed);
+  for (int mode = 0; mode < ReplicaModes; mode++) {
+    print_mode(out, plan, mode);
+    for (int s = 0; s < GenTiles; s++) {
+      if (mode == 1 && s == 0) continue;
+      fprintf(out, "mark %d tx %d\n", s, ReplicaBuffer);
+      fprintf(out, "mark %d rx %d\n", (s + ReplicaShift) % GenTiles, ReplicaBuffer);
+    }
+    if (mode == 0) fprintf(out, "mark 0 tx %d\nmark 15 rx %d\n", ReplicaLongBuffer, ReplicaLongBuffer);
+    if (mode == 0) fprintf(out, "branch %d 0x10 0x10 1\n", ReplicaBranch);
+    fprintf(out, "branch %d 0x00 0x00 %d\n", ReplicaBranch, mode);
+  }
+}
+
+// the placement keeps rules 1 to 12 by construction; rule 13 is found by loading, and a refused pair moves on
+static int gen_replica(FILE *out) {
+  plan_t plan;
+  plan_open(&plan, ReplicaCycle);
+  replica_pair_count = 0;
+  int status = 1;
+  for (int attempt = 0; attempt < ReplicaAttempts; attempt++) {
+    int eval = 0;
+    if (replica_place(&plan, &eval)) break;
+    FILE *text = tmpfile();
+    if (!text) break;
+    replica_print(text, &plan, eval);
+    rewind(text);
+    int rule = model_load_stream(text);
+    fclose(text);
+    if (rule == 0) {
+      replica_print(out, &plan, eval);
+      status = 0;
+      break;
+    }
+    const char *error = ppn_model_error();
+    const char *where = strstr(error, "mode ");
+    const char *tile = strstr(error, "copies of tile ");
+    const char *fired = strstr(error, "fired on ");
+    int mode, src, instant;
+    if (rule != 13 || !where || !tile || !fired || sscanf(where, "mode %d", &mode) != 1 ||
+        sscanf(tile, "copies of tile %d", &src) != 1 || sscanf(fired, "fired on %d", &instant) != 1) {
+      fprintf(stderr, "ppn_model: gen-replica: %s\n", error);
+      break;
+    }
+    int moved = 0;
+    for (int k = 0; k < replica_pair_count && !moved; k++) {
+      replica_pair_t *pair = &replica_pairs[k];
+      if (pair->mode != mode || pair->src != src || pair->placed != instant) continue;
+      pair->first = instant + 1;
+      moved = 1;
+    }
+    if (!moved) {
+      fprintf(stderr, "ppn_model: gen-replica: %s\n", error);
+      break;
+    }
+  }
+  plan_close(&plan);
+  return status;
+}
+
 // one tile with more windows than a bank holds
 static int gen_windows(FILE *out) {
   const int messages = 1025;
@@ -955,6 +1228,7 @@ int ppn_gen_text(int argc, const char *const *argv, FILE *out) {
   if (!strcmp(argv[0], "gen-sweep") && argc == 1) return gen_sweep(out);
   if (!strcmp(argv[0], "gen-modes") && argc == 1) return gen_modes(out);
   if (!strcmp(argv[0], "gen-eight") && argc == 1) return gen_eight(out);
+  if (!strcmp(argv[0], "gen-replica") && argc == 1) return gen_replica(out);
   if (!strcmp(argv[0], "gen-windows") && argc == 1) return gen_windows(out);
   if (!strcmp(argv[0], "gen-entries") && argc == 2) return gen_entries(out, argv[1]);
   fprintf(stderr, "ppn_model: unknown generator '%s'\n", argv[0]);

@@ -6,4 +6,7 @@
 // writes the generated schedule text named by the command words; 0 on success
 int ppn_gen_text(int argc, const char *const *argv, FILE *out);
 
+// loads schedule text from an open file, as ppn_model_load does from a path
+int model_load_stream(FILE *file);
+
 #endif

@@ -1,4 +1,6 @@
+#include "ppn_gen.h"
 #include "ppn_model.h"
+#include "ppn_stim.h"
 
 #include <ctype.h>
 #include <stdarg.h>
@@ -61,6 +63,10 @@ typedef struct {
   int links[MaxHops];
   int tx_addr;
   int rx_addr;
+  int mode_index;
+  int paired;
+  int copy;
+  int partner;
 } message_t;
 
 typedef struct {
@@ -142,6 +148,9 @@ typedef struct {
   int mode_messages[NumModes][MaxModeMessages];
   int parsed_in_mode[NumModes];
   int mode_message_count[NumModes];
+
+  unsigned tx_pairs[NumModes][Tiles];
+  unsigned rx_pairs[NumModes][Tiles];
 
   unsigned be_route[Tiles][Tiles];
   int be_line[Tiles][Tiles];
@@ -509,6 +518,21 @@ static int parse_branch(const tokens_t *tok, int mode) {
   return 0;
 }
 
+static int parse_mark(const tokens_t *tok, int mode) {
+  int tile, port;
+  if (number_arg(tok, 1, 0, Tiles - 1, "tile", &tile)) return -1;
+  if (tok->count < 3) return parse_error(tok->line, "missing tx or rx");
+  int rx = !strcmp(tok->words[2], "rx");
+  if (!rx && strcmp(tok->words[2], "tx")) return parse_error(tok->line, "bad side '%s'", tok->words[2]);
+  if (number_arg(tok, 3, 0, 15, "port", &port)) return -1;
+  if (tok->count > 4) return parse_error(tok->line, "extra word '%s'", tok->words[4]);
+  if (rx)
+    model.rx_pairs[mode][tile] |= 1u << port;
+  else
+    model.tx_pairs[mode][tile] |= 1u << port;
+  return 0;
+}
+
 static int parse_beroute(const tokens_t *tok) {
   int src, dst, dirs[MaxDirs], count;
   if (number_arg(tok, 1, 0, Tiles - 1, "source", &src) ||
@@ -582,15 +606,11 @@ static int parse_line(char *text, int line, int *mode, int *mode_seen) {
     return parse_message(&tok, *mode);
   if (!strcmp(key, "power")) return parse_power(&tok, *mode);
   if (!strcmp(key, "branch")) return parse_branch(&tok, *mode);
+  if (!strcmp(key, "mark")) return parse_mark(&tok, *mode);
   return parse_error(line, "unknown keyword '%s'", key);
 }
 
-static int read_text(const char *path) {
-  FILE *file = fopen(path, "r");
-  if (!file) {
-    snprintf(model.error, sizeof model.error, "parse error: cannot open %s", path);
-    return -1;
-  }
+static int read_text(FILE *file) {
   char text[4096];
   int line = 0;
   int mode = 0;
@@ -605,7 +625,6 @@ static int read_text(const char *path) {
     status = parse_line(text, line, &mode, &mode_seen);
     if (status) break;
   }
-  fclose(file);
   if (status) return status;
   if (!model.has_cycle) return parse_error(line, "no cycle line");
   if (!mode_seen) model.mode_defined[0] = 1;
@@ -659,7 +678,9 @@ static void resolve_messages(void) {
       msg->path_ok = 1;
     }
     msg->delivery = msg->instant + ppn_model_latency(msg->hops + 1, flits_of(msg->words));
+    msg->partner = -1;
     int m = msg->mode;
+    msg->mode_index = model.mode_message_count[m];
     model.mode_messages[m][model.mode_message_count[m]++] = i;
   }
 }
@@ -846,6 +867,89 @@ static void check_agreement(int m) {
   }
 }
 
+// rule 11: copies of a marked TX buffer pair up in TX list order
+static int compare_tx_order(const void *a, const void *b) {
+  const message_t *x = &model.messages[*(const int *)a];
+  const message_t *y = &model.messages[*(const int *)b];
+  if (x->instant != y->instant) return x->instant < y->instant ? -1 : 1;
+  return x->line - y->line;
+}
+
+static int marked(const unsigned *marks, int tile, int port) {
+  return port < 16 && (marks[tile] >> port & 1);
+}
+
+static void pair_messages(int m) {
+  int *list = (int *)malloc(sizeof(int) * ((size_t)model.mode_message_count[m] + 1));
+  for (int t = 0; t < Tiles; t++) {
+    int n = 0;
+    for (int k = 0; k < model.mode_message_count[m]; k++)
+      if (model.messages[model.mode_messages[m][k]].src == t) list[n++] = model.mode_messages[m][k];
+    qsort(list, (size_t)n, sizeof(int), compare_tx_order);
+    for (int k = 0; k < n; k++) {
+      message_t *a = &model.messages[list[k]];
+      if (a->kind != KindData || !marked(model.tx_pairs[m], t, a->port)) continue;
+      message_t *b = k + 1 < n ? &model.messages[list[k + 1]] : NULL;
+      if (!b || b->kind != KindData || b->port != a->port) {
+        refuse(11, a->line, "mode %d: copy A of tile %d buffer %d has no copy B as the next TX entry", m, t,
+               a->port);
+        continue;
+      }
+      if (b->dst != a->dst)
+        refuse(11, b->line, "mode %d: copies of tile %d buffer %d go to tiles %d and %d", m, t, a->port, a->dst,
+               b->dst);
+      else if (b->words != a->words)
+        refuse(11, b->line, "mode %d: copies of tile %d buffer %d carry %d and %d words", m, t, a->port, a->words,
+               b->words);
+      else if (!marked(model.rx_pairs[m], a->dst, a->port))
+        refuse(11, a->line, "mode %d: RX buffer %d of tile %d is not marked for the pair from tile %d", m, a->port,
+               a->dst, t);
+      a->paired = b->paired = 1;
+      a->copy = 0;
+      b->copy = 1;
+      a->partner = list[k + 1];
+      b->partner = list[k];
+      k++;
+    }
+  }
+  free(list);
+  for (int k = 0; k < model.mode_message_count[m]; k++) {
+    const message_t *msg = &model.messages[model.mode_messages[m][k]];
+    if (msg->kind == KindData && !msg->paired && marked(model.rx_pairs[m], msg->dst, msg->port))
+      refuse(11, msg->line, "mode %d: marked RX buffer %d of tile %d receives an unpaired message from tile %d", m,
+             msg->port, msg->dst, msg->src);
+  }
+}
+
+// rule 12: the copies share no link and no router but the two end routers
+static void check_pair_routes(int m) {
+  for (int k = 0; k < model.mode_message_count[m]; k++) {
+    const message_t *a = &model.messages[model.mode_messages[m][k]];
+    if (!a->paired || a->copy) continue;
+    const message_t *b = &model.messages[a->partner];
+    if (!a->path_ok || !b->path_ok) continue;
+    const char *what = NULL;
+    int id = 0;
+    for (int i = 1; i < a->hops && !what; i++)
+      for (int j = 1; j < b->hops; j++)
+        if (a->routers[i] == b->routers[j] && a->routers[i] != a->src && a->routers[i] != a->dst) {
+          what = "router";
+          id = a->routers[i];
+          break;
+        }
+    for (int i = 0; i < a->hops && !what; i++)
+      for (int j = 0; j < b->hops; j++)
+        if (a->links[i] == b->links[j]) {
+          what = "link";
+          id = a->links[i];
+          break;
+        }
+    if (what)
+      refuse(12, b->line, "mode %d: copies of tile %d buffer %d to tile %d share %s %d", m, a->src, a->port, a->dst,
+             what, id);
+  }
+}
+
 // rule 7: every TT flit hop by hop
 static int compare_hop(const void *a, const void *b) {
   const hop_t *x = (const hop_t *)a;
@@ -981,6 +1085,21 @@ static void link_list(int tile, int *pairs, int n, int *root) {
   for (int k = 0; k < n; k++) slots[tile][pairs[2 * k + 1]].next = k + 1 < n ? pairs[2 * k + 3] : 0;
 }
 
+// an RX pair sits at the earlier of its two ticks, copy A's entry first
+static int compare_rx_row(const void *a, const void *b) {
+  const int *x = (const int *)a;
+  const int *y = (const int *)b;
+  for (int k = 0; k < 3; k++)
+    if (x[k] != y[k]) return x[k] < y[k] ? -1 : 1;
+  return 0;
+}
+
+static void link_rx_list(int tile, int *rows, int n, int *root) {
+  qsort(rows, (size_t)n, 4 * sizeof(int), compare_rx_row);
+  *root = n ? rows[3] : 0;
+  for (int k = 0; k < n; k++) slots[tile][rows[4 * k + 3]].next = k + 1 < n ? rows[4 * k + 7] : 0;
+}
+
 static void compile_banks(void) {
   memset(slots, 0, sizeof slots);
   int next_addr[Tiles];
@@ -1036,7 +1155,7 @@ static void compile_banks(void) {
   }
 
   // lists and headers
-  int *pairs = (int *)malloc(sizeof(int) * 2 * (model.message_count + model.power_count + 1));
+  int *pairs = (int *)malloc(sizeof(int) * 4 * (model.message_count + model.power_count + 1));
   for (int t = 0; t < Tiles; t++) {
     memset(model.entry_lo[t], 0, sizeof model.entry_lo[t]);
     memset(model.entry_hi[t], 0, sizeof model.entry_hi[t]);
@@ -1064,11 +1183,21 @@ static void compile_banks(void) {
       for (int k = 0; k < model.mode_message_count[m]; k++) {
         const message_t *msg = &model.messages[model.mode_messages[m][k]];
         if (msg->dst != t) continue;
-        pairs[2 * n] = msg->delivery;
-        pairs[2 * n + 1] = msg->rx_addr;
+        int *row = &pairs[4 * n];
+        row[0] = msg->delivery;
+        row[1] = msg->rx_addr;
+        row[2] = 0;
+        row[3] = msg->rx_addr;
+        if (msg->paired) {
+          const message_t *other = &model.messages[msg->partner];
+          const message_t *first = msg->copy ? other : msg;
+          if (other->delivery < row[0]) row[0] = other->delivery;
+          row[1] = first->rx_addr;
+          row[2] = msg->copy;
+        }
         n++;
       }
-      link_list(t, pairs, n, &rx_root);
+      link_rx_list(t, pairs, n, &rx_root);
       for (int k = 0; k < model.chain_len[m]; k++) {
         const branch_t *branch = &model.branches[model.chain[m][k]];
         slots[t][branch->addr[t]].next =
@@ -1081,7 +1210,8 @@ static void compile_banks(void) {
         if (model.messages[model.mode_messages[m][k]].kind == KindDecision) agreed = 1;
       model.entry_lo[t][m] = (uint64_t)tx_root | (uint64_t)rx_root << 10 |
                              (uint64_t)branch_root << 20 | (uint64_t)1 << 30 |
-                             (uint64_t)agreed << 31;
+                             (uint64_t)agreed << 31 | (uint64_t)model.tx_pairs[m][t] << 32 |
+                             (uint64_t)model.rx_pairs[m][t] << 48;
     }
 
     for (int a = FirstListEntry; a < next_addr[t]; a++) {
@@ -1106,9 +1236,49 @@ static void compile_banks(void) {
   free(pairs);
 }
 
+// rule 13 runs the flit-level simulation, so it needs the compiled image
+static const char *fault_names[] = {"none", "drop", "corrupt", "delay", "misroute"};
+
+static void resource_name(int res, char *name, size_t size) {
+  if (res < Tiles) {
+    snprintf(name, size, "tile %d", res);
+  } else if (res < 2 * Tiles) {
+    snprintf(name, size, "router %d", res - Tiles);
+  } else {
+    for (int t = 0; t < Tiles; t++)
+      for (int d = 0; d < 4; d++)
+        if (step(t, d) >= 0 && link_id(t, d) == res) snprintf(name, size, "link %d>%d", t, step(t, d));
+  }
+}
+
+static void check_faults(void) {
+  for (int m = 0; m < NumModes; m++) {
+    int pair, kind, site;
+    if (!model.mode_defined[m] || !stim_rule13(m, &pair, &kind, &site)) continue;
+    const message_t *a = &model.messages[model.mode_messages[m][pair]];
+    char name[32] = "";
+    resource_name(site, name, sizeof name);
+    refuse(13, a->line, "mode %d: a %s at %s (id %d) loses both copies of tile %d buffer %d to tile %d fired on %d",
+           m, fault_names[kind], name, site, a->src, a->port, a->dst, a->instant);
+    return;
+  }
+}
+
 int ppn_model_load(const char *path) {
+  FILE *file = fopen(path, "r");
+  if (!file) {
+    clear_model();
+    snprintf(model.error, sizeof model.error, "parse error: cannot open %s", path);
+    return -1;
+  }
+  int status = model_load_stream(file);
+  fclose(file);
+  return status;
+}
+
+int model_load_stream(FILE *file) {
   clear_model();
-  int status = read_text(path);
+  int status = read_text(file);
   if (!status) status = finish_chains();
   if (status) {
     char saved[sizeof model.error];
@@ -1129,6 +1299,8 @@ int ppn_model_load(const char *path) {
     check_timing(m);
     check_agreement(m);
     check_collisions(m);
+    pair_messages(m);
+    check_pair_routes(m);
   }
   build_windows();
   check_capacity();
@@ -1136,6 +1308,11 @@ int ppn_model_load(const char *path) {
   if (model.best_rule) return model.best_rule;
   compile_banks();
   model.loaded = 1;
+  check_faults();
+  if (model.best_rule) {
+    model.loaded = 0;
+    return model.best_rule;
+  }
   model.error[0] = 0;
   return 0;
 }
@@ -1210,6 +1387,14 @@ int ppn_model_msg(int mode, int idx, int field) {
     case 6: return msg->hops;
     case 7: return msg->kind;
     case 8: return msg->hops + 1;
+    case 9: return msg->paired;
+    case 10: return msg->copy;
+    case 11: return msg->paired ? model.messages[msg->partner].mode_index : -1;
+    case 12: {
+      if (!msg->paired) return 1;
+      int other = model.messages[msg->partner].delivery;
+      return msg->delivery < other || (msg->delivery == other && !msg->copy);
+    }
     default: return -1;
   }
 }
@@ -1220,7 +1405,7 @@ long long ppn_model_head(int mode, int idx, long long cycle) {
   uint64_t head = (uint64_t)msg->route | (uint64_t)msg->src << 26 | (uint64_t)msg->dst << 30 |
                   (uint64_t)msg->port << 34 | ((uint64_t)cycle & 0xff) << 39 |
                   (uint64_t)mode << 47 | (uint64_t)msg->words << 50 | (uint64_t)msg->kind << 54 |
-                  (uint64_t)msg->hops << 57;
+                  (uint64_t)msg->hops << 57 | (uint64_t)msg->copy << 62;
   return (long long)head;
 }
 
@@ -1233,6 +1418,11 @@ void ppn_model_crc_word(long long word) {
 }
 
 int ppn_model_crc_final(void) { return (int)(uint32_t)crc_state; }
+
+int ppn_model_pairs(int mode, int tile, int side) {
+  if (!tile_ok(tile) || mode < 0 || mode >= NumModes || side < 0 || side > 1) return -1;
+  return (int)(side ? model.rx_pairs[mode][tile] : model.tx_pairs[mode][tile]);
+}
 
 int ppn_model_eval_tick(void) { return model.loaded && model.has_eval ? model.eval_tick : -1; }
 

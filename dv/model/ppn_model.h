@@ -23,6 +23,7 @@ int ppn_model_route_ok(int src, int dst, int route);
 int ppn_model_msg_count(int mode);
 int ppn_model_msg(int mode, int idx, int field);
 long long ppn_model_head(int mode, int idx, long long cycle);
+int ppn_model_pairs(int mode, int tile, int side);
 
 // end-to-end crc
 void ppn_model_crc_reset(void);
@@ -93,6 +94,8 @@ int ppn_model_sim_log(int idx, int field);
 int ppn_model_sim_counter(int which);
 int ppn_model_sim_route_errors(int tile);
 int ppn_model_sim_time(int tile, int field);
+int ppn_model_sim_publish(int cycle, int tile, int port, int field);
+int ppn_model_sim_single_copy(int tile);
 
 #ifdef __cplusplus
 }

@@ -403,6 +403,9 @@ typedef struct {
   int delivery;
   int hops;
   int kind;
+  int paired;
+  int copy;
+  int partner;
   uint32_t route;
   resset_t path;
 } msg_t;
@@ -410,6 +413,7 @@ typedef struct {
 typedef struct {
   int count;
   msg_t *msgs;
+  int *rx_pos;
   int *tx[Tiles];
   int tx_count[Tiles];
   int *rx[Tiles];
@@ -443,6 +447,8 @@ typedef struct {
   int finished;
   unsigned char *claimed;
   unsigned char *decided;
+  unsigned char *published;
+  unsigned char *done;
   int count[Results];
   int failures;
   uint32_t records[ReportRecords];
@@ -453,6 +459,7 @@ typedef struct {
   int valid;
   int slot;
   int result;
+  int match;
   int src;
   uint32_t route;
   resset_t path;
@@ -528,6 +535,8 @@ typedef struct {
   int eval_class;
   int eval_fence;
   int eval_held;
+  int published[Tiles][16];
+  int publication[Tiles][16][2][3];
 } cycle_t;
 
 typedef struct {
@@ -571,7 +580,7 @@ typedef struct {
   int cycle;
 } log_entry_t;
 
-static struct {
+typedef struct {
   fault_t fault;
   int64_t epoch;
   uint64_t tx_words[Tiles][16][MaxWords];
@@ -581,7 +590,9 @@ static struct {
   action_t actions[MaxActions];
   int foreign_count;
   foreign_t foreign[MaxForeign];
-} setup = {{FaultNone, 0, 0, 0, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}, 0, {{0, 0, 0, 0, {0, 0}}}};
+} setup_t;
+
+static setup_t setup = {{FaultNone, 0, 0, 0, 0, 0, 0, 0}, 0, {{{0}}}, 1, 1, 4, 2, {0}, 0, {{0, 0, 0, 0}}, 0, {{0, 0, 0, 0, {0, 0}}}};
 
 static table_t tables[Modes];
 static stim_mode_t mode_info[Modes];
@@ -602,6 +613,11 @@ static int64_t fault_start;
 static int64_t fault_end;
 static int collisions;
 static int route_errors;
+static int single_copy[Tiles];
+
+// source rule 13 runs one cycle of a chosen mode without the caller's stimulus
+static int start_mode;
+static int rule_check;
 static int route_error_ticks[Tiles];
 
 static cycle_t *cycles_out;
@@ -709,6 +725,7 @@ int ppn_model_sim_fault_code(int res, int code) {
 static void free_tables(void) {
   for (int m = 0; m < Modes; m++) {
     free(tables[m].msgs);
+    free(tables[m].rx_pos);
     for (int t = 0; t < Tiles; t++) {
       free(tables[m].tx[t]);
       free(tables[m].rx[t]);
@@ -753,10 +770,14 @@ static int build_tables(void) {
       msg->delivery = ppn_model_msg(m, k, 5);
       msg->hops = ppn_model_msg(m, k, 6);
       msg->kind = ppn_model_msg(m, k, 7);
+      msg->paired = ppn_model_msg(m, k, 9);
+      msg->copy = ppn_model_msg(m, k, 10);
+      msg->partner = ppn_model_msg(m, k, 11);
       msg->route = (uint32_t)(ppn_model_head(m, k, 0) & 0x3FFFFFF);
       path_of(msg->src, msg->route, &msg->path);
     }
     sort_table = table;
+    table->rx_pos = (int *)calloc((size_t)table->count + 1, sizeof(int));
     for (int t = 0; t < Tiles; t++) {
       table->tx[t] = (int *)malloc(sizeof(int) * ((size_t)table->count + 1));
       table->rx[t] = (int *)malloc(sizeof(int) * ((size_t)table->count + 1));
@@ -766,6 +787,7 @@ static int build_tables(void) {
       }
       qsort(table->tx[t], (size_t)table->tx_count[t], sizeof(int), by_instant);
       qsort(table->rx[t], (size_t)table->rx_count[t], sizeof(int), by_delivery);
+      for (int k = 0; k < table->rx_count[t]; k++) table->rx_pos[table->rx[t][k]] = k;
       if (table->rx_count[t] > max_rx) max_rx = table->rx_count[t];
 
       int root = ppn_model_guard_root(t, m);
@@ -855,14 +877,15 @@ static void fences_changed(int *guard_fence) {
 static uint64_t head_word(const msg_t *msg, int cycle, int mode) {
   return (uint64_t)msg->route | (uint64_t)msg->src << 26 | (uint64_t)msg->dst << 30 |
          (uint64_t)msg->port << 34 | ((uint64_t)cycle & 0xFF) << 39 | (uint64_t)mode << 47 |
-         (uint64_t)msg->words << 50 | (uint64_t)msg->kind << 54 | (uint64_t)msg->hops << 57;
+         (uint64_t)msg->words << 50 | (uint64_t)msg->kind << 54 | (uint64_t)msg->hops << 57 |
+         (uint64_t)msg->copy << 62;
 }
 
 // the previous cycle's results as decided so far
 static void build_report(int t, int cycle, int tick, uint64_t *words) {
   const mon_t *mon = &tiles[t].mon[(cycle + 1) & 1];
   memset(words, 0, sizeof(uint64_t) * 8);
-  words[0] = (uint64_t)stim_event_level(t, cycle, tick);
+  words[0] = rule_check ? 0 : (uint64_t)stim_event_level(t, cycle, tick);
   if (cycle > 0 && cycles_out[cycle - 1].stopped[t]) words[0] |= 1ull << StoppedBit;
   if (mon->cycle != cycle - 1) return;
   int records = mon->failures < ReportRecords ? mon->failures : ReportRecords;
@@ -1106,6 +1129,7 @@ static void claim(int t, uint64_t head, int64_t g) {
   int src = (int)(head >> 26 & 15);
   int port = (int)(head >> 34 & 31);
   int kind = (int)(head >> 54 & 7);
+  int copy = (int)(head >> 62 & 1);
   if ((int)(head >> 30 & 15) != t) return;
   if (kind == KindSync && src != TimeMaster) return;
   const table_t *table = &tables[mon->mode];
@@ -1113,6 +1137,7 @@ static void claim(int t, uint64_t head, int64_t g) {
     const msg_t *msg = &table->msgs[table->rx[t][k]];
     int expected = msg->delivery - msg->words - HeadToPublish;
     if (mon->claimed[k] || msg->src != src || msg->port != port) continue;
+    if (msg->paired && msg->copy != copy) continue;
     if (tick < expected - HeadWindow || tick > expected + HeadWindow) continue;
     mon->claimed[k] = 1;
     tile->ej_match = k;
@@ -1173,21 +1198,35 @@ static void record_result(int t, int slot, int result, int src, uint32_t route, 
   mon->failures++;
 }
 
-static void classify(int t, const end_t *end, int64_t g) {
+// a pair counts in SINGLE_COPY when its later result is decided and one copy was published
+static void result_done(int t, int slot, int k) {
+  mon_t *mon = &tiles[t].mon[slot];
+  if (k < 0 || mon->cycle < 0) return;
+  const table_t *table = &tables[mon->mode];
+  const msg_t *msg = &table->msgs[table->rx[t][k]];
+  mon->done[k] = 1;
+  if (!msg->paired) return;
+  int other = table->rx_pos[msg->partner];
+  if (mon->done[other] && mon->published[k] + mon->published[other] == 1) single_copy[t]++;
+}
+
+// -1 while the monitor checks nothing
+static int classify(int t, const end_t *end, int64_t g) {
   tile_t *tile = &tiles[t];
   const mon_t *mon = &tile->mon[end->slot];
-  if (!mon->checking || mon->cycle < 0) return;
+  if (!mon->checking || mon->cycle < 0) return -1;
   int tick = (int)(g - (int64_t)mon->cycle * cycle_len);
   pending_t *p = &tile->pending[(g + ResultLag) % PendingSlots];
   memset(p, 0, sizeof *p);
   p->valid = 1;
   p->slot = end->slot;
   p->src = (int)(end->head >> 26 & 15);
+  p->match = end->match;
   int seq = (int)(end->head >> 39 & 0xFF);
   int mode = (int)(end->head >> 47 & 7);
   if (end->match < 0) {
     p->result = ResultMisroute;
-    return;
+    return p->result;
   }
   const msg_t *msg = &tables[mon->mode].msgs[tables[mon->mode].rx[t][end->match]];
   p->route = msg->route;
@@ -1201,6 +1240,7 @@ static void classify(int t, const end_t *end, int64_t g) {
   else
     p->result = ResultGood;
   if (p->result == ResultGood && msg->kind != KindSync) tile->timed_ok = 1;
+  return p->result;
 }
 
 static int omission(int t, int slot, int64_t g) {
@@ -1215,6 +1255,7 @@ static int omission(int t, int slot, int64_t g) {
     if (mon->claimed[k] || mon->decided[k] || tick < msg->delivery - msg->words) continue;
     mon->decided[k] = 1;
     record_result(t, slot, ResultOmission, msg->src, msg->route, &msg->path);
+    result_done(t, slot, k);
     return 1;
   }
   return 0;
@@ -1226,6 +1267,7 @@ static void decide(int t, int64_t g) {
   if (p->valid) {
     p->valid = 0;
     record_result(t, p->slot, p->result, p->src, p->route, &p->path);
+    result_done(t, p->slot, p->match);
     return;
   }
   int current = (int)(g / cycle_len) & 1;
@@ -1270,6 +1312,32 @@ static void publish(int t, const end_t *end, int64_t g, int cycle, int tick) {
   }
 }
 
+// data messages into RX buffers; a copy of a pair needs class good and an unpublished partner
+static void publish_data(int t, const end_t *end, int cycle, int tick, int result) {
+  int port = (int)(end->head >> 34 & 31);
+  int kind = (int)(end->head >> 54 & 7);
+  if (kind != KindData || port > 15 || !end->crc_ok || !end->dst_ok) return;
+  int paired = 0;
+  if (result >= 0) {
+    if (result != ResultGood && result != ResultDelay) return;
+    mon_t *mon = &tiles[t].mon[end->slot];
+    const table_t *table = &tables[mon->mode];
+    const msg_t *msg = &table->msgs[table->rx[t][end->match]];
+    if (msg->paired) {
+      paired = 1;
+      if (result != ResultGood || mon->published[table->rx_pos[msg->partner]]) return;
+    }
+    mon->published[end->match] = 1;
+  }
+  cycle_t *out = &cycles_out[cycle];
+  int n = out->published[t][port]++;
+  if (n < 2) {
+    out->publication[t][port][n][0] = tick;
+    out->publication[t][port][n][1] = (int)(end->head >> 62 & 1);
+    out->publication[t][port][n][2] = paired;
+  }
+}
+
 // cycle boundaries
 
 // a monitor slot's results become the outputs of its cycle once nothing more can be decided
@@ -1290,11 +1358,17 @@ static void mon_open(int t, int cycle, int mode, int checking, int max_rx) {
   mon_finish(t, cycle & 1);
   unsigned char *claimed = mon->claimed;
   unsigned char *decided = mon->decided;
+  unsigned char *published = mon->published;
+  unsigned char *done = mon->done;
   memset(mon, 0, sizeof *mon);
   mon->claimed = claimed;
   mon->decided = decided;
+  mon->published = published;
+  mon->done = done;
   memset(mon->claimed, 0, (size_t)max_rx);
   memset(mon->decided, 0, (size_t)max_rx);
+  memset(mon->published, 0, (size_t)max_rx);
+  memset(mon->done, 0, (size_t)max_rx);
   mon->cycle = cycle;
   mon->mode = mode;
   mon->checking = checking;
@@ -1307,7 +1381,7 @@ static void begin_cycle(int cycle, int net_mode, int max_rx) {
   for (int t = 0; t < Tiles; t++) {
     tile_t *tile = &tiles[t];
     if (cycle == 0) {
-      tile->mode = 0;
+      tile->mode = start_mode;
       tile->stopped = 0;
     } else {
       tile->stopped = tile->next_mode < 0;
@@ -1369,6 +1443,8 @@ int ppn_model_sim_run(int cycles) {
     for (int slot = 0; slot < 2; slot++) {
       free(tiles[t].mon[slot].claimed);
       free(tiles[t].mon[slot].decided);
+      free(tiles[t].mon[slot].published);
+      free(tiles[t].mon[slot].done);
     }
     memset(&tiles[t], 0, sizeof tiles[t]);
     tiles[t].sync_source = -1;
@@ -1376,6 +1452,8 @@ int ppn_model_sim_run(int cycles) {
       tiles[t].mon[slot].cycle = -1;
       tiles[t].mon[slot].claimed = (unsigned char *)calloc((size_t)max_rx, 1);
       tiles[t].mon[slot].decided = (unsigned char *)calloc((size_t)max_rx, 1);
+      tiles[t].mon[slot].published = (unsigned char *)calloc((size_t)max_rx, 1);
+      tiles[t].mon[slot].done = (unsigned char *)calloc((size_t)max_rx, 1);
     }
   }
   memset(inputs, 0, sizeof inputs);
@@ -1386,6 +1464,7 @@ int ppn_model_sim_run(int cycles) {
   diag_init(&diag, setup.weight, setup.decay, setup.threshold, setup.margin);
   collisions = 0;
   route_errors = 0;
+  memset(single_copy, 0, sizeof single_copy);
   memset(route_error_ticks, 0, sizeof route_error_ticks);
   fence_count = 0;
   fault_field = 0;
@@ -1408,7 +1487,7 @@ int ppn_model_sim_run(int cycles) {
   fault_start = (int64_t)setup.fault.cycle * cycle_len + setup.fault.tick;
   fault_end = (int64_t)setup.fault.end_cycle * cycle_len + setup.fault.end_tick;
 
-  int net_mode = 0;
+  int net_mode = start_mode;
   int context = 0;
   int events_or = 0;
   int guard_fence[Tiles];
@@ -1514,7 +1593,7 @@ int ppn_model_sim_run(int cycles) {
           int tag_cycle;
           const msg_t *msg = tag_msg(net.tag, &tag_cycle);
           int lost = msg && msg->kind == KindDecision && stim_lost(r, tag_cycle, msg->src == MgrB);
-          if (msg && msg->dst == r && (lost || stim_dropped(r, tag_cycle, msg->src, msg->port)))
+          if (msg && msg->dst == r && !rule_check && (lost || stim_dropped(r, tag_cycle, msg->src, msg->port)))
             memset(&net, 0, sizeof net);
         }
         out_now[r][p] = net;
@@ -1541,7 +1620,7 @@ int ppn_model_sim_run(int cycles) {
       if (end->valid) {
         end->valid = 0;
         publish(t, end, g, cycle, tick);
-        classify(t, end, g);
+        publish_data(t, end, cycle, tick, classify(t, end, g));
       }
       decide(t, g);
     }
@@ -1748,4 +1827,72 @@ int ppn_model_sim_time(int tile, int field) {
     default:
       return -1;
   }
+}
+
+int ppn_model_sim_publish(int cycle, int tile, int port, int field) {
+  const cycle_t *out = cycle_at(cycle);
+  if (!out || tile < 0 || tile >= Tiles || port < 0 || port > 15 || field < 0 || field > 6) return -1;
+  int count = out->published[tile][port];
+  if (field == 0) return count;
+  int n = (field - 1) / 3;
+  return n < count ? out->publication[tile][port][n][(field - 1) % 3] : -1;
+}
+
+int ppn_model_sim_single_copy(int tile) {
+  if (tile < 0 || tile >= Tiles) return -1;
+  return single_copy[tile];
+}
+
+// source rule 13: every permanent fault of the fault model at a resource between the end routers of a pair,
+// from tick 0 of one cycle of the mode on an empty mesh; 1 with the first pair that loses both copies
+int stim_rule13(int mode, int *pair, int *kind, int *site) {
+  if (ppn_model_cycle_len() <= 0 || mode < 0 || mode >= Modes) return 0;
+  int count = ppn_model_msg_count(mode);
+  resset_t *inner = (resset_t *)calloc((size_t)count + 1, sizeof(resset_t));
+  resset_t all;
+  memset(&all, 0, sizeof all);
+  int pairs = 0;
+  for (int k = 0; k < count; k++) {
+    if (!ppn_model_msg(mode, k, 9)) continue;
+    int src = ppn_model_msg(mode, k, 0);
+    int dst = ppn_model_msg(mode, k, 1);
+    path_of(src, (uint32_t)(ppn_model_head(mode, k, 0) & 0x3FFFFFF), &inner[k]);
+    for (int r = 0; r < RouterBase; r++) inner[k].bits[0] &= ~(1ull << r);
+    inner[k].bits[0] &= ~(1ull << (RouterBase + src) | 1ull << (RouterBase + dst));
+    all.bits[0] |= inner[k].bits[0];
+    all.bits[1] |= inner[k].bits[1];
+    pairs++;
+  }
+  int lost = 0;
+  if (pairs) {
+    setup_t saved = setup;
+    ppn_model_sim_clear();
+    start_mode = mode;
+    rule_check = 1;
+    for (int res = 0; res < Resources && !lost; res++) {
+      if (!set_has(&all, res)) continue;
+      for (int f = FaultDrop; f <= FaultMisroute && !lost; f++) {
+        ppn_model_sim_fault(f, res, 0, 0, 1);
+        ppn_model_sim_run(1);
+        const table_t *table = &tables[mode];
+        for (int k = 0; k < count && !lost; k++) {
+          const msg_t *a = &table->msgs[k];
+          if (!a->paired || a->copy) continue;
+          if (!set_has(&inner[k], res) && !set_has(&inner[a->partner], res)) continue;
+          const mon_t *mon = &tiles[a->dst].mon[0];
+          if (mon->published[table->rx_pos[k]] || mon->published[table->rx_pos[a->partner]]) continue;
+          lost = 1;
+          *pair = k;
+          *kind = f;
+          *site = res;
+        }
+      }
+    }
+    setup = saved;
+    start_mode = 0;
+    rule_check = 0;
+    cycles_done = 0;
+  }
+  free(inner);
+  return lost;
 }

@@ -38,6 +38,11 @@ package ppn_model_dpi_pkg;
     input int idx,
     input longint cycle
   );
+  import "DPI-C" function int ppn_model_pairs(
+    input int mode,
+    input int tile,
+    input int side
+  );
   import "DPI-C" function void ppn_model_crc_reset();
   import "DPI-C" function void ppn_model_crc_word(input longint word);
   import "DPI-C" function int ppn_model_crc_final();
@@ -170,6 +175,13 @@ package ppn_model_dpi_pkg;
     input int res
   );
   import "DPI-C" function int ppn_model_sim_route_errors(input int tile);
+  import "DPI-C" function int ppn_model_sim_publish(
+    input int cycle,
+    input int tile,
+    input int port,
+    input int field
+  );
+  import "DPI-C" function int ppn_model_sim_single_copy(input int tile);
   import "DPI-C" function int ppn_model_sim_log_count();
   import "DPI-C" function int ppn_model_sim_log(
     input int idx,
@@ -193,6 +205,23 @@ package ppn_model_dpi_pkg;
   localparam int MsgHops = 6;
   localparam int MsgKind = 7;
   localparam int MsgRouters = 8;
+  localparam int MsgPaired = 9;
+  localparam int MsgCopy = 10;
+  localparam int MsgPartner = 11;
+  localparam int MsgFirst = 12;
+
+  // ppn_model_pairs sides
+  localparam int PairsTx = 0;
+  localparam int PairsRx = 1;
+
+  // ppn_model_sim_publish fields
+  localparam int PublishCount = 0;
+  localparam int PublishTick = 1;
+  localparam int PublishCopy = 2;
+  localparam int PublishPaired = 3;
+  localparam int PublishTick2 = 4;
+  localparam int PublishCopy2 = 5;
+  localparam int PublishPaired2 = 6;
 
   // fault kinds of ppn_model_sim_fault
   localparam int FaultNone = 0;
