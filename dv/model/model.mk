@@ -27,6 +27,7 @@ model-cases: $(BUILD)/model/ppn_model
 	$(BUILD)/model/ppn_model gen-sweep > $(MODEL_CASES)/sweep.txt
 	$(BUILD)/model/ppn_model gen-modes > $(MODEL_CASES)/modes.txt
 	$(BUILD)/model/ppn_model gen-eight > $(MODEL_CASES)/eight.txt
+	$(BUILD)/model/ppn_model gen-replica > $(MODEL_CASES)/replica.txt
 	$(BUILD)/model/ppn_model gen-agree late-eval > $(MODEL_CASES)/bad_rule5.txt
 	$(BUILD)/model/ppn_model gen-agree shared-route > $(MODEL_CASES)/bad_rule6.txt
 	$(BUILD)/model/ppn_model gen-agree eval-after-decision > $(MODEL_CASES)/bad_rule5_eval.txt

@@ -1,7 +1,9 @@
 #include "ppn_gen.h"
 
 #include "ppn_model.h"
+#include "ppn_stim.h"
 
+#include <stdint.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -36,6 +38,7 @@ typedef struct {
   int hops;
   int dirs[GenMaxHops];
   int instant;
+  int copy;
 } gen_msg_t;
 
 typedef struct {
@@ -734,7 +737,7 @@ static int modes_silent(int mode, int tile) {
 }
 
 // report copies shortest first; the latest delivery, or -1
-static int modes_reports(plan_t *plan, const avoid_t *avoid) {
+static int modes_reports(plan_t *plan, const avoid_t *avoid, int first, int last_tick) {
   sweep_copy_t reports[32];
   int count = 0;
   int last = 0;
@@ -759,7 +762,7 @@ static int modes_reports(plan_t *plan, const avoid_t *avoid) {
   for (int k = 0; k < count; k++) reports[k].latency = -gen_latency(&reports[k].msg);
   qsort(reports, (size_t)count, sizeof(sweep_copy_t), compare_copy);
   for (int k = 0; k < count; k++) {
-    int instant = place(plan, &reports[k].msg, 0, ModesBranch - 1, ModesBranch - 1);
+    int instant = place(plan, &reports[k].msg, first, last_tick, last_tick);
     if (instant < 0) {
       fail("report", &reports[k].msg);
       return -1;
@@ -800,7 +803,7 @@ static int modes_mode(plan_t *plan, int mode, int eval) {
   avoid_t avoid;
   modes_avoid(mode, &avoid);
   plan_mode(plan, mode);
-  if (modes_reports(plan, &avoid) < 0) return 1;
+  if (modes_reports(plan, &avoid, 0, ModesBranch - 1) < 0) return 1;
   if (modes_decisions(plan, &avoid, eval, ModesBranch - 1)) return 1;
 
   for (int t = 1; t < GenTiles; t++) {
@@ -835,7 +838,7 @@ static int modes_place(plan_t *plan, int count, int *eval_out) {
     avoid_t avoid;
     modes_avoid(mode, &avoid);
     plan_mode(plan, mode);
-    int last = modes_reports(plan, &avoid);
+    int last = modes_reports(plan, &avoid, 0, ModesBranch - 1);
     if (last < 0) return 1;
     if (last + ModesEvalSlack > eval) eval = last + ModesEvalSlack;
   }
@@ -884,7 +887,7 @@ static int gen_modes(FILE *out) {
     avoid_t avoid;
     modes_avoid(mode, &avoid);
     plan_mode(&plan, mode);
-    int last = modes_reports(&plan, &avoid);
+    int last = modes_reports(&plan, &avoid, 0, ModesBranch - 1);
     if (last < 0) {
       plan_close(&plan);
       return 1;
@@ -921,7 +924,7 @@ static int gen_modes(FILE *out) {
 
 // replicated messages: every tile sends a pair from buffer 6, and mode 1 keeps off link 0>1
 enum {
-  ReplicaCycle = 320,
+  ReplicaCycle = 352,
   ReplicaBranch = ReplicaCycle - 32,
   ReplicaModes = 2,
   ReplicaBuffer = 6,
@@ -994,22 +997,59 @@ static void push_placed(plan_t *plan, gen_msg_t *msg, int instant) {
   if (plan->count < GenMaxMessages) plan->messages[plan->count++] = *msg;
 }
 
+// source rule 13 for a new pair among the messages placed so far, at the resources of its two routes
+static int pair_safe(plan_t *plan, const gen_msg_t *a, const gen_msg_t *b) {
+  FILE *text = tmpfile();
+  if (!text) return 0;
+  fprintf(text, "cycle %d\nmode 0\n", plan->cycle);
+  print_mode(text, plan, plan->mode);
+  for (int k = 0; k < plan->count; k++) {
+    const gen_msg_t *msg = &plan->messages[k];
+    if (msg->mode != plan->mode || !msg->copy) continue;
+    fprintf(text, "mark %d tx %d\nmark %d rx %d\n", msg->src, msg->port, msg->dst, msg->port);
+  }
+  rewind(text);
+  model_fault_rule(0);
+  int rule = model_load_stream(text);
+  model_fault_rule(1);
+  fclose(text);
+  if (rule) return 0;
+  uint64_t only[2] = {0, 0};
+  const gen_msg_t *copies[2] = {a, b};
+  for (int c = 0; c < 2; c++) {
+    int router = copies[c]->src;
+    only[0] |= 1ull << (GenRouterBase + router);
+    for (int k = 0; k < copies[c]->hops; k++) {
+      int link = gen_link(router, copies[c]->dirs[k]);
+      router = gen_step(router, copies[c]->dirs[k]);
+      only[link >> 6] |= 1ull << (link & 63);
+      only[(GenRouterBase + router) >> 6] |= 1ull << ((GenRouterBase + router) & 63);
+    }
+  }
+  int pair, kind, site;
+  return !stim_rule13(plan->mode, only, &pair, &kind, &site);
+}
+
 // copy B follows copy A in the tile's TX list with nothing between; exact asks for one idle injection tick
 static int place_pair(plan_t *plan, gen_msg_t *a, gen_msg_t *b, int n, int last_instant, int last_delivery,
                       int exact) {
   replica_pair_t *pair = replica_pair(plan->mode, a->src, n);
   size_t output_size = (size_t)GenTiles * GenPorts * (size_t)plan->cycle;
   size_t inject_size = (size_t)GenTiles * (size_t)plan->cycle;
-  unsigned char *output = (unsigned char *)malloc(output_size);
-  unsigned char *inject = (unsigned char *)malloc(inject_size);
+  unsigned char *saved = (unsigned char *)malloc(2 * (output_size + inject_size));
+  unsigned char *with_a = saved + output_size + inject_size;
   int flits = a->words + 2;
   int placed = 0;
+  a->copy = 1;
+  b->copy = 2;
   for (int ia = pair->first > GenFirstInstant ? pair->first : GenFirstInstant; ia <= last_instant && !placed; ia++) {
     if (ia + gen_latency(a) > last_delivery) break;
     if (!copy_fits(plan, a, ia, 0)) continue;
-    memcpy(output, plan->output, output_size);
-    memcpy(inject, plan->inject, inject_size);
+    memcpy(saved, plan->output, output_size);
+    memcpy(saved + output_size, plan->inject, inject_size);
     copy_fits(plan, a, ia, 1);
+    memcpy(with_a, plan->output, output_size);
+    memcpy(with_a + output_size, plan->inject, inject_size);
     int last_b = exact ? ia + flits + 1 : ia + flits + ReplicaMaxGap;
     for (int ib = exact ? last_b : ia + flits; ib <= last_b && ib <= last_instant && !placed; ib++) {
       if (ib + gen_latency(b) > last_delivery) break;
@@ -1019,16 +1059,21 @@ static int place_pair(plan_t *plan, gen_msg_t *a, gen_msg_t *b, int n, int last_
       copy_fits(plan, b, ib, 1);
       push_placed(plan, a, ia);
       push_placed(plan, b, ib);
-      pair->placed = ia;
-      placed = 1;
+      if (pair_safe(plan, a, b)) {
+        pair->placed = ia;
+        placed = 1;
+        break;
+      }
+      plan->count -= 2;
+      memcpy(plan->output, with_a, output_size);
+      memcpy(plan->inject, with_a + output_size, inject_size);
     }
     if (!placed) {
-      memcpy(plan->output, output, output_size);
-      memcpy(plan->inject, inject, inject_size);
+      memcpy(plan->output, saved, output_size);
+      memcpy(plan->inject, saved + output_size, inject_size);
     }
   }
-  free(output);
-  free(inject);
+  free(saved);
   return placed ? 0 : fail("pair", a);
 }
 
@@ -1054,13 +1099,14 @@ static int pick_copies(int src, int dst, const avoid_t *avoid, gen_msg_t *a, gen
   return best >= 0;
 }
 
-static int replica_mode(plan_t *plan, int mode, int eval) {
+// the pairs go first and alone, so that no message that a fault diverts can meet a copy
+static int replica_mode(plan_t *plan, int mode, int *eval) {
   const int last_delivery = ReplicaCycle - GenOmitWindow - 1;
   avoid_t avoid;
   memset(&avoid, 0, sizeof avoid);
   if (mode == 1) avoid.res[ReplicaFencedLink] = 1;
   plan_mode(plan, mode);
-  if (mode == 0 && modes_reports(plan, &avoid) < 0) return 1;
+  int first_count = plan->count;
 
   // seven routers and ten flits on both copies, one idle tick apart; a single copy in the detour mode
   gen_msg_t a = make_msg(GenData, 0, 15, ReplicaLongBuffer, 8);
@@ -1084,41 +1130,48 @@ static int replica_mode(plan_t *plan, int mode, int eval) {
     for (int n = 0; n < (s == ReplicaTwice ? 2 : 1); n++)
       if (place_pair(plan, &a, &b, n + 1, ReplicaBranch - 1, last_delivery, 0)) return 1;
   }
+  int quiet = 0;
+  for (int k = first_count; k < plan->count; k++)
+    if (plan->messages[k].instant + gen_latency(&plan->messages[k]) > quiet)
+      quiet = plan->messages[k].instant + gen_latency(&plan->messages[k]);
 
-  if (mode == 0 && modes_decisions(plan, &avoid, eval, ReplicaBranch - 1)) return 1;
+  if (mode == 0) {
+    int last = modes_reports(plan, &avoid, quiet, ReplicaBranch - 1);
+    if (last < 0) return 1;
+    *eval = last + ModesEvalSlack;
+    if (modes_decisions(plan, &avoid, *eval, ReplicaBranch - 1)) return 1;
+  }
   for (int t = 1; t < GenTiles; t++) {
     gen_msg_t sync = make_msg(GenSync, 0, t, 16, 2);
-    if (!route_clear(&sync, &avoid) || place(plan, &sync, 0, ReplicaBranch - 1, last_delivery) < 0)
+    if (!route_clear(&sync, &avoid) || place(plan, &sync, quiet, ReplicaBranch - 1, last_delivery) < 0)
       return fail("sync", &sync);
   }
   for (int r = 0; r < 2; r++)
     for (int s = 0; s < GenTiles; s++) {
       gen_msg_t msg = make_msg(GenData, s, (s + round_shift[r]) % GenTiles, r, lcg_words());
-      if (!route_clear(&msg, &avoid) || place(plan, &msg, 0, ReplicaBranch - 1, last_delivery) < 0)
+      if (!route_clear(&msg, &avoid) || place(plan, &msg, quiet, ReplicaBranch - 1, last_delivery) < 0)
         return fail("data", &msg);
     }
   return 0;
 }
 
 static int replica_place(plan_t *plan, int *eval) {
-  plan_mode(plan, 0);
-  plan->count = 0;
-  *eval = modes_reports(plan, NULL) + ModesEvalSlack;
-  if (*eval < ModesEvalSlack) return 1;
   plan->count = 0;
   lcg_state = 13;
   int status = 0;
-  for (int mode = 0; mode < ReplicaModes && !status; mode++) status = replica_mode(plan, mode, *eval);
+  for (int mode = 0; mode < ReplicaModes && !status; mode++) status = replica_mode(plan, mode, eval);
   return status;
 }
 
 static void replica_print(FILE *out, plan_t *plan, int eval) {
   fprintf(out, "# generated by \"ppn_model gen-replica\" from dv/model/ppn_gen.c, do not edit\n");
-  fprintf(out, "# replicated messages: every tile sends a pair from TX buffer %d to tile s + %d, tile %d two pairs,\n",
+  fprintf(out, "# replicated messages: every tile s sends a pair from TX buffer %d to tile (s + %d) mod 16, tile %d\n",
           ReplicaBuffer, ReplicaShift, ReplicaTwice);
+  fprintf(out, "# two pairs in one cycle,\n");
   fprintf(out, "# and tile 0 a pair from buffer %d to tile 15 over EEESSS and SSSEEE, seven routers and ten flits\n",
           ReplicaLongBuffer);
-  fprintf(out, "# each, one idle tick apart; syncs and two rounds of ordinary data, and reports and decisions in mode 0\n");
+  fprintf(out, "# each, one idle tick apart; the pairs are delivered before any other message is sent; then\n");
+  fprintf(out, "# syncs and two rounds of ordinary data, and reports and decisions in mode 0\n");
   fprintf(out, "# context bit 4 (fault on link 0>1, id %d) selects mode 1, which keeps off that link and sends\n",
           ReplicaFencedLink);
   fprintf(out, "# tile 0's two messages unpaired, with buffer %d of tile %d and buffer %d of tile 15 unmarked; it has\n",

@@ -1251,10 +1251,14 @@ static void resource_name(int res, char *name, size_t size) {
   }
 }
 
+static int fault_rule = 1;
+
+void model_fault_rule(int on) { fault_rule = on; }
+
 static void check_faults(void) {
   for (int m = 0; m < NumModes; m++) {
     int pair, kind, site;
-    if (!model.mode_defined[m] || !stim_rule13(m, &pair, &kind, &site)) continue;
+    if (!model.mode_defined[m] || !stim_rule13(m, NULL, &pair, &kind, &site)) continue;
     const message_t *a = &model.messages[model.mode_messages[m][pair]];
     char name[32] = "";
     resource_name(site, name, sizeof name);
@@ -1308,7 +1312,7 @@ int model_load_stream(FILE *file) {
   if (model.best_rule) return model.best_rule;
   compile_banks();
   model.loaded = 1;
-  check_faults();
+  if (fault_rule) check_faults();
   if (model.best_rule) {
     model.loaded = 0;
     return model.best_rule;

@@ -618,6 +618,7 @@ static int single_copy[Tiles];
 // source rule 13 runs one cycle of a chosen mode without the caller's stimulus
 static int start_mode;
 static int rule_check;
+static int64_t tick_limit;
 static int route_error_ticks[Tiles];
 
 static cycle_t *cycles_out;
@@ -1493,6 +1494,7 @@ int ppn_model_sim_run(int cycles) {
   int guard_fence[Tiles];
   memset(guard_fence, 0, sizeof guard_fence);
   int64_t total = (int64_t)cycles * cycle_len;
+  if (rule_check && tick_limit < total) total = tick_limit;
   for (int64_t g = 0; g < total; g++) {
     int cycle = (int)(g / cycle_len);
     int tick = (int)(g % cycle_len);
@@ -1845,7 +1847,7 @@ int ppn_model_sim_single_copy(int tile) {
 
 // source rule 13: every permanent fault of the fault model at a resource between the end routers of a pair,
 // from tick 0 of one cycle of the mode on an empty mesh; 1 with the first pair that loses both copies
-int stim_rule13(int mode, int *pair, int *kind, int *site) {
+int stim_rule13(int mode, const uint64_t *only, int *pair, int *kind, int *site) {
   if (ppn_model_cycle_len() <= 0 || mode < 0 || mode >= Modes) return 0;
   int count = ppn_model_msg_count(mode);
   resset_t *inner = (resset_t *)calloc((size_t)count + 1, sizeof(resset_t));
@@ -1862,6 +1864,17 @@ int stim_rule13(int mode, int *pair, int *kind, int *site) {
     all.bits[0] |= inner[k].bits[0];
     all.bits[1] |= inner[k].bits[1];
     pairs++;
+  }
+  if (only) {
+    all.bits[0] &= only[0];
+    all.bits[1] &= only[1];
+  }
+
+  // nothing after the last copy's publish tick can change a pair's outcome
+  tick_limit = 0;
+  for (int k = 0; k < count; k++) {
+    int end = ppn_model_msg(mode, k, 5) + 1;
+    if (ppn_model_msg(mode, k, 9) && end > tick_limit) tick_limit = end;
   }
   int lost = 0;
   if (pairs) {

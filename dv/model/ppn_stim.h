@@ -38,8 +38,9 @@ void stim_modes(stim_mode_t *modes);
 // next mode of a tile from the decision copies it kept in a cycle, -1 to stop
 int agree_next(int stopped, int own_mode, int copies, const uint64_t *words, int cycle);
 
-// source rule 13 for one mode: 1 when a fault loses both copies of a pair, with copy A's index, the kind and site
-int stim_rule13(int mode, int *pair, int *kind, int *site);
+// source rule 13 for one mode, at the resources in only (NULL for all): 1 when a fault loses both copies of a
+// pair, with copy A's index, the kind and the site
+int stim_rule13(int mode, const uint64_t *only, int *pair, int *kind, int *site);
 
 // decision word 0
 uint64_t decision_word(int cycle, int mode, int context);

@@ -41,6 +41,7 @@ static const case_t cases[] = {
     {"sweep.txt", 0, ""},
     {"modes.txt", 0, ""},
     {"eight.txt", 0, ""},
+    {"replica.txt", 0, ""},
     {"fault_small.txt", 0, ""},
     {"entries_limit.txt", 0, ""},
     {"bad_rule1.txt", 1, "tile 1 fires at 12, 2 ticks after a 3-flit message at 10"},
@@ -115,6 +116,7 @@ static void run_generated(void) {
   const char *sweep[] = {"gen-sweep"};
   const char *modes[] = {"gen-modes"};
   const char *eight[] = {"gen-eight"};
+  const char *replica[] = {"gen-replica"};
   const char *late[] = {"gen-agree", "late-eval"};
   const char *shared[] = {"gen-agree", "shared-route"};
   const char *decision[] = {"gen-agree", "shared-decision"};
@@ -129,6 +131,7 @@ static void run_generated(void) {
   check_generated("sweep.txt", 1, sweep);
   check_generated("modes.txt", 1, modes);
   check_generated("eight.txt", 1, eight);
+  check_generated("replica.txt", 1, replica);
   check_generated("bad_rule5.txt", 2, late);
   check_generated("bad_rule6.txt", 2, shared);
   check_generated("bad_rule6_decision.txt", 2, decision);
