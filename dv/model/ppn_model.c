@@ -921,6 +921,18 @@ static void pair_messages(int m) {
   }
 }
 
+static void resource_name(int res, char *name, size_t size) {
+  if (res < Tiles) {
+    snprintf(name, size, "tile %d", res);
+  } else if (res < 2 * Tiles) {
+    snprintf(name, size, "router %d", res - Tiles);
+  } else {
+    for (int t = 0; t < Tiles; t++)
+      for (int d = 0; d < 4; d++)
+        if (step(t, d) >= 0 && link_id(t, d) == res) snprintf(name, size, "link %d>%d", t, step(t, d));
+  }
+}
+
 // rule 12: the copies share no link and no router but the two end routers
 static void check_pair_routes(int m) {
   for (int k = 0; k < model.mode_message_count[m]; k++) {
@@ -928,25 +940,25 @@ static void check_pair_routes(int m) {
     if (!a->paired || a->copy) continue;
     const message_t *b = &model.messages[a->partner];
     if (!a->path_ok || !b->path_ok) continue;
-    const char *what = NULL;
-    int id = 0;
-    for (int i = 1; i < a->hops && !what; i++)
+    int shared = -1;
+    for (int i = 1; i < a->hops && shared < 0; i++)
       for (int j = 1; j < b->hops; j++)
         if (a->routers[i] == b->routers[j] && a->routers[i] != a->src && a->routers[i] != a->dst) {
-          what = "router";
-          id = a->routers[i];
+          shared = Tiles + a->routers[i];
           break;
         }
-    for (int i = 0; i < a->hops && !what; i++)
+    for (int i = 0; i < a->hops && shared < 0; i++)
       for (int j = 0; j < b->hops; j++)
         if (a->links[i] == b->links[j]) {
-          what = "link";
-          id = a->links[i];
+          shared = a->links[i];
           break;
         }
-    if (what)
-      refuse(12, b->line, "mode %d: copies of tile %d buffer %d to tile %d share %s %d", m, a->src, a->port, a->dst,
-             what, id);
+    char name[32] = "";
+    if (shared >= 0) {
+      resource_name(shared, name, sizeof name);
+      refuse(12, b->line, "mode %d: copies of tile %d buffer %d to tile %d share %s", m, a->src, a->port, a->dst,
+             name);
+    }
   }
 }
 
@@ -1236,20 +1248,8 @@ static void compile_banks(void) {
   free(pairs);
 }
 
-// rule 13 runs the flit-level simulation, so it needs the compiled image
+// rule 13: the flit-level simulation runs on the compiled image, so this check comes last
 static const char *fault_names[] = {"none", "drop", "corrupt", "delay", "misroute"};
-
-static void resource_name(int res, char *name, size_t size) {
-  if (res < Tiles) {
-    snprintf(name, size, "tile %d", res);
-  } else if (res < 2 * Tiles) {
-    snprintf(name, size, "router %d", res - Tiles);
-  } else {
-    for (int t = 0; t < Tiles; t++)
-      for (int d = 0; d < 4; d++)
-        if (step(t, d) >= 0 && link_id(t, d) == res) snprintf(name, size, "link %d>%d", t, step(t, d));
-  }
-}
 
 static int fault_rule = 1;
 

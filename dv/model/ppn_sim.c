@@ -1199,16 +1199,17 @@ static void record_result(int t, int slot, int result, int src, uint32_t route, 
   mon->failures++;
 }
 
-// a pair counts in SINGLE_COPY when its later result is decided and one copy was published
-static void result_done(int t, int slot, int k) {
+// a pair counts in SINGLE_COPY when its later result is decided and exactly one copy was good, so the message
+// was published from that copy alone
+static void result_done(int t, int slot, int k, int result) {
   mon_t *mon = &tiles[t].mon[slot];
   if (k < 0 || mon->cycle < 0) return;
   const table_t *table = &tables[mon->mode];
   const msg_t *msg = &table->msgs[table->rx[t][k]];
-  mon->done[k] = 1;
+  mon->done[k] = result == ResultGood ? 2 : 1;
   if (!msg->paired) return;
   int other = table->rx_pos[msg->partner];
-  if (mon->done[other] && mon->published[k] + mon->published[other] == 1) single_copy[t]++;
+  if (mon->done[other] && (mon->done[k] == 2) + (mon->done[other] == 2) == 1) single_copy[t]++;
 }
 
 // -1 while the monitor checks nothing
@@ -1256,7 +1257,7 @@ static int omission(int t, int slot, int64_t g) {
     if (mon->claimed[k] || mon->decided[k] || tick < msg->delivery - msg->words) continue;
     mon->decided[k] = 1;
     record_result(t, slot, ResultOmission, msg->src, msg->route, &msg->path);
-    result_done(t, slot, k);
+    result_done(t, slot, k, ResultOmission);
     return 1;
   }
   return 0;
@@ -1268,7 +1269,7 @@ static void decide(int t, int64_t g) {
   if (p->valid) {
     p->valid = 0;
     record_result(t, p->slot, p->result, p->src, p->route, &p->path);
-    result_done(t, p->slot, p->match);
+    result_done(t, p->slot, p->match, p->result);
     return;
   }
   int current = (int)(g / cycle_len) & 1;

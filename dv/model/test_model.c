@@ -42,6 +42,9 @@ static const case_t cases[] = {
     {"modes.txt", 0, ""},
     {"eight.txt", 0, ""},
     {"replica.txt", 0, ""},
+    {"replica_gap.txt", 0, ""},
+    {"replica_corner.txt", 0, ""},
+    {"replica_latency.txt", 0, ""},
     {"fault_small.txt", 0, ""},
     {"entries_limit.txt", 0, ""},
     {"bad_rule1.txt", 1, "tile 1 fires at 12, 2 ticks after a 3-flit message at 10"},
@@ -67,6 +70,15 @@ static const case_t cases[] = {
     {"bad_uturn.txt", 9, "turns back"},
     {"bad_rule10.txt", 10, "cycle length 50 is outside 64 to 1048576"},
     {"bad_parse.txt", -1, "bad words '9' (line 3)"},
+    {"bad_rule11.txt", 11, "mode 0: copy A of tile 0 buffer 2 has no copy B as the next TX entry (line 5)"},
+    {"bad_rule11_words.txt", 11, "copies of tile 0 buffer 2 carry 1 and 2 words (line 6)"},
+    {"bad_rule11_dst.txt", 11, "copies of tile 0 buffer 2 go to tiles 5 and 4 (line 6)"},
+    {"bad_rule11_unmarked.txt", 11, "mode 1: RX buffer 2 of tile 5 is not marked for the pair from tile 0"},
+    {"bad_rule11_unpaired.txt", 11, "marked RX buffer 2 of tile 5 receives an unpaired message from tile 6"},
+    {"bad_rule12.txt", 12, "copies of tile 0 buffer 1 to tile 10 share router 6 (line 6)"},
+    {"bad_rule12_link.txt", 12, "copies of tile 0 buffer 1 to tile 1 share link 0>1 (line 6)"},
+    {"bad_rule12_corner.txt", 12, "mode 1: copies of tile 0 buffer 4 to tile 5 share router 4"},
+    {"bad_rule13.txt", 13, "a delay at router 1 (id 17) loses both copies of tile 0 buffer 0 to tile 5 fired on 2"},
 };
 
 static void run_cases(void) {
@@ -360,30 +372,54 @@ static int image_consistent(char *detail, size_t size) {
             snprintf(detail, size, "tile %d mode %d list %d does not end", t, m, list);
             return 0;
           }
-          if (e.instant < last) {
-            snprintf(detail, size, "tile %d mode %d list %d out of order at %d", t, m, list, addr);
-            return 0;
+          if (e.kind == 3 && list == 0) {
+            if (e.instant < last) {
+              snprintf(detail, size, "tile %d mode %d list %d out of order at %d", t, m, list, addr);
+              return 0;
+            }
+            last = e.instant;
+            continue;
           }
-          last = e.instant;
-          if (e.kind == 3 && list == 0) continue;
           if (e.kind != list) {
             snprintf(detail, size, "tile %d entry %d has kind %d in list %d", t, addr, e.kind, list);
             return 0;
           }
-          int found = 0;
-          for (int k = 0; k < ppn_model_msg_count(m) && !found; k++) {
+          int found = -1;
+          for (int k = 0; k < ppn_model_msg_count(m) && found < 0; k++) {
             int src = ppn_model_msg(m, k, 0);
             int dst = ppn_model_msg(m, k, 1);
             int when = ppn_model_msg(m, k, list ? 5 : 4);
-            found = (list ? dst == t && src == e.tile : src == t && dst == e.tile) &&
-                    when == e.instant && ppn_model_msg(m, k, 2) == e.port &&
-                    ppn_model_msg(m, k, 3) == e.words &&
-                    (unsigned)(ppn_model_head(m, k, 0) & 0x3FFFFFF) == e.route;
+            if ((list ? dst == t && src == e.tile : src == t && dst == e.tile) && when == e.instant &&
+                ppn_model_msg(m, k, 2) == e.port && ppn_model_msg(m, k, 3) == e.words &&
+                (unsigned)(ppn_model_head(m, k, 0) & 0x3FFFFFF) == e.route)
+              found = k;
           }
-          if (!found) {
+          if (found < 0) {
             snprintf(detail, size, "tile %d entry %d matches no message", t, addr);
             return 0;
           }
+
+          // an RX pair sits at its earlier tick, copy A first and copy B next
+          int key = e.instant;
+          int partner = ppn_model_msg(m, found, 11);
+          if (list && partner >= 0) {
+            int other = ppn_model_msg(m, partner, 5);
+            if (other < key) key = other;
+            if (ppn_model_msg(m, found, 10) == 0) {
+              entry_t next = read_entry(t, e.next);
+              if (!e.next || next.tile != e.tile || next.port != e.port ||
+                  next.instant != ppn_model_msg(m, partner, 5) ||
+                  next.route != (unsigned)(ppn_model_head(m, partner, 0) & 0x3FFFFFF)) {
+                snprintf(detail, size, "tile %d mode %d: copy B does not follow copy A at %d", t, m, addr);
+                return 0;
+              }
+            }
+          }
+          if (list && partner >= 0 && ppn_model_msg(m, found, 10) == 1 ? key != last : key < last) {
+            snprintf(detail, size, "tile %d mode %d list %d out of order at %d", t, m, list, addr);
+            return 0;
+          }
+          last = key;
           listed[m]++;
         }
       }
@@ -450,8 +486,9 @@ static int windows_cover(char *detail, size_t size) {
 }
 
 static void run_images(void) {
-  const char *files[] = {"good_basic.txt", "dense.txt",        "detour12.txt",   "agree.txt",
-                         "sweep.txt",      "fault_small.txt", "entries_limit.txt", "modes.txt"};
+  const char *files[] = {"good_basic.txt",  "dense.txt",        "detour12.txt",        "agree.txt",
+                         "sweep.txt",       "fault_small.txt",  "entries_limit.txt",   "modes.txt",
+                         "replica.txt",     "replica_gap.txt",  "replica_corner.txt",  "replica_latency.txt"};
   for (size_t k = 0; k < sizeof files / sizeof files[0]; k++) {
     char name[128];
     char detail[256] = "load refused";
@@ -1652,6 +1689,171 @@ static void run_eight_sequence(void) {
   result("eight.txt: slack walks modes 0 to 7 and its clearing returns to mode 0", ok, detail);
 }
 
+// replicated messages: marking, pairing, pair publication and the fallback latency
+static int find_msg(int mode, int src, int port, int instant) {
+  for (int k = 0; k < ppn_model_msg_count(mode); k++)
+    if (ppn_model_msg(mode, k, 0) == src && ppn_model_msg(mode, k, 2) == port && ppn_model_msg(mode, k, 4) == instant)
+      return k;
+  return -1;
+}
+
+// latency by the formula of the specification, with the hops counted from the text
+static int replica_delivery(int instant, int hops, int words) { return instant + 9 + 2 * hops + words; }
+
+static int publication_is(int cycle, int tile, int port, int count, int tick, int copy, char *detail, size_t size) {
+  int seen[7];
+  for (int f = 0; f < 7; f++) seen[f] = ppn_model_sim_publish(cycle, tile, port, f);
+  snprintf(detail, size, "cycle %d tile %d buffer %d: count %d, first tick %d copy %d paired %d, second %d %d %d",
+           cycle, tile, port, seen[0], seen[1], seen[2], seen[3], seen[4], seen[5], seen[6]);
+  return seen[0] == count && (count == 0 || (seen[1] == tick && seen[2] == copy && seen[3] == 1));
+}
+
+static void run_replica(void) {
+  char detail[256];
+  if (ppn_model_load(case_path("replica_latency.txt"))) {
+    result("replica_latency loads", 0, ppn_model_error());
+    return;
+  }
+  int long_a = find_msg(0, 0, 7, 2), long_b = find_msg(0, 0, 7, 13);
+  int first_a = find_msg(0, 3, 6, 60), first_b = find_msg(0, 3, 6, 64);
+  int second_a = find_msg(0, 3, 6, 100), second_b = find_msg(0, 3, 6, 104);
+  int short_a = find_msg(0, 12, 5, 2), short_b = find_msg(0, 12, 5, 5);
+  int pairs[4][2] = {{long_a, long_b}, {first_a, first_b}, {second_a, second_b}, {short_a, short_b}};
+  int ok = 1;
+  for (int p = 0; p < 4; p++)
+    for (int c = 0; c < 2; c++) {
+      int k = pairs[p][c];
+      if (k < 0 || ppn_model_msg(0, k, 9) != 1 || ppn_model_msg(0, k, 10) != c ||
+          ppn_model_msg(0, k, 11) != pairs[p][!c] ||
+          (int)((uint64_t)ppn_model_head(0, k, 5) >> 62 & 1) != c)
+        ok = 0;
+    }
+  result("replica_latency: copies paired in TX order, partner indices and the head's copy bit", ok, "fields");
+  result("replica_latency: copy A is the fault-free first delivery except where copy B has the shorter route",
+         ppn_model_msg(0, long_a, 12) == 1 && ppn_model_msg(0, long_b, 12) == 0 &&
+             ppn_model_msg(0, first_a, 12) == 1 && ppn_model_msg(0, short_a, 12) == 0 &&
+             ppn_model_msg(0, short_b, 12) == 1,
+         "first");
+  uint32_t head0 = (uint32_t)ppn_model_entry_word(0, 0, 1);
+  uint32_t head15 = (uint32_t)ppn_model_entry_word(15, 0, 1);
+  uint32_t head8 = (uint32_t)ppn_model_entry_word(8, 0, 1);
+  snprintf(detail, sizeof detail, "header words 0x%08x 0x%08x 0x%08x", head0, head15, head8);
+  result("replica_latency: tx_pairs and rx_pairs in header bits 47:32 and 63:48",
+         head0 == 1u << 7 && head15 == 1u << (16 + 7) && head8 == 1u << (16 + 6) &&
+             ppn_model_pairs(0, 3, 0) == 1 << 6 && ppn_model_pairs(0, 13, 1) == 1 << 5 &&
+             ppn_model_pairs(0, 1, 0) == 0 && ppn_model_pairs(1, 0, 0) == 0 && ppn_model_pairs(0, 16, 0) == -1,
+         detail);
+
+  // fault-free: the first copy of every pair is published, each pair of tile 3 once
+  int l_long_a = replica_delivery(2, 6, 8), l_long_b = replica_delivery(13, 6, 8);
+  int l_first = replica_delivery(60, 5, 1), l_second = replica_delivery(100, 5, 1);
+  int l_short_b = replica_delivery(5, 1, 1);
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ok = ppn_model_sim_run(3) == 0;
+  for (int c = 0; c < 3 && ok; c++) {
+    ok = publication_is(c, 15, 7, 1, l_long_a, 0, detail, sizeof detail) &&
+         publication_is(c, 13, 5, 1, l_short_b, 1, detail, sizeof detail) &&
+         publication_is(c, 8, 6, 2, l_first, 0, detail, sizeof detail) &&
+         ppn_model_sim_publish(c, 8, 6, 4) == l_second && ppn_model_sim_publish(c, 8, 6, 5) == 0 &&
+         ppn_model_sim_publish(c, 8, 6, 6) == 1 && ppn_model_sim_results(c, 15, 0) == 2 &&
+         ppn_model_sim_results(c, 8, 0) == 4 && ppn_model_sim_record_count(c, 15) == 0;
+  }
+  result("replica_latency fault-free: first copy published on its tick, both copies classified good, two pairs of "
+         "one buffer both published",
+         ok && ppn_model_sim_single_copy(15) == 0 && ppn_model_sim_single_copy(8) == 0, detail);
+
+  // copy A dropped on link 0>1: copy B at its own tick, 40 ticks after copy A's instant against 29
+  ppn_model_sim_fault(1, 32, 0, 0, 1);
+  ok = ppn_model_sim_run(3) == 0;
+  for (int c = 0; c < 3 && ok; c++)
+    ok = publication_is(c, 15, 7, 1, l_long_b, 1, detail, sizeof detail) &&
+         ppn_model_sim_record_count(c, 15) == 1 &&
+         (uint32_t)ppn_model_sim_record(c, 15, 0) == record_of(msg_route(0, long_a), 0, 1) &&
+         ppn_model_sim_results(c, 15, 0) == 1;
+  result("replica_latency copy A dropped: copy B published on its tick, copy A omitted on its own route", ok, detail);
+  snprintf(detail, sizeof detail, "latencies %d and %d, SINGLE_COPY %d", l_long_a - 2, l_long_b - 2,
+           ppn_model_sim_single_copy(15));
+  result("replica_latency: seven routers and ten flits with one idle tick, 40 ticks from copy A's instant against "
+         "29, one SINGLE_COPY per cycle",
+         l_long_a - 2 == 29 && l_long_b - 2 == 40 && ppn_model_sim_single_copy(15) == 3, detail);
+
+  // copy B dropped on link 0>4: copy A is published as without a fault
+  ppn_model_sim_fault(1, 56 + 1 * 0, 0, 0, 1);
+  ok = ppn_model_sim_run(2) == 0 && publication_is(1, 15, 7, 1, l_long_a, 0, detail, sizeof detail) &&
+       (uint32_t)ppn_model_sim_record(1, 15, 0) == record_of(msg_route(0, long_b), 0, 1);
+  result("replica_latency copy B dropped on link 0>4: copy A published, copy B omitted on its own route", ok, detail);
+
+  if (ppn_model_load(case_path("replica_gap.txt"))) {
+    result("replica_gap loads", 0, ppn_model_error());
+    return;
+  }
+  int gap_a = replica_delivery(2, 2, 1), gap_b = replica_delivery(6, 2, 1);
+
+  // a delayed copy is never published, and the copy one tick behind it is not disturbed
+  ppn_model_sim_clear();
+  ppn_model_sim_fault(3, 17, 0, 0, 1);
+  ok = ppn_model_sim_run(2) == 0 && publication_is(1, 5, 0, 1, gap_b, 1, detail, sizeof detail) &&
+       ppn_model_sim_results(1, 5, 0) == 1 && ppn_model_sim_results(1, 5, 3) == 1 &&
+       (uint32_t)ppn_model_sim_record(1, 5, 0) == record_of(msg_route(0, 0), 0, 3) &&
+       ppn_model_sim_counter(0) == 0;
+  result("replica_gap delay at router 1: copy A delayed and not published, copy B published on its tick", ok,
+         detail);
+
+  // a fault at the source tile takes both copies, which source rule 13 leaves out
+  ppn_model_sim_fault(1, 0, 0, 0, 1);
+  ok = ppn_model_sim_run(2) == 0 && publication_is(1, 5, 0, 0, 0, 0, detail, sizeof detail) &&
+       ppn_model_sim_record_count(1, 5) == 2 && ppn_model_sim_single_copy(5) == 0;
+  result("replica_gap drop at tile 0: nothing published, two failure records, no SINGLE_COPY", ok, detail);
+
+  // fault-free, the copy that arrives second is dropped
+  ppn_model_sim_clear();
+  ok = ppn_model_sim_run(1) == 0 && publication_is(0, 5, 0, 1, gap_a, 0, detail, sizeof detail) &&
+       ppn_model_sim_results(0, 5, 0) == 2;
+  result("replica_gap fault-free: copy A published, copy B classified good and dropped", ok, detail);
+
+  // the corner tile's detour mode sends its message unpaired
+  ok = ppn_model_load(case_path("replica_corner.txt")) == 0;
+  snprintf(detail, sizeof detail, "%s", ppn_model_error());
+  ok = ok && ppn_model_pairs(0, 0, 0) == 1 << 4 && ppn_model_pairs(0, 5, 1) == 1 << 4 &&
+       ppn_model_pairs(1, 0, 0) == 0 && ppn_model_pairs(1, 5, 1) == 0 && ppn_model_msg_count(1) == 1 &&
+       ppn_model_msg(1, 0, 9) == 0 && ppn_model_msg(1, 0, 11) == -1 && ppn_model_msg(1, 0, 12) == 1 &&
+       ((uint64_t)ppn_model_head(1, 0, 0) >> 62 & 1) == 0;
+  result("replica_corner: paired in mode 0, unpaired and unmarked in the detour mode, accepted", ok, detail);
+
+  // the generated image keeps its promises
+  if (ppn_model_load(case_path("replica.txt"))) {
+    result("replica loads", 0, ppn_model_error());
+    return;
+  }
+  int senders = 0;
+  for (int t = 0; t < 16; t++) senders += (ppn_model_pairs(0, t, 0) >> 6 & 1) && (ppn_model_pairs(0, t, 1) >> 6 & 1);
+  long_a = long_b = -1;
+  for (int k = 0; k < ppn_model_msg_count(0); k++)
+    if (ppn_model_msg(0, k, 0) == 0 && ppn_model_msg(0, k, 2) == 7) {
+      if (ppn_model_msg(0, k, 10)) long_b = k;
+      else long_a = k;
+    }
+  ok = senders == 16 && long_a >= 0 && long_b >= 0 && ppn_model_msg(0, long_a, 8) == 7 &&
+       ppn_model_msg(0, long_b, 8) == 7 && ppn_model_msg(0, long_a, 3) == 8 &&
+       ppn_model_msg(0, long_b, 4) - ppn_model_msg(0, long_a, 4) == 11 &&
+       ppn_model_msg(0, long_b, 5) - ppn_model_msg(0, long_a, 4) == 40;
+  snprintf(detail, sizeof detail, "%d tiles marked, long pair %d %d", senders, long_a, long_b);
+  result("replica.txt: every tile sends a pair, and the seven-router ten-flit pair is one idle tick apart", ok,
+         detail);
+  ppn_model_stim_clear();
+  ppn_model_sim_clear();
+  ok = ppn_model_sim_run(3) == 0;
+  int published = 0, failures = 0;
+  for (int t = 0; t < 16; t++) {
+    published += ppn_model_sim_publish(2, t, 6, 0);
+    failures += ppn_model_sim_record_count(2, t) + ppn_model_sim_single_copy(t);
+  }
+  snprintf(detail, sizeof detail, "%d publications into buffer 6, %d failures", published, failures);
+  result("replica.txt fault-free: seventeen pairs of buffer 6 published once each, no failure", ok &&
+         published == 17 && failures == 0 && ppn_model_sim_publish(2, 15, 7, 2) == 0, detail);
+}
+
 int main(int argc, char **argv) {
   if (argc > 1) case_dir = argv[1];
   run_cases();
@@ -1673,6 +1875,7 @@ int main(int argc, char **argv) {
   run_modes_detours();
   run_foreign_sync();
   run_eight_sequence();
+  run_replica();
   run_diag();
   run_diag_stopped();
   run_diag_held();
