@@ -8,7 +8,8 @@ message's head word, CRC and delivery tick, and the next mode chosen by each
 branch chain. It also refuses any schedule that breaks a source rule of the
 interface specification. With one fault applied, it simulates the scheduled
 traffic flit by flit and predicts every tile's monitor results and reports,
-the diagnosis, the fences and the mode sequence. It is written from the
+the data messages published into RX buffers, the diagnosis, the fences and the
+mode sequence. It is written from the
 interface specification alone and models the default configuration (4x4 mesh,
 time master 0, manager attachments 5 and 10).
 
@@ -35,7 +36,11 @@ Lists are linked in instant order, ties in address order. A TX list holds the
 mode's TX and power entries and ends with a next pointer of zero. The branch
 chain is linked in text order and is reached only through ``branch_root``. An
 RX entry's instant is the delivery tick of its message. Its route is the route
-as sent and its tile field the source.
+as sent and its tile field the source. The two RX entries of a replicated
+message are linked one after the other, copy A's first, at the earlier of
+their two delivery ticks, and a tie with another entry goes by the address of
+copy A's entry. A mode's header carries ``tx_pairs`` and ``rx_pairs`` from the
+``mark`` lines of that mode.
 
 Guard windows follow the modes in ascending order, and within a mode the
 tile's messages in instant order. A message fired on instant ``i`` needs
@@ -66,7 +71,8 @@ A message of ``F = words + 2`` flits over ``R = hops + 1`` routers fired on
 instant ``i`` is delivered on ``i + 3 + 2R + (F - 1) + 3``. Seven routers and
 ten flits take 29 ticks, and the twelve-hop detour of ``detour12.txt`` takes
 41. The head word sent in cycle ``c`` carries ``seq = c mod 256`` and the
-mode of the list that sent it. The CRC is zlib's ``crc32`` over the head with
+mode of the list that sent it, and copy B of a replicated message has bit 62
+(``copy``) set. The CRC is zlib's ``crc32`` over the head with
 its route zeroed and then the payload, eight little-endian bytes per word.
 
 The next mode of a chain is the target of its first entry with ``(context &
@@ -109,17 +115,112 @@ rule   check
        destination and never reverses (no turn code exists for a reversal).
        BE routes also make every west hop before any other hop.
 10     The cycle length is 64 to 2^20 ticks.
+11     In every mode, each TX entry of a buffer marked ``tx`` at its tile
+       (copy A) is followed in the tile's TX list, power entries skipped, by
+       a TX entry of the same buffer (copy B) with the same destination and
+       words. The destination's RX buffer of that port is marked ``rx`` in
+       the mode, and a marked RX buffer receives copies of pairs only.
+12     The two routes of a pair share no router other than the source's and
+       the destination's, and no link.
+13     No permanent drop, corrupt, delay or misroute at a link or router of
+       either route of a pair, the end routers left out, loses both copies
+       in the flit-level simulation (below).
 =====  ======================================================================
 
 Note that one window serves at least one message and every message also
 takes a list entry, so the window limit cannot be reached before the entry
 limit. ``bad_windows.txt`` breaks both, and the window reason is reported.
 
+Rule 13 is checked last, on the compiled image, by ``ppn_model_sim_run`` of
+one cycle of the mode. For every mode with pairs, every resource on an inner
+part of a route of a pair (its links and the routers between its end routers)
+and each of the four kinds, the fault is applied permanently from tick 0 on
+an empty mesh, with every message of the mode sent, no stimulus and the
+caller's fault setup put aside. A pair is lost when neither copy is published
+by the pair rule below, and the image is refused with the first such fault
+in resource and kind order. The run stops on the tick after the last
+delivery tick of a copy, because nothing later changes a pair's outcome.
+Collisions at router outputs are simulated, so a delayed copy A whose tail
+meets copy B's head at the eject output is found (``bad_rule13.txt``), and so
+is any message that a misroute sends across the other copy's route. A fault
+that starts in the middle of a message, and a fault off both routes, are not
+checked, as the rule asks. ``replica.txt`` needs 500 one-cycle runs, which
+take about 0.1 s of processor time in ``make model-test`` (it prints the
+figure), so a load at the start of a top-level test stays short. An image
+without ``mark`` lines runs none.
+
 Parse errors include an unknown keyword, a field out of its range (tile 0 to
 15, data port 0 to 15, words 1 to 8, instant below 2^20, mask and match 0 to
 255), a missing ``cycle`` line, a missing mode 0, a branch target that is not
 in the image, a chain whose last entry is not ``mask 0, match 0``, and a BE
 route from a tile to itself.
+
+Replicated messages
+-------------------
+
+In a mode, a ``mark <tile> tx <port>`` line marks a TX buffer of the tile and
+``mark <tile> rx <port>`` an RX buffer. The ``tx`` lines of a marked TX buffer
+pair up in the order of the tile's TX list, so the first is copy A and the
+next copy B, with its own route and instant. ``ppn_model_msg`` gives each
+copy its partner's index and which of the two is delivered first without a
+fault.
+
+The fault simulation sends each copy with its own head and matches each copy's
+expectation only by an arrival with the same ``copy`` bit. An unpaired
+expectation takes an arrival whatever its ``copy`` bit. Both copies are
+classified, recorded with their own routes and charged by diagnosis like any
+other message. A data message (port 0 to 15) that ends with a good CRC and
+the tile's own destination is published into its RX buffer as follows.
+
+======================================  ======================================================
+case                                    publication
+======================================  ======================================================
+monitor checks nothing                  published, ``paired`` clear
+unpaired expectation or none            published when classified good or delay
+copy of a pair                          published when classified good and the other copy of
+                                        its pair has not been published, ``paired`` set
+======================================  ======================================================
+
+So the first good copy is published, a delayed copy never is, and a pair with
+both copies failed publishes nothing. Each pair is judged on its own, so two
+pairs of one buffer in a cycle are published twice. SINGLE_COPY adds one for
+a pair whose later result is decided with exactly one of its two copies
+classified good, that is, whose message was published from that copy alone.
+Both copies good publish one copy too, but that is not counted. A copy
+removed with ``ppn_model_stim_drop`` takes its partner with it, because both
+have the same source and port.
+
+Replicated image
+----------------
+
+``ppn_model gen-replica`` writes ``replica.txt`` for the top-level tests of
+replication. It has a cycle of 352 ticks, the eval tick at 240 and every
+branch instant at 320, and two modes:
+
+=====  ========================================================================
+mode   contents
+=====  ========================================================================
+0      a pair from TX buffer 6 of every tile ``s`` to tile ``(s + 5) mod 16``,
+       a second such pair from tile 3, and a pair from buffer 7 of tile 0 to
+       tile 15 over EEESSS and SSSEEE (seven routers and ten flits each, copy
+       B fired eleven ticks after copy A, delivered on ticks 30 and 41), then
+       reports, decisions, syncs and two rounds of data. Context bit 4
+       selects mode 1.
+1      link 0>1 (id 32) is kept clear. Tile 0 sends both buffers once, and
+       buffer 6 of tile 5 and buffer 7 of tile 15 are unmarked. Syncs and data
+       as in mode 0, no reports or decisions, and the chain stays in mode 1.
+=====  ========================================================================
+
+Mode 1 has no reports, because with link 0>1 gone both report copies of tile
+0 leave by link 0>4, which rule 6 refuses. Every copy keeps an idle tick
+before and after its flits on each router output it uses, and copy B follows
+copy A with no other TX entry of the tile between them. The pairs are placed
+first and alone, and every other message is fired after the last pair has
+been delivered, so a message diverted by a fault cannot meet a copy. The
+generator checks each new pair by rule 13 at the resources of its own routes,
+end routers included, on the pairs placed so far, and takes the next free
+instant when a fault loses a pair. It then loads the whole image and, should
+rule 13 still refuse it, places the refused pair again from a later instant.
 
 Fault sweep image
 -----------------
@@ -319,8 +420,9 @@ design can be compared with it:
    which its head leaves the destination router. A head arriving at the
    ejector takes the first expectation in RX list order that is not yet taken
    and has its source and port, if the head names this tile as destination
-   and is within 4 ticks of that expectation's head tick. The mode tag plays
-   no part in this.
+   and is within 4 ticks of that expectation's head tick. An expectation of
+   a copy of a pair also needs the head's ``copy`` bit to be its own. The
+   mode tag plays no part in this.
 2. When the message ends, an arrival that took no expectation is a misroute
    with route zero and the source of its head. One that took an expectation is
    a corruption if ``crc_ok`` is low, else a misroute if the mode tag is
@@ -465,10 +567,10 @@ it takes no expectation, even one with its source and port whose head window
 holds it. It is recorded as a misroute with route zero, which charges no
 path, and the expectation for it at its destination ends as an omission.
 
-The model does not follow RX buffers, so the rule that only a data message
-classified good or delay is published is not modelled. Syncs, reports and
-decisions reach their sinks on a good CRC and the tile's own destination,
-whatever their class.
+The model gives the publications into RX buffers but not their words or the
+TX buffer hold of a pair, because every data message carries the words set
+by ``ppn_model_sim_tx_word``. Syncs, reports and decisions reach their sinks
+on a good CRC and the tile's own destination, whatever their class.
 
 DPI interface
 -------------
@@ -481,7 +583,7 @@ which is a keyword there.
 =================================================  =========================================
 function                                           result
 =================================================  =========================================
-``int ppn_model_load(string path)``                0 accepted, 1 to 10 the rule broken, -1 parse error
+``int ppn_model_load(string path)``                0 accepted, 1 to 13 the rule broken, -1 parse error
 ``string ppn_model_error()``                       reason of the last refusal
 ``int ppn_model_cycle_len()``                      cycle length in ticks
 ``int ppn_model_entry_count(int tile)``            entries 0 to count - 1 are written by load_image
@@ -493,8 +595,14 @@ function                                           result
 ``int ppn_model_route_ok(src, dst, route)``        1 if a BE_ROUTE write is legal
 ``int ppn_model_msg_count(int mode)``              messages of the mode, text order
 ``int ppn_model_msg(mode, idx, field)``            0 src, 1 dst, 2 port, 3 words, 4 instant,
-                                                   5 delivery tick, 6 hops, 7 kind, 8 routers
+                                                   5 delivery tick, 6 hops, 7 kind, 8 routers,
+                                                   9 paired, 10 copy (0 A, 1 B), 11 partner's
+                                                   index (-1 unpaired), 12 first (1 when this
+                                                   copy is delivered first without a fault, or
+                                                   unpaired)
 ``longint ppn_model_head(mode, idx, cycle)``       head word as sent in that cycle
+``int ppn_model_pairs(int mode, int tile, side)``  ``tx_pairs`` (side 0) or ``rx_pairs`` (1) of
+                                                   the mode, -1 out of range
 ``ppn_model_crc_reset``, ``_crc_word``,            zlib ``crc32`` of the words fed since reset
 ``_crc_final``
 ``int ppn_model_next_mode(int mode, int ctx)``     target of the branch chain
@@ -558,6 +666,11 @@ function                                                   result
 ``int ppn_model_sim_fenced(int cycle, int res)``           fenced at the end of the cycle
 ``int ppn_model_sim_log_count()``                          fault log entries of the run
 ``int ppn_model_sim_log(int idx, int field)``              entry ``idx``: 0 class, 1 resource, 2 cycle
+``int ppn_model_sim_publish(cycle, tile, port, field)``    data messages published into RX buffer ``port``
+                                                           in the cycle: 0 count, 1 to 3 tick, copy and
+                                                           paired of the first, 4 to 6 of the second
+                                                           (-1 where absent)
+``int ppn_model_sim_single_copy(int tile)``                SINGLE_COPY of the tile over the run
 =========================================================  ==============================================
 
 The self-test and the command-line tool also call these, which the testbench
@@ -607,6 +720,7 @@ command                                             result
 ``ppn_model gen-sweep``                             ``sweep.txt``
 ``ppn_model gen-modes``                             ``modes.txt``
 ``ppn_model gen-eight``                             ``eight.txt``
+``ppn_model gen-replica``                           ``replica.txt``
 ``ppn_model gen-agree [VARIANT]``                   ``agree.txt``, or a refused variant of it
                                                     (table below)
 ``ppn_model gen-windows``                           ``bad_windows.txt``
@@ -651,7 +765,8 @@ CRC against a bitwise CRC-32 written independently of zlib (with the check
 value of ``123456789``), the latency examples, BE route verdicts and the
 entry words of ``good_basic.txt`` worked out by hand. For every accepted case
 it decodes the image back into lists and checks them against the message
-list, and it checks that the windows cover exactly the ticks of the tile's
+list, with each RX pair linked copy A then copy B at its earlier tick, and it
+checks that the windows cover exactly the ticks of the tile's
 flits. ``make model-cases`` rewrites the generated cases.
 
 The fault, mode and diagnosis tests compute their expected values in the
@@ -702,6 +817,24 @@ their own:
   every running tile in the detour mode from the second cycle after the name,
   and from then on no failure result except the two lost report copies of
   the fenced router's tile.
+* Replicated messages: every refusal of rules 11 to 13 with its reason, among
+  them ``bad_rule13.txt``, whose back-to-back copies a delay at router 1
+  loses, and ``replica_gap.txt``, the same copies one idle tick apart, which
+  is accepted. ``replica_corner.txt`` runs tile 0's pair in mode 0 and the
+  message unpaired in the mode that keeps off link 0>1, and
+  ``bad_rule12_corner.txt`` is refused for pairing it there. On
+  ``replica_latency.txt`` the test checks the copy fields, the head's copy
+  bit and the header marking, and predicts the publications by the latency
+  formula: fault-free the first copy on its own tick and both copies good, a
+  drop on link 0>1 gives copy B 40 ticks after copy A's instant against 29
+  with copy A's omission on its own route and one SINGLE_COPY per cycle, a
+  drop on link 0>4 leaves copy A, two pairs of one buffer in a cycle are both
+  published, and a copy B that has the shorter route is published first. On
+  ``replica_gap.txt`` a delay at router 1 publishes copy B while copy A is
+  classified delay, and a drop at the source tile publishes nothing. On
+  ``replica.txt`` every tile is marked, the long pair is eleven ticks apart
+  and delivered 40 ticks after copy A's instant, and a fault-free run
+  publishes each of the seventeen pairs of buffer 6 once.
 * The diagnosis on reports packed in the test: rise and decay, the group of
   three lowest ids, exoneration by good paths, naming with its class and the
   clearing of the others, a second copy ignored, fences, route zero, and

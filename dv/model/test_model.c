@@ -2,6 +2,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #include "ppn_gen.h"
 #include "ppn_model.h"
@@ -1822,10 +1823,12 @@ static void run_replica(void) {
   result("replica_corner: paired in mode 0, unpaired and unmarked in the detour mode, accepted", ok, detail);
 
   // the generated image keeps its promises
+  clock_t start = clock();
   if (ppn_model_load(case_path("replica.txt"))) {
     result("replica loads", 0, ppn_model_error());
     return;
   }
+  printf("replica.txt loads in %.2f s with rule 13\n", (double)(clock() - start) / CLOCKS_PER_SEC);
   int senders = 0;
   for (int t = 0; t < 16; t++) senders += (ppn_model_pairs(0, t, 0) >> 6 & 1) && (ppn_model_pairs(0, t, 1) >> 6 & 1);
   long_a = long_b = -1;
