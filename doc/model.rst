@@ -708,7 +708,7 @@ Command-line tool
 command                                             result
 ==================================================  ======================================
 ``ppn_model check FILE``                            exit 0 accepted, 1 refused with the rule
-``ppn_model list FILE``                             every message with latency and delivery tick
+``ppn_model list FILE``                             every message with latency, delivery tick and copy
 ``ppn_model sweep FILE [CYCLES]``                   every permanent fault from cycle 2, one line
                                                     each and a summary (12 cycles by default)
 ``ppn_model fault FILE KIND SITE [C [T [once]]]``   a cycle-by-cycle trace of one fault from cycle

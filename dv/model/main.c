@@ -55,15 +55,16 @@ static int list(const char *path) {
   for (int m = 0; m < 8; m++) {
     if (ppn_model_next_mode(m, 0) < 0) continue;
     printf("\nmode %d, %d messages\n", m, ppn_model_msg_count(m));
-    printf("%-8s %4s %4s %4s %5s %7s %4s %7s %7s %8s\n", "kind", "src", "dst", "port", "words",
-           "instant", "hops", "routers", "latency", "delivery");
+    printf("%-8s %4s %4s %4s %5s %7s %4s %7s %7s %8s %4s\n", "kind", "src", "dst", "port", "words",
+           "instant", "hops", "routers", "latency", "delivery", "copy");
     for (int k = 0; k < ppn_model_msg_count(m); k++) {
       int instant = ppn_model_msg(m, k, 4);
       int delivery = ppn_model_msg(m, k, 5);
-      printf("%-8s %4d %4d %4d %5d %7d %4d %7d %7d %8d\n", kind_names[ppn_model_msg(m, k, 7)],
+      const char *copy = !ppn_model_msg(m, k, 9) ? "-" : ppn_model_msg(m, k, 10) ? "B" : "A";
+      printf("%-8s %4d %4d %4d %5d %7d %4d %7d %7d %8d %4s\n", kind_names[ppn_model_msg(m, k, 7)],
              ppn_model_msg(m, k, 0), ppn_model_msg(m, k, 1), ppn_model_msg(m, k, 2),
              ppn_model_msg(m, k, 3), instant, ppn_model_msg(m, k, 6), ppn_model_msg(m, k, 8),
-             delivery - instant, delivery);
+             delivery - instant, delivery, copy);
     }
   }
   return 0;
