@@ -1785,10 +1785,15 @@ static void run_replica(void) {
        (uint32_t)ppn_model_sim_record(1, 15, 0) == record_of(msg_route(0, long_b), 0, 1);
   result("replica_latency copy B dropped on link 0>4: copy A published, copy B omitted on its own route", ok, detail);
 
+  // rule 13 runs its own faults on load and leaves the caller's fault in place
+  ppn_model_sim_clear();
+  ppn_model_sim_fault(1, 0, 0, 0, 1);
   if (ppn_model_load(case_path("replica_gap.txt"))) {
     result("replica_gap loads", 0, ppn_model_error());
     return;
   }
+  ok = ppn_model_sim_run(1) == 0 && ppn_model_sim_publish(0, 5, 0, 0) == 0 && ppn_model_sim_record_count(0, 5) == 2;
+  result("replica_gap: a fault set before the load still applies after rule 13", ok, "fault setup");
   int gap_a = replica_delivery(2, 2, 1), gap_b = replica_delivery(6, 2, 1);
 
   // a delayed copy is never published, and the copy one tick behind it is not disturbed
