@@ -1,0 +1,2 @@
+/* the stimulus lists of the fault simulation */
+#include "../../model/ppn_mode.c"
