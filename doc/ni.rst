@@ -495,7 +495,13 @@ arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
 ===============================================  =======================================================
 command                                          result
 ===============================================  =======================================================
-``Vtb_ni``, ``n`` = 1 to 10                      PASS, figures to be filled
+``Vtb_ni``, ``n`` = 1 to 10                      PASS, 1,567 to 2,513 RX publications, 337 to 379
+                                                 complete messages withheld for their class, 448
+                                                 to 692 copies vetoed, 48 pairs checked copy by
+                                                 copy and 400 whole reads during pairs per seed.
+                                                 In the TX pair case 115 to 222 bursts, 40 to 72
+                                                 of them published after a hold, and 16 to 65
+                                                 read runs started while a publish waited
 ``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
                                                  project waivers)
 ``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS
