@@ -766,8 +766,8 @@ two pairs of one buffer in one cycle   each pair publishes once
 
 SINGLE_COPY in the tile window counts the pairs that were delivered by one
 copy alone, because the monitor classified exactly one copy of the pair good
-and that copy was published. It adds one on the tick the monitor decides the
-later of the two copies' results. A pair with both copies good, or with
+and that copy was published. It adds one at the latest on the tick the
+monitor decides the later of the two copies' results. A pair with both copies good, or with
 neither, adds nothing.
 
 The delivery tick of a replicated message is ``L`` of the copy that arrives
