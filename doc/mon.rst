@@ -500,12 +500,13 @@ entries, and a pair whose copy B is omitted on the end tick of its copy A. In
 the first mode the further copy A still waits when the copy B ahead of it is
 decided. In the second it is decided before its own copy B finds a slot, and
 in the third, with a free port, on the tick its copy B is armed. The unmarked
-mode has copy A's entries of the same buffers alone, and a head with ``copy``
-set for one of them. Five directed cycles give both copies good, copy A
-omitted, corrupted, truncated, late, early, with a stale sequence number or a
-wrong mode tag, copy B omitted, corrupted, late or misrouted, both copies
-failed, and heads with the wrong copy bit. The remaining cycles give each copy
-a variant at random. The test fails unless both copies good, both failed, a
+mode has the entries of the first marked mode without the copies B, and a
+head with ``copy`` set for one of them. Five directed scenarios, all of them
+in the first marked mode and three in each of the others, give both copies
+good, copy A omitted, corrupted, truncated, late, early, with a stale sequence
+number or a wrong mode tag, copy B omitted, corrupted, late, stale or
+misrouted, both copies failed, and heads with the wrong copy bit. Nine more
+cycles in the first two marked modes give each copy a variant at random. The test fails unless both copies good, both failed, a
 single copy for each of omission, corruption, delay and misroute, copy B
 published first, copy B failed first, two pairs of one buffer each published
 once, at least three unmarked cycles, the reuse of copy A's slot, copy A
