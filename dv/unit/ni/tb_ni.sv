@@ -3415,8 +3415,6 @@ module tb_ni;
     decision_load = 1'b0;
     report_hold_until = 0;
     rx_class = '0;
-    rx_paired = 1'b0;
-    rx_veto = 1'b0;
     class_any = 1'b0;
     rx_withheld = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
