@@ -1631,6 +1631,12 @@ int test_matched = 0;
 `TB_TEST(count_be_lost_tail)
 `TB_TEST(count_be_fence_cut)
 `TB_TEST(count_be_other_vc)
+`TB_TEST(replica_latency)
+`TB_TEST(replica_two_pairs)
+`TB_TEST(replica_axi_burst)
+`TB_TEST(replica_transient)
+`TB_TEST(replica_marking)
+`TB_TEST(replica_reset)
 
 `undef TB_TEST
 
