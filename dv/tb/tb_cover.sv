@@ -550,7 +550,155 @@ module tb_cover
       apb_done && window_access && tile_apb_pending && tile_cut_alone && tile_cut_busy);
   end
 
+  // Replicated messages on each eject link. A pair is followed from the tail of its copy A to ten ticks after the
+  // tail of its copy B, past both copies' results. The tile's monitor failures and SINGLE_COPY pulses in that time
+  // are taken as the pair's, which holds where no other message to the tile fails meanwhile, as in the tests that
+  // aim at these points.
+  localparam int unsigned PairSettle = 10;
+  localparam int unsigned MsgPorts = 16;
+
+  logic [NumTiles-1:0] single_copy;
+
+  logic [NumTiles-1:0] copy_b_out;
+  logic [NumTiles-1:0] copy_b_port_hit;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_replica
+    ppn_flit_t   flit;
+    ppn_head_t   head;
+    ppn_head_t   open_head;
+    logic        open_q;
+    logic        tail_done;
+    logic [15:0] fails;
+    logic [15:0] singles;
+    logic [7:0]  a_seq      [NumTiles][MsgPorts];
+    logic        a_seen     [NumTiles][MsgPorts];
+    logic [15:0] a_fails    [NumTiles][MsgPorts];
+    logic [15:0] a_singles  [NumTiles][MsgPorts];
+    logic [7:0]  b_seq      [NumTiles][MsgPorts];
+    logic        b_seen     [NumTiles][MsgPorts];
+    logic [4:0]  settle;
+    logic [15:0] pend_fails;
+    logic [15:0] pend_singles;
+    logic        pair_both_good;
+    logic        pair_both_failed;
+    logic        pair_twice;
+
+    assign single_copy[t] = tile_stat[t].single_copy;
+    assign flit = router_out_flit[t][PortLocal];
+    assign head = ppn_head_t'(flit.data);
+    assign tail_done = flit.valid && flit.cls == ClassTt && flit.tail && !flit.head && open_q && !flit.poison;
+
+    always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+      if (!rst_noc_n) begin
+        open_q <= 1'b0;
+        open_head <= '0;
+        fails <= '0;
+        singles <= '0;
+        settle <= '0;
+        pend_fails <= '0;
+        pend_singles <= '0;
+        for (int s = 0; s < NumTiles; s++)
+          for (int p = 0; p < MsgPorts; p++) begin
+            a_seen[s][p] <= 1'b0;
+            b_seen[s][p] <= 1'b0;
+            a_seq[s][p] <= '0;
+            b_seq[s][p] <= '0;
+            a_fails[s][p] <= '0;
+            a_singles[s][p] <= '0;
+          end
+      end else begin
+        fails <= fails + 16'(tile_stat[t].mon_fail);
+        singles <= singles + 16'(tile_stat[t].single_copy);
+        if (settle != 0) settle <= settle - 5'd1;
+        if (flit.valid && flit.cls == ClassTt && flit.head) begin
+          open_q <= !flit.tail && head.kind == KindData && int'(head.port) < MsgPorts;
+          open_head <= head;
+        end else if (tail_done || (flit.valid && flit.cls == ClassTt && flit.tail)) open_q <= 1'b0;
+        if (tail_done && !open_head.copy) begin
+          a_seen[open_head.src][open_head.port] <= 1'b1;
+          a_seq[open_head.src][open_head.port] <= open_head.seq;
+          a_fails[open_head.src][open_head.port] <= fails;
+          a_singles[open_head.src][open_head.port] <= singles;
+        end
+        if (tail_done && open_head.copy) begin
+          b_seen[open_head.src][open_head.port] <= 1'b1;
+          b_seq[open_head.src][open_head.port] <= open_head.seq;
+          if (a_seen[open_head.src][open_head.port] && a_seq[open_head.src][open_head.port] == open_head.seq) begin
+            settle <= 5'(PairSettle);
+            pend_fails <= a_fails[open_head.src][open_head.port];
+            pend_singles <= a_singles[open_head.src][open_head.port];
+          end
+        end
+      end
+    end
+
+    assign pair_both_good = settle == 5'd1 && fails == pend_fails && singles == pend_singles;
+    assign pair_both_failed = settle == 5'd1 && fails - pend_fails >= 16'd2 && singles == pend_singles;
+    assign pair_twice = tail_done && open_head.copy && b_seen[open_head.src][open_head.port] &&
+                        b_seq[open_head.src][open_head.port] == open_head.seq;
+
+    // copy B of a pair from this tile leaving its router, and the TX buffer it is read from
+    logic       b_out_q;
+    logic [4:0] b_port_q;
+    logic       b_head_out;
+    logic       b_tail_out;
+    logic [4:0] b_port_next;
+    logic [2:0] b_link_q;
+    logic [2:0] b_link_next;
+
+    always_comb begin
+      b_head_out = 1'b0;
+      b_tail_out = 1'b0;
+      b_port_next = b_port_q;
+      b_link_next = b_link_q;
+      for (int p = 0; p < NumPorts; p++)
+        if (p != int'(PortLocal) && router_out_flit[t][p].valid && router_out_flit[t][p].cls == ClassTt) begin
+          ppn_head_t out_head;
+          out_head = ppn_head_t'(router_out_flit[t][p].data);
+          if (router_out_flit[t][p].head && out_head.src == 4'(t) && out_head.copy && out_head.kind == KindData) begin
+            b_head_out = 1'b1;
+            b_port_next = out_head.port;
+            b_link_next = 3'(p);
+          end
+          if (!router_out_flit[t][p].head && router_out_flit[t][p].tail && b_out_q && 3'(p) == b_link_q)
+            b_tail_out = 1'b1;
+        end
+    end
+
+    always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+      if (!rst_noc_n) begin
+        b_out_q <= 1'b0;
+        b_port_q <= '0;
+        b_link_q <= '0;
+      end else if (b_head_out) begin
+        b_out_q <= 1'b1;
+        b_port_q <= b_port_next;
+        b_link_q <= b_link_next;
+      end else if (b_tail_out) b_out_q <= 1'b0;
+    end
+
+    assign copy_b_out[t] = b_out_q;
+    assign copy_b_port_hit[t] = axi_req[t].aw.addr < AxiBeTx && axi_req[t].aw.addr[9:6] == b_port_q[3:0];
+
+    replica_both_good: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      pair_both_good);
+
+    replica_both_failed: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      pair_both_failed);
+
+    replica_two_pairs_cycle: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      pair_twice);
+
+    // the copy B state crosses to the tile clock unsynchronized, which is good enough for a cover
+    replica_write_during_copy_b: cover property (@(posedge aclk[t]) disable iff (!rst_noc_n || !aresetn[t])
+      axi_req[t].aw_valid && axi_rsp[t].aw_ready && copy_b_out[t] && copy_b_port_hit[t]);
+  end
+
+  replica_one_copy: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    |(running & single_copy));
+
 endmodule
+
 
 bind ppn_top tb_cover #(
   .Cfg      (Cfg),
