@@ -795,6 +795,8 @@ class tb_replica_tests;
   task automatic coverage_note(longint first, longint last, bit strict);
     int total = 0;
     int missing = 0;
+    int pairs = 0;
+    int pairs_missing = 0;
     for (int t = 0; t < N; t++)
       for (int p = 0; p < MsgBufs; p++)
         if (watch[t][p])
@@ -802,10 +804,17 @@ class tb_replica_tests;
             rep_pub_t pubs[$];
             board.expected(c, t, p, pubs);
             total += pubs.size();
-            foreach (pubs[i]) if (!board.was_sampled(pubs[i])) missing++;
+            foreach (pubs[i]) begin
+              if (pubs[i].paired) pairs++;
+              if (board.was_sampled(pubs[i])) continue;
+              missing++;
+              if (pubs[i].paired) pairs_missing++;
+            end
           end
     note($sformatf("cycles %0d to %0d: %0d publications, %0d read on their own, %0d only counted; %0d reads, %0d before a first publication",
                    first, last, total, total - missing, missing, board.reads, board.empty_reads));
+    note($sformatf("cycles %0d to %0d: %0d publications of pairs, %0d read on their own, %0d only counted", first, last,
+                   pairs, pairs - pairs_missing, pairs_missing));
     if (total == 0) fail("no publication was due in the checked cycles");
     if (strict && missing != 0) fail($sformatf("%0d publications were not read on their own", missing));
   endtask
