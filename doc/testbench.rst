@@ -186,8 +186,9 @@ except at tiles that a test opens with its reason, whose counts are then
 printed. It is called by ``tt_latency``, ``cold_start``, ``prestart_block``,
 ``noc_reset``, ``tile_reset``, ``commit``, ``commit_switch``, ``detour12``,
 ``rx_atomic``, the power tests, ``gated_tile_be``, ``be_stall_drop``,
-``axi_mixed``, ``scrub``, ``rx_back_to_back``, ``failsilent_rejoin`` and
-``be_guard_loss``. The agreement, fault,
+``axi_mixed``, ``scrub``, ``rx_back_to_back``, ``failsilent_rejoin``,
+``be_guard_loss``, ``replica_latency``, ``replica_two_pairs``,
+``replica_marking`` and ``replica_reset``. The agreement, fault,
 count and stop tests end with checks of their own that do not read
 MON_OVERRUNS.
 
@@ -782,6 +783,9 @@ M2                  ``stop_two_cycles``, ``stop_three_cycles``, ``stop_with_faul
 M3                  the directed agreement tests, which compare diagnosis with the model
 M5                  ``stop_with_fault``, ``stop_on_fault_path``
 M6                  ``tb_diag`` (clear meets a name); model test (FENCE_CLEAR meets its name)
+DR11                ``replica_two_pairs``
+DR12                ``replica_axi_burst``, ``replica_reset``
+DR15                ``replica_latency``
 ==================  ============================================================================
 
 Fault tests
@@ -902,6 +906,114 @@ a flit's class nor a schedule word or window, so the model's simulation,
 which carries TT flits only, has no BE or schedule error to count, and the
 other three counters must read zero at every tile. No counter is opened for
 any fault kind.
+
+Replicated-message tests
+------------------------
+
+The replicated-message tests read RX buffers through a reader of their own,
+because a pair publishes once where the scoreboard expects one publication
+per message. Each tile reads every RX buffer of its images two ticks after
+each publication that the model gives for it, so a read normally shows that
+publication. The expected publications come from the model's message table
+(every unpaired message, and the copy of each pair that its ``first`` field
+names) or, where a test applies a fault, from the model's flit-level
+simulation of that fault (``ppn_model_sim_publish``). A fault-free run
+compares the two. Each read must show a publication that the model gives,
+with its arrival time, ``valid``, class good, ``words``, ``seq`` and ``mode``
+of its cycle, its source, the ``copy`` and ``paired`` bits the model gives and
+no unknown bit. The payload must be one whole version of the sender's TX
+buffer, written before copy A's fire tick and not older than a version
+published before it, and the versions seen in one buffer never go back. The
+publish counter must move by exactly the number of publications between two
+reads, so a pair counts once, and the first read after a start must show the
+number since the start. The arrival less copy A's fire tick is recorded for
+the published copy and must not vary. A test that needs both copies compares
+them on the destination's eject link, where each must have a good CRC, leave
+on its delivery tick less four and carry the same payload, one whole version.
+
+``replica.txt`` comes from the model's generator. The other images are
+written by hand and accepted by ``model_rules``:
+
+=========================  ==============================================================
+image                      contents
+=========================  ==============================================================
+``replica_pairs.txt``      tile 12 sends TX buffer 3 to tile 3 as two pairs in each cycle,
+                           each over a north-first and an east-first route of six hops,
+                           with 100 ticks between the copies, and tile 5 sends buffer 7 to
+                           tile 6 as copy A over five hops and copy B over one, so copy B
+                           is published first
+``replica_burst.txt``      tile 6 sends buffer 2 to tile 9 as a pair of eight words, copy
+                           B 40 ticks after copy A, in a cycle of 128 ticks
+``replica_marking.txt``    modes 0 and 1 alternate every cycle. Mode 0 replicates buffer 3
+                           of tile 12 and sends buffer 7 of tile 5 twice unpaired, and mode
+                           1 the reverse
+``replica_marking_b.txt``  the same two modes with each marking swapped and each unmarked
+                           buffer sent once
+=========================  ==============================================================
+
+=========================  =====================================================================
+test                       what it checks
+=========================  =====================================================================
+``replica_latency``        ``replica.txt`` for 200 cycles with BE load from every tile and TX
+                           buffers rewritten at random, every publication checked as above. It
+                           prints one ``REPLICA`` line per message with copy A's and copy B's
+                           instants and routers, the fault-free tick and the fallback tick as
+                           the formula gives them from copy A's fire tick, and the measured
+                           fault-free tick, which must equal the formula and stay within 36
+                           ticks for seven routers and ten flits. SINGLE_COPY and MON_FAILS
+                           must read zero and the general health check must pass. After a NoC
+                           reset and a new start, copy A of the pair of seven routers and ten
+                           flits with one idle tick is dropped on the middle link of its route
+                           from tick 0 of cycle 2 for six cycles. Every publication follows the
+                           model's simulation of that fault, copy B's arrival less copy A's fire
+                           tick is printed as ``REPLICA FALLBACK`` and must equal the formula
+                           (40 ticks), and SINGLE_COPY of the destination is read at each
+                           boundary and must equal the model's count. At later boundaries, one
+                           tile at a time, MON_FAILS and SINGLE_COPY of every tile must equal
+                           the model's
+``replica_two_pairs``      ``replica_pairs.txt`` for 24 cycles with TX buffers rewritten at
+                           random. Every publication of both pairs must be read on its own, and
+                           the counter must move by two per cycle. In every cycle RX_NEW is read
+                           after each pair's publication and cleared, and read again after the
+                           other copy's tick and before the next publication, where it must be
+                           clear. A window in which the clear or the read came too late for
+                           the tile clock is skipped, and at least one must be checked. The
+                           pair whose copy B arrives first must publish copy B
+``replica_axi_burst``      ``replica_burst.txt`` with back-to-back eight-beat bursts to the
+                           replicated TX buffer, each after a random pause of up to six tile
+                           clocks in one case of four, for 60 cycles. Both copies of every
+                           cycle are compared at the eject link and every read as above, and
+                           every burst must end with one OKAY and all its beats taken. The last
+                           beats, timed at the tile pins, must fall before copy A, between the
+                           copies and during copy B at least once each. Copy A is then dropped
+                           on its route for 16 cycles, so the reads show copy B's payloads,
+                           which must follow the model's simulation
+``replica_transient``      ``replica.txt``. One payload flit of copy A of the long pair is
+                           corrupted once on the middle link of its route in cycle 2, and the
+                           transient must hit that flit. The reads follow the model's
+                           simulation of the transient, so copy B is published on its own tick.
+                           The failure results over all tiles, DIAG_RECORDS where the image has
+                           an evaluation tick, and MON_FAILS and SINGLE_COPY of the destination
+                           must equal the model's, and nothing may be named, grouped, fenced or
+                           logged. In cycle 8 one payload flit of each copy is corrupted, and
+                           as the interface specification gives for both copies failing, the
+                           buffer must keep its previous message, MON_FAILS must rise by two,
+                           SINGLE_COPY must not move and nothing may be named or fenced
+``replica_marking``        ``replica_marking.txt`` in bank 1 and ``replica_marking_b.txt`` in
+                           bank 0. Six alternating cycles, a commit to bank 0 three cycles
+                           ahead and six more. Every read follows the marking of its cycle's
+                           mode and bank, and every one of the eight buffer, mode and bank
+                           combinations must be read at least once
+``replica_reset``          ``replica_burst.txt`` with back-to-back bursts. The sender's tile
+                           reset between the two copies' fire ticks, then the receiver's
+                           between their publications, each under the checks above, both copies
+                           compared at the eject link, and a version written after the sender's
+                           reset must be published. Then a NoC reset after copy A's fire tick,
+                           with the bursts running, after which the buffer's status must read
+                           zero. After a new start the pairs must reach the eject link whole and
+                           equal and publish from cycle 0 with the counter from zero. No router
+                           output may show an unknown ``valid`` and no read an unknown bit
+=========================  =====================================================================
 
 Formal
 ------
@@ -1416,6 +1528,19 @@ cover point                         shows                                       
                                     alone on an idle block ends completes
 ``tile_release_apb_traffic``        the same after a tile reset alone in          ``tile_release``
                                     mid-traffic
+``replica_both_good``               both copies of a pair leave an eject link     ``replica_latency``,
+                                    whole, and the tile reports no failure and    ``replica_two_pairs``
+                                    no SINGLE_COPY until ten ticks after copy B
+``replica_one_copy``                a running tile's SINGLE_COPY adds one         ``replica_latency``,
+                                                                                  ``replica_transient``
+``replica_both_failed``             both copies of a pair leave an eject link,    ``replica_transient``
+                                    and the tile reports two failures and no
+                                    SINGLE_COPY until ten ticks after copy B
+``replica_two_pairs_cycle``         two copies B with one source, port and        ``replica_two_pairs``
+                                    ``seq`` leave one eject link
+``replica_write_during_copy_b``     an AW to a TX buffer is accepted while copy   ``replica_axi_burst``
+                                    B of a pair from that buffer leaves the
+                                    tile's router
 ==================================  ============================================  ========================================
 
 ``cover_points.txt`` lists the runs that hit each point in the measured data.
