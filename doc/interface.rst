@@ -764,9 +764,11 @@ both copies fail                       nothing is published, two failure results
 two pairs of one buffer in one cycle   each pair publishes once
 =====================================  ===========================================================
 
-SINGLE_COPY in the tile window counts the pairs of which exactly one copy was
-published. It adds one on the tick the monitor decides the later of the two
-copies' results.
+SINGLE_COPY in the tile window counts the pairs of which one copy was
+published and the other failed (omission, corruption, delay or misroute). A
+pair of two good copies, of which one is dropped, does not count, and neither
+does a pair of two failed copies. It adds one on the tick the monitor decides
+the later of the two copies' results.
 
 The delivery tick of a replicated message is ``L`` of the copy that arrives
 first in the fault-free schedule, and when that copy fails it is ``L`` of the
