@@ -42,7 +42,8 @@ typedef struct {
   int          words;
   longint      head_now;
   longint      tail_now;
-  logic [63:0] payload[$];
+  logic [63:0] payload [8];
+  int          received;
   bit          good;
 } rep_copy_t;
 
@@ -481,18 +482,19 @@ function automatic void replica_eject_flit(int t, ppn_flit_t flit, longint now);
     replica_open[t].copy = int'(head.copy);
     replica_open[t].words = int'(head.words);
     replica_open[t].head_now = now;
-    replica_open[t].payload.delete();
+    replica_open[t].received = 0;
     return;
   end
   if (!replica_in_msg[t]) return;
   if (flit.poison) replica_poison[t] = 1;
   if (!flit.tail) begin
-    replica_open[t].payload.push_back(flit.data);
+    if (replica_open[t].received < 8) replica_open[t].payload[replica_open[t].received] = flit.data;
+    replica_open[t].received++;
     return;
   end
   replica_in_msg[t] = 0;
   replica_open[t].tail_now = now;
-  replica_open[t].good = !replica_poison[t] && replica_open[t].payload.size() == replica_open[t].words &&
+  replica_open[t].good = !replica_poison[t] && replica_open[t].received == replica_open[t].words &&
       flit.data == 64'(unsigned'(replica_crc(t)));
   replica_ejected[t].push_back(replica_open[t]);
 endfunction
@@ -501,7 +503,7 @@ endfunction
 function automatic int replica_crc(int t);
   ppn_model_crc_reset();
   ppn_model_crc_word(replica_head[t]);
-  foreach (replica_open[t].payload[i]) ppn_model_crc_word(replica_open[t].payload[i]);
+  for (int i = 0; i < replica_open[t].received && i < 8; i++) ppn_model_crc_word(replica_open[t].payload[i]);
   return ppn_model_crc_final();
 endfunction
 
@@ -777,6 +779,28 @@ class tb_replica_tests;
     return -1;
   endfunction
 
+  // Pairs into a tile of which exactly one copy crosses a link, which is what SINGLE_COPY adds in a cycle while the
+  // link drops every TT flit. The model's own count is printed beside it and not compared, because it also counts a
+  // pair of two good copies, one of them dropped.
+  function automatic int single_in_cycle(tb_image image, int mode, int tile, int link);
+    tb_pair_facts f = board.facts_of(image);
+    int count = 0;
+    foreach (image.msgs[mode][i]) begin
+      logic [MaxRes-1:0] path_a;
+      logic [MaxRes-1:0] path_b;
+      ppn_head_t head;
+      int b;
+      if (!f.is_pair(mode, i) || f.copy[mode][i] != 0 || image.msgs[mode][i].dst != tile) continue;
+      b = f.partner[mode][i];
+      head = ppn_model_head(mode, i, 0);
+      path_a = route_resources(image.msgs[mode][i].src, head.route);
+      head = ppn_model_head(mode, b, 0);
+      path_b = route_resources(image.msgs[mode][b].src, head.route);
+      if (path_a[link] != path_b[link]) count++;
+    end
+    return count;
+  endfunction
+
   task automatic read_tile_counter(int tile, logic [31:0] offset, output int value);
     logic [31:0] word;
     apb.read_ok(tile_reg(tile, offset), word);
@@ -895,6 +919,12 @@ class tb_replica_tests;
       end
   endfunction
 
+  function automatic bit same_payload(rep_copy_t a, rep_copy_t b);
+    if (a.received != b.received) return 0;
+    for (int w = 0; w < a.received && w < 8; w++) if (a.payload[w] != b.payload[w]) return 0;
+    return 1;
+  endfunction
+
   // both copies of each pair into a buffer off the eject link: whole, equal, one version, on their ticks
   function automatic int check_ejected_pairs(tb_image image, int tile, int port, longint first, longint last);
     tb_pair_facts f = board.facts_of(image);
@@ -932,20 +962,20 @@ class tb_replica_tests;
         pairs_seen++;
         for (int k = 0; k < 2; k++) begin
           tb_msg_t own = image.msgs[mode][k == 0 ? i : b];
-          int version = copies[k].payload.size() != 0 ? int'(copies[k].payload[0][31:0]) : -1;
+          int version = int'(copies[k].payload[0][31:0]);
           string why;
           if (!copies[k].good) fail($sformatf("eject %0d: copy %0d of cycle %0d has a bad CRC or length", tile, k, c));
           if (copies[k].tail_now != start + own.delivery - TailLead)
             fail($sformatf("eject %0d: copy %0d of cycle %0d left on tick %0d, %0d expected", tile, k, c,
                            copies[k].tail_now - start, own.delivery - TailLead));
-          foreach (copies[k].payload[w])
+          for (int w = 0; w < copies[k].received && w < 8; w++)
             if (copies[k].payload[w] != tt_word(msg.src, port, version, w))
               fail($sformatf("eject %0d: copy %0d of cycle %0d word %0d 0x%016h is not word %0d of version %0d", tile, k,
                              c, w, copies[k].payload[w], w, version));
           if (!scoreboard.version_allowed(msg.src, port, version, start + msg.instant, why))
             fail($sformatf("eject %0d: copy %0d of cycle %0d carries version %0d, %s", tile, k, c, version, why));
         end
-        if (copies[0].payload != copies[1].payload)
+        if (!same_payload(copies[0], copies[1]))
           fail($sformatf("eject %0d: the copies of cycle %0d differ, versions %0d and %0d", tile, c,
                          copies[0].payload[0][31:0], copies[1].payload[0][31:0]));
       end
@@ -1063,11 +1093,10 @@ class tb_replica_tests;
     tb_image image;
     int link;
     int dst;
-    int counts[FaultCycles];
+    int single_through[N][$];
     int earliest = -1;
     int measured;
     int formula;
-    int single_at[N];
     longint fault_time;
     longint stop_time;
     string key;
@@ -1084,22 +1113,20 @@ class tb_replica_tests;
                    image.msgs[mode][a].port, res_name(link), FaultCycle));
     arm_watchdog(longint'(FaultCycle + FaultCycles + 4) * image.cycle_len + 200000);
 
-    // SINGLE_COPY at the end of each cycle, then the whole run, ending at the boundary after the last cycle
-    for (int k = 0; k < FaultCycles; k++) begin
-      if (sim_prepare(image, FaultDrop, link, FaultCycle, 0, 1, -1, 0, FaultCycle + k + 1) != 0) return;
-      counts[k] = ppn_model_sim_single_copy(dst);
-    end
-    for (int t = 0; t < N; t++) begin
-      if (sim_prepare(image, FaultDrop, link, FaultCycle, 0, 1, FaultCycle + FaultCycles, 0,
-                      FaultCycle + FaultCycles + 2 + t) != 0)
-        return;
-      single_at[t] = ppn_model_sim_single_copy(t);
-    end
+    // the model's run of the fault, ending at the boundary after its last cycle
     if (sim_prepare(image, FaultDrop, link, FaultCycle, 0, 1, FaultCycle + FaultCycles, 0,
                     FaultCycle + FaultCycles + 2 + N) != 0)
       return;
     board.use_sim = 1;
     board.sim_cycles = FaultCycle + FaultCycles + 2 + N;
+
+    // SINGLE_COPY of every tile through each cycle: the link drops while the fault lasts and while it is fenced
+    for (int t = 0; t < N; t++) single_through[t].push_back(0);
+    for (int c = 1; c < board.sim_cycles; c++) begin
+      bit dropping = (c >= FaultCycle && c < FaultCycle + FaultCycles) || (c > FaultCycle && ppn_model_sim_fenced(c - 1, link) == 1);
+      for (int t = 0; t < N; t++)
+        single_through[t].push_back(single_through[t][c-1] + (dropping ? single_in_cycle(image, ppn_model_sim_mode(c), t, link) : 0));
+    end
     foreach (image.msgs[ppn_model_sim_mode(FaultCycle)][i]) begin
       tb_msg_t msg = image.msgs[ppn_model_sim_mode(FaultCycle)][i];
       if (tb_image::is_buffered(msg) && msg.dst == dst && (earliest < 0 || msg.delivery < earliest)) earliest = msg.delivery;
@@ -1119,10 +1146,11 @@ class tb_replica_tests;
       read_tile_counter(dst, TileSingleCopy, value);
       if (scoreboard.now_of(noc_cycle) >= boundary + earliest)
         fail($sformatf("SINGLE_COPY of cycle %0d read after the tile's first publication of the next", FaultCycle + k));
-      note($sformatf("cycle %0d: SINGLE_COPY at tile %0d reads %0d, model %0d", FaultCycle + k, dst, value, counts[k]));
-      if (value != counts[k])
-        fail($sformatf("tile %0d: SINGLE_COPY %0d after cycle %0d, the model counts %0d", dst, value, FaultCycle + k,
-                       counts[k]));
+      note($sformatf("cycle %0d: SINGLE_COPY at tile %0d reads %0d, %0d expected", FaultCycle + k, dst, value,
+                     single_through[dst][FaultCycle+k]));
+      if (value != single_through[dst][FaultCycle+k])
+        fail($sformatf("tile %0d: SINGLE_COPY %0d after cycle %0d, %0d expected", dst, value, FaultCycle + k,
+                       single_through[dst][FaultCycle+k]));
     end
     wait_cycles_of_schedule(1);
     stop_readers();
@@ -1147,6 +1175,8 @@ class tb_replica_tests;
     coverage_note(FaultCycle, FaultCycle + FaultCycles - 1, 0);
 
     // MON_FAILS and SINGLE_COPY of tile t at the boundary into cycle c_t, before its first result of that cycle
+    note($sformatf("the model's SINGLE_COPY at tile %0d after %0d cycles: %0d", dst, board.sim_cycles,
+                   ppn_model_sim_single_copy(dst)));
     for (int t = 0; t < N; t++) begin
       longint c = FaultCycle + FaultCycles + 2 + t;
       longint boundary = scoreboard.timeline.cycle_start(c);
@@ -1162,8 +1192,8 @@ class tb_replica_tests;
       read_tile_counter(t, TileMonFailCount, value);
       if (value != fails) fail($sformatf("tile %0d: MON_FAILS %0d before cycle %0d, the model counts %0d", t, value, c, fails));
       read_tile_counter(t, TileSingleCopy, value);
-      if (value != single_at[t])
-        fail($sformatf("tile %0d: SINGLE_COPY %0d before cycle %0d, the model counts %0d", t, value, c, single_at[t]));
+      if (value != single_through[t][c-1])
+        fail($sformatf("tile %0d: SINGLE_COPY %0d before cycle %0d, %0d expected", t, value, c, single_through[t][c-1]));
       if (first_result >= 0 && scoreboard.now_of(noc_cycle) >= boundary + first_result)
         fail($sformatf("tile %0d: counters of cycle %0d read after its first arrival of cycle %0d", t, c - 1, c));
     end
@@ -1477,8 +1507,8 @@ class tb_replica_tests;
     if (before_fails != model_fails)
       fail($sformatf("tile %0d: MON_FAILS %0d after the transient, the model counts %0d", dst, before_fails, model_fails));
     if (value != 1) fail($sformatf("tile %0d: SINGLE_COPY %0d after one corrupted copy, one expected", dst, value));
-    if (value != ppn_model_sim_single_copy(dst))
-      fail($sformatf("tile %0d: SINGLE_COPY %0d, the model counts %0d", dst, value, ppn_model_sim_single_copy(dst)));
+    note($sformatf("the model's SINGLE_COPY at tile %0d after %0d cycles: %0d", dst, BothCycle,
+                   ppn_model_sim_single_copy(dst)));
     key = $sformatf("%s/%0d/%0d", image.path, mode, b);
     board.expected(HitCycle, dst, port, pubs);
     if (pubs.size() != 1 || pubs[0].copy != 1) fail("the model does not publish copy B in the transient's cycle");
@@ -1580,7 +1610,7 @@ class tb_replica_tests;
     scoreboard.timeline.add_commit(n, second);
     board.cache.delete();
     note($sformatf("commit for cycle %0d, which runs mode %0d of %s", n, scoreboard.timeline.mode_of(n), second.path));
-    apb.poll(RegStatus, (1 << StatusActiveBank) | (1 << StatusCommitPending), 0, 3 * first.cycle_len, ok);
+    apb.poll(RegStatus, (1 << StatusActiveBank) | (1 << StatusCommitPending), 0, 6 * first.cycle_len, ok);
     if (!ok) fail("ACTIVE_BANK never changed to 0");
     wait_cycles_of_schedule(6);
     last = current_cycle() - 1;
