@@ -513,9 +513,8 @@ for (genvar t = 0; t < N; t++) begin : gen_replica_watch
       ppn_flit_t flit;
       flit = dut.router_out_flit[t][PortLocal];
       if (flit.valid === 1'b1 && flit.cls == ClassTt && flit.head) begin
-        ppn_head_t head = flit.data;
-        head.route = '0;
-        replica_head[t] = head;
+        replica_head[t] = flit.data;
+        replica_head[t].route = '0;
       end
       replica_eject_flit(t, flit, scoreboard.now_of(noc_cycle) + SampleOffset);
     end
