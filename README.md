@@ -148,6 +148,16 @@ The commands that the specification names do the following:
   that every tile changes mode on one clock edge at the same cycle boundary,
   and that every message of each cycle's mode leaves its eject link exactly
   once, on its tick and with its mode tag.
+- `make test TEST=replica_latency SEED=1` loads `replica.txt`, in which every
+  tile sends a replicated message, and runs 200 cycles under full BE load. It
+  prints one `REPLICA` line per message with the fault-free and the fallback
+  tick that the formula gives from copy A's fire tick and the measured one,
+  and fails on any jitter, on a publication or status bit that differs from
+  the model, or on a fault-free delivery of at most seven routers and ten
+  flits after more than 36 ticks. It then drops copy A of the pair of seven
+  routers and ten flits on a link of its route and prints the fallback tick
+  as `REPLICA FALLBACK`, which must be 40, with SINGLE_COPY counting one per
+  cycle.
 - `make test TEST=fault_sweep` applies one permanent fault at a time, drop,
   corrupt, delay or misroute, at each of the 16 tiles, 16 routers and 48
   links (320 runs in eight shards side by side). It prints a table of faults
