@@ -967,10 +967,14 @@ test                       what it checks
                            from tick 0 of cycle 2 for six cycles. Every publication follows the
                            model's simulation of that fault, copy B's arrival less copy A's fire
                            tick is printed as ``REPLICA FALLBACK`` and must equal the formula
-                           (40 ticks), and SINGLE_COPY of the destination is read at each
-                           boundary and must equal the model's count. At later boundaries, one
-                           tile at a time, MON_FAILS and SINGLE_COPY of every tile must equal
-                           the model's
+                           (40 ticks). SINGLE_COPY of the destination is read at each boundary.
+                           It must count, for every cycle in which the link drops (while the
+                           fault lasts, and later while the model has it fenced), the tile's
+                           pairs of which exactly one copy crosses the link. At later
+                           boundaries, one tile at a time, MON_FAILS of every tile must equal
+                           the model's failure results and SINGLE_COPY the same count. The
+                           model's own SINGLE_COPY is printed and not compared, because it also
+                           counts a pair of two good copies
 ``replica_two_pairs``      ``replica_pairs.txt`` for 24 cycles with TX buffers rewritten at
                            random. Every publication of both pairs must be read on its own, and
                            the counter must move by two per cycle. In every cycle RX_NEW is read
@@ -993,9 +997,9 @@ test                       what it checks
                            transient must hit that flit. The reads follow the model's
                            simulation of the transient, so copy B is published on its own tick.
                            The failure results over all tiles, DIAG_RECORDS where the image has
-                           an evaluation tick, and MON_FAILS and SINGLE_COPY of the destination
-                           must equal the model's, and nothing may be named, grouped, fenced or
-                           logged. In cycle 8 one payload flit of each copy is corrupted, and
+                           an evaluation tick and MON_FAILS of the destination must equal the
+                           model's, SINGLE_COPY of the destination must read one, and nothing
+                           may be named, grouped, fenced or logged. In cycle 8 one payload flit of each copy is corrupted, and
                            as the interface specification gives for both copies failing, the
                            buffer must keep its previous message, MON_FAILS must rise by two,
                            SINGLE_COPY must not move and nothing may be named or fenced
