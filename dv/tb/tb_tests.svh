@@ -1631,6 +1631,11 @@ int test_matched = 0;
 `TB_TEST(count_be_lost_tail)
 `TB_TEST(count_be_fence_cut)
 `TB_TEST(count_be_other_vc)
+`TB_TEST(replica_sweep)
+`TB_TEST(replica_sweep_table)
+`TB_TEST(replica_sweep_ci)
+`TB_TEST(replica_sweep_ci_table)
+`TB_TEST(replica_detour)
 
 `undef TB_TEST
 

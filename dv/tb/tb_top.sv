@@ -255,6 +255,7 @@ module tb_top;
   `include "tb_eight_modes.svh"
   `include "tb_silent.svh"
   `include "tb_be_guard.svh"
+  `include "tb_replica_sweep.svh"
 
   // the reset synchronizers start from random state and clear their outputs only at their
   // first clock edge, so assertions and port checks wait until every clock has ticked three
