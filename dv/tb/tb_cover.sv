@@ -550,6 +550,68 @@ module tb_cover
       apb_done && window_access && tile_apb_pending && tile_cut_alone && tile_cut_busy);
   end
 
+  // replicated messages: a pair published from one copy since the NoC reset
+  logic [NumTiles-1:0] single_copy;
+  logic                single_copy_seen;
+  logic                detour_now;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_single_copy
+    assign single_copy[t] = tile_stat[t].single_copy;
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n)
+    if (!rst_noc_n) single_copy_seen <= 1'b0;
+    else if (single_copy != '0) single_copy_seen <= 1'b1;
+
+  assign detour_now = running[Master] && fence != '0 && fault_field != '0 && master_mode != '0;
+
+  replica_copy_omission: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    single_copy_seen && named.valid && named.cls == ResultOmission);
+
+  replica_copy_corruption: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    single_copy_seen && named.valid && named.cls == ResultCorruption);
+
+  replica_copy_delay: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    single_copy_seen && named.valid && named.cls == ResultDelay);
+
+  replica_copy_misroute: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    single_copy_seen && named.valid && named.cls == ResultMisroute);
+
+  replica_fault_fenced: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    single_copy_seen && |(fence & ~$past(fence)));
+
+  // Word 8 of an RX buffer read in INCR order, and the buffers whose status showed paired. The AR and R tracking
+  // assumes one read open at a time, which is enough for a cover.
+  for (genvar t = 0; t < NumTiles; t++) begin : gen_replica_read
+    logic        read_rx;
+    logic [3:0]  read_port;
+    logic [3:0]  read_word;
+    logic [15:0] shown_paired;
+    logic        status_beat;
+
+    assign status_beat = read_rx && read_word == 4'd8 && axi_rsp[t].r_valid && axi_req[t].r_ready &&
+                         axi_rsp[t].r_data[0];
+
+    always_ff @(posedge aclk[t]) begin
+      if (!aresetn[t] || !rst_noc_n) begin
+        read_rx <= 1'b0;
+        read_port <= '0;
+        read_word <= '0;
+        shown_paired <= '0;
+      end else begin
+        if (axi_req[t].ar_valid && axi_rsp[t].ar_ready) begin
+          read_rx <= axi_req[t].ar.addr[15:11] == 5'b00001 && axi_req[t].ar.burst == AxiBurstIncr;
+          read_port <= axi_req[t].ar.addr[10:7];
+          read_word <= axi_req[t].ar.addr[6:3];
+        end else if (axi_rsp[t].r_valid && axi_req[t].r_ready) read_word <= read_word + 4'd1;
+        if (status_beat && axi_rsp[t].r_data[25]) shown_paired[read_port] <= 1'b1;
+      end
+    end
+
+    replica_detour_unpaired: cover property (@(posedge aclk[t]) disable iff (!rst_noc_n || !aresetn[t])
+      status_beat && !axi_rsp[t].r_data[25] && shown_paired[read_port] && detour_now);
+  end
+
 endmodule
 
 bind ppn_top tb_cover #(
