@@ -698,13 +698,8 @@ module tb_cover
     |(running & single_copy));
 
   // replicated messages: a pair published from one copy since the NoC reset
-  logic [NumTiles-1:0] single_copy;
   logic                single_copy_seen;
   logic                detour_now;
-
-  for (genvar t = 0; t < NumTiles; t++) begin : gen_single_copy
-    assign single_copy[t] = tile_stat[t].single_copy;
-  end
 
   always_ff @(posedge clk_noc or negedge rst_noc_n)
     if (!rst_noc_n) single_copy_seen <= 1'b0;

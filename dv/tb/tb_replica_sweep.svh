@@ -1,8 +1,5 @@
 // replicated messages under single permanent faults, and unpaired in a detour mode
 
-// the second publication of a cycle in ppn_model_sim_publish
-localparam int PublishNext = PublishTick2 - PublishTick;
-
 // A sweep run watches its fault through at least ReplicaMinCycles cycles and one cycle past a name, so that
 // cycles with the fence in place are checked too.
 localparam int ReplicaMinCycles = 5;
@@ -10,7 +7,7 @@ localparam int ReplicaFirstCycle = 1;
 localparam int ReplicaPlanCycles = 40;
 
 // ticks from the later copy's delivery tick to the read of its buffer
-localparam int ReplicaReadLag = 4;
+localparam int SweepReadLag = 4;
 
 // replica_detour: FENCE_SET of link 0->1 in this cycle. The tick is after tile 0's pairs and its reports have
 // passed the link and before the first decision slot, so the fault event reaches that cycle's decision.
@@ -78,7 +75,7 @@ initial begin
   replica_heads_on = 0;
 end
 
-for (genvar t = 0; t < N; t++) begin : gen_replica_watch
+for (genvar t = 0; t < N; t++) begin : gen_sweep_watch
   assign replica_stat[t] = dut.tile_stat[t];
 
   always @(posedge clk_noc)
@@ -94,7 +91,7 @@ for (genvar t = 0; t < N; t++) begin : gen_replica_watch
     end
 end
 
-class tb_replica_tests extends tb_fault_tests;
+class tb_replica_sweep_tests extends tb_fault_tests;
   // RX buffers marked in some mode, tile * MsgBufs + port
   bit watched[N*MsgBufs];
   int mode_plan[ReplicaPlanCycles];
@@ -208,7 +205,7 @@ class tb_replica_tests extends tb_fault_tests;
         read.cycle = c;
         read.mode = mode;
         read.index = index;
-        read.due = start + after + ReplicaReadLag;
+        read.due = start + after + SweepReadLag;
         read.accept_edge = -1;
         read.end_edge = -1;
         read.done = 0;
@@ -850,7 +847,7 @@ class tb_replica_tests extends tb_fault_tests;
   endtask
 endclass
 
-tb_replica_tests replica = new();
+tb_replica_sweep_tests replica = new();
 
 // replica_detour: a FENCE_SET of corner link 0->1 raises its fault event, the detour mode sends tile 0's replicated
 // messages once, and every cycle publishes each of them on the model's tick
