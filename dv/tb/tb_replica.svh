@@ -654,24 +654,27 @@ class tb_replica_tests;
     while (active_workers != 0) @(negedge clk_noc);
   endtask
 
+  task automatic one_burst(int tile, int port, int words);
+    tb_axi_txn txn;
+    write_tx(tile, port, words, txn, 1);
+    if (txn.lost) return;
+    bursts++;
+    if (txn.resp.size() != 1 || txn.w_beats != words) begin
+      bursts_bad++;
+      fail($sformatf("tx %0d.%0d: burst of %0d beats took %0d, %0d responses", tile, port, words, txn.w_beats,
+                     txn.resp.size()));
+    end
+  endtask
+
   // back-to-back bursts to one TX buffer, with a short random pause now and then to move their phase
   task automatic burst_writer(int tile, int port, int words);
     writers_active++;
     while (writing) begin
-      tb_axi_txn txn;
       if (axi[tile].in_reset()) begin
         axi[tile].tick();
         continue;
       end
-      write_tx(tile, port, words, txn, 1);
-      if (!txn.lost) begin
-        bursts++;
-        if (txn.resp.size() != 1 || txn.w_beats != words) begin
-          bursts_bad++;
-          fail($sformatf("tx %0d.%0d: burst of %0d beats took %0d, %0d responses", tile, port, words, txn.w_beats,
-                         txn.resp.size()));
-        end
-      end
+      one_burst(tile, port, words);
       if (rnd(4) == 0) axi[tile].tick(rnd(6));
     end
     writers_active--;
@@ -1350,6 +1353,20 @@ class tb_replica_tests;
     bursts_bad = 0;
     start_writer(src, port, words);
     start_readers();
+    wait_until_now(scoreboard.timeline.cycle_start(first + cycles / 2));
+    stop_writer(src);
+
+    // One burst a cycle, its start swept across the pair, because back to back the stall behind a waiting publish
+    // keeps last beats out of copy B's ticks.
+    begin
+      int from = image.msgs[0][a].instant - 60;
+      int span = image.msgs[0][b].instant + words + 2 + 10 - from;
+      for (longint c = first + cycles / 2 + 1; c < first + cycles - 1; c++) begin
+        wait_until_now(scoreboard.timeline.cycle_start(c) + from + int'((c * 7) % span));
+        one_burst(src, port, words);
+      end
+    end
+    start_writer(src, port, words);
     wait_until_now(fault_time - 4);
     last = current_cycle() - 1;
     fault_inject(FaultDrop, link, edge_of_now(fault_time));
