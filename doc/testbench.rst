@@ -983,15 +983,19 @@ test                       what it checks
                            clear. A window in which the clear or the read came too late for
                            the tile clock is skipped, and at least one must be checked. The
                            pair whose copy B arrives first must publish copy B
-``replica_axi_burst``      ``replica_burst.txt`` with back-to-back eight-beat bursts to the
-                           replicated TX buffer, each after a random pause of up to six tile
-                           clocks in one case of four, for 60 cycles. Both copies of every
-                           cycle are compared at the eject link and every read as above, and
-                           every burst must end with one OKAY and all its beats taken. The last
-                           beats, timed at the tile pins, must fall before copy A, between the
-                           copies and during copy B at least once each. Copy A is then dropped
-                           on its route for 16 cycles, so the reads show copy B's payloads,
-                           which must follow the model's simulation
+``replica_axi_burst``      ``replica_burst.txt`` with eight-beat bursts to the replicated TX
+                           buffer for 60 cycles: back to back, each after a random pause of up
+                           to six tile clocks in one case of four, for 30 cycles, then one
+                           burst a cycle whose start moves by seven ticks a cycle across the
+                           pair. Back to back, a burst that ends during the hold stalls the next
+                           until its publish, so the last beats seldom fall on copy B's ticks.
+                           Both copies of every cycle are compared at the eject link and every
+                           read as above, and every burst must end with one OKAY and all its
+                           beats taken. The last beats, timed at the tile pins, must fall
+                           before copy A, between the copies and during copy B at least once
+                           each. Copy A is then dropped on its route for 16 cycles of back-to-
+                           back bursts, so the reads show copy B's payloads, which must follow
+                           the model's simulation
 ``replica_transient``      ``replica.txt``. One payload flit of copy A of the long pair is
                            corrupted once on the middle link of its route in cycle 2, and the
                            transient must hit that flit. The reads follow the model's
