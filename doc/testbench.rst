@@ -1546,8 +1546,8 @@ cover point                         shows                                       
                                     SINGLE_COPY until ten ticks after copy B
 ``replica_two_pairs_cycle``         two copies B with one source, port and        ``replica_two_pairs``
                                     ``seq`` leave one eject link
-``replica_write_during_copy_b``     an AW to a TX buffer is accepted while copy   ``replica_axi_burst``
-                                    B of a pair from that buffer leaves the
+``replica_write_during_copy_b``     an AW to a TX buffer is accepted while copy   ``replica_axi_burst``,
+                                    B of a pair from that buffer leaves the       ``replica_latency``
                                     tile's router
 ==================================  ============================================  ========================================
 
