@@ -767,8 +767,8 @@ two pairs of one buffer in one cycle   each pair publishes once
 SINGLE_COPY in the tile window counts the pairs of which one copy was
 published and the other failed (omission, corruption, delay or misroute). A
 pair of two good copies, of which one is dropped, does not count, and neither
-does a pair of two failed copies. It adds one on the tick the monitor decides
-the later of the two copies' results.
+does a pair of two failed copies. It adds one at the latest on the tick the
+monitor decides the later of the two copies' results.
 
 The delivery tick of a replicated message is ``L`` of the copy that arrives
 first in the fault-free schedule, and when that copy fails it is ``L`` of the
@@ -787,7 +787,10 @@ misrouted copy can cross the other copy's route, so the C model simulates each
 such fault at every resource of both routes and refuses an image in which one
 of them makes both copies fail. In practice this needs an idle tick between
 the two copies wherever both pass. A detour mode can leave a buffer unmarked
-where the fenced mesh has no disjoint pair, since the marking is per mode.
+where the fenced mesh has no disjoint pair, since the marking is per mode. A
+corner tile with one link fenced has no disjoint pair of routes at all, so a
+detour mode around that link can carry no report or decision copies of that
+tile either (source rules 5 and 6).
 
 Start and bank commit
 ---------------------
@@ -1496,7 +1499,7 @@ an address in no register                        the global offsets missing from
                                                  0x100 to 0x3FF, FAULT_COUNT and FAULT_EVENT
                                                  entries 80 to 127 (0x540 to 0x5FF, 0x740 to
                                                  0x7FF), 0x800 to 0xF_FFFF, a tile window of a tile
-                                                 outside the mesh, 0x5060 to 0x50FF and 0x513C to
+                                                 outside the mesh, 0x5060 to 0x50FF and 0x5140 to
                                                  0xFFFF of a tile window, and 0x20_0000 upward
 a write to a read-only register                  the RO registers of both tables, TILE_STAT and
                                                  PWR_STATE included

@@ -58,6 +58,10 @@ port                   dir  type                    clock  meaning
 ``arrival_head_o``     out  ``ppn_arrival_head_t``  NoC    TT head taken by the ejector
 ``arrival_end_o``      out  ``ppn_arrival_end_t``   NoC    end of that TT message, on its publish tick
 ``rx_class_i``         in   logic [2:0]             NoC    monitor class code, sampled with ``arrival_end_o``
+``rx_paired_i``        in   logic                   NoC    the message is a copy of a pair, sampled with
+                                                           ``arrival_end_o``
+``rx_veto_i``          in   logic                   NoC    the monitor forbids the publication, sampled with
+                                                           ``arrival_end_o``
 ``cfg_req_i``          in   ``ppn_cfg_req_t``       NoC    config bus, target CfgRoute
 ``cfg_rsp_o``          out  ``ppn_cfg_rsp_t``       NoC    one ack the cycle after a request for this tile
 ``tile_status_i``      in   logic [15:0]            NoC    TILE_STATUS bits
@@ -114,7 +118,8 @@ Both buffer RAMs hold two copies of eight words per buffer, at address
 copy.
 
 A TX write beat goes to the unpublished copy. The last beat of a good burst
-flips the published bit and pushes B in the same cycle. The injector has
+flips the published bit and pushes B in the same cycle, unless a replicated
+pair holds the buffer (Replicated pairs). The injector has
 priority on the single RAM port, so a write beat waits for any cycle the
 injector reads. The injector picks the published copy when it fires and reads
 one word per cycle from it. A burst published meanwhile writes the other copy,
@@ -180,11 +185,59 @@ destination and carries ``startup`` set, mode 0, the low cycle bits as
 number of route codes before the first eject code (12 if there is none). The
 CRC of both classes is computed with one ``ppn_crc32`` step per flit.
 
+The head's ``copy`` bit is ``inj_cmd_i.copy`` and is covered by the CRC like
+every other head bit. Start-up syncs and BE heads carry it clear.
+
 BE packets leave only when complete in the send queue and only in cycles
 without a TT flit, so a TT message pauses a BE packet. A BE flit needs a
 credit of its VC. The credit count per VC starts at ``vc_depth``. After
 ``CreditResyncIdle`` idle cycles on a VC that holds no open packet, the count
 is restored whenever the ``empty`` level of that VC is set.
+
+Replicated pairs
+----------------
+
+Copy A and copy B of a replicated message must carry the same words, so the
+injector holds the TX buffer from copy A's start until copy B has read its
+last payload word. A start of a data message with ``inj_cmd_i.paired`` set and
+``copy`` clear sets the hold and names the buffer. The executor sees the hold
+on copy A's start tick already, through a combinational term, because a
+publish on that tick would leave copy B reading another copy than copy A. One
+hold is kept, because copy B is the tile's next TX entry.
+
+=======================================================  ===============================
+event                                                    hold
+=======================================================  ===============================
+copy A starts                                            set, naming its buffer
+copy B of the held buffer reads its last payload word    cleared (a one-word copy B on
+                                                         its start)
+another TT message starts, a start-up sync included      cleared, or set anew by a copy A
+``inj_cmd_i`` that does not start (busy, TT disabled)    cleared
+``tt_enable_i`` low                                      cleared
+``time_i.boundary``                                      cleared
+NoC reset                                                cleared
+=======================================================  ===============================
+
+A cleared hold is low from the next tick on. Once copy B has started, only
+its last read clears the hold, so a publish cannot hand the copy it is
+reading to the next burst. A copy B never outlasts its message, which ends
+within ten ticks.
+
+The last beat of a good TX write burst to the held buffer is written into the
+unpublished copy like any other beat, but the flip and the B response wait.
+They are made on the first tick on which the hold no longer names the buffer
+and the B FIFO has room, so B still follows the publish. While they wait the
+executor takes no write beat of any region, and the write stream backs up
+into the write-beat FIFO and WREADY. Read runs start and proceed meanwhile,
+because they do not depend on the write stream, and a read of the held buffer
+returns the copy published before the pair. No error is returned and no beat
+is lost.
+
+Assertions at the end of ``ppn_ni_inject`` check that the published bit of a
+held buffer does not change, that copy B reads word 0 of the copy that copy A
+read, and that a hold outlives no boundary but one crossed by a running copy
+B. ``ppn_ni_exec`` asserts that a held buffer is never published and that no
+write beat is taken while a publish waits.
 
 Ejection
 --------
@@ -195,16 +248,27 @@ contiguous and the payload count equals ``words`` (1 to 8). A complete
 message whose ``dst`` is the own tile and whose port fits its kind is
 accepted. Its publication is made exactly four ticks after the tail was on
 ``in_flit_i``, which is tick ``L`` of the specification. An accepted data
-message is written into its RX buffer only if ``rx_class_i`` is 0 (good) or
-3 (delay) on that tick. Otherwise the buffer's published bit, status and
-publish counter stay as they were, RX_NEW is not set, and the payload already
-written into the unpublished copy is overwritten by the next message for that
-buffer. Syncs, reports and decisions are handed over whatever the class.
+message is published into its RX buffer only if ``rx_class_i`` is 0 (good)
+or 3 (delay) and ``rx_veto_i`` is low on that tick. Otherwise the buffer's
+published bit, status and publish counter stay as they were, RX_NEW is not
+set, and the payload already written into the unpublished copy is overwritten
+by the next message for that buffer. Syncs, reports and decisions are handed
+over whatever the class and the veto.
+
+The two copies of a replicated message arrive as two messages, and each is
+written into the unpublished copy of its buffer like any other. The NI keeps
+no pair state. The monitor raises ``rx_veto_i`` on the publish tick of a copy
+that must not be published (interface specification, section Replicated
+messages), so a dropped copy is handled exactly as a withheld message. A
+publication takes ``copy`` from the head and ``paired`` from ``rx_paired_i``
+into status word 8. Because a dropped copy is written like a published one,
+the read rule of Message buffers holds during a pair, and a read returns one
+whole message.
 
 =========  ======  ================================================================
 port       kind    publication
 =========  ======  ================================================================
-0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 only
+0 to 15    0       RX buffer ``port``, with RX_NEW, for class 0 or 3 without a veto
 16         1       ``sync_rx_o`` with ``src``, whatever the source (the time base
                    takes a sync only from the time master)
 17         2       none, the monitor classifies the probe from its arrival report
@@ -345,6 +409,21 @@ registers and interrupt, BE send and receive with drops after the stall limit,
 and a tile reset and a NoC reset in mid-traffic with an access right after
 each.
 
+A pair case stops the scheduler model, takes one TX buffer and streams full
+eight-beat bursts into it from the tile port, with random gaps, while TX
+reads of random buffers run. It fires 120 pairs at random lengths and gaps,
+each inside one cycle. Half of them send both copies. The others end the pair
+without copy B, ten each: copy B with TT disabled, a message of another
+buffer, no command until the boundary, copy B fired while copy A is still
+sent, copy B of another buffer, and copy B with TT disabled followed on the
+next tick by a new pair of the same buffer. Every copy must carry the words
+of exactly one burst, copy B those of copy A, and the heads their ``copy``
+bits. The hold is compared on every tick with the span the case expects, and
+the B response of the burst after the one a pair carried must come after the
+hold ended. Every burst must be answered, and after the case a read of the
+buffer and a final message must return the last burst. At least ten bursts
+must end while their buffer is held.
+
 A directed case cuts a 256-beat read and a half-written burst with a NoC reset
 and requires SLVERR for both. One case leaves a BE packet open on one VC
 without its tail and sends a whole packet on the other VC, which must be
@@ -369,6 +448,17 @@ FIXED bursts, from random start words. Every read must return the words of
 exactly one message, one that was the published message at some time between
 its AR and its last beat, with that message's status.
 
+Pair cases send both copies of a message to one buffer, with different
+payloads so that the copy read back is known, copy A or copy B first, apart
+or back to back. They cover one copy published and the other vetoed, the
+first vetoed and the second published, and both vetoed. After each copy a
+full read must show the published copy with its ``copy`` and ``paired``
+bits and one more publication, or a buffer exactly as before, with RX_NEW
+clear and the vetoed copy's words in the unpublished half of the RAM (read
+through the hierarchy). A further case reads one buffer with random bursts
+while pairs arrive back to back with random vetoes, and every read must
+return one published message.
+
 The monitor and manager side is checked as follows.
 
 * A model of the ejection link opens a message on every TT head and closes it
@@ -382,9 +472,11 @@ The monitor and manager side is checked as follows.
   RX traffic and back-to-back arrivals run, and is 0 or 3 in the directed
   cases. A complete message is expected in its RX buffer only when the value
   driven on its publish tick is 0 or 3, and is otherwise counted as withheld
-  (at least 20 are required). Every RX read compares payload, status and
-  publish counter with the model and the class code with the value driven
-  on the message's publish tick.
+  (at least 20 are required). ``rx_veto_i`` and ``rx_paired_i`` are random
+  on every tick but the publish tick of a data message, where they take the
+  values of that arrival. Every RX read compares payload, status (with
+  ``copy`` and ``paired``) and publish counter with the model and the class
+  code with the value driven on the message's publish tick.
 * ``report_i`` and ``decision_word_i`` change on every tick except while the
   injector may read them, and probe, report and decision payloads must equal
   ``now`` on the command's tick and the values held from the next tick on.
@@ -403,14 +495,13 @@ arguments ``make test TEST=ni`` gives it (``+SEED=n +verilator+seed+n
 ===============================================  =======================================================
 command                                          result
 ===============================================  =======================================================
-``Vtb_ni``, ``n`` = 1 to 10                      PASS, 2,733 to 4,752 TT messages, 1,290 to 2,045
-                                                 RX publications, 339 to 373 complete messages
-                                                 withheld for their class, 2,037 to 2,784 arrival
-                                                 reports, 47 to 79 reports and 39 to 57 decisions
-                                                 taken, 1,851 to 1,894 rises of ``tile_idle_o`` and
-                                                 289 to 312 WRAP, 136 to 170 INCR and 128 to 162
-                                                 FIXED reads during back-to-back arrivals checked
-                                                 per seed
+``Vtb_ni``, ``n`` = 1 to 10                      PASS, 1,567 to 2,513 RX publications, 337 to 379
+                                                 complete messages withheld for their class, 448
+                                                 to 692 copies vetoed, 48 pairs checked copy by
+                                                 copy and 400 whole reads during pairs per seed.
+                                                 In the TX pair case 115 to 222 bursts, 40 to 72
+                                                 of them published after a hold, and 16 to 65
+                                                 read runs started while a publish waited
 ``bash dv/scripts/lint.sh ppn_ni:rtl/ppn_ni.f``  ``ppn_ni`` clean in Verilator and slang (with the
                                                  project waivers)
 ``bash dv/scripts/elab.sh ppn_ni:rtl/ppn_ni.f``  PASS

@@ -1637,6 +1637,11 @@ int test_matched = 0;
 `TB_TEST(replica_transient)
 `TB_TEST(replica_marking)
 `TB_TEST(replica_reset)
+`TB_TEST(replica_sweep)
+`TB_TEST(replica_sweep_table)
+`TB_TEST(replica_sweep_ci)
+`TB_TEST(replica_sweep_ci_table)
+`TB_TEST(replica_detour)
 
 `undef TB_TEST
 

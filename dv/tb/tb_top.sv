@@ -256,6 +256,7 @@ module tb_top;
   `include "tb_silent.svh"
   `include "tb_be_guard.svh"
   `include "tb_replica.svh"
+  `include "tb_replica_sweep.svh"
 
   // the reset synchronizers start from random state and clear their outputs only at their
   // first clock edge, so assertions and port checks wait until every clock has ticked three

@@ -110,6 +110,8 @@ module tb_ni;
   ppn_arrival_head_t            arrival_head;
   ppn_arrival_end_t             arrival_end;
   logic              [     2:0] rx_class;
+  logic                         rx_paired;
+  logic                         rx_veto;
   ppn_payload_t                 report_in;
   word_t                        decision_word;
   ppn_msg_rx_t                  report_rx;
@@ -139,6 +141,8 @@ module tb_ni;
       .arrival_head_o  (arrival_head),
       .arrival_end_o   (arrival_end),
       .rx_class_i      (rx_class),
+      .rx_paired_i     (rx_paired),
+      .rx_veto_i       (rx_veto),
       .report_i        (report_in),
       .decision_word_i (decision_word),
       .report_rx_o     (report_rx),
@@ -193,6 +197,8 @@ module tb_ni;
       .arrival_head_o  (plain_arrival_head),
       .arrival_end_o   (plain_arrival_end),
       .rx_class_i      (rx_class),
+      .rx_paired_i     (rx_paired),
+      .rx_veto_i       (rx_veto),
       .report_i        (report_in),
       .decision_word_i (decision_word),
       .report_rx_o     (plain_report_rx),
@@ -455,7 +461,7 @@ module tb_ni;
   end
 
   always @(negedge clk) begin
-    inj_cmd  <= '0;
+    inj_cmd  <= pair_cmd;
     sync_cmd <= '0;
     if (live && rst_n && sched_on && cyc >= next_instant) begin
       tt_expect_t e;
@@ -594,7 +600,7 @@ module tb_ni;
     if (tt_cur.startup) begin
       e = ppn_head_t'(tt_cur.head);
       if (h.route != e.route || h.dst != e.dst || h.kind != 3'd1 || h.words != 4'd2 ||
-          h.hops != e.hops || h.port != 5'd16 || h.src != 4'(Tile)) begin
+          h.hops != e.hops || h.port != 5'd16 || h.src != 4'(Tile) || h.copy) begin
         fail($sformatf("start-up sync head %h, expected %h", out_flit.data, tt_cur.head));
       end
     end else begin
@@ -603,7 +609,7 @@ module tb_ni;
           h.words != 4'(tt_cur.words) || h.hops != hops_of(
               inj_cmd_q.route
           ) || h.startup || h.kind != ((tt_cur.port < 16) ? 3'd0 : 3'(tt_cur.port - 15)) ||
-              h.spare != '0) begin
+              h.spare != '0 || h.copy != inj_cmd_q.copy) begin
         fail($sformatf("TT head %h does not match its command", out_flit.data));
       end
     end
@@ -667,7 +673,7 @@ module tb_ni;
       if (same) break;
       if (!e.maybe) fail($sformatf("BE packet to %0d does not match the send queue", h.dst));
     end
-    if (h.route != routes[h.dst] || h.src != 4'(Tile) || h.kind != 3'd5 || h.port != '0 ||
+    if (h.route != routes[h.dst] || h.src != 4'(Tile) || h.kind != 3'd5 || h.port != '0 || h.copy ||
         h.hops != hops_of(
             routes[h.dst]
         )) begin
@@ -787,6 +793,8 @@ module tb_ni;
     bit          good;
     int unsigned buffer;
     bit          to_sync;
+    bit          paired;
+    bit          veto;
   } arrival_t;
 
   typedef struct {
@@ -797,6 +805,8 @@ module tb_ni;
     word_t       payload[8];
     word_t       arrival;
     logic [2:0]  cls;
+    bit          paired;
+    bit          copy;
   } rx_msg_t;
 
   typedef struct {
@@ -808,6 +818,7 @@ module tb_ni;
     word_t           word1;
     int unsigned     hops;
     bit              startup;
+    bit              veto;
   } publish_t;
 
   arrival_t    tt_arrivals      [ $];
@@ -817,6 +828,7 @@ module tb_ni;
   be_packet_t  be_rx_sent       [ $];
   int unsigned rx_publish_count;
   int unsigned rx_withheld;
+  int unsigned rx_vetoed;
   bit          class_any;
   int unsigned sync_rx_count;
   int unsigned be_drop_count;
@@ -961,6 +973,9 @@ module tb_ni;
             p.msg.seq   = h.seq;
             p.msg.mode  = h.mode;
             p.msg.src   = h.src;
+            p.msg.copy  = h.copy;
+            p.msg.paired = tt_cur_arrival.paired;
+            p.veto      = tt_cur_arrival.veto;
             for (int w = 0; w < 8; w++) begin
               p.msg.payload[w] = (w < int'(h.words)) ? tt_cur_arrival.flits[w+1].data : '0;
             end
@@ -1045,7 +1060,7 @@ module tb_ni;
                  ));
           end
           sync_rx_count++;
-        end else if (rx_class == 3'(ResultGood) || rx_class == 3'(ResultDelay)) begin
+        end else if ((rx_class == 3'(ResultGood) || rx_class == 3'(ResultDelay)) && !rx_veto) begin
           expect_buffer = 1'b1;
           if (!dut.rx_publish || dut.rx_publish_buf != 4'(p.buffer)) begin
             fail($sformatf("RX buffer %0d not published on tick L", p.buffer));
@@ -1054,6 +1069,9 @@ module tb_ni;
           p.msg.cls = rx_class;
           rx_published[p.buffer].push_back(p.msg);
           rx_publish_count++;
+        end else if (rx_veto) begin
+          // the other copy of the pair was published, or this one is not good enough
+          rx_vetoed++;
         end else begin
           // the monitor's class forbids the publication: the buffer and its status stay
           rx_withheld++;
@@ -1068,6 +1086,18 @@ module tb_ni;
   // class code from the monitor, a new random value on every tick; directed phases that need a
   // publication keep it at good or delay
   always @(posedge clk) rx_class <= class_any ? 3'(rnd(8)) : (rnd(2) != 0 ? 3'(ResultDelay) : '0);
+
+  // pair inputs: the arrival's own on the publish tick of a data message, random on other ticks
+  always @(posedge clk) begin
+    if (publish_expect.size() != 0 && publish_expect[0].when == cyc + 1 && !publish_expect[0].to_sync)
+    begin
+      rx_paired <= publish_expect[0].msg.paired;
+      rx_veto   <= publish_expect[0].veto;
+    end else begin
+      rx_paired <= rnd(2) != 0;
+      rx_veto   <= rnd(2) != 0;
+    end
+  end
 
   // arrival records and internal sinks, from the flits on the ejection link: a TT head opens a
   // message, and the first flit that is not one of its payload words closes it; the end is
@@ -1657,7 +1687,8 @@ module tb_ni;
     if (count == 0) return;
     m = rx_published[buffer][count-1];
     if (data[8][7:4] != 4'(m.words) || data[8][15:8] != 8'(m.seq) || data[8][18:16] != 3'(m.mode) ||
-        data[8][23:20] != 4'(m.src) || data[8][3:1] != m.cls) begin
+        data[8][23:20] != 4'(m.src) || data[8][3:1] != m.cls || data[8][24] != m.copy ||
+        data[8][25] != m.paired || data[8][31:26] != '0 || data[8][19] != 1'b0) begin
       fail($sformatf("RX status word %h for message %0d of buffer %0d", data[8], count, buffer));
     end
     if (data[9] != m.arrival) fail($sformatf("RX arrival %0d, expected %0d", data[9], m.arrival));
@@ -1772,6 +1803,372 @@ module tb_ni;
       end
     join
     drain_writes();
+  endtask
+
+  // Replicated pairs. Copy A and copy B of one TX buffer are fired while full bursts to that
+  // buffer stream in. Both copies must carry one whole burst, the same one, and every later
+  // burst must be answered only after the hold has ended.
+  typedef enum int unsigned {
+    PairBoth,
+    PairDisabled,
+    PairOther,
+    PairNone,
+    PairBusy,
+    PairForeign,
+    PairAgain,
+    PairCases
+  } pair_case_e;
+
+  typedef struct {
+    word_t       head;
+    word_t       payload[$];
+  } pair_msg_t;
+
+  typedef struct {
+    int unsigned burst;
+    time         hold_end;
+  } pair_done_t;
+
+  ppn_inj_cmd_t pair_cmd;
+  bit           pair_on;
+  bit           pair_writer_on;
+  int unsigned  pair_buffer;
+  word_t        pair_burst      [$][8];
+  time          pair_b_time     [$];
+  pair_msg_t    pair_seen       [$];
+  pair_msg_t    pair_open_msg;
+  bit           pair_msg_open;
+  pair_done_t   pair_done       [$];
+  int unsigned  pair_case_count [PairCases];
+  int unsigned  pair_deferred;
+  int unsigned  pair_defer_reads;
+  int unsigned  pair_again_waiting;
+  logic         pair_defer_last;
+
+  // TT messages on the link, and the phase's write responses in AW order
+  always @(negedge clk) begin
+    if (!pair_on) begin
+      pair_msg_open = 1'b0;
+    end else if (out_flit.valid && out_flit.cls) begin
+      if (out_flit.head) begin
+        pair_open_msg.head = out_flit.data;
+        pair_open_msg.payload = {};
+        pair_msg_open = 1'b1;
+      end else if (out_flit.tail) begin
+        if (pair_msg_open) pair_seen.push_back(pair_open_msg);
+        pair_msg_open = 1'b0;
+      end else begin
+        pair_open_msg.payload.push_back(out_flit.data);
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (pair_on && rsp.b_valid && req.b_ready) pair_b_time.push_back($time);
+  end
+
+  // deferred publishes, and read runs started while one waits (coverage only)
+  always @(posedge clk) begin
+    pair_defer_last <= dut.u_exec.defer_q;
+    if (pair_on && dut.u_exec.defer_q && !pair_defer_last) pair_deferred++;
+    if (pair_on && dut.u_exec.defer_q && dut.u_exec.run_start) pair_defer_reads++;
+  end
+
+  // A command for the next tick, set just after a clock edge; pair_tick() takes it away again.
+  // Returns the tick as the scheduler model counts it.
+  task automatic pair_fire(input int unsigned port, input int unsigned words, input bit paired,
+                           input bit copy, input bit enable, input bit starts,
+                           output longint unsigned instant);
+    tt_expect_t e;
+    pair_cmd          = '0;
+    pair_cmd.valid    = 1'b1;
+    pair_cmd.dst      = 4'(rnd(16));
+    pair_cmd.port     = 5'(port);
+    pair_cmd.route    = random_route();
+    pair_cmd.words_m1 = 3'(words - 1);
+    pair_cmd.mode     = 3'(rnd(8));
+    pair_cmd.seq      = 8'(rnd(256));
+    pair_cmd.paired   = paired;
+    pair_cmd.copy     = copy;
+    tt_enable         = enable;
+    instant           = cyc;
+    if (starts) begin
+      e.instant  = cyc;
+      e.head     = '0;
+      e.startup  = 1'b0;
+      e.port     = port;
+      e.words    = words;
+      e.word0    = '0;
+      e.word1    = '0;
+      e.unknown  = tx_unknown[port];
+      e.copies   = tx_copies[port];
+      e.internal = {};
+      tt_expect.push_back(e);
+    end
+  endtask
+
+  task automatic pair_tick();
+    @(posedge clk);
+    #1;
+    pair_cmd  = '0;
+    tt_enable = 1'b1;
+  endtask
+
+  // The hold as the executor sees it: set from copy A's tick, gone from the tick after its end.
+  // Each pair sets the first tick, and the last once it is known.
+  longint unsigned pair_hold_from;
+  longint unsigned pair_hold_to;
+  string           pair_hold_what;
+
+  always @(negedge clk) begin
+    if (pair_on && pair_hold_from != 0 && cyc > pair_hold_from) begin
+      if ((pair_hold_to == 0 || cyc < pair_hold_to) &&
+          (!dut.tx_hold || dut.tx_hold_buf != 4'(pair_buffer))) begin
+        fail($sformatf("TX buffer %0d not held %0d ticks after copy A (%s)", pair_buffer,
+                       cyc - pair_hold_from, pair_hold_what));
+      end
+      if (cyc == pair_hold_to && dut.tx_hold) begin
+        fail($sformatf("TX buffer %0d still held after %s", pair_buffer, pair_hold_what));
+      end
+    end
+  end
+
+  function automatic int pair_burst_of(input word_t payload[$]);
+    for (int k = pair_burst.size() - 1; k >= 0; k--) begin
+      bit same = 1'b1;
+      foreach (payload[w]) if (pair_burst[k][w] != payload[w]) same = 1'b0;
+      if (same) return k;
+    end
+    return -1;
+  endfunction
+
+  // copy A and copy B as the executor must have seen them, checked at the end of the phase
+  task automatic pair_record(input pair_msg_t a, input time hold_end);
+    ppn_head_t head;
+    int        burst;
+    head = ppn_head_t'(a.head);
+    if (head.port != 5'(pair_buffer) || head.copy) fail("copy A head");
+    burst = pair_burst_of(a.payload);
+    if (burst < 0) fail($sformatf("copy A of buffer %0d carries no whole burst", pair_buffer));
+    pair_done.push_back('{burst: burst, hold_end: hold_end});
+  endtask
+
+  task automatic pair_one(input int unsigned index);
+    pair_case_e      pick;
+    int unsigned     words;
+    int unsigned     gap;
+    int unsigned     other;
+    int unsigned     need;
+    int unsigned     sent;
+    longint unsigned at_a;
+    longint unsigned at_b;
+    time             first_end;
+    time             hold_end;
+    ppn_head_t       head;
+    string           what;
+    pick  = (index % 2 == 0) ? PairBoth : pair_case_e'(1 + index / 2 % (PairCases - 1));
+    words = 1 + rnd(8);
+    gap   = rnd(12);
+    other = (pair_buffer + 1 + rnd(15)) % 16;
+    need  = 3 * words + gap + 12;
+    // the pair stays inside one cycle, so the boundary ends only a pair without copy B
+    do @(negedge clk); while (time_base.tick < 2 || time_base.tick + need >= CycleLen);
+    pair_seen = {};
+    pair_tick();
+    pair_fire(pair_buffer, words, 1'b1, 1'b0, 1'b1, 1'b1, at_a);
+    pair_tick();
+    pair_hold_to   = 0;
+    pair_hold_from = at_a;
+    sent = 1;
+    first_end = 0;
+    // copy B can start once copy A's tail has been sent
+    unique case (pick)
+      PairBoth: begin
+        pair_hold_what = "copy B's last read";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b1, 1'b1, at_b);
+        pair_tick();
+        pair_hold_to = at_b + words;
+        sent = 2;
+      end
+      PairDisabled: begin
+        pair_hold_what = "a copy B with TT disabled";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b0, 1'b0, at_b);
+        pair_tick();
+        pair_hold_to = at_b + 1;
+      end
+      PairOther, PairForeign: begin
+        pair_hold_what = (pick == PairOther) ? "a message of another buffer" :
+            "copy B of another buffer";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(other, words, pick == PairForeign, pick == PairForeign, 1'b1, 1'b1, at_b);
+        pair_tick();
+        pair_hold_to = at_b + 1;
+        sent = 2;
+      end
+      PairBusy: begin
+        pair_hold_what = "a copy B fired during copy A";
+        repeat (rnd(words + 1)) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b1, 1'b0, at_b);
+        pair_tick();
+        pair_hold_to = at_b + 1;
+      end
+      PairAgain: begin
+        // copy B not sent, and a new pair of the buffer starts on the very next tick, while a
+        // publish held back by the first pair may still be waiting
+        pair_hold_what = "a new copy A right behind a copy B with TT disabled";
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b0, 1'b0, at_b);
+        pair_hold_to = at_b + 1;
+        @(posedge clk);
+        #1;
+        first_end = $time - 1;
+        if (dut.u_exec.defer_q) pair_again_waiting++;
+        pair_fire(pair_buffer, words, 1'b1, 1'b0, 1'b1, 1'b1, at_a);
+        pair_tick();
+        pair_hold_to   = 0;
+        pair_hold_from = at_a;
+        repeat (words + 1 + gap) @(negedge clk);
+        pair_tick();
+        pair_fire(pair_buffer, words, 1'b1, 1'b1, 1'b1, 1'b1, at_b);
+        pair_tick();
+        pair_hold_to = at_b + words;
+        sent = 3;
+      end
+      default: begin
+        pair_hold_what = "the cycle boundary";
+        do @(negedge clk); while (!time_base.boundary);
+        pair_hold_to = cyc + 1;
+      end
+    endcase
+    while (cyc < pair_hold_to) @(negedge clk);
+    // no later than the edge that ends the hold, wherever the wait above stopped
+    hold_end = $time - NocHalf - 1;
+    pair_hold_from = 0;
+    what = pair_hold_what;
+    repeat (words + 6) @(negedge clk);
+    if (pair_seen.size() != sent) begin
+      fail($sformatf("%0d TT messages for a pair ended by %s, expected %0d", pair_seen.size(),
+                     what, sent));
+    end
+    if (pick == PairAgain) begin
+      pair_record(pair_seen[0], first_end);
+      void'(pair_seen.pop_front());
+    end
+    pair_record(pair_seen[0], hold_end);
+    if (sent >= 2) begin
+      head = ppn_head_t'(pair_seen[1].head);
+      if (head.copy != (pick != PairOther)) begin
+        fail($sformatf("head copy bit %0d after %s", head.copy, what));
+      end
+      if ((pick == PairBoth || pick == PairAgain) && pair_seen[1].payload != pair_seen[0].payload)
+      begin
+        fail($sformatf("copies A and B of buffer %0d differ (copy A has burst %0d)", pair_buffer,
+                       pair_done[$].burst));
+      end
+    end
+    pair_case_count[pick]++;
+  endtask
+
+  task automatic phase_tx_pairs(input int unsigned count);
+    word_t data[$];
+    logic [1:0] resp[$];
+    pause_schedule();
+    drain_writes();
+    pair_buffer = rnd(16);
+    pair_burst = {};
+    pair_b_time = {};
+    pair_done = {};
+    pair_hold_from = 0;
+    pair_on = 1'b1;
+    pair_writer_on = 1'b1;
+    fork
+      begin
+        while (pair_writer_on) begin
+          word_t burst[$];
+          logic [7:0] strb[$];
+          word_t row[8];
+          tx_copy_t copy;
+          copy.defined = '1;
+          for (int w = 0; w < 8; w++) begin
+            row[w] = {$urandom, $urandom};
+            burst.push_back(row[w]);
+            strb.push_back(8'hFF);
+            copy.data[w] = row[w];
+          end
+          copy.definite = 1'b0;
+          copy.tag = ++tx_tag;
+          tx_copies[pair_buffer].push_back(copy);
+          pair_burst.push_back(row);
+          axi_write('{addr: 16'(pair_buffer * 64), len: 7, size: 3, burst: AxiBurstIncr,
+                      id: 4'(rnd(16))}, burst, strb, AxiRespOkay, WrTx, pair_buffer, copy.tag);
+          wait_aclk_cycles(rnd(6));
+        end
+      end
+      begin
+        while (pair_writer_on) begin
+          tx_read_check();
+          wait_aclk_cycles(rnd(10));
+        end
+      end
+      begin
+        // the first burst is published before the first pair
+        while (pair_b_time.size() == 0) @(negedge clk);
+        for (int i = 0; i < int'(count); i++) pair_one(i);
+        pair_writer_on = 1'b0;
+      end
+    join
+    drain_writes();
+    // every burst after the one a pair carried is answered after the hold ended
+    foreach (pair_done[i]) begin
+      int unsigned next = pair_done[i].burst + 1;
+      if (next < pair_b_time.size() && pair_b_time[next] <= pair_done[i].hold_end) begin
+        fail($sformatf("burst %0d to held TX buffer %0d answered at %0t, before the hold ended at %0t",
+                       next, pair_buffer, pair_b_time[next], pair_done[i].hold_end));
+      end
+    end
+    if (pair_b_time.size() != pair_burst.size()) fail("write responses of the pair phase lost");
+    // the last burst is whole in the buffer and is what the next message sends
+    axi_read('{addr: 16'(pair_buffer * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+             data, resp);
+    foreach (data[w]) begin
+      if (resp[w] != AxiRespOkay || data[w] != pair_burst[$][w]) begin
+        fail($sformatf("TX buffer %0d word %0d after the pair phase", pair_buffer, w));
+      end
+    end
+    pair_seen = {};
+    pair_one_last();
+    pair_on = 1'b0;
+    sched_on = 1'b1;
+    $display(
+        "tb_ni: TX pairs on buffer %0d: %0d with both copies, %0d ended by TT disabled, %0d by another buffer, %0d by the boundary, %0d by a busy injector, %0d by another buffer's copy B, %0d by a new pair on the next tick (%0d with a publish waiting)",
+        pair_buffer, pair_case_count[PairBoth], pair_case_count[PairDisabled],
+        pair_case_count[PairOther], pair_case_count[PairNone], pair_case_count[PairBusy],
+        pair_case_count[PairForeign], pair_case_count[PairAgain], pair_again_waiting);
+    $display("tb_ni: %0d bursts, %0d publishes waited for a hold, %0d reads started meanwhile",
+             pair_burst.size(), pair_deferred, pair_defer_reads);
+    foreach (pair_case_count[i]) begin
+      if (pair_case_count[i] < 3) fail("too few pairs of one of the cases");
+    end
+    if (pair_deferred < 10) fail("too few bursts ended while their buffer was held");
+  endtask
+
+  task automatic pair_one_last();
+    longint unsigned at;
+    pair_tick();
+    pair_fire(pair_buffer, 8, 1'b0, 1'b0, 1'b1, 1'b1, at);
+    pair_tick();
+    repeat (14) @(negedge clk);
+    if (pair_seen.size() != 1 || pair_burst_of(pair_seen[0].payload) != pair_burst.size() - 1) begin
+      fail($sformatf("message of TX buffer %0d after the pair phase is not its last burst",
+                     pair_buffer));
+    end
   endtask
 
   task automatic phase_errors();
@@ -1942,6 +2339,8 @@ module tb_ni;
     word[15:8] = 8'(m.seq);
     word[18:16] = 3'(m.mode);
     word[23:20] = 4'(m.src);
+    word[24] = m.copy;
+    word[25] = m.paired;
     word[63:32] = 32'(k + 1);
     return word;
   endfunction
@@ -2005,6 +2404,37 @@ module tb_ni;
     end
   endtask
 
+  // a legal read burst inside one RX buffer: WRAP, INCR or FIXED
+  function automatic ax_t random_rx_burst(input int unsigned buffer);
+    ax_t a;
+    int unsigned start;
+    int unsigned span;
+    int unsigned pick;
+    a.size = 3'd3;
+    a.id = 4'(rnd(16));
+    pick = rnd(4);
+    unique case (pick)
+      0, 1: begin
+        span = 2 << rnd(3);
+        start = (span == 2) ? rnd(10) : rnd(8);
+        a.burst = AxiBurstWrap;
+        a.len = 8'(span - 1);
+      end
+      2: begin
+        start = rnd(10);
+        a.burst = AxiBurstIncr;
+        a.len = 8'(rnd(10 - start));
+      end
+      default: begin
+        start = rnd(10);
+        a.burst = AxiBurstFixed;
+        a.len = 8'(rnd(4));
+      end
+    endcase
+    a.addr = 16'h0800 + 16'(buffer * 128) + 16'(start * 8);
+    return a;
+  endfunction
+
   task automatic phase_whole_reads(input int unsigned count);
     int unsigned buffer;
     bit reading;
@@ -2021,39 +2451,254 @@ module tb_ni;
       end
       begin
         for (int i = 0; i < int'(count); i++) begin
-          ax_t a;
-          int unsigned start;
-          int unsigned span;
-          int unsigned pick;
-          a.size = 3'd3;
-          a.id = 4'(rnd(16));
-          pick = rnd(4);
-          unique case (pick)
-            0, 1: begin
-              span = 2 << rnd(3);
-              start = (span == 2) ? rnd(10) : rnd(8);
-              a.burst = AxiBurstWrap;
-              a.len = 8'(span - 1);
-            end
-            2: begin
-              start = rnd(10);
-              a.burst = AxiBurstIncr;
-              a.len = 8'(rnd(10 - start));
-            end
-            default: begin
-              start = rnd(10);
-              a.burst = AxiBurstFixed;
-              a.len = 8'(rnd(4));
-            end
-          endcase
-          a.addr = 16'h0800 + 16'(buffer * 128) + 16'(start * 8);
-          rx_whole_read(buffer, a);
+          rx_whole_read(buffer, random_rx_burst(buffer));
           if (rnd(2) != 0) wait_noc(rnd(10));
         end
         reading = 1'b0;
       end
     join
     wait_publications();
+  endtask
+
+  // replicated messages at the receiver: the monitor's pair inputs decide per copy
+  localparam int unsigned IrqRxNew = 1;
+  int unsigned pair_rounds;
+  int unsigned pair_reads;
+
+  // one copy of a pair for RX buffer `buffer`, with the pair inputs of its publish tick
+  function automatic arrival_t make_copy_arrival(input ppn_head_t head, input word_t payload[$],
+                                                 input bit copy, input bit veto);
+    arrival_t  a;
+    ppn_flit_t f;
+    head.copy = copy;
+    f = '0;
+    f.valid = 1'b1;
+    f.cls = 1'b1;
+    f.head = 1'b1;
+    f.data = head;
+    a.flits.push_back(f);
+    foreach (payload[i]) begin
+      f = '0;
+      f.valid = 1'b1;
+      f.cls = 1'b1;
+      f.data = payload[i];
+      a.flits.push_back(f);
+    end
+    f = '0;
+    f.valid = 1'b1;
+    f.cls = 1'b1;
+    f.tail = 1'b1;
+    f.data = {32'd0, crc_of(head, payload)};
+    a.flits.push_back(f);
+    a.good = 1'b1;
+    a.buffer = head.port;
+    a.to_sync = 1'b0;
+    a.paired = 1'b1;
+    a.veto = veto;
+    return a;
+  endfunction
+
+  function automatic ppn_head_t random_data_head(input int unsigned buffer,
+                                                 input int unsigned words);
+    return ppn_head_t'(make_head(random_route(), rnd(16), Tile, buffer, rnd(256), rnd(8), words, 0,
+                                 1'b0));
+  endfunction
+
+  task automatic rx_words(input int unsigned buffer, output word_t data[$]);
+    ax_t a;
+    logic [1:0] resp[$];
+    a = '{
+        addr: 16'h0800 + 16'(buffer * 128),
+        len: 8'd9,
+        size: 3'd3,
+        burst: AxiBurstIncr,
+        id: 4'(rnd(16))
+    };
+    axi_read(a, data, resp);
+    foreach (resp[i]) if (resp[i] != AxiRespOkay) fail("RX read response");
+  endtask
+
+  task automatic rx_new_expect(input bit value, input string what);
+    word_t v;
+    logic [1:0] r;
+    reg_read(16'h1208, v, r);
+    if (r != AxiRespOkay || v[IrqRxNew] != value) begin
+      fail($sformatf("%s: IRQ_STATUS %h, RX_NEW %0d expected", what, v, value));
+    end
+  endtask
+
+  // the vetoed copy's words are in the buffer's unpublished half (white box)
+  task automatic unpublished_expect(input int unsigned buffer, input word_t payload[$]);
+    logic half;
+    half = ~dut.u_rxbuf.published_q[buffer];
+    foreach (payload[w]) begin
+      if (dut.u_rxbuf.u_ram.mem_q[{4'(buffer), half, 3'(w)}] != payload[w]) begin
+        fail($sformatf("vetoed copy's word %0d not in the unpublished half of buffer %0d", w,
+                       buffer));
+      end
+    end
+  endtask
+
+  // after one copy: published whole with its copy bit, or the buffer exactly as it was
+  task automatic copy_outcome(input int unsigned buffer, input word_t earlier[$],
+                              input word_t payload[$], input bit copy, input bit veto,
+                              input string what);
+    word_t now_words[$];
+    rx_words(buffer, now_words);
+    if (veto) begin
+      foreach (now_words[w]) begin
+        if (now_words[w] != earlier[w]) begin
+          fail($sformatf("%s: word %0d of buffer %0d changed by a vetoed copy", what, w, buffer));
+        end
+      end
+      unpublished_expect(buffer, payload);
+      rx_new_expect(1'b0, what);
+    end else begin
+      foreach (payload[w]) begin
+        if (now_words[w] != payload[w]) fail($sformatf("%s: word %0d of the published copy", what, w));
+      end
+      if (now_words[8][25:24] != {1'b1, copy} || now_words[8][63:32] != earlier[8][63:32] + 1) begin
+        fail($sformatf("%s: status %h after copy %0d, %h before it", what, now_words[8], copy,
+                       earlier[8]));
+      end
+      rx_new_expect(1'b1, what);
+    end
+  endtask
+
+  // directed pairs: either copy published and the other vetoed, both vetoed, and either order
+  task automatic phase_pairs(input int unsigned rounds);
+    int unsigned buffer;
+    ppn_head_t head;
+    word_t payload[2][$];
+    word_t earlier[$];
+    word_t mid[$];
+    bit veto[2];
+    bit first;
+    int unsigned words;
+    int unsigned count;
+    buffer = rnd(16);
+    wait_publications();
+
+    // an unpaired message, as while the monitor checks nothing
+    tt_arrivals.push_back(make_tt_arrival(buffer, 1 + rnd(8), 0));
+    wait_publications();
+    rx_words(buffer, earlier);
+    if (earlier[8][25:24] != 2'b00) fail($sformatf("unpaired message with status %h", earlier[8]));
+
+    for (int i = 0; i < int'(rounds); i++) begin
+      words = 1 + rnd(8);
+      head = random_data_head(buffer, words);
+      for (int c = 0; c < 2; c++) begin
+        payload[c] = {};
+        for (int w = 0; w < int'(words); w++) payload[c].push_back({$urandom, $urandom});
+      end
+      // 0 first published, 1 second published, 2 both vetoed
+      unique case (i % 3)
+        0: veto = '{1'b0, 1'b1};
+        1: veto = '{1'b1, 1'b0};
+        default: veto = '{1'b1, 1'b1};
+      endcase
+      // copy B is the first to arrive in every other round of each kind
+      first = 1'(i / 3 % 2);
+      count = rx_published[buffer].size();
+      clear_irq(4'(1 << IrqRxNew));
+      rx_words(buffer, earlier);
+      tt_arrivals.push_back(make_copy_arrival(head, payload[first], first, veto[0]));
+      wait_publications();
+      copy_outcome(buffer, earlier, payload[first], first, veto[0], $sformatf(
+                   "pair %0d, copy %0d first", i, first));
+      clear_irq(4'(1 << IrqRxNew));
+      rx_words(buffer, mid);
+      tt_arrivals.push_back(make_copy_arrival(head, payload[!first], !first, veto[1]));
+      wait_publications();
+      copy_outcome(buffer, mid, payload[!first], !first, veto[1], $sformatf(
+                   "pair %0d, copy %0d second", i, !first));
+      if (rx_published[buffer].size() != count + int'(!veto[0]) + int'(!veto[1])) begin
+        fail("publications of a pair");
+      end
+      rx_read_check(buffer, 1'b1);
+      pair_rounds++;
+    end
+
+    // both copies back to back, the second head right after the first tail
+    for (int i = 0; i < int'(rounds); i++) begin
+      words = 1 + rnd(8);
+      head = random_data_head(buffer, words);
+      for (int c = 0; c < 2; c++) begin
+        payload[c] = {};
+        for (int w = 0; w < int'(words); w++) payload[c].push_back({$urandom, $urandom});
+      end
+      veto[0] = rnd(3) == 0;
+      veto[1] = !veto[0] || rnd(2) == 0;
+      first = 1'(rnd(2));
+      count = rx_published[buffer].size();
+      clear_irq(4'(1 << IrqRxNew));
+      rx_words(buffer, earlier);
+      tt_arrivals.push_back(make_copy_arrival(head, payload[first], first, veto[0]));
+      tt_arrivals.push_back(make_copy_arrival(head, payload[!first], !first, veto[1]));
+      wait_publications();
+      if (veto[0] && veto[1]) begin
+        copy_outcome(buffer, earlier, payload[!first], !first, 1'b1, $sformatf(
+                     "back-to-back pair %0d, both vetoed", i));
+      end else if (veto[1]) begin
+        // the second copy lands in the half that the first left unpublished
+        copy_outcome(buffer, earlier, payload[first], first, 1'b0, $sformatf(
+                     "back-to-back pair %0d, first published", i));
+        unpublished_expect(buffer, payload[!first]);
+      end else begin
+        copy_outcome(buffer, earlier, payload[!first], !first, 1'b0, $sformatf(
+                     "back-to-back pair %0d, second published", i));
+      end
+      if (rx_published[buffer].size() != count + int'(!veto[0] || !veto[1])) begin
+        fail("publications of a back-to-back pair");
+      end
+      pair_rounds++;
+    end
+    clear_irq('1);
+  endtask
+
+  // whole reads of one buffer while pairs arrive back to back with random vetoes
+  task automatic phase_pair_reads(input int unsigned count);
+    int unsigned buffer;
+    bit reading;
+    buffer = rnd(16);
+    // eight words from the start, since a read compares every word
+    tt_arrivals.push_back(make_tt_arrival(buffer, 8, 0));
+    wait_publications();
+    reading = 1'b1;
+    fork
+      begin
+        while (reading) begin
+          if (tt_arrivals.size() < 3) begin
+            ppn_head_t head;
+            word_t payload[2][$];
+            bit first;
+            bit veto_first;
+            head = random_data_head(buffer, 8);
+            for (int c = 0; c < 2; c++) begin
+              payload[c] = {};
+              for (int w = 0; w < 8; w++) payload[c].push_back({$urandom, $urandom});
+            end
+            first = 1'(rnd(2));
+            veto_first = rnd(3) == 0;
+            tt_arrivals.push_back(make_copy_arrival(head, payload[first], first, veto_first));
+            tt_arrivals.push_back(make_copy_arrival(head, payload[!first], !first,
+                                                    !veto_first || rnd(4) == 0));
+          end
+          wait_noc(1);
+        end
+      end
+      begin
+        for (int i = 0; i < int'(count); i++) begin
+          rx_whole_read(buffer, random_rx_burst(buffer));
+          pair_reads++;
+          if (rnd(2) != 0) wait_noc(rnd(10));
+        end
+        reading = 1'b0;
+      end
+    join
+    wait_publications();
+    rx_read_check(buffer, 1'b1);
   endtask
 
   // BE send
@@ -3125,6 +3770,9 @@ module tb_ni;
     whole_reads = '{0, 0, 0};
     whole_across = '{0, 0, 0};
     whole_split = 0;
+    rx_vetoed = 0;
+    pair_rounds = 0;
+    pair_reads = 0;
     gap_messages = 0;
     history_on = 1'b0;
     status_churn = 1'b0;
@@ -3133,6 +3781,8 @@ module tb_ni;
     decision_load = 1'b0;
     report_hold_until = 0;
     rx_class = '0;
+    pair_cmd = '0;
+    pair_on = 1'b0;
     class_any = 1'b0;
     rx_withheld = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
@@ -3154,6 +3804,7 @@ module tb_ni;
     $display("tb_ni: TX phase done, %0d messages sent, %0d payloads and %0d reads checked",
              tt_sent, tt_payload_checked, tx_reads_checked);
     phase_tx(150, 1'b0);
+    phase_tx_pairs(120);
     phase_errors();
     phase_registers();
     phase_events(20);
@@ -3173,6 +3824,11 @@ module tb_ni;
     if (whole_split < 10 || whole_across[1] < 10 || whole_across[2] < 10) begin
       fail("too few RX reads of a message replaced during the read");
     end
+    phase_pairs(24);
+    phase_pair_reads(400);
+    $display("tb_ni: %0d pairs checked copy by copy, %0d whole reads during pairs, %0d copies vetoed",
+             pair_rounds, pair_reads, rx_vetoed);
+    if (pair_rounds != 48 || rx_vetoed < 100) fail("too few copies of pairs were checked");
     phase_sinks(150);
     $display("tb_ni: RX phases done, %0d publications, %0d syncs handed over", rx_publish_count,
              sync_rx_count);
