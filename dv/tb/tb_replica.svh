@@ -781,9 +781,8 @@ class tb_replica_tests;
     return -1;
   endfunction
 
-  // Pairs into a tile of which exactly one copy crosses a link, which is what SINGLE_COPY adds in a cycle while the
-  // link drops every TT flit. The model's own count is printed beside it and not compared, because it also counts a
-  // pair of two good copies, one of them dropped.
+  // pairs into a tile of which exactly one copy crosses a link, which is what SINGLE_COPY adds in a cycle while the
+  // link drops every TT flit
   function automatic int single_in_cycle(tb_image image, int mode, int tile, int link);
     tb_pair_facts f = board.facts_of(image);
     int count = 0;
@@ -1177,8 +1176,10 @@ class tb_replica_tests;
     coverage_note(FaultCycle, FaultCycle + FaultCycles - 1, 0);
 
     // MON_FAILS and SINGLE_COPY of tile t at the boundary into cycle c_t, before its first result of that cycle
-    note($sformatf("the model's SINGLE_COPY at tile %0d after %0d cycles: %0d", dst, board.sim_cycles,
-                   ppn_model_sim_single_copy(dst)));
+    for (int t = 0; t < N; t++)
+      if (ppn_model_sim_single_copy(t) != single_through[t][board.sim_cycles-1])
+        fail($sformatf("tile %0d: the model counts SINGLE_COPY %0d over %0d cycles, the dropped link gives %0d", t,
+                       ppn_model_sim_single_copy(t), board.sim_cycles, single_through[t][board.sim_cycles-1]));
     for (int t = 0; t < N; t++) begin
       longint c = FaultCycle + FaultCycles + 2 + t;
       longint boundary = scoreboard.timeline.cycle_start(c);
@@ -1523,8 +1524,8 @@ class tb_replica_tests;
     if (before_fails != model_fails)
       fail($sformatf("tile %0d: MON_FAILS %0d after the transient, the model counts %0d", dst, before_fails, model_fails));
     if (value != 1) fail($sformatf("tile %0d: SINGLE_COPY %0d after one corrupted copy, one expected", dst, value));
-    note($sformatf("the model's SINGLE_COPY at tile %0d after %0d cycles: %0d", dst, BothCycle,
-                   ppn_model_sim_single_copy(dst)));
+    if (value != ppn_model_sim_single_copy(dst))
+      fail($sformatf("tile %0d: SINGLE_COPY %0d, the model counts %0d", dst, value, ppn_model_sim_single_copy(dst)));
     key = $sformatf("%s/%0d/%0d", image.path, mode, b);
     board.expected(HitCycle, dst, port, pubs);
     if (pubs.size() != 1 || pubs[0].copy != 1) fail("the model does not publish copy B in the transient's cycle");
