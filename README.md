@@ -369,6 +369,14 @@ Targets missed and checks not complete:
   manual fence without reading its class.
 - MON_OVERRUNS is checked at the end of the tests that call the general health
   check, not in the agreement, fault, count and stop tests.
+- The replicated-message tests check RX_NEW across a dropped copy only in
+  `replica_two_pairs`, because the copies of `replica.txt` are too close for a
+  tile-side clear between them. Under BE load `replica_latency` reads about
+  five in six publications of pairs on their own and takes the rest from the
+  publish counter. The outcome of two failed copies in `replica_transient`
+  comes from the interface specification, since the model's simulation takes
+  one fault at a time. The cover points of pairs take a tile's failures and
+  SINGLE_COPY pulses near a pair as the pair's own.
 - Two test-plan items have no cover point: a scrub write-back dropped for an
   APB write (not visible at the ports) and an ambiguity group (reached only by
   `fault_sweep`).
