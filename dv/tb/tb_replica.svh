@@ -654,24 +654,27 @@ class tb_replica_tests;
     while (active_workers != 0) @(negedge clk_noc);
   endtask
 
+  task automatic one_burst(int tile, int port, int words);
+    tb_axi_txn txn;
+    write_tx(tile, port, words, txn, 1);
+    if (txn.lost) return;
+    bursts++;
+    if (txn.resp.size() != 1 || txn.w_beats != words) begin
+      bursts_bad++;
+      fail($sformatf("tx %0d.%0d: burst of %0d beats took %0d, %0d responses", tile, port, words, txn.w_beats,
+                     txn.resp.size()));
+    end
+  endtask
+
   // back-to-back bursts to one TX buffer, with a short random pause now and then to move their phase
   task automatic burst_writer(int tile, int port, int words);
     writers_active++;
     while (writing) begin
-      tb_axi_txn txn;
       if (axi[tile].in_reset()) begin
         axi[tile].tick();
         continue;
       end
-      write_tx(tile, port, words, txn, 1);
-      if (!txn.lost) begin
-        bursts++;
-        if (txn.resp.size() != 1 || txn.w_beats != words) begin
-          bursts_bad++;
-          fail($sformatf("tx %0d.%0d: burst of %0d beats took %0d, %0d responses", tile, port, words, txn.w_beats,
-                         txn.resp.size()));
-        end
-      end
+      one_burst(tile, port, words);
       if (rnd(4) == 0) axi[tile].tick(rnd(6));
     end
     writers_active--;
@@ -778,9 +781,8 @@ class tb_replica_tests;
     return -1;
   endfunction
 
-  // Pairs into a tile of which exactly one copy crosses a link, which is what SINGLE_COPY adds in a cycle while the
-  // link drops every TT flit. The model's own count is printed beside it and not compared, because it also counts a
-  // pair of two good copies, one of them dropped.
+  // pairs into a tile of which exactly one copy crosses a link, which is what SINGLE_COPY adds in a cycle while the
+  // link drops every TT flit
   function automatic int single_in_cycle(tb_image image, int mode, int tile, int link);
     tb_pair_facts f = board.facts_of(image);
     int count = 0;
@@ -1174,8 +1176,10 @@ class tb_replica_tests;
     coverage_note(FaultCycle, FaultCycle + FaultCycles - 1, 0);
 
     // MON_FAILS and SINGLE_COPY of tile t at the boundary into cycle c_t, before its first result of that cycle
-    note($sformatf("the model's SINGLE_COPY at tile %0d after %0d cycles: %0d", dst, board.sim_cycles,
-                   ppn_model_sim_single_copy(dst)));
+    for (int t = 0; t < N; t++)
+      if (ppn_model_sim_single_copy(t) != single_through[t][board.sim_cycles-1])
+        fail($sformatf("tile %0d: the model counts SINGLE_COPY %0d over %0d cycles, the dropped link gives %0d", t,
+                       ppn_model_sim_single_copy(t), board.sim_cycles, single_through[t][board.sim_cycles-1]));
     for (int t = 0; t < N; t++) begin
       longint c = FaultCycle + FaultCycles + 2 + t;
       longint boundary = scoreboard.timeline.cycle_start(c);
@@ -1350,6 +1354,20 @@ class tb_replica_tests;
     bursts_bad = 0;
     start_writer(src, port, words);
     start_readers();
+    wait_until_now(scoreboard.timeline.cycle_start(first + cycles / 2));
+    stop_writer(src);
+
+    // One burst a cycle, its start swept across the pair, because back to back the stall behind a waiting publish
+    // keeps last beats out of copy B's ticks.
+    begin
+      int from = image.msgs[0][a].instant - 60;
+      int span = image.msgs[0][b].instant + words + 2 + 10 - from;
+      for (longint c = first + cycles / 2 + 1; c < first + cycles - 1; c++) begin
+        wait_until_now(scoreboard.timeline.cycle_start(c) + from + int'((c * 7) % span));
+        one_burst(src, port, words);
+      end
+    end
+    start_writer(src, port, words);
     wait_until_now(fault_time - 4);
     last = current_cycle() - 1;
     fault_inject(FaultDrop, link, edge_of_now(fault_time));
@@ -1506,8 +1524,8 @@ class tb_replica_tests;
     if (before_fails != model_fails)
       fail($sformatf("tile %0d: MON_FAILS %0d after the transient, the model counts %0d", dst, before_fails, model_fails));
     if (value != 1) fail($sformatf("tile %0d: SINGLE_COPY %0d after one corrupted copy, one expected", dst, value));
-    note($sformatf("the model's SINGLE_COPY at tile %0d after %0d cycles: %0d", dst, BothCycle,
-                   ppn_model_sim_single_copy(dst)));
+    if (value != ppn_model_sim_single_copy(dst))
+      fail($sformatf("tile %0d: SINGLE_COPY %0d, the model counts %0d", dst, value, ppn_model_sim_single_copy(dst)));
     key = $sformatf("%s/%0d/%0d", image.path, mode, b);
     board.expected(HitCycle, dst, port, pubs);
     if (pubs.size() != 1 || pubs[0].copy != 1) fail("the model does not publish copy B in the transient's cycle");
