@@ -9,8 +9,10 @@ localparam int ReplicaMinCycles = 5;
 localparam int ReplicaFirstCycle = 1;
 localparam int ReplicaPlanCycles = 40;
 
-// ticks from the later copy's delivery tick to the read of its buffer
+// ticks from the later copy's delivery tick to the read of its buffer, and the ticks a read of ten words can take
+// from its AR to its last beat at the slowest tile clock
 localparam int ReplicaReadLag = 4;
+localparam int ReplicaReadWindow = 100;
 
 // replica_detour: FENCE_SET of link 0->1 in this cycle. The tick is after tile 0's pairs and its reports have
 // passed the link and before the first decision slot, so the fault event reaches that cycle's decision.
@@ -30,6 +32,7 @@ typedef struct {
   longint      accept_edge;
   longint      end_edge;
   logic [63:0] data       [RxWords];
+  bit          skip;
   bit          done;
   bit          ok;
 } replica_read_t;
@@ -54,6 +57,7 @@ typedef struct {
   int         lost;
   int         singles;
   int         failures;
+  int         unread;
   string      per_cycle;
 } replica_row_t;
 
@@ -185,7 +189,47 @@ class tb_replica_tests extends tb_fault_tests;
     return 0;
   endfunction
 
-  // reads after each watched message of each cycle, from the modes of mode_plan
+  // the delivery ticks of a watched message: the later one, after which it shows, and the earlier one, on which
+  // it can first be published
+  function automatic void message_ticks(int mode, int index, output int later, output int earlier);
+    later = ppn_model_msg(mode, index, MsgDelivery);
+    earlier = later;
+    if (is_pair_copy(mode, index, 0)) begin
+      int other = ppn_model_msg(mode, ppn_model_msg(mode, index, MsgPartner), MsgDelivery);
+      if (other > later) later = other;
+      if (other < earlier) earlier = other;
+    end
+  endfunction
+
+  function automatic bit watched_message(int mode, int index);
+    int dst = ppn_model_msg(mode, index, MsgDst);
+    int port = ppn_model_msg(mode, index, MsgPort);
+    return ppn_model_msg(mode, index, MsgKind) == KindData && port < MsgBufs && watched[dst*MsgBufs+port] &&
+        !is_pair_copy(mode, index, 1);
+  endfunction
+
+  // whether another watched message into a buffer has a delivery tick from lo to hi, ticks from the start of
+  // cycle c and running into the next cycle
+  function automatic bit other_delivery(int c, int tile, int port, int index, longint lo, longint hi);
+    for (int k = 0; k < 2; k++) begin
+      int cycle = c + k;
+      int mode = mode_plan[(cycle < ReplicaPlanCycles) ? cycle : ReplicaPlanCycles-1];
+      longint base = longint'(k) * scoreboard.timeline.cycle_len(c);
+      for (int other = 0; other < ppn_model_msg_count(mode); other++) begin
+        int later;
+        int earlier;
+        if ((k == 0 && other == index) || !watched_message(mode, other)) continue;
+        if (ppn_model_msg(mode, other, MsgDst) != tile || ppn_model_msg(mode, other, MsgPort) != port) continue;
+        message_ticks(mode, other, later, earlier);
+        if ((base + earlier >= lo && base + earlier <= hi) || (base + later >= lo && base + later <= hi)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A read after each watched message of each cycle, from the modes of mode_plan. A message gets no read of its own
+  // when another message into its buffer can be published between its first delivery tick and the end of its read,
+  // because the read could not show which of the two it saw. The next read's publish counter still counts it.
   function automatic void plan_reads(int first, int last);
     tb_timeline timeline = scoreboard.timeline;
     for (int t = 0; t < N; t++) replica_reads[t].delete();
@@ -194,25 +238,21 @@ class tb_replica_tests extends tb_fault_tests;
       longint start = timeline.cycle_start(c);
       for (int index = 0; index < ppn_model_msg_count(mode); index++) begin
         replica_read_t read;
-        int dst = ppn_model_msg(mode, index, MsgDst);
-        int port = ppn_model_msg(mode, index, MsgPort);
-        int after = ppn_model_msg(mode, index, MsgDelivery);
-        if (ppn_model_msg(mode, index, MsgKind) != KindData || port >= MsgBufs || !watched[dst*MsgBufs+port]) continue;
-        if (is_pair_copy(mode, index, 1)) continue;
-        if (is_pair_copy(mode, index, 0)) begin
-          int other = ppn_model_msg(mode, ppn_model_msg(mode, index, MsgPartner), MsgDelivery);
-          if (other > after) after = other;
-        end
-        read.tile = dst;
-        read.port = port;
+        int later;
+        int earlier;
+        if (!watched_message(mode, index)) continue;
+        message_ticks(mode, index, later, earlier);
+        read.tile = ppn_model_msg(mode, index, MsgDst);
+        read.port = ppn_model_msg(mode, index, MsgPort);
         read.cycle = c;
         read.mode = mode;
         read.index = index;
-        read.due = start + after + ReplicaReadLag;
+        read.due = start + later + ReplicaReadLag;
         read.accept_edge = -1;
         read.end_edge = -1;
         read.done = 0;
         read.ok = 0;
+        read.skip = other_delivery(c, read.tile, read.port, index, earlier, later + ReplicaReadLag + ReplicaReadWindow);
         insert_read(read);
       end
     end
@@ -232,6 +272,7 @@ class tb_replica_tests extends tb_fault_tests;
       while (replica_reads[tile][i].due <= replica_read_until && scoreboard.now_of(noc_cycle) < replica_reads[tile][i].due)
         @(negedge clk_noc);
       if (replica_reads[tile][i].due > replica_read_until) break;
+      if (replica_reads[tile][i].skip) continue;
       axi[tile].read_burst(rx_buf_addr(replica_reads[tile][i].port), RxWords, txn, AxiBurstIncr, 1);
       replica_reads[tile][i].done = 1;
       replica_reads[tile][i].accept_edge = txn.accept_cycle;
@@ -406,12 +447,12 @@ class tb_replica_tests extends tb_fault_tests;
           row.failures++;
           continue;
         end
-        if (!read.done) begin
+        if (read.skip) row.unread++;
+        else if (!read.done) begin
           fail($sformatf("%s: rx %0d.%0d was never read for cycle %0d", label, t, read.port, read.cycle));
           row.failures++;
           continue;
-        end
-        if (!check_read(read, pubs[key], label)) row.failures++;
+        end else if (!check_read(read, pubs[key], label)) row.failures++;
 
         // what the model published for this message in its cycle
         foreach (pubs[key][j]) begin
@@ -494,9 +535,10 @@ class tb_replica_tests extends tb_fault_tests;
   endfunction
 
   function automatic string pubs_text(replica_row_t row);
-    return $sformatf("cycles %0d-%0d: %0d pairs, %0d from copy A, %0d from copy B, %0d lost, %0d unpaired, %0d failures",
-                     row.first_cycle, row.last_cycle, row.pairs, row.from_a, row.from_b, row.lost, row.singles,
-                     row.failures);
+    return $sformatf(
+        "cycles %0d-%0d: %0d pairs, %0d from copy A, %0d from copy B, %0d lost, %0d unpaired, %0d counted only, %0d failures",
+        row.first_cycle, row.last_cycle, row.pairs, row.from_a, row.from_b, row.lost, row.singles, row.unread,
+        row.failures);
   endfunction
 
   // per cycle from first_cycle: pairs published from copy A, from copy B, lost, and unpaired messages published
@@ -505,8 +547,9 @@ class tb_replica_tests extends tb_fault_tests;
   endfunction
 
   function automatic string row_text(replica_row_t row);
-    return $sformatf("%s %0d %0d %0d %0d %0d %0d %0d %0d %s", sweep_row_text(row.base), row.first_cycle, row.last_cycle,
-                     row.pairs, row.from_a, row.from_b, row.lost, row.singles, row.failures, row.per_cycle);
+    return $sformatf("%s %0d %0d %0d %0d %0d %0d %0d %0d %0d %s", sweep_row_text(row.base), row.first_cycle,
+                     row.last_cycle, row.pairs, row.from_a, row.from_b, row.lost, row.singles, row.failures, row.unread,
+                     row.per_cycle);
   endfunction
 
   function automatic bit row_parse(string line, output replica_row_t row);
@@ -517,11 +560,11 @@ class tb_replica_tests extends tb_fault_tests;
     if (!sweep_row_parse(line, base)) return 0;
     row.base = base;
     fields = $sscanf(line,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
         word, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip, skip,
         skip, skip, skip, skip, skip, skip, skip, skip, row.first_cycle, row.last_cycle, row.pairs, row.from_a,
-        row.from_b, row.lost, row.singles, row.failures, row.per_cycle);
-    return fields == 36;
+        row.from_b, row.lost, row.singles, row.failures, row.unread, row.per_cycle);
+    return fields == 37;
   endfunction
 
   // one fault: a NoC reset, the image, the fault from tick 0 of SweepFaultCycle, and the checks against the model
@@ -569,6 +612,7 @@ class tb_replica_tests extends tb_fault_tests;
     result.lost = 0;
     result.singles = 0;
     result.failures = 0;
+    result.unread = 0;
     result.per_cycle = "-";
     label = $sformatf("run %0d (%s at %s)", run, fault_kind_name(row.kind), res_name(row.res));
     result.base = row;
@@ -946,6 +990,7 @@ task automatic test_replica_detour();
   counts.lost = 0;
   counts.singles = 0;
   counts.failures = 0;
+  counts.unread = 0;
   counts.per_cycle = "-";
   replica.check_reads(ReplicaFirstCycle, last, last + 2, "replica_detour", counts);
   counts.failures += replica.check_modes(ReplicaFirstCycle, last, "replica_detour");
