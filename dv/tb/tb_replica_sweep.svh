@@ -617,7 +617,9 @@ class tb_replica_tests extends tb_fault_tests;
     label = $sformatf("run %0d (%s at %s)", run, fault_kind_name(row.kind), res_name(row.res));
     result.base = row;
 
+    // every run writes version 0 of each TX buffer, the words the model's fault simulation is given
     arm_watchdog(400000);
+    scoreboard.clear_versions();
     fault_bring_up(path, first, image);
     if (image == null) return;
     arm_watchdog(longint'(SweepFaultCycle + SweepCycles + 4) * image.cycle_len + 40000);
