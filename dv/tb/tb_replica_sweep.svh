@@ -11,7 +11,7 @@ localparam int ReplicaPlanCycles = 40;
 
 // ticks from the later copy's delivery tick to the read of its buffer, and the ticks a read of ten words can take
 // from its AR to its last beat at the slowest tile clock
-localparam int ReplicaReadLag = 4;
+localparam int SweepReadLag = 4;
 localparam int ReplicaReadWindow = 100;
 
 // replica_detour: FENCE_SET of link 0->1 in this cycle. The tick is after tile 0's pairs and its reports have
@@ -82,7 +82,7 @@ initial begin
   replica_heads_on = 0;
 end
 
-for (genvar t = 0; t < N; t++) begin : gen_replica_watch
+for (genvar t = 0; t < N; t++) begin : gen_sweep_watch
   assign replica_stat[t] = dut.tile_stat[t];
 
   always @(posedge clk_noc)
@@ -98,7 +98,7 @@ for (genvar t = 0; t < N; t++) begin : gen_replica_watch
     end
 end
 
-class tb_replica_tests extends tb_fault_tests;
+class tb_replica_sweep_tests extends tb_fault_tests;
   // RX buffers marked in some mode, tile * MsgBufs + port
   bit watched[N*MsgBufs];
   int mode_plan[ReplicaPlanCycles];
@@ -247,12 +247,12 @@ class tb_replica_tests extends tb_fault_tests;
         read.cycle = c;
         read.mode = mode;
         read.index = index;
-        read.due = start + later + ReplicaReadLag;
+        read.due = start + later + SweepReadLag;
         read.accept_edge = -1;
         read.end_edge = -1;
         read.done = 0;
         read.ok = 0;
-        read.skip = other_delivery(c, read.tile, read.port, index, earlier, later + ReplicaReadLag + ReplicaReadWindow);
+        read.skip = other_delivery(c, read.tile, read.port, index, earlier, later + SweepReadLag + ReplicaReadWindow);
         insert_read(read);
       end
     end
@@ -896,7 +896,7 @@ class tb_replica_tests extends tb_fault_tests;
   endtask
 endclass
 
-tb_replica_tests replica = new();
+tb_replica_sweep_tests replica = new();
 
 // replica_detour: a FENCE_SET of corner link 0->1 raises its fault event, the detour mode sends tile 0's replicated
 // messages once, and every cycle publishes each of them on the model's tick
