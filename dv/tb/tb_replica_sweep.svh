@@ -1,8 +1,5 @@
 // replicated messages under single permanent faults, and unpaired in a detour mode
 
-// the second publication of a cycle in ppn_model_sim_publish
-localparam int PublishNext = PublishTick2 - PublishTick;
-
 // A sweep run watches its fault through at least ReplicaMinCycles cycles and one cycle past a name, so that
 // cycles with the fence in place are checked too.
 localparam int ReplicaMinCycles = 5;
