@@ -104,6 +104,18 @@ version 1.0.
 - Per-tile error counters for overruns and uncorrectable schedule words
   (SCHED_ERRORS), route errors (ROUTE_ERRORS), and BE flits and packets that
   routers and ejectors discard (BE_DISCARDS, BE_REJECTS).
+- Dual-path replication of critical messages. A TX buffer marked in a mode's
+  bank header sends each message twice, copy A and copy B, over two routes
+  that share no link and no router between the source and destination
+  routers. The TX buffer is held from copy A's first read until copy B's last,
+  and a publish by the tile waits meanwhile, so both copies carry one burst.
+  The receiver's monitor links the two copies' expectations, publishes the
+  first good copy and drops the other, and classifies, reports and charges a
+  failed copy on its own path, so a single fault between the two routers
+  loses no cycle of the message and is still localized and fenced. The RX
+  status names the published copy, and SINGLE_COPY counts messages delivered
+  by one copy. The marking is per mode, so a detour mode can leave a message
+  unpaired. Feature status is under Known issues.
 - A C reference model over DPI. It compiles schedule text into bank and window
   images, refuses images that break the schedule rules and BE routes that
   break the west-first turn model, simulates TT flits hop by hop under a fault,
@@ -257,6 +269,9 @@ requirements state it. Every row not met has a line under Known issues.
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met |
 | resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met |
+| replicated messages, latency and jitter | fault-free delivery of seven routers and ten flits within 36 cycles, no jitter, no duplicate publish; fallback tick by formula | 29 ticks fault-free for the seven-router ten-flit pair, every replicated message at the model's tick for 200 cycles under full BE load (3,582 publications of pairs, 7,421 BE packets, none lost). With copy A dropped on link 3->7, copy B published 40 ticks after copy A's fire tick, equal to the formula, and SINGLE_COPY counting one per cycle | `make test TEST=replica_latency SEED=1` (RTL of b198ee2) | met |
+| replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1`, in CI | met |
+| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this tree | `make test TEST=replica_sweep_ci` | not met for one run, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met, test a known failure |
 | tests | self-checking unit, model and top-level tests on fixed seeds | 86 pass (unit, model and top-level, `failsilent_rejoin` and `be_guard_loss` among them). `be_eject_rate` fails as a known failure. `fault_sweep` is long and run on its own (rows above) | `make test COVERAGE=1`, in CI | met |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met |
@@ -282,7 +297,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | tree |
 |---|---|---|---|---|---|---|---|
 | ppn_router | 28,583 | 3,710.6 | +707.7 | +1,422.3 | +49.8 | +19.7 | e3ba9e5 |
-| ppn_sched | 9,917 | 7,853.7 | +100.5 | +676.5 | +33.5 | +2.9 | e4ff536 |
+| ppn_sched | 10,516 | 7,899.2 | +160.3 | +694.4 | +45.3 | +0.5 | b198ee2 |
 | ppn_guard | 6,739 | 4,022.0 | +685 | +1,433 | +40.2 | +2.4 | a49d995 |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
 | ppn_mon | 19,115 | 2,276.1 | +141.3 | +683.1 | +44.8 | +18.9 | 64d2100 |
@@ -290,10 +305,10 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_pwr | 680 | 73.2 | +1,410.4 | +1,788.4 | +48.3 | +22.4 | e4ff536 |
 | ppn_ni_axi | 2,407 | 271.3 | +558.8 | +901.7 | +32.9 | +19.0 | e4ff536 |
 | ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
-| ppn_ni_rxbuf | 15,610 | 2,457.9 | +294 | +725 | +49.3 | +9.6 | bc599c6 |
+| ppn_ni_rxbuf | 15,736 | 2,477.0 | +311.1 | +747.2 | +38.1 | +8.9 | b198ee2 |
 | ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
 | ppn_ni_exec | 13,015 | 1,608.2 | +243 | +752 | +50.6 | +21.3 | 9ce9c4b |
-| ppn_ni_inject | 9,939 | 844.6 | +441 | +806 | +26.8 | +15.9 | 7814a5b |
+| ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
 | ppn_ni_eject | 19,478 | 2,515.5 | +252.3 | +744.0 | +53.6 | +22.8 | adcd622 |
 | ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
 | ppn_afifo_rcmd | 2,371 | 320.2 | +1,314 | +1,738 | +46.0 | +19.3 | 293ce58 |
@@ -316,6 +331,38 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 ## Known issues
 
 Targets missed and checks not complete:
+
+- Dual-path replication is in the RTL of every tile, in the C model and in
+  the tests, but not yet closed. `make synth` on its RTL (b198ee2) meets the
+  clocks, and ppn_sched, ppn_ni_inject and ppn_ni_rxbuf pass their layouts on
+  it. ppn_ni_exec, ppn_ni_eject, ppn_mon, ppn_regs_counters and
+  ppn_regs_commit elaborate to different logic than their rows in the layout
+  table (`make unit-same TREE=14b6606`) and have no layout on this RTL: their
+  runs were stopped by the machine's memory watchdog beside the test builds
+  and `make synth`, or not started. The TX hold path from the scheduler's
+  command through the injector's hold to the executor's publish crosses
+  layout units without a register and is timed only in `make synth`.
+- `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
+  run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
+  in cycle 3 as a corruption, where the model names it as a delay. The
+  model's failure results of the cycle are five delays, four corruptions and
+  one omission, so one result classed otherwise by the monitor flips the
+  class. Which side is wrong is not known yet. Every publication, mode and
+  counter check of that run agrees with the model, as do the other runs. The
+  full `replica_sweep` is long and has not been run on the final tree.
+- `tb_sched` fails at seed 4 (CI runs seed 1), also on the scheduler RTL
+  before replication: in the densest list image a late-starting tile's branch
+  reads take the RAM port ahead of the TX walker, which then reaches a power
+  entry after its instant and reports an overrun (Scheduler, section Known
+  limits).
+- The C model's source rule 13 applies each fault from tick 0 of a cycle, so
+  a fault that starts in the middle of a message is not checked, and it
+  checks faults on the two routes only. The model does not model the TX
+  buffer hold, and its stimulus drop of a source and port removes both copies
+  of a pair.
+- A detour mode around a fenced link of a corner tile can carry no report or
+  decision copies of that tile, because source rule 6 needs two disjoint
+  routes, so `replica.txt` stays in its detour mode once reached.
 
 - `be_eject_rate` fails (dv/known_failures.txt). Under an offered load above
   the link rate the eject link carries 0.63 to 0.80 of its free ticks on one
@@ -428,7 +475,7 @@ Limits of the design:
   decode and read multiplexer, diagnosis glue) is in no layout (Synthesis,
   layout and netlist checks, section Known limits).
 
-Not in this release: dual-path replication of critical messages, a second
-time master with failover, a rate-constrained class with per-flow policing,
-link self-test in idle slots and a chip-to-chip port. These five features
-are later work.
+Dual-path replication is the first later feature and is built (Features).
+Still later work: a second time master with failover, a rate-constrained
+class with per-flow policing, link self-test in idle slots and a chip-to-chip
+port.
