@@ -282,8 +282,8 @@ requirements state it. Every row not met has a line under Known issues.
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | passes in 26.0 minutes beside one layout: lint 42 s, elab 51 s, test 929 s, coverage 0 s, formal 148 s, mutants 385 s | `JOBS=8 bash .ci/run` | met |
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
-| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +385 ps, every `aclk` +864 ps, register to register +1,033 ps, no failing endpoint | `make synth` (RTL of e4ff536) | met |
-| cells and area | the full-size design synthesized and timed | 2,746,317 cells, 542,333 um2, 96 RAM macros. 37 minutes, 11.0 GB | `make synth` (RTL of e4ff536) | met |
+| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint | `make synth` (RTL of b198ee2, with replication) | met |
+| cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB | `make synth` (RTL of b198ee2) | met |
 | layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 30 of 31 layout units pass (table below). ppn_diag_eval has no routed layout | `make pnr UNIT=<unit>` | not met for ppn_diag_eval |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this tree: the build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (line below). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this tree |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborate to the same logic as here but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on this release's netlists | met for the units, not run for ppn_top |
