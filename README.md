@@ -271,7 +271,7 @@ requirements state it. Every row not met has a line under Known issues.
 | resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met |
 | replicated messages, latency and jitter | fault-free delivery of seven routers and ten flits within 36 cycles, no jitter, no duplicate publish; fallback tick by formula | 29 ticks fault-free for the seven-router ten-flit pair, every replicated message at the model's tick for 200 cycles under full BE load (3,582 publications of pairs, 7,421 BE packets, none lost). With copy A dropped on link 3->7, copy B published 40 ticks after copy A's fire tick, equal to the formula, and SINGLE_COPY counting one per cycle | `make test TEST=replica_latency SEED=1` (RTL of b198ee2) | met |
 | replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1`, in CI | met |
-| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this tree | `make test TEST=replica_sweep_ci` | not met for one run, test a known failure |
+| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this tree | `make test TEST=replica_sweep_ci` | not met for one run, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met, test a known failure |
 | tests | self-checking unit, model and top-level tests on fixed seeds | 86 pass (unit, model and top-level, `failsilent_rejoin` and `be_guard_loss` among them). `be_eject_rate` fails as a known failure. `fault_sweep` is long and run on its own (rows above) | `make test COVERAGE=1`, in CI | met |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met |
@@ -307,7 +307,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
 | ppn_ni_rxbuf | 15,736 | 2,477.0 | +311.1 | +747.2 | +38.1 | +8.9 | b198ee2 |
 | ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
-| ppn_ni_exec | 13,015 | 1,608.2 | +243 | +752 | +50.6 | +21.3 | 9ce9c4b |
+| ppn_ni_exec | 13,171 | 1,614.5 | +231.8 | +737.6 | +48.8 | +20.0 | b198ee2 |
 | ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
 | ppn_ni_eject | 19,478 | 2,515.5 | +252.3 | +744.0 | +53.6 | +22.8 | adcd622 |
 | ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
@@ -334,8 +334,8 @@ Targets missed and checks not complete:
 
 - Dual-path replication is in the RTL of every tile, in the C model and in
   the tests, but not yet closed. `make synth` on its RTL (b198ee2) meets the
-  clocks, and ppn_sched, ppn_ni_inject and ppn_ni_rxbuf pass their layouts on
-  it. ppn_ni_exec, ppn_ni_eject, ppn_mon, ppn_regs_counters and
+  clocks, and ppn_sched, ppn_ni_inject, ppn_ni_exec and ppn_ni_rxbuf pass
+  their layouts on it. ppn_ni_eject, ppn_mon, ppn_regs_counters and
   ppn_regs_commit elaborate to different logic than their rows in the layout
   table (`make unit-same TREE=14b6606`) and have no layout on this RTL: their
   runs were stopped by the machine's memory watchdog beside the test builds
