@@ -782,6 +782,8 @@ M2                  ``stop_two_cycles``, ``stop_three_cycles``, ``stop_with_faul
 M3                  the directed agreement tests, which compare diagnosis with the model
 M5                  ``stop_with_fault``, ``stop_on_fault_path``
 M6                  ``tb_diag`` (clear meets a name); model test (FENCE_CLEAR meets its name)
+DR13                ``replica_sweep``, ``replica_sweep_ci``
+DR14                ``replica_detour``
 ==================  ============================================================================
 
 Fault tests
@@ -789,8 +791,9 @@ Fault tests
 
 These tests apply faults by force and release on the nets named below and
 compare diagnosis and recovery with the C model's fault simulation.
-``fault_sweep`` is marked ``long`` in ``dv/tb/tests.txt``, so ``make test``
-runs it only when it is named (``make test TEST=fault_sweep``).
+``fault_sweep`` and ``replica_sweep`` are marked ``long`` in
+``dv/tb/tests.txt``, so ``make test`` runs them only when they are named
+(``make test TEST=fault_sweep``).
 
 A fault acts on a net tick by tick. The router outputs are continuous
 assignments, so they are released on the falling edge, read as driven and
@@ -902,6 +905,74 @@ a flit's class nor a schedule word or window, so the model's simulation,
 which carries TT flits only, has no BE or schedule error to count, and the
 other three counters must read zero at every tile. No counter is opened for
 any fault kind.
+
+Replicated messages under faults
+--------------------------------
+
+These tests run ``replica.txt`` (Reference model, Replicated image). Each
+reads every RX buffer that a mode of the image marks, whole, in every cycle
+from cycle 1: once after the later delivery tick of each pair and once after
+each unpaired message into such a buffer. A message gets no read of its own
+when another message into the same buffer can be published between its first
+delivery tick and 100 ticks after its read starts, because a read of ten words
+at the slowest tile clock takes up to about 70 ticks. The next read's publish
+counter still counts it. After the run the reads are
+compared with the model's publications (``ppn_model_sim_publish``) of the
+same stimulus. A read must show the model's last publication before its AR
+was accepted, with its arrival time, ``copy``, ``paired``, class, sequence
+number, mode, source, length, publish counter and payload, or an empty
+buffer where the model has published nothing. A model publication between
+the AR and the last beat makes the read undecidable, which fails it.
+TILE_STAT of every tile is sampled in the middle of every cycle and must show
+the model's mode and TT stop.
+
+=========================  =====================================================================
+test                       what it checks
+=========================  =====================================================================
+``replica_sweep``          One run per fault kind at every link and router on the two routes of
+                           the pairs of mode 0, leaving out each pair's end tiles and routers:
+                           64 resources and 256 runs. Each run resets the NoC, starts the image
+                           and applies one permanent fault from tick 0 of cycle 2 on the nets of
+                           ``fault_sweep``. It watches the fault to cycle 6, or to one cycle past
+                           a name, and at most eight cycles. After every evaluation DIAG_NAMED,
+                           DIAG_GROUP, FENCED and the FAULT_LOG entries must equal the model's.
+                           Detection, localization, the fence of a name and the four error
+                           counters are checked as in ``fault_sweep``, and the reads and
+                           TILE_STAT samples as above cover the cycles before the fault's end.
+                           While nothing but the faulty resource is fenced, the model's own run
+                           must publish one copy of every pair whose end tiles and routers do
+                           not hold the fault (source rule 13). The test prints one line per run
+                           with the fault, the resource, the cycles to detection and to a name,
+                           the localization and the pairs published from copy A, from copy B and
+                           lost per cycle, and a table per kind and site type. Every run must
+                           match the model, and the targets of ``fault_sweep`` apply to its
+                           runs. It is marked ``long``. ``+SHARD``, ``+SHARDS``, ``+SWEEP_OUT``
+                           and ``+SWEEP_ONLY`` work as in ``fault_sweep``, and
+                           ``replica_sweep_table`` reads the shard files.
+``replica_sweep_ci``       The same with one kind per resource, 64 runs. The kind's index is the
+                           resource's position in the ascending list of resources modulo four,
+                           so all four kinds and every resource of both routes are covered.
+                           ``make test`` runs it in four shards and ``replica_sweep_ci_table``.
+``replica_detour``         DR14. Link 0->1 (id 32) is given fault event code 0x10 and fenced by
+                           FENCE_SET on tick 200 of cycle 2, after tile 0's pairs and report
+                           have crossed it and before the first decision slot. FENCED must show
+                           the link alone and FAULT_LOG a manual fence. The model's run of the
+                           same fence must run mode 1 from cycle 3 to cycle 12, and mode 1 must
+                           send tile 0's two replicated messages (to tiles 5 and 15) unpaired,
+                           with their buffers unmarked. The reads and samples run from cycle 1
+                           to cycle 12. In every cycle of mode 1 the model must publish each of
+                           the two messages once, unpaired, on its delivery tick, and its head
+                           must leave the destination's eject link once, on its tick, with
+                           ``copy`` clear. The end checks of the agreement tests follow.
+=========================  =====================================================================
+
+A run of either sweep takes about 12 s of processor time. The four shards of
+``replica_sweep_ci`` took 797 s of processor time in all (``make tb-run`` of
+each shard, two side by side, on the tree merged for integration), so the
+full sweep takes about 53 minutes and is marked ``long``. On that tree all 64
+runs of ``replica_sweep_ci`` were detected in the fault's first cycle and
+named exactly within four, with no publication or mode failure, and one run
+differs from the model in the class of its name (README, Known issues).
 
 Formal
 ------
@@ -1416,6 +1487,21 @@ cover point                         shows                                       
                                     alone on an idle block ends completes
 ``tile_release_apb_traffic``        the same after a tile reset alone in          ``tile_release``
                                     mid-traffic
+``replica_copy_omission``           diagnosis names a resource with class         ``replica_sweep_ci``, ``replica_sweep``
+                                    omission after a replicated message was
+                                    published from one copy (SINGLE_COPY pulse)
+                                    since the NoC reset
+``replica_copy_corruption``         the same with class corruption                ``replica_sweep_ci``, ``replica_sweep``
+``replica_copy_delay``              the same with class delay                     ``replica_sweep_ci``, ``replica_sweep``
+``replica_copy_misroute``           the same with class misroute                  ``replica_sweep_ci``, ``replica_sweep``
+``replica_fault_fenced``            a bit of the fence vector rises after a       ``replica_sweep_ci``, ``replica_sweep``
+                                    replicated message was published from one
+                                    copy since the NoC reset
+``replica_detour_unpaired``         word 8 of an RX buffer read shows a valid     ``replica_detour``
+                                    message with ``paired`` clear in a buffer
+                                    that showed ``paired`` before, while a mode
+                                    other than 0 runs with a fence and a fault
+                                    field
 ==================================  ============================================  ========================================
 
 ``cover_points.txt`` lists the runs that hit each point in the measured data.

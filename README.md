@@ -306,6 +306,13 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 
 Targets missed and checks not complete:
 
+- `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
+  run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
+  in cycle 3 as a corruption, where the model names it as a delay. The
+  model's failure results of the cycle are five delays, four corruptions and
+  one omission, so one result classed otherwise by the monitor flips the
+  class. Which side is wrong is not known yet. Every publication, mode and
+  counter check of that run agrees with the model, as do the other runs.
 - `be_eject_rate` fails (dv/known_failures.txt). Under an offered load above
   the link rate the eject link carries 0.63 to 0.80 of its free ticks on one
   VC and 0.73 to 0.88 on two, against the test's 0.95, because a router hands
