@@ -1573,8 +1573,12 @@ module tb_sched;
     give_up  = tm.cycle + 40;
     while (!cut_now) begin
       @(negedge clk);
+      // no pair in the running image: start the prepared bank, whose mode 0 has one, and count
+      // nothing, so that the caller tries again on it
       if (tm.cycle > give_up) begin
-        fail("no copy A with its copy B still due");
+        start_bank(b, 1'b0);
+        run_normal(4);
+        return;
       end
       if (inj_cmd.valid && fire_index[model_bank][model_mode].exists(tm.tick)) begin
         idx = fire_index[model_bank][model_mode][tm.tick];
@@ -2257,7 +2261,7 @@ module tb_sched;
     end
 
     // starts between the two copies of a pair
-    for (int unsigned i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < 8 && pair_flushes < 3; i++) begin
       flush_mid_pair();
     end
     $display(
