@@ -205,7 +205,7 @@ in ``dv/tb/tests.txt`` run only when named, as in
        routes and refuses an image in which one fault loses both copies
        (source rule 13), which in practice needs an idle tick between the
        copies wherever both pass.
-     - model self-test, top-level ``replica_sweep``
+     - model self-test, top-level ``replica_sweep_ci`` and ``replica_sweep``
    * - DR14
      - Marking per bank would force every mode of the bank to pair a marked
        buffer. After a fenced link at a corner router the detour mode has one

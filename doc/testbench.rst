@@ -1698,12 +1698,17 @@ named.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs. Each is a one-line
+``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs. Each is a one-line
 RTL fault, given as the old and the new text of its line and the unit test
-that must catch it. The lines were drawn once with ``shuf`` across the units
-by ``dv/mutants/draw.py``, and half of the rows or more are on control lines.
-Later draws only add rows. A row leaves the table only if it does not build or
-its line is gone, and no row's text is changed after it was drawn.
+that must catch it. The first 30 lines were drawn once with ``shuf`` across
+the units by ``dv/mutants/draw.py``, and half of the rows or more are on
+control lines. M32 to M39 were drawn by the same script with ``--since
+14b6606`` from the lines that replicated messages added or changed in the
+scheduler, the NI and the monitor (seed 41), where the register block's
+changed lines gave no candidate. Later draws only add rows. A row leaves the
+table only if it does not build or its line is gone, and no row's text is
+changed after it was drawn. When an edit moves a line, its row's line number
+follows it.
 
 ``make mutants`` runs ``dv/mutants/run.sh``. It first runs every test that
 the table names on the unmutated tree, from the unit binary in the build
