@@ -1072,7 +1072,7 @@ test                       what it checks
 ``replica_sweep_ci``       The same with one kind per resource, 64 runs. The kind's index is the
                            resource's position in the ascending list of resources modulo four,
                            so all four kinds and every resource of both routes are covered.
-                           ``make test`` runs it in four shards and ``replica_sweep_ci_table``.
+                           ``make test`` runs it in eight shards and ``replica_sweep_ci_table``.
 ``replica_detour``         DR14. Link 0->1 (id 32) is given fault event code 0x10 and fenced by
                            FENCE_SET on tick 200 of cycle 2, after tile 0's pairs and report
                            have crossed it and before the first decision slot. FENCED must show
@@ -1086,8 +1086,8 @@ test                       what it checks
                            ``copy`` clear. The end checks of the agreement tests follow.
 =========================  =====================================================================
 
-A run of either sweep takes about 12 s of processor time. The four shards of
-``replica_sweep_ci`` took 797 s of processor time in all (``make tb-run`` of
+A run of either sweep takes about 12 s of processor time. The 64 runs of
+``replica_sweep_ci`` took 797 s of processor time in all (``make tb-run`` of four
 each shard, two side by side, on the tree merged for integration), so the
 full sweep takes about 53 minutes and is marked ``long``. On that tree all 64
 runs of ``replica_sweep_ci`` were detected in the fault's first cycle and
@@ -1675,7 +1675,6 @@ cover point                         shows                                       
                                     since the NoC reset
 ``replica_copy_corruption``         the same with class corruption                ``replica_sweep_ci``, ``replica_sweep``
 ``replica_copy_delay``              the same with class delay                     ``replica_sweep_ci``, ``replica_sweep``
-``replica_copy_misroute``           the same with class misroute                  ``replica_sweep_ci``, ``replica_sweep``
 ``replica_fault_fenced``            a bit of the fence vector rises after a       ``replica_sweep_ci``, ``replica_sweep``
                                     replicated message was published from one
                                     copy since the NoC reset

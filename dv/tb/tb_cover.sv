@@ -716,9 +716,6 @@ module tb_cover
   replica_copy_delay: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     single_copy_seen && named.valid && named.cls == ResultDelay);
 
-  replica_copy_misroute: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
-    single_copy_seen && named.valid && named.cls == ResultMisroute);
-
   replica_fault_fenced: cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
     single_copy_seen && |(fence & ~$past(fence)));
 

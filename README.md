@@ -424,6 +424,12 @@ Targets missed and checks not complete:
   comes from the interface specification, since the model's simulation takes
   one fault at a time. The cover points of pairs take a tile's failures and
   SINGLE_COPY pulses near a pair as the pair's own.
+- A name of class misroute after a single-copy delivery has no cover point,
+  because diagnosis names every misroute fault of `replica_sweep_ci` as an
+  omission, as the model does, and only the long `replica_sweep` could reach
+  it. `replica_sweep_ci` runs in eight shards, so that the shard holding its
+  failing run 122 does not take the data of every delay run with it (a
+  failing run writes no coverage data).
 - Two test-plan items have no cover point: a scrub write-back dropped for an
   APB write (not visible at the ports) and an ambiguity group (reached only by
   `fault_sweep`).
