@@ -1087,8 +1087,8 @@ test                       what it checks
 =========================  =====================================================================
 
 A run of either sweep takes about 12 s of processor time. The 64 runs of
-``replica_sweep_ci`` took 797 s of processor time in all (``make tb-run`` of four
-each shard, two side by side, on the tree merged for integration), so the
+``replica_sweep_ci`` took 797 s of processor time in all (``make tb-run`` of
+four shards, two side by side, on the tree merged for integration), so the
 full sweep takes about 53 minutes and is marked ``long``. On that tree all 64
 runs of ``replica_sweep_ci`` were detected in the fault's first cycle and
 named exactly within four, with no publication or mode failure, and one run
