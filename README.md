@@ -246,12 +246,12 @@ those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 
 ## Measured results
 
-The figures were measured with the make target given on commit d870d31,
-whose RTL is that of this release (the later commits change documents,
-the layout configuration, `make unit-same`, and one testbench function that
-two tests share, after which `be_guard_loss`, `failsilent_rejoin`,
-`tt_latency` and `cold_start` were run again and pass), on a shared
-eight-core machine beside other work, unless the row names another tree. A
+The figures of the release were measured with the make target given on
+commit d870d31, on a shared eight-core machine beside other work, unless
+the row names another tree. The rows of replicated messages, tests,
+coverage, formal, mutants, CI and `make synth` were measured on the RTL with
+replication (b198ee2, whose RTL is that of this tree) or on the tree of
+320b377 and 0fd51cc, as each row says. A
 figure from an earlier tree stands for this one only because `make
 unit-same` shows that each unit concerned elaborates to the same logic
 there and here, which holds for every unit named below and for ppn_top at
@@ -273,11 +273,11 @@ requirements state it. Every row not met has a line under Known issues.
 | replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1`, in CI | met |
 | replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this tree | `make test TEST=replica_sweep_ci` | not met for one run, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met, test a known failure |
-| tests | self-checking unit, model and top-level tests on fixed seeds | 86 pass (unit, model and top-level, `failsilent_rejoin` and `be_guard_loss` among them). `be_eject_rate` fails as a known failure. `fault_sweep` is long and run on its own (rows above) | `make test COVERAGE=1`, in CI | met |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 93 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` (tree of 320b377), in CI | met, two known failures |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met |
-| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.3%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.6% of branches in all. 77 of 77 cover points hit | `make coverage`, in CI | met |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16 and router bmc to depth 8. 148 s on eight jobs | `make formal`, in CI | met |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.2% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage` (tree of 0fd51cc, the data of 320b377 with `replica_sweep_ci` rerun in eight shards) | met |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. 212 s on four jobs | `make formal FORMAL_JOBS=4` (tree of 0fd51cc), in CI | met |
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 28 of 30 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 385 s | `make mutants COVERAGE=1`, in CI | met |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | passes in 26.0 minutes beside one layout: lint 42 s, elab 51 s, test 929 s, coverage 0 s, formal 148 s, mutants 385 s | `JOBS=8 bash .ci/run` | met |
@@ -349,7 +349,19 @@ Targets missed and checks not complete:
   one omission, so one result classed otherwise by the monitor flips the
   class. Which side is wrong is not known yet. Every publication, mode and
   counter check of that run agrees with the model, as do the other runs. The
-  full `replica_sweep` is long and has not been run on the final tree.
+  full `replica_sweep` (256 runs, long) got through 218 runs on the
+  integration tree before its last two shards were stopped to free the
+  machine for CI. Each of the 218 was detected in the fault's first cycle and
+  named exactly within four cycles, and run 122 is the only one whose name
+  differs from the model.
+- `replica_sweep` also fails the check of source rule 13 on the model's own
+  run in three runs, and the design publishes exactly what the model does.
+  Under misroutes at router 5 and router 10 the model stops the source tiles
+  of pairs 9->14, 0->5, 0->15 and 6->11 from cycle 3 (lost decision copies),
+  which the check does not yet leave out. Under a misroute on link 4->8 no
+  tile stops, yet the model loses both copies of pair 8->13 in cycles 2 and
+  3, which rule 13 should have refused in `replica.txt`, so the model's rule
+  13 check misses at least this fault.
 - `tb_sched` fails at seed 4 (CI runs seed 1), also on the scheduler RTL
   before replication: in the densest list image a late-starting tile's branch
   reads take the RAM port ahead of the TX walker, which then reaches a power
