@@ -278,9 +278,9 @@ requirements state it. Every row not met has a line under Known issues.
 | elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met |
 | coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.2% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage` (tree of 0fd51cc, the data of 320b377 with `replica_sweep_ci` rerun in eight shards) | met |
 | formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. 212 s on four jobs | `make formal FORMAL_JOBS=4` (tree of 0fd51cc), in CI | met |
-| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 28 of 30 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 385 s | `make mutants COVERAGE=1`, in CI | met |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 388 s | `make mutants COVERAGE=1` (tree of 0fd51cc), in CI | met |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
-| CI, eight cores | aims at half an hour | passes in 26.0 minutes beside one layout: lint 42 s, elab 51 s, test 929 s, coverage 0 s, formal 148 s, mutants 385 s | `JOBS=8 bash .ci/run` | met |
+| CI, eight cores | aims at half an hour | not passed whole on this tree. `JOBS=8 bash .ci/run` on 320b377 passed lint (36 s), elab (42 s) and test (985 s) and then failed coverage on two cover points of `replica_sweep_ci`, whose failing shard held every delay run. After the fix (0fd51cc) coverage, formal (212 s on four jobs) and mutants (388 s) passed on that build folder, about 28 minutes for the steps in all. The release's run took 26.0 minutes | `JOBS=8 bash .ci/run` | steps met, whole run not repeated |
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint | `make synth` (RTL of b198ee2, with replication) | met |
 | cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB | `make synth` (RTL of b198ee2) | met |
