@@ -1164,7 +1164,8 @@ Up to eight writes and eight reads can be outstanding. Write data is accepted
 only for a burst whose AW has been accepted, and the next AW only after the
 last W beat of the previous burst. Writes are carried out in the order their
 AW was accepted and reads in AR order. The order between a read and a write
-is free, and responses keep AXI ID ordering.
+is free, and responses keep AXI ID ordering. A read returns the NoC side's
+state of one tick between its AR handshake and its first R beat.
 
 A tile's NI is idle when every AW and AR accepted on its port has had its B
 or last R handshake and the NoC side has taken every write beat and read
