@@ -573,9 +573,11 @@ branch chain is reached only through ``branch_root``. A chain in which no
 entry is taken keeps the current mode and is reported as an overrun. So is a
 TX list that holds an RX or branch entry, a pointer into entries 1 to 7, a
 chosen mode whose header is not valid, or a first chain entry reached after
-its instant. After an overrun or an uncorrectable entry the walkers keep
-walking, so the mode stays right for the guardian, but the tile sends no TT
-message until the next NoC reset and start. The first overrun and the first
+its instant. The TX walker reads up to two entries beyond the one that fires
+next, so an overrun in a TX list can stop the tile before the TX entries
+ahead of the bad one fire. After an overrun or an uncorrectable entry the
+walkers keep walking, so the mode stays right for the guardian, but the tile
+sends no TT message until the next NoC reset and start. The first overrun and the first
 uncorrectable entry after a start each add one to the tile's SCHED_ERRORS, and
 later ones before the next start add nothing. Only walker reads count here.
 An uncorrectable word found by an APB or scrub read ends that read with an
