@@ -1085,7 +1085,8 @@ at least DIAG_MARGIN. Otherwise, if ``s1`` is at least DIAG_THRESHOLD, the
 first two form an ambiguity group, with the third added when ``s1 - s3`` is
 below DIAG_MARGIN. A name or group is ready ``DiagEvalTicks`` (96) ticks after
 the evaluation tick. A named resource's class is the class of the last record
-that charged it. Naming clears the suspicion of every other resource, and a
+that charged it, and 1 for a resource that no record has charged since the
+NoC reset. Naming clears the suspicion of every other resource, and a
 fenced resource's suspicion is frozen. A one-flit transient charges at most a
 few records once and stays below the reset value of DIAG_THRESHOLD (4).
 
