@@ -1285,8 +1285,8 @@ burst returns is fixed when the burst starts: a burst that starts on an empty
 queue returns zeros and removes nothing, even if a packet arrives meanwhile. A
 BE_RX read cut off by a tile reset may already have removed its packet.
 
-Packets keep their order within a VC, and the two VCs may overtake each
-other. The receive queue holds packets in the order in which their tails
+Packets between two tiles keep their order within a VC while their route
+stays the same, and the two VCs may overtake each other. The receive queue holds packets in the order in which their tails
 reached the ejector. A packet with a bad CRC, a poisoned flit, a wrong length or another
 destination is discarded at the ejector, so the poisoned bit of a descriptor
 is always zero.
