@@ -1256,8 +1256,8 @@ words 8 and 9 its status. Only messages that the monitor classifies good or
 delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit
 0), class code (bits 3:1, the monitor's result, 0 good or 3 delay), ``words``
 (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16), source tile (bits
-23:20), ``copy`` (bit 24, the published copy of a replicated message, 0 for
-copy A), ``paired`` (bit 25, set for a replicated message) and a publish
+23:20), ``copy`` (bit 24, the copy bit of the published message's head),
+``paired`` (bit 25, set for a replicated message) and a publish
 counter (bits 63:32) that counts every publication into
 that buffer since reset. Word 9 is the arrival time. A read burst inside one
 buffer, of any burst type, returns words of one published message and its
