@@ -192,7 +192,7 @@ in ``dv/tb/tests.txt`` run only when named, as in
        burst starts during copy B and writes the unpublished half, so the
        deferred flip would publish a mix of two bursts with a valid CRC.
      - critical
-     - While a publish is deferred, the NI takes no further write beat, so the
+     - While a publish is deferred, the NI writes no further beat, so the
        buffer receives no new write until the flip.
      - ``tb_ni``, top-level ``replica_axi_burst``
    * - DR13

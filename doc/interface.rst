@@ -726,9 +726,10 @@ published before copy A's fire tick. From copy A's fire tick until copy B's
 last payload word has been read, the buffer is held. A TX write burst whose
 last beat is written while its buffer is held is published on the first tick
 after the hold ends, and its B response follows that publish as usual. While
-that publish waits, the NI takes no further write beat from the tile port (for
-any buffer), so the held buffer never receives a second burst before the
-first is published. No error is returned and no beat is lost. The hold also
+that publish waits, the NI writes no further beat to any region, so the held
+buffer never receives a second burst before the first is published. Later
+beats fill the write-beat crossing FIFO (``afifo_depth`` entries) and then
+wait at WREADY. No error is returned and no beat is lost. The hold also
 ends when the next TT message fired at the tile is not copy B of that buffer,
 when copy B sends nothing (Scheduled transmission and latency), when the tile's
 TT transmission stops or the tile becomes fail-silent, at the end of the
@@ -1667,8 +1668,8 @@ injector and AXI access on the TX RAM              The injector goes first. The 
 TX publish and a message of that buffer            A message is sent whole from the copy last
                                                    published before its fire tick.
 TX write burst to a replicated buffer during a     The publish waits until the pair has been read,
-pair                                               and the NI takes no further write beat until it
-                                                   is published, so both copies carry one burst.
+pair                                               and the NI writes no further beat until it is
+                                                   published, so both copies carry one burst.
 two write bursts to one TX buffer, from one        In AW order, whatever their IDs. The later
 master or from two masters behind an interconnect  burst's copy is published last, and a message
                                                    fired between the two publications sends the
