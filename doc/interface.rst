@@ -1323,7 +1323,9 @@ from the link as a poisoned tail, or by adding a poisoned tail when it holds
 none of the worm's flits, and it counts nothing. The destination's ejector
 counts the packet once in BE_REJECTS. A packet whose head had not left before
 the fence counts all its flits at the router that drives the link and nothing
-further on.
+further on. A router fence splits the worms that cross the router at the
+fenced ports of its neighbours, and the counter that takes a cut packet is
+free within the rules above.
 
 Interrupts
 ~~~~~~~~~~
