@@ -890,8 +890,8 @@ class           code    decided when
 ==============  ======  ===========================================================
 good            0       CRC good, destination own, mode and sequence as expected,
                         published on the RX entry's instant
-omission        1       nothing matched while its head window is open (up to the
-                        on-time head tick plus OmitWindow (4))
+omission        1       nothing matched while its head window is open, up to the
+                        on-time head tick plus OmitWindow (4)
 corruption      2       CRC bad or poisoned
 delay           3       matched and CRC good but published on a tick other than the
                         instant (within the window), or a stale sequence number
