@@ -573,9 +573,11 @@ branch chain is reached only through ``branch_root``. A chain in which no
 entry is taken keeps the current mode and is reported as an overrun. So is a
 TX list that holds an RX or branch entry, a pointer into entries 1 to 7, a
 chosen mode whose header is not valid, or a first chain entry reached after
-its instant. After an overrun or an uncorrectable entry the walkers keep
-walking, so the mode stays right for the guardian, but the tile sends no TT
-message until the next NoC reset and start. The first overrun and the first
+its instant. The TX walker reads up to two entries beyond the one that fires
+next, so an overrun in a TX list can stop the tile before the TX entries
+ahead of the bad one fire. After an overrun or an uncorrectable entry the
+walkers keep walking, so the mode stays right for the guardian, but the tile
+sends no TT message until the next NoC reset and start. The first overrun and the first
 uncorrectable entry after a start each add one to the tile's SCHED_ERRORS, and
 later ones before the next start add nothing. Only walker reads count here.
 An uncorrectable word found by an APB or scrub read ends that read with an
@@ -724,9 +726,10 @@ published before copy A's fire tick. From copy A's fire tick until copy B's
 last payload word has been read, the buffer is held. A TX write burst whose
 last beat is written while its buffer is held is published on the first tick
 after the hold ends, and its B response follows that publish as usual. While
-that publish waits, the NI takes no further write beat from the tile port (for
-any buffer), so the held buffer never receives a second burst before the
-first is published. No error is returned and no beat is lost. The hold also
+that publish waits, the NI writes no further beat to any region, so the held
+buffer never receives a second burst before the first is published. Later
+beats fill the write-beat crossing FIFO (``afifo_depth`` entries) and then
+wait at WREADY. No error is returned and no beat is lost. The hold also
 ends when the next TT message fired at the tile is not copy B of that buffer,
 when copy B sends nothing (Scheduled transmission and latency), when the tile's
 TT transmission stops or the tile becomes fail-silent, at the end of the
@@ -887,7 +890,8 @@ class           code    decided when
 ==============  ======  ===========================================================
 good            0       CRC good, destination own, mode and sequence as expected,
                         published on the RX entry's instant
-omission        1       nothing matched by instant + OmitWindow (4)
+omission        1       nothing matched while its head window is open, up to the
+                        on-time head tick plus OmitWindow (4)
 corruption      2       CRC bad or poisoned
 delay           3       matched and CRC good but published on a tick other than the
                         instant (within the window), or a stale sequence number
@@ -1082,7 +1086,8 @@ at least DIAG_MARGIN. Otherwise, if ``s1`` is at least DIAG_THRESHOLD, the
 first two form an ambiguity group, with the third added when ``s1 - s3`` is
 below DIAG_MARGIN. A name or group is ready ``DiagEvalTicks`` (96) ticks after
 the evaluation tick. A named resource's class is the class of the last record
-that charged it. Naming clears the suspicion of every other resource, and a
+that charged it, and 1 for a resource that no record has charged since the
+NoC reset. Naming clears the suspicion of every other resource, and a
 fenced resource's suspicion is frozen. A one-flit transient charges at most a
 few records once and stays below the reset value of DIAG_THRESHOLD (4).
 
@@ -1163,7 +1168,8 @@ Up to eight writes and eight reads can be outstanding. Write data is accepted
 only for a burst whose AW has been accepted, and the next AW only after the
 last W beat of the previous burst. Writes are carried out in the order their
 AW was accepted and reads in AR order. The order between a read and a write
-is free, and responses keep AXI ID ordering.
+is free, and responses keep AXI ID ordering. A read returns the NoC side's
+state of one tick between its AR handshake and its first R beat.
 
 A tile's NI is idle when every AW and AR accepted on its port has had its B
 or last R handshake and the NoC side has taken every write beat and read
@@ -1251,8 +1257,8 @@ words 8 and 9 its status. Only messages that the monitor classifies good or
 delay are published (Monitor and fault classes). Word 8 holds ``valid`` (bit
 0), class code (bits 3:1, the monitor's result, 0 good or 3 delay), ``words``
 (bits 7:4), ``seq`` (bits 15:8), ``mode`` (bits 18:16), source tile (bits
-23:20), ``copy`` (bit 24, the published copy of a replicated message, 0 for
-copy A), ``paired`` (bit 25, set for a replicated message) and a publish
+23:20), ``copy`` (bit 24, the copy bit of the published message's head),
+``paired`` (bit 25, set for a replicated message) and a publish
 counter (bits 63:32) that counts every publication into
 that buffer since reset. Word 9 is the arrival time. A read burst inside one
 buffer, of any burst type, returns words of one published message and its
@@ -1280,8 +1286,8 @@ burst returns is fixed when the burst starts: a burst that starts on an empty
 queue returns zeros and removes nothing, even if a packet arrives meanwhile. A
 BE_RX read cut off by a tile reset may already have removed its packet.
 
-Packets keep their order within a VC, and the two VCs may overtake each
-other. The receive queue holds packets in the order in which their tails
+Packets between two tiles keep their order within a VC while their route
+stays the same, and the two VCs may overtake each other. The receive queue holds packets in the order in which their tails
 reached the ejector. A packet with a bad CRC, a poisoned flit, a wrong length or another
 destination is discarded at the ejector, so the poisoned bit of a descriptor
 is always zero.
@@ -1317,7 +1323,9 @@ from the link as a poisoned tail, or by adding a poisoned tail when it holds
 none of the worm's flits, and it counts nothing. The destination's ejector
 counts the packet once in BE_REJECTS. A packet whose head had not left before
 the fence counts all its flits at the router that drives the link and nothing
-further on.
+further on. A router fence splits the worms that cross the router at the
+fenced ports of its neighbours, and the counter that takes a cut packet is
+free within the rules above.
 
 Interrupts
 ~~~~~~~~~~
@@ -1662,8 +1670,8 @@ injector and AXI access on the TX RAM              The injector goes first. The 
 TX publish and a message of that buffer            A message is sent whole from the copy last
                                                    published before its fire tick.
 TX write burst to a replicated buffer during a     The publish waits until the pair has been read,
-pair                                               and the NI takes no further write beat until it
-                                                   is published, so both copies carry one burst.
+pair                                               and the NI writes no further beat until it is
+                                                   published, so both copies carry one burst.
 two write bursts to one TX buffer, from one        In AW order, whatever their IDs. The later
 master or from two masters behind an interconnect  burst's copy is published last, and a message
                                                    fired between the two publications sends the
