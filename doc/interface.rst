@@ -577,11 +577,12 @@ its instant. The TX walker reads up to two entries beyond the one that fires
 next, so an overrun in a TX list can stop the tile before the TX entries
 ahead of the bad one fire. After an overrun or an uncorrectable entry the
 walkers keep walking, so the mode stays right for the guardian, but the tile
-sends no TT message until the next NoC reset and start. The first overrun and the first
-uncorrectable entry after a start each add one to the tile's SCHED_ERRORS, and
-later ones before the next start add nothing. Only walker reads count here.
-An uncorrectable word found by an APB or scrub read ends that read with an
-error and neither stops the tile nor counts in SCHED_ERRORS.
+sends no TT message until the next NoC reset and start. The first overrun and
+the first uncorrectable entry after a start each add one to the tile's
+SCHED_ERRORS, and later ones before the next start add nothing. Only walker
+reads count here. An uncorrectable word found by an APB or scrub read ends
+that read with an error and neither stops the tile nor counts in
+SCHED_ERRORS.
 
 SECDED
 ~~~~~~
@@ -1287,10 +1288,10 @@ queue returns zeros and removes nothing, even if a packet arrives meanwhile. A
 BE_RX read cut off by a tile reset may already have removed its packet.
 
 Packets between two tiles keep their order within a VC while their route
-stays the same, and the two VCs may overtake each other. The receive queue holds packets in the order in which their tails
-reached the ejector. A packet with a bad CRC, a poisoned flit, a wrong length or another
-destination is discarded at the ejector, so the poisoned bit of a descriptor
-is always zero.
+stays the same, and the two VCs may overtake each other. The receive queue
+holds packets in the order in which their tails reached the ejector. A packet
+with a bad CRC, a poisoned flit, a wrong length or another destination is
+discarded at the ejector, so the poisoned bit of a descriptor is always zero.
 
 BE_DROPS counts the BE flits that find a full VC at the tile's router, and at
 its ejector the flits of packets dropped by a stall or a tile reset, flits
