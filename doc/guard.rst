@@ -134,6 +134,25 @@ A clear also resets the consecutive-cycle count and ``ecc_fatal_o``. A cause
 on the tick of the clear wins. ``fail_silent_i`` blocks the same flits without
 setting the latch.
 
+The run is the number of consecutive violation cycles that ends with the
+current cycle, and it is compared with ``cut_cycles_i`` on every tick of a
+cycle that already holds a violation. The count is kept when the limit
+changes, so the new limit applies from the tick it arrives. A cycle without a
+violation ends the run at its boundary. Tick 0 belongs to the new cycle, and
+a clear drops the violations counted before it, so only a violation on the
+tick of the clear can cause a cut-off on that tick.
+
+==========================================  ==============================================================
+limit change                                result
+==========================================  ==============================================================
+lowered to the run or below                 cut off on the tick after the limit arrives, if the cycle
+                                            already holds a violation
+lowered to zero                             as a limit of one
+lowered before the cycle's first violation  no cut-off until a violation in that cycle extends the run
+raised above the run                        no cut-off until the run reaches the new limit
+changed on the tick of a clear              no cut-off unless that tick holds a violation
+==========================================  ==============================================================
+
 Assertions
 ----------
 
@@ -158,10 +177,10 @@ model with ``vc_depth`` flit buffers returns them, and both check that credits
 neither overflow nor go missing.
 
 The test runs the pre-start rule at both tiles, legal traffic over random
-modes and banks, violations in separate cycles (no cut-off) and in
-consecutive cycles (cut-off, nothing passes, clear), a limit of three,
-overlong packets closed with a poisoned tail, a fence with an open BE worm, a
-fail-silent period with an open BE worm, single-bit errors found by the walk
-and by a config read, a double-bit error outside the walk (ignored) and one in
-a window the walk needs (cut-off, read error, repair and clear). Its images
-start their windows on tick 2 or later.
+modes and banks, violations in separate cycles (no cut-off) and in consecutive
+cycles (cut-off, nothing passes, clear), a limit of three, the limit changes
+of the table above, overlong packets closed with a poisoned tail, a fence with
+an open BE worm, a fail-silent period with an open BE worm, single-bit errors
+found by the walk and by a config read, a double-bit error outside the walk
+(ignored) and one in a window the walk needs (cut-off, read error, repair and
+clear). Its images start their windows on tick 2 or later.

@@ -213,6 +213,7 @@ module ppn_guard
   // consecutive violation cycles, limit zero taken as one
   logic violation;
   logic counted;
+  logic cycle_counted;
   logic [RunW-1:0] run_now;
   logic [RunW:0] run_total;
   logic run_cut;
@@ -225,8 +226,12 @@ module ppn_guard
       run_now = (cycle_violation_q && run_q != '1) ? run_q + 1'b1 : (cycle_violation_q ? run_q : '0);
     end
   end
+
+  // a lowered limit can meet the held count without a new violation, but only in a cycle that
+  // already has one, because a cycle without a violation ends the run
+  assign cycle_counted = counted || (cycle_violation_q && !time_i.boundary && !clear_i);
   assign run_total = {1'b0, run_now} + 1'b1;
-  assign run_cut   = counted && run_total >= {1'b0, cut_cycles_i};
+  assign run_cut = cycle_counted && run_total >= {1'b0, cut_cycles_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

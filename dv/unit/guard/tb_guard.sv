@@ -429,6 +429,8 @@ module tb_guard;
     end
   endtask
 
+  // the run counts earlier cycles, and it reaches the limit only in a cycle with its own
+  // violation, on any tick of that cycle the limit is checked
   task automatic model_cut(input int d, input bit violated);
     bit counted;
     int unsigned limit;
@@ -439,7 +441,7 @@ module tb_guard;
       model[d].run = model[d].cycle_violation ? ((model[d].run < 15) ? model[d].run + 1 : 15) : 0;
       model[d].cycle_violation = 1'b0;
     end
-    cut_now = counted && model[d].run + 1 >= limit;
+    cut_now = (counted || (model[d].cycle_violation && !clear[d])) && model[d].run + 1 >= limit;
     if (counted) model[d].cycle_violation = 1'b1;
     if (clear[d]) begin
       model[d].run = 0;
@@ -657,6 +659,27 @@ module tb_guard;
     step();
   endtask
 
+  // from the last tick of a cycle, a violation in each of the next cycles, stopping near the end
+  // of the last one with its blocked flits counted
+  task automatic violation_cycles(input int d, input int unsigned cycles);
+    repeat (cycles) begin
+      to_cycle_end();
+      step();
+      plan_violation(d);
+      while (tm_tick != cycle_len - 4) step();
+    end
+  endtask
+
+  // a new limit from the next edge on; the cut-off it causes shows one edge later
+  task automatic change_limit(input int d, input logic [3:0] limit);
+    bit cut_before;
+    cut_before = cut_off[d];
+    limit_level = limit;
+    step();
+    if (cut_off[d] != cut_before) fail("cut-off changed before the limit arrived");
+    step();
+  endtask
+
   initial begin
     logic [EntryW-1:0] rdata;
     bit err;
@@ -829,6 +852,59 @@ module tb_guard;
     limit_level = 4'd2;
     drain();
     $display("tb_guard: violation and cut-off checks done");
+
+    // a limit lowered to the count already held cuts the tile off on the next tick
+    limit_level = 4'd3;
+    violation_cycles(1, 2);
+    change_limit(1, 4'd2);
+    if (!cut_off[1]) fail("lowered limit met by the count did not cut the tile off");
+    to_cycle_end();
+    pulse_clear(1);
+
+    // limit zero taken as one, in the first violation cycle
+    violation_cycles(1, 1);
+    change_limit(1, 4'd0);
+    if (!cut_off[1]) fail("limit zero did not cut off a cycle with a violation");
+    to_cycle_end();
+    pulse_clear(1);
+
+    // a cycle without a violation ends the run, even with the limit lowered in it
+    limit_level = 4'd3;
+    violation_cycles(1, 2);
+    to_cycle_end();
+    step();
+    while (tm_tick != cycle_len / 2) step();
+    change_limit(1, 4'd2);
+    if (cut_off[1]) fail("lowered limit cut off a cycle without a violation");
+    violation_cycles(1, 1);
+    if (cut_off[1]) fail("run survived a cycle without a violation");
+    violation_cycles(1, 1);
+    if (!cut_off[1]) fail("no cut-off after two violation cycles following the lower limit");
+    to_cycle_end();
+    pulse_clear(1);
+
+    // a raised limit keeps the count and needs the further cycles
+    limit_level = 4'd2;
+    violation_cycles(1, 1);
+    change_limit(1, 4'd4);
+    violation_cycles(1, 2);
+    if (cut_off[1]) fail("cut off after three cycles with the limit raised to four");
+    violation_cycles(1, 1);
+    if (!cut_off[1]) fail("no cut-off after four cycles with the limit raised to four");
+    to_cycle_end();
+    pulse_clear(1);
+
+    // a clear on the tick the lower limit arrives drops the count
+    limit_level = 4'd3;
+    violation_cycles(1, 2);
+    req_clear[1] = 1'b1;
+    change_limit(1, 4'd2);
+    if (cut_off[1]) fail("a clear with the lower limit did not drop the count");
+    violation_cycles(1, 1);
+    if (cut_off[1]) fail("count kept across a clear");
+    limit_level = 4'd2;
+    drain();
+    $display("tb_guard: limit change checks done");
 
     // fence with an open best-effort worm: poisoned tail, cut-off until clear
     be_on = 1'b1;
