@@ -163,6 +163,8 @@ Assertions
   or, before start at the master, it belonged to a start-up sync.
 * A TT flit blocked after its head passed is followed by a poisoned tail.
 * Owed credits never exceed ``vc_depth``, and a fence cuts the tile off.
+* The TT packet state and the BE state of each VC never hold their unused
+  encoding. Their next-state logic returns that encoding to idle.
 
 Verification
 ------------

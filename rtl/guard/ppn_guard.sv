@@ -151,41 +151,66 @@ module ppn_guard
     end
   end
 
-  // packet state
+  // packet state, the unused encoding back to idle
+  tt_state_e tt_state_d;
+
+  // a cycle without a scheduled flit ends the packet, as at the router
+  always_comb begin
+    tt_state_d = TtIdle;
+    unique case (tt_state_q)
+      TtIdle, TtPass, TtDrop: begin
+        if (tt_pass) begin
+          tt_state_d = ni_flit_i.tail ? TtIdle : TtPass;
+        end else if (tt_block) begin
+          tt_state_d = ni_flit_i.tail ? TtIdle : TtDrop;
+        end
+      end
+      default: tt_state_d = TtIdle;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tt_state_q <= TtIdle;
       tt_sync_q  <= 1'b0;
-    end else if (tt_pass) begin
-      tt_state_q <= ni_flit_i.tail ? TtIdle : TtPass;
-      if (ni_flit_i.head) begin
+    end else begin
+      tt_state_q <= tt_state_d;
+      if (tt_pass && ni_flit_i.head) begin
         tt_sync_q <= startup_head;
       end
-    end else if (tt_block) begin
-      tt_state_q <= ni_flit_i.tail ? TtIdle : TtDrop;
-    end else begin
-      // a cycle without a scheduled flit ends the packet, as at the router
-      tt_state_q <= TtIdle;
     end
   end
 
   for (genvar v = 0; v < NumVc; v++) begin : g_be_state
     logic here;
+    be_state_e state_d;
     assign here = is_be && ni_flit_i.vc == 1'(v);
+
+    always_comb begin
+      state_d = be_state_q[v];
+      unique case (be_state_q[v])
+        BeIdle, BeOpen, BeDrop: begin
+          if (here) begin
+            if (ni_flit_i.tail) begin
+              state_d = BeIdle;
+            end else if (be_pass) begin
+              if (ni_flit_i.head) begin
+                state_d = BeOpen;
+              end
+            end else if (be_poison || be_dropping || ni_flit_i.head) begin
+              state_d = BeDrop;
+            end
+          end
+        end
+        default: state_d = BeIdle;
+      endcase
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         be_state_q[v] <= BeIdle;
-      end else if (here) begin
-        if (ni_flit_i.tail) begin
-          be_state_q[v] <= BeIdle;
-        end else if (be_pass) begin
-          if (ni_flit_i.head) begin
-            be_state_q[v] <= BeOpen;
-          end
-        end else if (be_poison || be_dropping || ni_flit_i.head) begin
-          be_state_q[v] <= BeDrop;
-        end
+      end else begin
+        be_state_q[v] <= state_d;
       end
     end
   end
@@ -328,6 +353,14 @@ module ppn_guard
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tt_state_q == TtDrop && is_tt && !ni_flit_i.head |-> tt_block);
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i |=> cut_q);
+
+  // packet states never take their unused encoding
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tt_state_q inside {TtIdle, TtPass, TtDrop});
+  for (genvar v = 0; v < NumVc; v++) begin : g_be_state_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     be_state_q[v] inside {BeIdle, BeOpen, BeDrop});
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    owed_q[0] <= OwedW'(Cfg.vc_depth) && owed_q[1] <= OwedW'(Cfg.vc_depth));
   /* verilator lint_on SYNCASYNCNET */
