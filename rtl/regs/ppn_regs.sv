@@ -807,11 +807,13 @@ module ppn_regs
   a_setup_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apb_req_i.psel && !apb_req_i.penable |-> state_q == ApbIdle);
+  // PWDATA is free on a read, while APB4 holds PSTRB low on a read and keeps it in the check
   a_stable_while_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apb_waiting_q |-> apb_req_i.psel && apb_req_i.penable
                    && apb_req_i.paddr == apb_paddr_q && apb_req_i.pwrite == apb_pwrite_q
-                   && apb_req_i.pwdata == apb_pwdata_q && apb_req_i.pstrb == apb_pstrb_q);
+                   && (!apb_pwrite_q || apb_req_i.pwdata == apb_pwdata_q)
+                   && apb_req_i.pstrb == apb_pstrb_q);
   a_setup_then_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apb_setup_q |-> apb_req_i.psel && apb_req_i.penable);

@@ -872,6 +872,10 @@ module tb_regs;
     apb_req = '0;
   endtask
 
+  // with read_wdata_moves set, a read drives a new PWDATA on every cycle of its access
+  bit read_wdata_moves;
+  int unsigned wdata_moves;
+
   // one transfer, called on a falling edge, which opens the setup phase
   task automatic apb_xfer(input logic [31:0] addr, input bit write, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);
@@ -887,6 +891,10 @@ module tb_regs;
     @(negedge clk);
     apb_req.penable = 1'b1;
     do begin
+      if (read_wdata_moves && !write) begin
+        apb_req.pwdata = apb_req.pwdata + 32'h9E37_79B9;
+        wdata_moves++;
+      end
       @(negedge clk);
       waited++;
       if (waited > 5000) fail($sformatf("PREADY low for 5000 cycles at 0x%08h", addr));
@@ -1178,6 +1186,31 @@ module tb_regs;
     wr_ok(entry_addr(4, 200, 2), 32'h3F, "entry word 2 of another entry");
     check(entry_mem[mem_key(4, 0, 200)].data == {6'h3F, 32'h2222_2222, 32'h1111_1111},
           "entry written from the last staged words");
+  endtask
+
+  // PWDATA means nothing on a read, so a requester may change it while the read waits
+  task automatic test_read_wdata_moves();
+    int unsigned delay_before = cfg_max_delay;
+    wr_ok(AddrBankSel, 0, "SCHED_BANK_SEL");
+    for (int k = 0; k < 8; k++) begin
+      int tile = rnd(NumTiles);
+      int mode = rnd(8);
+      logic [31:0] word = {$urandom};
+      logic [31:0] data;
+      cfg_max_delay = 2 + rnd(8);
+      wr_ok(tile_addr(tile, OffRoot + 32'(4 * mode)), word, "GUARD_ROOT");
+      read_wdata_moves = 1'b1;
+      wdata_moves = 0;
+      rd_ok(tile_addr(tile, OffRoot + 32'(4 * mode)), data, "GUARD_ROOT read with moving PWDATA");
+      read_wdata_moves = 1'b0;
+      check(access_cycles > 2 && wdata_moves == access_cycles, $sformatf(
+            "GUARD_ROOT read waited %0d cycles with %0d PWDATA changes", access_cycles, wdata_moves
+            ));
+      check(data == 32'(word[PtrW-1:0]), $sformatf(
+            "GUARD_ROOT read with moving PWDATA = 0x%08h, 0x%08h expected", data,
+            32'(word[PtrW-1:0])));
+    end
+    cfg_max_delay = delay_before;
   endtask
 
   // routes from a direction list
@@ -2657,6 +2690,8 @@ module tb_regs;
     context_in = '0;
     mode_in = '0;
     scrub_check_on = 0;
+    read_wdata_moves = 0;
+    wdata_moves = 0;
     scrub_on_tb = 0;
     scrub_off_edge = 0;
     scrub_interval_tb = 0;
@@ -2680,6 +2715,7 @@ module tb_regs;
     test_unloaded();
     $display("tb_regs: refused starts done");
     test_config_access();
+    test_read_wdata_moves();
     $display("tb_regs: config accesses done");
     test_routes();
     $display("tb_regs: route checks done");
