@@ -1335,9 +1335,12 @@ An event on the tick on which a write of one reaches the NoC side leaves its
 bit set. BE_RX ignores writes. RX_NEW is set only by publications into RX
 buffers, not by syncs or internal messages, and a status bit already high
 when a reset ends does not count as a rise. ``irq_tile`` is set while any bit
-is set in both IRQ_STATUS and IRQ_ENABLE, and it follows that level on
-``aclk[t]`` two or three edges late, through its synchronizer. EVENTS,
-IRQ_ENABLE and the sticky bits are cleared by either reset.
+is set in both IRQ_STATUS and IRQ_ENABLE. That level is registered on
+``clk_noc`` and passes a two-flop synchronizer on ``aclk[t]``. A change of
+IRQ_STATUS or IRQ_ENABLE on a ``clk_noc`` edge is registered on the next
+``clk_noc`` edge, and ``irq_tile`` follows on the second or third ``aclk[t]``
+edge after that one. EVENTS, IRQ_ENABLE and the sticky bits are cleared by
+either reset.
 
 =====  ==============================================
 bits   TILE_STATUS field

@@ -373,8 +373,9 @@ Registers
 The registers are executed on the NoC side. IRQ_STATUS bit 0 is the receive
 queue's not-empty level. Bit 1 is set by every RX publication, bit 2 by a rise
 of TILE_STATUS bit 7 and bit 3 by a rise of TILE_STATUS bit 6. ``irq_o`` is
-high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, synchronized to
-the tile clock. EVENTS, IRQ_ENABLE and the sticky IRQ_STATUS bits are cleared by
+high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. The executor
+registers that level on the NoC clock, and a two-flop synchronizer carries it
+to the tile clock. EVENTS, IRQ_ENABLE and the sticky IRQ_STATUS bits are cleared by
 either reset. ``tile_status_i`` is registered once on the NoC clock.
 
 Resets

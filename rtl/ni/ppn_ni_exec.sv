@@ -332,10 +332,13 @@ module ppn_ni_exec #(
       // a status bit already high when a tile reset ends has not risen, so it sets nothing
       status_prev_q <= '1;
       be_room_o     <= 1'b0;
+      irq_o         <= 1'b0;
     end else begin
       status_prev_q <= tile_status_i;
       irq_sticky_q  <= (irq_sticky_q & ~irq_clear) | irq_set;
       be_room_o     <= 32'(sq_free_i) >= BeMaxFlits && !be_active_q && !sq_push_o;
+      // the tile clock samples this level, so it leaves on a flop and never as a glitch
+      irq_o         <= |(irq_status & irq_enable_q);
       if (write_step) begin
         write_resp_q <= wbeat_i.last ? AxiRespOkay : burst_resp;
         if (wbeat_i.region == RegionBeTx) begin
@@ -459,7 +462,6 @@ module ppn_ni_exec #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign events_o = events_q;
-  assign irq_o    = |(irq_status & irq_enable_q);
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |-> resp_wready);

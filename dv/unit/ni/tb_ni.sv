@@ -787,6 +787,47 @@ module tb_ni;
     tile_idle_last = tile_idle;
   end
 
+  // Interrupt latency. The enabled status level is taken from the executor's registers, whose
+  // values the register phases check, and this reference path moves it on the next NoC edge and
+  // two tile clock edges, which irq_o must match on every tile clock cycle.
+  logic        irq_cause;
+  logic        irq_noc_ref_q;
+  logic [ 1:0] irq_tile_ref_q;
+  logic        irq_last;
+  int unsigned irq_cycles_checked;
+  int unsigned irq_changes;
+
+  assign irq_cause = |(dut.u_exec.irq_status & dut.u_exec.irq_enable_q);
+
+  always_ff @(posedge clk or negedge dut.core_rst_n) begin
+    if (!dut.core_rst_n) begin
+      irq_noc_ref_q <= 1'b0;
+    end else begin
+      irq_noc_ref_q <= irq_cause;
+    end
+  end
+
+  always_ff @(posedge aclk or negedge aresetn) begin
+    if (!aresetn) begin
+      irq_tile_ref_q <= '0;
+    end else begin
+      irq_tile_ref_q <= {irq_tile_ref_q[0], irq_noc_ref_q};
+    end
+  end
+
+  // both paths start from their first reset
+  always @(negedge aclk) begin
+    if (live && rst_n && aresetn) begin
+      if (irq !== irq_tile_ref_q[1]) begin
+        fail($sformatf("irq_o %b where the registered level through the synchronizer gives %b",
+                       irq, irq_tile_ref_q[1]));
+      end
+      irq_cycles_checked++;
+      if (irq_last !== irq) irq_changes++;
+    end
+    irq_last = irq;
+  end
+
   // arrivals on the ejection link
   typedef struct {
     ppn_flit_t   flits[$];
@@ -3869,6 +3910,8 @@ module tb_ni;
     $display("tb_ni: tile_idle_o checked on %0d cycles, %0d rises, %0d falls", idle_checked,
              idle_rises, idle_falls);
     $display("tb_ni: %0d cycles compared with the NI without report collection", plain_checked);
+    $display("tb_ni: irq_o timed on %0d tile clock cycles, %0d changes", irq_cycles_checked,
+             irq_changes);
     if (tt_payload_checked < 50 || rx_publish_count < 100 || be_tx_seen < 10 || be_rx_read < 10 ||
         reset_errors == 0 || events_checked < 20 || irq_checked < 80 || window_reads < 60 ||
         gap_messages < 40 || strict_checked < 3 || rx_withheld < 20 || be_rate_streams != 16) begin
@@ -3877,8 +3920,8 @@ module tb_ni;
     if (ends_good < 200 || ends_bad_crc < 10 || ends_poisoned < 10 || ends_wrong_dst < 10 ||
         ends_cut < 20 || reports_rx < 20 || decisions_rx < 20 || internal_sent[0] < 20 ||
         internal_sent[1] < 20 || internal_sent[2] < 20 || idle_rises < 20 || idle_falls < 20 ||
-        idle_checked < 10000) begin
-      fail("too few arrivals, internal messages or idle changes were checked");
+        idle_checked < 10000 || irq_changes < 40) begin
+      fail("too few arrivals, internal messages, idle or interrupt changes were checked");
     end
     $display("PASS tb_ni");
     $finish;
