@@ -490,7 +490,8 @@ module ppn_ni_eject #(
               be_state_q[v] <= BeIdle;
             end
           end
-          default: ;
+          // the flit waits for the idle state, which holds no room and no open packet
+          default: be_state_q[v] <= BeIdle;
         endcase
       end
     end
@@ -660,6 +661,9 @@ module ppn_ni_eject #(
                      grant[v] && take[v] && pending_q[v] |-> copy_start && copy_start_vc == 1'(v));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      store[v] && copy_busy_q && copy_vc_q == 1'(v) |-> be_count_q[v] < copy_index_q);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     be_state_q[v] inside {BeIdle, BeAccept, BeDrop});
   end
 
   // the copy owns the write port, one word per cycle, and commits exactly words + 1 entries

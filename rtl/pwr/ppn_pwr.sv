@@ -357,6 +357,10 @@ module ppn_pwr
   a_owed_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q |-> !(q_timeout || perf_timeout))
   else $error("ppn_pwr %0d: a timeout would be lost", TileId);
+  a_q_state_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   q_state_q inside {QRun, QRequest, QStopped, QExit, QContinue})
+  else $error("ppn_pwr %0d: Q-channel state 0x%0h is not used", TileId, q_state_q);
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {qreqn_o, perf_req_o, perf_level_o, quiescent_o, deny_o, timeout_o}

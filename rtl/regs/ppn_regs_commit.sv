@@ -200,7 +200,7 @@ module ppn_regs_commit
             state_q <= NetRunning;
           end
         end
-        default: begin
+        NetRunning: begin
           if (switch_accept) begin
             pending_q       <= 1'b1;
             pending_bank_q  <= bank_sel_i;
@@ -209,6 +209,10 @@ module ppn_regs_commit
             pending_q     <= 1'b0;
             active_bank_q <= pending_bank_q;
           end
+        end
+        default: begin
+          state_q   <= NetStopped;
+          pending_q <= 1'b0;
         end
       endcase
     end
@@ -337,6 +341,9 @@ module ppn_regs_commit
                    && behind_q == (commit_cycle_i < cycle_o[31:0]));
   a_pending_only_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> state_q == NetRunning);
+  a_state_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q inside {NetStopped, NetStarting, NetRunning});
 `endif
 
 endmodule

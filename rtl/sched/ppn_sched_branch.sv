@@ -486,6 +486,10 @@ module ppn_sched_branch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    waiting_i && decide_d && !join_q && !sample && state_q != BrNextWait
                    |-> decide_skip_d);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q inside {
+      BrIdle, BrHeaderReq, BrHeaderWait, BrFirstReq, BrFirstWait,
+      BrArmed, BrNextReq, BrNextWait, BrJoinReq, BrJoinWait
+  });
 `endif
 
 endmodule
