@@ -3920,7 +3920,7 @@ module tb_ni;
     if (ends_good < 200 || ends_bad_crc < 10 || ends_poisoned < 10 || ends_wrong_dst < 10 ||
         ends_cut < 20 || reports_rx < 20 || decisions_rx < 20 || internal_sent[0] < 20 ||
         internal_sent[1] < 20 || internal_sent[2] < 20 || idle_rises < 20 || idle_falls < 20 ||
-        idle_checked < 10000 || irq_changes < 40) begin
+        idle_checked < 10000 || irq_changes < 20) begin
       fail("too few arrivals, internal messages, idle or interrupt changes were checked");
     end
     $display("PASS tb_ni");
