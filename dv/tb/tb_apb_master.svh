@@ -5,6 +5,7 @@ class tb_apb_master;
   int               writes;
   bit               trace;
   bit               immediate;
+  bit               read_noise;
 
   function new(virtual tb_apb_if vif);
     this.vif = vif;
@@ -16,6 +17,13 @@ class tb_apb_master;
   task automatic reset_outputs();
     vif.req = '0;
   endtask
+
+  // PWDATA has no meaning in a read, so with read_noise set a read drives a new value on it in every cycle
+  function automatic logic [31:0] noise_word();
+    logic [31:0] word;
+    do word = {16'(rnd(65536)), 16'(rnd(65536))}; while (word == vif.req.pwdata);
+    return word;
+  endfunction
 
   // setup phase starts on the call, which must come at a falling edge
   task automatic transfer(input logic [31:0] addr, input bit write, input logic [31:0] wdata, output logic [31:0] rdata,
@@ -30,16 +38,18 @@ class tb_apb_master;
     if (trace) $display("APB %0d start %s 0x%08h", noc_cycle, write ? "write" : "read", addr);
     vif.req.paddr = addr;
     vif.req.pwrite = write;
-    vif.req.pwdata = wdata;
+    vif.req.pwdata = (read_noise && !write) ? noise_word() : wdata;
     vif.req.pstrb = write ? 4'hF : 4'h0;
     vif.req.pprot = 3'b000;
     vif.req.psel = 1'b1;
     vif.req.penable = 1'b0;
     @(negedge vif.pclk);
     vif.req.penable = 1'b1;
+    if (read_noise && !write) vif.req.pwdata = noise_word();
     do begin
       @(negedge vif.pclk);
       waited++;
+      if (read_noise && !write) vif.req.pwdata = noise_word();
     end while (!vif.done && waited < timeout_cycles);
     vif.req.psel = 1'b0;
     vif.req.penable = 1'b0;

@@ -125,24 +125,30 @@ class tb_axi_master;
     if (burst == AxiBurstFixed) fixed_bursts++;
   endfunction
 
+  // every open transaction ends as lost, as in a tile reset; a test calls this itself after a reset pulse
+  // shorter than the tile clock's low phase, which no falling edge sees
+  function automatic void lose_open();
+    foreach (writes_open[i]) begin
+      writes_open[i].lost = 1;
+      writes_open[i].done = 1;
+    end
+    foreach (reads_open[i]) begin
+      reads_open[i].lost = 1;
+      reads_open[i].done = 1;
+    end
+    writes_open.delete();
+    reads_open.delete();
+    vif.req.b_ready = 1'b0;
+    vif.req.r_ready = 1'b0;
+  endfunction
+
   // B and R of the last rising edge, taken once per falling edge by whichever waiter wakes first
   function automatic void service();
     if (serviced_at == $realtime) return;
     serviced_at = $realtime;
 
     if (in_reset()) begin
-      foreach (writes_open[i]) begin
-        writes_open[i].lost = 1;
-        writes_open[i].done = 1;
-      end
-      foreach (reads_open[i]) begin
-        reads_open[i].lost = 1;
-        reads_open[i].done = 1;
-      end
-      writes_open.delete();
-      reads_open.delete();
-      vif.req.b_ready = 1'b0;
-      vif.req.r_ready = 1'b0;
+      lose_open();
       return;
     end
 
