@@ -1552,6 +1552,10 @@ task automatic test_count_be_other_vc();
   agree_health(16'h0000);
 endtask
 
+`include "tb_guard_limit.svh"
+`include "tb_slow_read.svh"
+`include "tb_apb_pwdata.svh"
+
 // Each test runs in a process of its own. Tasks are inlined where they are called, and one dispatcher
 // calling every test became a single C++ function that took the compiler most of an hour.
 bit test_go = 1'b0;
@@ -1642,6 +1646,9 @@ int test_matched = 0;
 `TB_TEST(replica_sweep_ci)
 `TB_TEST(replica_sweep_ci_table)
 `TB_TEST(replica_detour)
+`TB_TEST(guard_limit_lower)
+`TB_TEST(tile_reset_slow_read)
+`TB_TEST(apb_read_pwdata)
 
 `undef TB_TEST
 
