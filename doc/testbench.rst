@@ -58,7 +58,8 @@ Agents
 ------
 
 The APB agent issues one transfer at a time with the setup phase on the call
-and waits for ``PREADY``. Its tasks are ``apb_write``, ``apb_read``,
+and waits for ``PREADY``. With ``read_noise`` set it drives a new PWDATA value
+in every cycle of a read. Its tasks are ``apb_write``, ``apb_read``,
 ``poll(addr, mask, value, timeout)`` and ``load_image(path)``. ``load_image``
 has the model compile the schedule text and then writes, for every tile, the
 model's entries (the three words of each entry at offsets +0, +4 and +8), the
@@ -90,7 +91,9 @@ eight writes and eight reads open, AW and W are issued in call order, and each
 B and R beat goes to the oldest open transaction with its ID. The agent
 records the most transactions it had open at once and the WRAP and FIXED
 bursts it issued. While a tile's reset is asserted every valid is held low and
-a transaction in flight ends as lost.
+a transaction in flight ends as lost. A reset pulse shorter than the tile
+clock's low phase is seen on no falling edge, so a test that applies one ends
+the open transactions itself (``lose_open``).
 
 Each tile clock reaches its port through a model of the tile's clock
 controller (``tb_clkctl``), which runs on the free-running tile clock. It
@@ -521,6 +524,52 @@ than that, and each test prints how many tile cycles after the end of the
 reset each AW and AR was accepted. A register read that is not sent over the
 config bus completes without wait states, so the APB reads set up on the first
 edge out of reset must complete on the edge after it.
+
+The tests below each check one rule of the interface specification: the count
+of violation cycles kept across a GUARD_LIMIT write, a tile reset of any length
+while read data waits in the crossing, and PWDATA ignored in APB reads.
+
+========================  ==========================================================================
+test                      checks
+========================  ==========================================================================
+``guard_limit_lower``     ``guard_limit.txt`` in both banks. Tile 6 sends a four-word message to
+                          tile 9 on instant 20, and a WINDOW write before the start cuts its only
+                          window in bank 1 to ticks 21 to 23, so three of the six flits are blocked
+                          in every cycle. The schedule text has no window line, and the model makes
+                          every window at least as long as its message. With GUARD_LIMIT at 3,
+                          GUARD_VIOLATIONS must read 3 and 6 after cycles 0 and 1 with the tile not
+                          cut off. GUARD_LIMIT = 2 then completes near tick 98 of cycle 1.
+                          TILE_CUTOFF, read back to back, must show the cut-off exactly from the
+                          fourth tick after the write (``CtlLatency`` ticks for the limit to reach
+                          the tile and one more), TILE_STAT, TILE_STATUS and IRQ_STATUS.CUT_OFF must
+                          show it within cycle 1, and in cycle 2 no flit may leave router 6 and
+                          GUARD_VIOLATIONS must stay at 6. After GUARD_CLEAR the limit is 4 and is
+                          lowered to 3 after one violation cycle. The tile must not be cut off until
+                          the first blocked flit of the third violation cycle, and only that flit of
+                          the cycle counts. Last, after two violation cycles under limit 4, a commit
+                          to bank 0 (the full window) gives two cycles without violations, and a
+                          limit of 2 written in the second of them must not cut the tile off. Back
+                          in bank 1 the tile must pass one violation cycle and be cut off in the
+                          next. The health counters other than GUARD_VIOLATIONS of tile 6 end the
+                          test.
+``tile_reset_slow_read``  ``dense.txt`` with TT readers and BE load on every other tile, and one
+                          source sending only to a random tile. That tile's clock runs at 1/2, 1/3
+                          and 1/2.6 of ``clk_noc``, and at each rate the tile is reset four times,
+                          for 1, 2, 5 and 40 NoC cycles from a random point of a NoC cycle. Before
+                          each reset two nine-beat BE_RX reads are accepted with RREADY held low,
+                          more data than the read-data crossing holds. No assertion may fire. Both
+                          reads must be lost, and each may have taken its packet. Every other packet
+                          to the tile must be read whole afterwards or its flits counted in the
+                          tile's BE_DROPS, no packet between other tiles may be lost, and the
+                          scoreboard and the general health check run to the end.
+``apb_read_pwdata``       GUARD_ROOT entries of both banks of tiles 0, 5, 10, 15 and one random
+                          tile, and GUARD_LIMIT, BE_STALL_LIMIT and DIAG_THRESHOLD, are written and
+                          then read back in random order with a new PWDATA value in every cycle of
+                          each read (the APB agent's ``read_noise``), while PSEL, PENABLE, PADDR,
+                          PWRITE, PSTRB (zero) and PPROT are held. No assertion may fire and every
+                          read must return the value written. A monitor must see PWDATA change in
+                          every cycle of every read, and the GUARD_ROOT reads must have wait states.
+========================  ==========================================================================
 
 Agreement, mode-switch and detour tests
 ---------------------------------------
