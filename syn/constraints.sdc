@@ -113,9 +113,9 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
     set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
   }
 } else {
-  # A unit laid out on its own has clk_i for clk_noc, and ppn_ni adds aclk_i for its tile
-  # clock. Its ports take the same budgets as the block's ports, against the clock of
-  # the domain that drives or samples them.
+  # A unit laid out on its own has clk_i for clk_noc and aclk_i for its tile clock.
+  # ppn_ni has both, and ppn_ni_axi has aclk_i alone. Its ports take the same budgets
+  # as the block's ports, against the clock of the domain that drives or samples them.
   proc port_names {ports} {
     set names {}
     foreach port $ports {
@@ -124,11 +124,26 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
     return $names
   }
 
-  create_clock -name clk_noc -period $clk_period [get_ports clk_i]
+  # Without a clock port, create_clock makes a virtual clock and nothing inside the
+  # unit is timed against it, so such a unit stops here.
+  set noc_clock [expr {[llength [get_ports -quiet clk_i]] > 0}]
+  set tile_clock [expr {[llength [get_ports -quiet aclk_i]] > 0}]
+  if {!$noc_clock && !$tile_clock} {
+    error "[current_design] has no clock port, neither clk_i nor aclk_i"
+  }
+
+  # clocks
+  if {$noc_clock} {
+    create_clock -name clk_noc -period $clk_period [get_ports clk_i]
+  }
+  if {$tile_clock} {
+    create_clock -name aclk -period $clk_period [get_ports aclk_i]
+  }
+
+  # AXI side of a unit with both clocks
   set tile_inputs {}
   set tile_outputs {}
-  if {[llength [get_ports -quiet aclk_i]] > 0} {
-    create_clock -name aclk -period $clk_period [get_ports aclk_i]
+  if {$noc_clock && $tile_clock} {
     set_clock_groups -asynchronous -name clock_domains -group clk_noc -group aclk
     set tile_inputs [get_ports {aresetn_i axi_req_i*}]
     set tile_outputs [get_ports {axi_rsp_o* irq_o}]
@@ -138,23 +153,25 @@ if {[llength [get_ports -quiet clk_noc]] > 0} {
     set_output_delay -min $io_min -clock aclk $tile_outputs
   }
 
+  # every other port, against clk_noc, or against aclk in a unit without clk_i
+  set port_clock [expr {$noc_clock ? "clk_noc" : "aclk"}]
   set tile_names [port_names [concat $tile_inputs $tile_outputs]]
-  set noc_inputs {}
+  set unit_inputs {}
   foreach port [all_inputs -no_clocks] {
     if {[lsearch -exact $tile_names [get_full_name $port]] < 0} {
-      lappend noc_inputs $port
+      lappend unit_inputs $port
     }
   }
-  set noc_outputs {}
+  set unit_outputs {}
   foreach port [all_outputs] {
     if {[lsearch -exact $tile_names [get_full_name $port]] < 0} {
-      lappend noc_outputs $port
+      lappend unit_outputs $port
     }
   }
-  set_input_delay -max $io_max -clock clk_noc {*}[tree_reference clk_noc] $noc_inputs
-  set_input_delay -min $io_min -clock clk_noc {*}[tree_reference clk_noc] $noc_inputs
-  set_output_delay -max $io_max -clock clk_noc $noc_outputs
-  set_output_delay -min $io_min -clock clk_noc $noc_outputs
+  set_input_delay -max $io_max -clock $port_clock {*}[tree_reference $port_clock] $unit_inputs
+  set_input_delay -min $io_min -clock $port_clock {*}[tree_reference $port_clock] $unit_inputs
+  set_output_delay -max $io_max -clock $port_clock $unit_outputs
+  set_output_delay -min $io_min -clock $port_clock $unit_outputs
 }
 
 # The handshakes are asynchronous to clk_noc, and the two-flop synchronizers on either
