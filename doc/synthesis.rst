@@ -199,20 +199,35 @@ Clocks are ideal before placement, and no wire load or parasitics are
 applied, since the ASAP7 libraries carry no wire-load model and the flow uses
 none before placement. Only setup is checked.
 
-A unit laid out on its own by ``make pnr`` has no ``clk_noc`` port, and the
-SDC then names ``clk_i`` as ``clk_noc``. ``ppn_ni`` also has ``aclk_i``, which
-is the tile clock ``aclk``, and its AXI side (``aresetn_i``, ``axi_req_i``,
-``axi_rsp_o`` and ``irq_o``) is timed against ``aclk``. Every other port of a
-unit, ``rst_ni`` included, is timed against ``clk_noc``. The budgets are the
-block's: a maximum delay of 900 ps and a minimum delay of 0 ps on every input
-and output, with the input delays measured from a register of the unit.
+A unit laid out on its own by ``make pnr`` has no ``clk_noc`` port. The SDC
+then creates ``clk_noc`` on ``clk_i`` and the tile clock ``aclk`` on
+``aclk_i``, each only where the port exists:
+
+==============  ===============  ================================================================
+unit            clocks           ports timed against each
+==============  ===============  ================================================================
+``ppn_ni``      ``clk_noc``,     ``aresetn_i``, ``axi_req_i``, ``axi_rsp_o`` and ``irq_o``
+                ``aclk``         against ``aclk``, every other port against ``clk_noc``
+``ppn_ni_axi``  ``aclk``         every port, the ports that face the clock-crossing FIFOs
+                                 (``noc_up_i``, ``be_room_i``, ``idle_o`` and the ``wbeat``,
+                                 ``rcmd``, ``b`` and ``r`` handshakes) included
+other units     ``clk_noc``      every port, ``rst_ni`` included
+==============  ===============  ================================================================
+
+A unit with neither ``clk_i`` nor ``aclk_i`` stops ``read_sdc`` with an
+error, because a clock created on a missing port is virtual and times
+nothing inside the unit.
+
+The budgets are the block's: a maximum delay of 900 ps and a minimum delay of
+0 ps on every input and output, with the input delays measured from a
+register of the unit.
 Inside a tile these ports face other units, so the budget is an assumption
 about the neighbour rather than the tile's real timing. A port that
 is registered on both sides needs less than 900 ps of wire, and a path that
 passes through two units without a register is only checked whole by
 ``make synth``. The exceptions are the same as for the block:
-``clk_noc`` and ``aclk`` are asynchronous in ``ppn_ni``, and the hold checks
-are removed on the handshake ports of ``ppn_pwr`` (``qacceptn_i``,
+``clk_noc`` and ``aclk`` are asynchronous in a unit that has both, and the
+hold checks are removed on the handshake ports of ``ppn_pwr`` (``qacceptn_i``,
 ``qdeny_i``, ``qactive_i``, ``perf_ack_i``, ``qreqn_o``, ``perf_req_o`` and
 ``perf_level_o``) for the reason given in the table above. Reset is timed in
 layout, with recovery and removal checks on.
@@ -477,11 +492,20 @@ A unit passes when all of the following hold in the flow's reports:
 - the detailed router reports no DRC violation,
 - the worst setup slack and the worst hold slack are at least 0 ps at WC and
   at BC, measured in the final report after extraction with propagated
-  clocks.
+  clocks,
+- every input and output port has a constrained setup path (``untimed 0``).
 
 The flow reports its worst slack over both corners, so ``syn/pnr_final.tcl``
 runs after the final report and writes the worst setup and hold path of each
-corner and the number of unrouted nets to ``6_ppn_layout.rpt``. The worst
+corner, the ports without a constrained path and the number of unrouted
+nets to ``6_ppn_layout.rpt``. A port counts as untimed when its setup slack
+in OpenSTA is infinite, which is the case for a port timed against a clock
+that reaches nothing at the other end of its paths. A port whose hold slack
+is infinite is listed as hold-free, and the handshake ports of ``ppn_pwr``
+are the only ports with a hold false path. A port that connects to no cell,
+or only to a tie cell, carries no path and is listed as unused (in
+``ppn_ni_axi``, bit 64 of ``r_beat_i``). ``make pnr-summary`` prints the
+three counts as ``untimed``, ``hold_free`` and ``unused``. The worst
 path is taken over all path groups, the asynchronous group of the recovery
 and removal checks included. ``syn/pnr_summary.py`` reads that report, the
 router's DRC count and the final cell count and area. A report or a figure

@@ -16,6 +16,64 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Ports without a constrained path. A port whose setup slack is infinite is timed
+# against no clock that reaches the other end of its paths, as with a virtual clock in
+# an asynchronous group. Hold-free ports are those of a hold false path. A port that
+# connects to no cell, or only to a tie cell, carries no path and is listed apart, also
+# because OpenSTA gives an unconnected input a finite slack.
+proc port_use {port} {
+  if {[get_property $port direction] eq "input"} {
+    set pins [get_fanout -from $port -flat -levels 1]
+  } else {
+    set pins [get_fanin -to $port -flat -levels 1]
+  }
+  set use unconnected
+  foreach pin $pins {
+    if {[get_full_name $pin] eq [get_full_name $port]} {
+      continue
+    }
+    # another port, wired straight through, has no cell and get_cells fails on it
+    if {[catch {get_cells -of_objects $pin} cell] || $cell eq ""} {
+      return used
+    }
+    if {![string match TIE* [get_property $cell ref_name]]} {
+      return used
+    }
+    set use constant
+  }
+  return $use
+}
+
+set ports 0
+set unused {}
+set setup_free {}
+set hold_free {}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  incr ports
+  set use [port_use $port]
+  if {$use ne "used"} {
+    lappend unused "$use [get_full_name $port]"
+    continue
+  }
+  if {[get_property $port slack_max] eq "INF"} {
+    lappend setup_free [get_full_name $port]
+  }
+  if {[get_property $port slack_min] eq "INF"} {
+    lappend hold_free [get_full_name $port]
+  }
+}
+puts $out "ports $ports setup_free [llength $setup_free] hold_free [llength $hold_free]\
+  unused [llength $unused]"
+foreach port $setup_free {
+  puts $out "free setup $port"
+}
+foreach port $hold_free {
+  puts $out "free hold $port"
+}
+foreach line $unused {
+  puts $out "unused $line"
+}
+
 # a signal net with two or more pins and no wire is unrouted
 set nets 0
 set unrouted 0
