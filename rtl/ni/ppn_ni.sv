@@ -520,8 +520,8 @@ module ppn_ni #(
 
 `ifndef SYNTHESIS
   // no push into a full crossing FIFO
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_push_valid |-> b_push_ready);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_push_valid && !r_push_ready |=>
+  assert property (@(posedge clk_i) disable iff (!core_rst_n) b_push_valid |-> b_push_ready);
+  assert property (@(posedge clk_i) disable iff (!core_rst_n) r_push_valid && !r_push_ready |=>
                    r_push_valid);
   assert property (@(posedge aclk_i) disable iff (!aresetn_i)
                    !noc_up |-> !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready && !axi_rsp_o.ar_ready);
