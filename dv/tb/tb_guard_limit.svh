@@ -135,19 +135,19 @@ task automatic test_guard_limit_lower();
 
   // two violation cycles counted when the limit drops to two: cut off on the tick after it reaches the tile
   limit_write(1, 98, 2, done_now);
-  limit_watch_cutoff(done_now + CtlLatency + 1, done_now + CtlLatency + 16, "limit 3 lowered to 2");
-  apb.read_ok(RegGuardLimit, value);
-  if (value[3:0] != 2) fail($sformatf("GUARD_LIMIT reads %0d, 2 written", value[3:0]));
+  limit_watch_cutoff(done_now + CtlLatency + 1, done_now + CtlLatency + 8, "limit 3 lowered to 2");
   apb.read_ok(tile_reg(LimitTile, TileStat), value);
   if (!value[TileStatusCutOff]) fail($sformatf("TILE_STAT 0x%08h of tile %0d, cut off expected", value, LimitTile));
-  axi[LimitTile].read_word(AxiTileStatus, status, resp);
-  if (resp !== AxiRespOkay || !status[TileStatusCutOff])
-    fail($sformatf("TILE_STATUS 0x%016h (response %0d) at tile %0d, cut off expected", status, resp, LimitTile));
   apb.read_ok(RegIrqStatus, value);
   if (!value[IrqCutOff]) fail($sformatf("IRQ_STATUS 0x%08h, CUT_OFF expected", value));
   if (current_cycle() != 1) fail($sformatf("cut-off checks ran on into cycle %0d", current_cycle()));
-  apb.write_ok(RegIrqStatus, 1 << IrqCutOff);
   limit_cycle(2, 6, 1, 1, "cut off by the lowered limit");
+  apb.read_ok(RegGuardLimit, value);
+  if (value[3:0] != 2) fail($sformatf("GUARD_LIMIT reads %0d, 2 written", value[3:0]));
+  axi[LimitTile].read_word(AxiTileStatus, status, resp);
+  if (resp !== AxiRespOkay || !status[TileStatusCutOff])
+    fail($sformatf("TILE_STATUS 0x%016h (response %0d) at tile %0d, cut off expected", status, resp, LimitTile));
+  apb.write_ok(RegIrqStatus, 1 << IrqCutOff);
 
   // one violation cycle when the limit drops from four to three: cut off in the third
   limit_clear(3, 4);
