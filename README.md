@@ -332,6 +332,17 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 
 Targets missed and checks not complete:
 
+- A tile reset reaches state on `clk_noc`, and a NoC reset reaches state on
+  `aclk[t]`, without an edge of that clock. `tile_up` and `noc_up` in ppn_ni
+  come from reset synchronizers that assert at once, and the crossing FIFOs
+  clear both their ends at once, so the command executor's publish and TX RAM
+  write, the ejector's and the send queue's use of `tile_up`, and ppn_ni_axi's
+  response loads can sample an input that changes inside their setup window
+  when a reset asserts. A TX buffer other than the one written can then flip
+  its published half, and an AXI transaction can get no response or two. RTL
+  simulation resolves each race one way, so no test shows it. The mend, each
+  reset carried into the other domain as a level on that domain's clock with
+  the FIFO ends reset from it, is not in this release.
 - Dual-path replication is in the RTL of every tile, in the C model and in
   the tests, but not yet closed. `make synth` on its RTL (b198ee2) meets the
   clocks, and ppn_sched, ppn_ni_inject, ppn_ni_exec and ppn_ni_rxbuf pass
