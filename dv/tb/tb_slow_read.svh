@@ -101,7 +101,7 @@ task automatic test_tile_reset_slow_read();
   reader_pause[tile] = 1;
   start_traffic(images);
   be = new(axi);
-  be.hold[tile] = 1;
+  be.pause[tile] = 1;
   be.lossy_dst[tile] = 1;
   do source = rnd(N); while (source == tile);
   be.dst_fixed[source] = tile;
