@@ -134,24 +134,24 @@ A clear also resets the consecutive-cycle count and ``ecc_fatal_o``. A cause
 on the tick of the clear wins. ``fail_silent_i`` blocks the same flits without
 setting the latch.
 
-The run is the number of consecutive violation cycles that ends with the
-current cycle, and it is compared with ``cut_cycles_i`` on every tick of a
-cycle that already holds a violation. The count is kept when the limit
-changes, so the new limit applies from the tick it arrives. A cycle without a
-violation ends the run at its boundary. Tick 0 belongs to the new cycle, and
-a clear drops the violations counted before it, so only a violation on the
-tick of the clear can cause a cut-off on that tick.
+The run is the number of consecutive violation cycles up to the current one,
+which counts once it holds a violation. It is compared with ``cut_cycles_i``
+on every tick, a limit of zero taken as one, so a changed limit applies from
+the tick it arrives and the count is kept. A cycle without a violation ends
+the run at its boundary. Tick 0 belongs to the new cycle, and a clear drops
+the run, so on the tick of a clear only a violation on that tick can cause a
+cut-off.
 
-==========================================  ==============================================================
-limit change                                result
-==========================================  ==============================================================
-lowered to the run or below                 cut off on the tick after the limit arrives, if the cycle
-                                            already holds a violation
-lowered to zero                             as a limit of one
-lowered before the cycle's first violation  no cut-off until a violation in that cycle extends the run
-raised above the run                        no cut-off until the run reaches the new limit
-changed on the tick of a clear              no cut-off unless that tick holds a violation
-==========================================  ==============================================================
+=============================================  ==========================================================
+limit change                                   result
+=============================================  ==========================================================
+lowered to the run or below                    cut off on the tick after the limit arrives, also before
+                                               the current cycle's first violation
+lowered to zero                                as a limit of one
+lowered after a cycle without a violation      no cut-off until the new run reaches the limit
+raised above the run                           no cut-off until the run reaches the new limit
+changed on the tick of a clear                 no cut-off unless that tick holds a violation
+=============================================  ==========================================================
 
 Assertions
 ----------

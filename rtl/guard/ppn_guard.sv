@@ -239,6 +239,7 @@ module ppn_guard
   logic violation;
   logic counted;
   logic cycle_counted;
+  logic [3:0] limit_min;
   logic [RunW-1:0] run_now;
   logic [RunW:0] run_total;
   logic run_cut;
@@ -252,11 +253,12 @@ module ppn_guard
     end
   end
 
-  // a lowered limit can meet the held count without a new violation, but only in a cycle that
-  // already has one, because a cycle without a violation ends the run
-  assign cycle_counted = counted || (cycle_violation_q && !time_i.boundary && !clear_i);
-  assign run_total = {1'b0, run_now} + 1'b1;
-  assign run_cut = cycle_counted && run_total >= {1'b0, cut_cycles_i};
+  // The held run is compared on every tick, so a lowered limit that it already meets cuts
+  // the tile off without a new violation. A clear drops the run unless its own tick counts one.
+  assign cycle_counted = counted || (cycle_violation_q && !time_i.boundary);
+  assign run_total = {1'b0, run_now} + (RunW + 1)'(cycle_counted);
+  assign limit_min = (cut_cycles_i == '0) ? 4'd1 : cut_cycles_i;
+  assign run_cut = (counted || !clear_i) && run_total >= (RunW + 1)'(limit_min);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -429,8 +429,8 @@ module tb_guard;
     end
   endtask
 
-  // the run counts earlier cycles, and it reaches the limit only in a cycle with its own
-  // violation, on any tick of that cycle the limit is checked
+  // the run counts earlier cycles and this one once it holds a violation, and it is checked
+  // against the limit on every tick but a clear that counts no violation
   task automatic model_cut(input int d, input bit violated);
     bit counted;
     int unsigned limit;
@@ -441,7 +441,8 @@ module tb_guard;
       model[d].run = model[d].cycle_violation ? ((model[d].run < 15) ? model[d].run + 1 : 15) : 0;
       model[d].cycle_violation = 1'b0;
     end
-    cut_now = (counted || (model[d].cycle_violation && !clear[d])) && model[d].run + 1 >= limit;
+    if (counted) cut_now = model[d].run + 1 >= limit;
+    else cut_now = !clear[d] && model[d].run + int'(model[d].cycle_violation) >= limit;
     if (counted) model[d].cycle_violation = 1'b1;
     if (clear[d]) begin
       model[d].run = 0;
@@ -868,14 +869,27 @@ module tb_guard;
     to_cycle_end();
     pulse_clear(1);
 
-    // a cycle without a violation ends the run, even with the limit lowered in it
+    // the run of earlier cycles meets a limit lowered before this cycle's violation
     limit_level = 4'd3;
     violation_cycles(1, 2);
     to_cycle_end();
     step();
     while (tm_tick != cycle_len / 2) step();
     change_limit(1, 4'd2);
-    if (cut_off[1]) fail("lowered limit cut off a cycle without a violation");
+    if (!cut_off[1]) fail("lowered limit met by the run of earlier cycles did not cut the tile off");
+    to_cycle_end();
+    pulse_clear(1);
+
+    // a cycle without a violation ends the run, so a limit lowered after it cuts nothing
+    limit_level = 4'd3;
+    violation_cycles(1, 2);
+    to_cycle_end();
+    step();
+    to_cycle_end();
+    step();
+    while (tm_tick != cycle_len / 2) step();
+    change_limit(1, 4'd2);
+    if (cut_off[1]) fail("lowered limit cut off after a cycle without a violation");
     violation_cycles(1, 1);
     if (cut_off[1]) fail("run survived a cycle without a violation");
     violation_cycles(1, 1);
