@@ -226,9 +226,9 @@ make clean                        # removes the build folder
 bash .ci/run                      # CI: lint, elab, test COVERAGE=1, coverage, formal and mutants, with the time of each
 ```
 
-`make test` leaves out the tests marked `long` in dv/tb/tests.txt. Today
-that is `fault_sweep`, which `make test TEST=fault_sweep` runs in eight
-shards side by side.
+`make test` leaves out the tests marked `long` in dv/tb/tests.txt,
+`fault_sweep` and `replica_sweep`. `make test TEST=<name>` runs either in
+eight shards side by side.
 
 The layout is made unit by unit, because the whole block has about 2.7
 million cells. Units past 40,000 cells are laid out at their submodules,
@@ -246,47 +246,52 @@ those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 
 ## Measured results
 
-The figures of the release were measured with the make target given on
-commit d870d31, on a shared eight-core machine beside other work, unless
-the row names another tree. The rows of replicated messages, tests,
-coverage, formal, mutants, CI and `make synth` were measured on the RTL with
-replication (b198ee2, whose RTL is that of this tree) or on the tree of
-320b377 and 0fd51cc, as each row says. A
-figure from an earlier tree stands for this one only because `make
-unit-same` shows that each unit concerned elaborates to the same logic
-there and here, which holds for every unit named below and for ppn_top at
-e4ff536. The second column is the specification's target as the customer's
+Each figure was measured with the make target in its row, on a shared
+eight-core machine beside other work. Every row was measured on the earlier
+tree that it names, or on commit d870d31 if it names none, and was not
+rerun on this RTL. At each of those trees the layout units below
+elaborate to logic different from this RTL (`make unit-same TREE=<tree>`),
+and the other layout units to the same logic.
+
+| tree | layout units that differ from this RTL |
+|---|---|
+| b198ee2, 320b377, 0fd51cc | ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit |
+| d870d31, e4ff536 | ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters, ppn_regs_commit |
+| bc599c6, ad59901 | those of d870d31 and ppn_time. The four FIFO layout units are not in these trees |
+| f7b9579 | those of bc599c6, ppn_router and ppn_regs_mgr. The four FIFO layout units, ppn_diag_queue, ppn_diag_charge and ppn_diag_counters are not in this tree |
+
+The second column is the specification's target as the customer's
 requirements state it. Every row not met has a line under Known issues.
 
 | figure | specification's target | measured | make target | status |
 |---|---|---|---|---|
-| latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met |
-| jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met |
-| mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep` (tree of e4ff536, JOBS=4, 27 minutes) | met |
-| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 named exactly within four cycles, every run agreeing with the model, and the four error counters of every tile equal to the model's | `make test TEST=fault_sweep` (as above) | met |
-| firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met |
-| corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met |
-| correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met |
-| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met |
-| replicated messages, latency and jitter | fault-free delivery of seven routers and ten flits within 36 cycles, no jitter, no duplicate publish; fallback tick by formula | 29 ticks fault-free for the seven-router ten-flit pair, every replicated message at the model's tick for 200 cycles under full BE load (3,582 publications of pairs, 7,421 BE packets, none lost). With copy A dropped on link 3->7, copy B published 40 ticks after copy A's fire tick, equal to the formula, and SINGLE_COPY counting one per cycle | `make test TEST=replica_latency SEED=1` (RTL of b198ee2) | met |
-| replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1`, in CI | met |
-| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this tree | `make test TEST=replica_sweep_ci` | not met for one run, test a known failure |
-| BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met, test a known failure |
-| tests | self-checking unit, model and top-level tests on fixed seeds | 93 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` (tree of 320b377), in CI | met, two known failures |
-| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met |
-| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met |
-| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.2% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage` (tree of 0fd51cc, the data of 320b377 with `replica_sweep_ci` rerun in eight shards) | met |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. 212 s on four jobs | `make formal FORMAL_JOBS=4` (tree of 0fd51cc), in CI | met |
-| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 388 s | `make mutants COVERAGE=1` (tree of 0fd51cc), in CI | met |
+| latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met on d870d31 |
+| jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met on d870d31 |
+| mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met on d870d31 |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep` (tree of e4ff536, JOBS=4, 27 minutes) | met on e4ff536 |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 named exactly within four cycles, every run agreeing with the model, and the four error counters of every tile equal to the model's | `make test TEST=fault_sweep` (as above) | met on e4ff536 |
+| firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met on d870d31 |
+| corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met on d870d31 |
+| correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met on d870d31 |
+| resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met on d870d31 |
+| replicated messages, latency and jitter | fault-free delivery of seven routers and ten flits within 36 cycles, no jitter, no duplicate publish; fallback tick by formula | 29 ticks fault-free for the seven-router ten-flit pair, every replicated message at the model's tick for 200 cycles under full BE load (3,582 publications of pairs, 7,421 BE packets, none lost). With copy A dropped on link 3->7, copy B published 40 ticks after copy A's fire tick, equal to the formula, and SINGLE_COPY counting one per cycle | `make test TEST=replica_latency SEED=1` (RTL of b198ee2) | met on b198ee2 |
+| replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1` (RTL of b198ee2), in CI | met on b198ee2 |
+| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this tree | `make test TEST=replica_sweep_ci` (RTL of b198ee2) | not met for one run on b198ee2, test a known failure |
+| BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met on d870d31, test a known failure |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 93 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` (tree of 320b377), in CI | met on 320b377, two known failures |
+| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on d870d31 |
+| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on d870d31 |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.2% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage` (tree of 0fd51cc, the data of 320b377 with `replica_sweep_ci` rerun in eight shards) | met on 0fd51cc |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. 212 s on four jobs | `make formal FORMAL_JOBS=4` (tree of 0fd51cc), in CI | met on 0fd51cc |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 388 s | `make mutants COVERAGE=1` (tree of 0fd51cc), in CI | met on 0fd51cc |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
-| CI, eight cores | aims at half an hour | not passed whole on this tree. `JOBS=8 bash .ci/run` on 320b377 passed lint (36 s), elab (42 s) and test (985 s) and then failed coverage on two cover points of `replica_sweep_ci`, whose failing shard held every delay run. After the fix (0fd51cc) coverage, formal (212 s on four jobs) and mutants (388 s) passed on that build folder, about 28 minutes for the steps in all. The release's run took 26.0 minutes | `JOBS=8 bash .ci/run` | steps met, whole run not repeated |
-| CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
+| CI, eight cores | aims at half an hour | not run on this RTL. On 320b377 lint (36 s), elab (42 s) and test (985 s) passed, and coverage failed on two cover points of `replica_sweep_ci`, whose failing shard held every delay run. On 0fd51cc coverage, formal (212 s on four jobs) and mutants (388 s) passed on that build folder, about 28 minutes for the steps in all. The whole run on d870d31 took 26.0 minutes | `JOBS=8 bash .ci/run` | steps met on 320b377 and 0fd51cc, whole run not repeated |
+| CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this RTL. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this RTL |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint | `make synth` (RTL of b198ee2, with replication) | met |
 | cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB | `make synth` (RTL of b198ee2) | met |
 | layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 30 of 31 layout units pass (table below). ppn_diag_eval has no routed layout | `make pnr UNIT=<unit>` | not met for ppn_diag_eval |
-| netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this tree: the build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (line below). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this tree |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborate to the same logic as here but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on this release's netlists | met for the units, not run for ppn_top |
+| netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units on those trees, not run on this RTL or for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -337,9 +342,9 @@ Targets missed and checks not complete:
   clocks, and ppn_sched, ppn_ni_inject, ppn_ni_exec and ppn_ni_rxbuf pass
   their layouts on it. ppn_ni_eject, ppn_mon, ppn_regs_counters and
   ppn_regs_commit elaborate to different logic than their rows in the layout
-  table (`make unit-same TREE=14b6606`) and have no layout on this RTL: their
-  runs were stopped by the machine's memory watchdog beside the test builds
-  and `make synth`, or not started. The TX hold path from the scheduler's
+  table (`make unit-same` at the tree of each row) and have no layout on this
+  RTL. Their runs were stopped by the machine's memory watchdog beside the
+  test builds and `make synth`, or not started. The TX hold path from the scheduler's
   command through the injector's hold to the executor's publish crosses
   layout units without a register and is timed only in `make synth`.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
@@ -401,23 +406,23 @@ Targets missed and checks not complete:
   ppn_pwr, ppn_agree_agent, ppn_agree_mgr, ppn_recover and ppn_sched more
   hold slack at WC, with 6 to 92 more cells.
 - `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"` has no
-  result. On this release's netlists (ppn_tile 132,998 cells, ppn_diag 87,440,
+  result. On the netlists of d870d31 (ppn_tile 132,998 cells, ppn_diag 87,440,
   ppn_regs 50,724, from `make pnr PNR_TARGET=synth`) Verilator's front end
   took about 20 minutes and 5.6 GB and wrote 369 MB of C++ in 361 files, of
   which 21 had compiled after 25 minutes at four jobs of up to 3 GB each, so
   the build was stopped. The 26-unit netlist test passed `tt_latency` and
-  `cold_start` on the tree of bc599c6, whose ppn_time, ppn_ni_eject and
-  ppn_regs_commit differ in logic from this release, and has not been rerun.
+  `cold_start` on the tree of bc599c6, whose RTL differs from this one in ten
+  layout units (Measured results), and has not been run on this RTL.
 - The ppn_top netlist's reset check in Icarus (`make netlist-check
   UNIT=ppn_top`) was stopped by the kernel at 11.2 GB while compiling, and the
   whole ppn_top netlist has not been simulated.
-- `.ci/run` on two cores has no figure on this tree (see the table). The last,
+- `.ci/run` on two cores has no figure on this RTL (see the table). The last,
   on commit f7b9579, took 71.4 minutes, within the 120-minute limit and over
   the half hour that CI aims at.
 - `fault_sweep` is left out of CI's `make test` as long (27 minutes with four
   shards at a time). Its figures are from the tree of e4ff536, whose RTL
-  elaborates to the same logic as this one (`make unit-same`), and the
-  testbench has since gained two tests and a pause flag in the BE generator.
+  differs from this one (Measured results), and it has not been run on this
+  RTL.
 - `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
   driven only there. The late-start tests run at seed 1 only, with their
   diagnosis checks from the specification, because the model does not model a
