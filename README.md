@@ -247,11 +247,13 @@ those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
 ## Measured results
 
 Each figure was measured with the make target in its row, on a shared
-eight-core machine beside other work. Every row was measured on the earlier
-tree that it names, or on commit d870d31 if it names none, and was not
-rerun on this RTL. At each of those trees the layout units below
-elaborate to logic different from this RTL (`make unit-same TREE=<tree>`),
-and the other layout units to the same logic.
+eight-core machine beside other work. The fault-sweep rows give the part of
+`fault_sweep` that was run on the RTL of this tree (commit 2be58b1). Every
+other row was measured on the earlier tree that it names, or on commit
+d870d31 if it names none, and was not rerun on this RTL. At each of those
+trees the layout units below elaborate to logic different from this RTL
+(`make unit-same TREE=<tree>`), and the other layout units to the same
+logic.
 
 | tree | layout units that differ from this RTL |
 |---|---|
@@ -268,8 +270,8 @@ requirements state it. Every row not met has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met on d870d31 |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep` (tree of e4ff536, JOBS=4, 27 minutes) | met on e4ff536 |
-| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 named exactly within four cycles, every run agreeing with the model, and the four error counters of every tile equal to the model's | `make test TEST=fault_sweep` (as above) | met on e4ff536 |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 160 of 160 in the fault's first cycle, over shards 0 to 3 (every kind at the even-numbered tiles, routers and links), each shard passing. Shards 4 to 7 have no result on this RTL. On e4ff536, whose RTL differs, 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep JOBS=4` (commit 2be58b1), table over the four shards' rows by `make tb-run TEST=fault_sweep_table` | not measured in full on this RTL |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 160 of 160 named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run agreeing with the model and every tile's four error counters equal to the model's. On e4ff536, 320 of 320 named exactly within four cycles | as above | not measured in full on this RTL |
 | firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met on d870d31 |
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met on d870d31 |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met on d870d31 |
@@ -419,10 +421,11 @@ Targets missed and checks not complete:
 - `.ci/run` on two cores has no figure on this RTL (see the table). The last,
   on commit f7b9579, took 71.4 minutes, within the 120-minute limit and over
   the half hour that CI aims at.
-- `fault_sweep` is left out of CI's `make test` as long (27 minutes with four
-  shards at a time). Its figures are from the tree of e4ff536, whose RTL
-  differs from this one (Measured results), and it has not been run on this
-  RTL.
+- `fault_sweep` has no complete run on this RTL. Of `make test
+  TEST=fault_sweep JOBS=4` on 2be58b1, the first four shards (160 runs) pass
+  and meet both targets, and the other four were not finished. Beside other
+  work a wave of four shards took 29 minutes after a 15-minute testbench
+  build. The test is left out of CI's `make test` as long.
 - `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
   driven only there. The late-start tests run at seed 1 only, with their
   diagnosis checks from the specification, because the model does not model a
