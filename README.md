@@ -257,6 +257,7 @@ logic.
 
 | tree | layout units that differ from this RTL |
 |---|---|
+| 2be58b1 | ppn_guard, whose comparison of the violation run with GUARD_LIMIT changed after it |
 | b198ee2, 320b377, 0fd51cc | ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit |
 | d870d31, e4ff536 | ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters, ppn_regs_commit |
 | bc599c6, ad59901 | those of d870d31 and ppn_time. The four FIFO layout units are not in these trees |
