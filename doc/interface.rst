@@ -82,9 +82,11 @@ reset                         effect
                               the BE queues on the NoC side are kept. BE
                               packets that arrive for the tile while it is in
                               reset are dropped, counted and credited.
-                              The NI's command executor on ``clk_noc`` is
-                              reset with the tile side and leaves reset two
-                              ``clk_noc`` edges after it. This clears EVENTS,
+                              The NI's command executor on ``clk_noc``
+                              enters reset when ``aresetn[t]`` falls, without
+                              a clock edge, and leaves it on the second rising
+                              edge of ``clk_noc`` after ``aresetn[t]`` rises.
+                              This clears EVENTS,
                               IRQ_ENABLE and the sticky interrupt bits, so
                               the tile's reports carry event levels of zero
                               until firmware writes EVENTS again.
