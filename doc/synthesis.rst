@@ -767,7 +767,8 @@ ppn_afifo_rcmd"`` on the layout netlists of the runs under Clock-crossing
 FIFOs. A copy of the ``ppn_afifo_b`` layout netlist with every reset pin
 tied inactive fails, with both ``wready_o`` and ``rvalid_o`` left X.
 ``ppn_afifo_wbeat`` and ``ppn_afifo_r`` were checked the same way on their
-layout netlists of the tree of e4ff536.
+layout netlists of the tree of e4ff536, and ``ppn_ni_axi`` on its layout
+netlist of the tree of eb88e4c, with 0 of 10 fields left X.
 
 Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of an earlier run with
 the reset and set pins tied inactive, checked by
@@ -1063,7 +1064,7 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_agree_mgr``         6b354df  3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609   0
 ``ppn_recover``           6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048   0
 ``ppn_guard``             a49d995  6739   4022.0      +684.6    +40.2    +1433.3   +2.4     0 of 4688   0
-``ppn_ni_axi``            3698781  2407   271.3       +558.8    +32.9    +901.7    +19.0    0 of 2261   0
+``ppn_ni_axi``            eb88e4c  2530   280.8       +554.1    +42.1    +900.4    +17.1    0 of 2382   0
 ``ppn_ni_txbuf``          a49d995  1096   800.5       +924.8    +7.2     +1069.3   +2.2     0 of 867    0
 ``ppn_sched``             9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894   0
 ``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041   0
@@ -1123,10 +1124,18 @@ cells and a hold slack of +2.1 ps at BC.
 ``ppn_ni_inject`` passes on the tree of 7814a5b with exactly the figures of
 its first layout on the tree of 84b8453, because its RTL has not changed
 since. Its die is set by its port bits, and detailed routing peaked at
-8.7 GB. ``ppn_ni_axi`` passes with the hold margin of the
-configuration. Its first run, without it, failed the removal check at BC by
-0.7 ps from ``aresetn_i`` to ``cur_len_q[7]``, with 2,395 cells and every
-other figure met.
+8.7 GB.
+
+``ppn_ni_axi`` passes on the tree of eb88e4c, whose RTL of the unit is that
+of e4ff536, with every port timed against ``aclk``. Its earlier layouts
+timed the ports that face the clock-crossing FIFOs against a virtual
+``clk_noc``, and on this layout that SDC leaves 272 of the 408 connected
+port bits without a constrained path, where the current one leaves none.
+With those ports timed the layout has 2,530 cells, 123 more than before, and
+its worst hold path at BC runs from ``noc_up_i`` to ``cur_doomed_q``
+(+17.1 ps). The run took 109 minutes with a peak of 2.2 GB, most of it
+waiting for memory beside test builds. Bit 64 of ``r_beat_i`` connects to
+no cell.
 
 ``ppn_ni_txbuf`` passes with the hold repair after detailed routing, on the
 tree of a49d995. Its repairs after clock-tree synthesis and global routing aim

@@ -282,11 +282,11 @@ requirements state it. Every row not met has a line under Known issues.
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | not passed whole on this tree. `JOBS=8 bash .ci/run` on 320b377 passed lint (36 s), elab (42 s) and test (985 s) and then failed coverage on two cover points of `replica_sweep_ci`, whose failing shard held every delay run. After the fix (0fd51cc) coverage, formal (212 s on four jobs) and mutants (388 s) passed on that build folder, about 28 minutes for the steps in all. The release's run took 26.0 minutes | `JOBS=8 bash .ci/run` | steps met, whole run not repeated |
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
-| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint | `make synth` (RTL of b198ee2, with replication) | met |
-| cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB | `make synth` (RTL of b198ee2) | met |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 30 of 31 layout units pass (table below). ppn_diag_eval has no routed layout | `make pnr UNIT=<unit>` | not met for ppn_diag_eval |
+| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint, on the RTL of b198ee2, whose ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit differ from this tree | `make synth` (RTL of b198ee2, with replication) | not measured on this tree |
+| cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB, on the RTL of b198ee2 | `make synth` (RTL of b198ee2) | not measured on this tree |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 24 of 31 layout units pass on this RTL or on a tree of the same logic (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and ppn_regs_counters have none on this RTL | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for six units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this tree: the build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (line below). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this tree |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborate to the same logic as here but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on this release's netlists | met for the units, not run for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X). ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit have changed in logic since their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborated to the same logic as the release but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on the release's netlists | met for the units checked, not run on this RTL for four units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -298,18 +298,18 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 |---|---|---|---|---|---|---|---|
 | ppn_router | 28,583 | 3,710.6 | +707.7 | +1,422.3 | +49.8 | +19.7 | e3ba9e5 |
 | ppn_sched | 10,516 | 7,899.2 | +160.3 | +694.4 | +45.3 | +0.5 | b198ee2 |
-| ppn_guard | 6,739 | 4,022.0 | +685 | +1,433 | +40.2 | +2.4 | a49d995 |
+| ppn_guard | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
-| ppn_mon | 19,115 | 2,276.1 | +141.3 | +683.1 | +44.8 | +18.9 | 64d2100 |
+| ppn_mon | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_agree_agent | 2,720 | 166.4 | +512.5 | +857.5 | +42.7 | +20.9 | e4ff536 |
 | ppn_pwr | 680 | 73.2 | +1,410.4 | +1,788.4 | +48.3 | +22.4 | e4ff536 |
-| ppn_ni_axi | 2,407 | 271.3 | +558.8 | +901.7 | +32.9 | +19.0 | e4ff536 |
+| ppn_ni_axi | 2,530 | 280.8 | +554.1 | +900.4 | +42.1 | +17.1 | eb88e4c |
 | ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
 | ppn_ni_rxbuf | 15,736 | 2,477.0 | +311.1 | +747.2 | +38.1 | +8.9 | b198ee2 |
 | ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
-| ppn_ni_exec | 13,171 | 1,614.5 | +231.8 | +737.6 | +48.8 | +20.0 | b198ee2 |
+| ppn_ni_exec | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
-| ppn_ni_eject | 19,478 | 2,515.5 | +252.3 | +744.0 | +53.6 | +22.8 | adcd622 |
+| ppn_ni_eject | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
 | ppn_afifo_rcmd | 2,371 | 320.2 | +1,314 | +1,738 | +46.0 | +19.3 | 293ce58 |
 | ppn_afifo_b | 481 | 59.6 | +1,614 | +1,880 | +49.9 | +22.4 | 293ce58 |
@@ -322,9 +322,9 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_recover | 5,573 | 564.5 | +1,034.5 | +1,596.5 | +34.2 | +14.5 | e4ff536 |
 | ppn_agree_mgr | 3,656 | 171.2 | +767.1 | +966.6 | +45.8 | +21.4 | e4ff536 |
 | ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
-| ppn_regs_counters | 30,554 | 3,787.9 | +45.7 | +599.1 | +54.2 | +18.7 | 6bb6dc9 |
+| ppn_regs_counters | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_regs_fault_log | 2,799 | 415.5 | +1,259.4 | +1,705.2 | +39.9 | +19.4 | e4ff536 |
-| ppn_regs_commit | 11,780 | 1,102.0 | +249.0 | +837.7 | +29.8 | +16.6 | release tree, 110 um die |
+| ppn_regs_commit | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_regs_scrub | 1,134 | 122.4 | +637.6 | +943.1 | +47.2 | +19.9 | e4ff536 |
 | ppn_regs_route_check | 1,489 | 161.1 | +1,302.8 | +1,738.8 | +44.6 | +19.2 | e4ff536 |
 
@@ -334,14 +334,24 @@ Targets missed and checks not complete:
 
 - Dual-path replication is in the RTL of every tile, in the C model and in
   the tests, but not yet closed. `make synth` on its RTL (b198ee2) meets the
-  clocks, and ppn_sched, ppn_ni_inject, ppn_ni_exec and ppn_ni_rxbuf pass
-  their layouts on it. ppn_ni_eject, ppn_mon, ppn_regs_counters and
-  ppn_regs_commit elaborate to different logic than their rows in the layout
-  table (`make unit-same TREE=14b6606`) and have no layout on this RTL: their
-  runs were stopped by the machine's memory watchdog beside the test builds
-  and `make synth`, or not started. The TX hold path from the scheduler's
-  command through the injector's hold to the executor's publish crosses
-  layout units without a register and is timed only in `make synth`.
+  clocks, and ppn_sched, ppn_ni_inject and ppn_ni_rxbuf pass their layouts
+  on it. The TX hold path from the scheduler's command through the
+  injector's hold to the executor's publish crosses layout units without a
+  register and is timed only in `make synth`.
+- ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and
+  ppn_regs_counters have no layout on this RTL. Each elaborates to different
+  logic than the tree of its last layout (`make unit-same`): ppn_guard
+  through the violation run compared on every tick and its packet state
+  machines, ppn_ni_exec through the tile interrupt registered on the NoC
+  clock, ppn_ni_eject and ppn_regs_commit through the return of unused state
+  encodings to idle, and ppn_mon and ppn_regs_counters through replication.
+  The layouts of ppn_guard and ppn_ni_exec on this RTL were still in
+  detailed routing when these results were written, having waited for
+  memory beside test builds. The other four were not started, because test
+  builds left the machine without free memory for most of the time set
+  aside for layout. `make synth` has not been run on this RTL for the same
+  reason, so its rows are those of b198ee2, whose ppn_guard, ppn_ni_exec,
+  ppn_ni_eject and ppn_regs_commit differ from this tree.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
   run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
   in cycle 3 as a corruption, where the model names it as a delay. The
