@@ -345,9 +345,10 @@ Targets missed and checks not complete:
   machines, ppn_ni_exec through the tile interrupt registered on the NoC
   clock, ppn_ni_eject and ppn_regs_commit through the return of unused state
   encodings to idle, and ppn_mon and ppn_regs_counters through replication.
-  The layouts of ppn_guard and ppn_ni_exec on this RTL were still in
-  detailed routing when these results were written, having waited for
-  memory beside test builds. The other four were not started, because test
+  The layout of ppn_guard on this RTL was still in detailed routing when
+  these results were written, and that of ppn_ni_exec was stopped by the
+  kernel for lack of memory in its first detailed-routing iteration, at
+  5.0 GB beside test builds. The other four were not started, because test
   builds left the machine without free memory for most of the time set
   aside for layout. `make synth` has not been run on this RTL for the same
   reason, so its rows are those of b198ee2, whose ppn_guard, ppn_ni_exec,
