@@ -284,7 +284,7 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this tree. Two runs were stopped before their tests, one by a mistaken process kill during its testbench build and one to free memory for the netlist build (lint 38 to 40 s, elab 53 s). The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this tree |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint, on the RTL of b198ee2, whose ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit differ from this tree | `make synth` (RTL of b198ee2, with replication) | not measured on this tree |
 | cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB, on the RTL of b198ee2 | `make synth` (RTL of b198ee2) | not measured on this tree |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 24 of 31 layout units pass on this RTL or on a tree of the same logic (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and ppn_regs_counters have none on this RTL | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for six units |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 24 of 31 layout units pass on this RTL or on a tree of the same logic (table below). ppn_diag_eval has no routed layout, ppn_guard misses hold at BC by 0.5 ps on this RTL, and ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and ppn_regs_counters have no layout on it | `make pnr UNIT=<unit>` | not met for ppn_diag_eval and ppn_guard, not measured for five units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this tree: the build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (line below). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this tree |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X). ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit have changed in logic since their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, whose units elaborated to the same logic as the release but for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units, which were checked on the release's netlists | met for the units checked, not run on this RTL for four units nor for ppn_top |
 
@@ -298,7 +298,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 |---|---|---|---|---|---|---|---|
 | ppn_router | 28,583 | 3,710.6 | +707.7 | +1,422.3 | +49.8 | +19.7 | e3ba9e5 |
 | ppn_sched | 10,516 | 7,899.2 | +160.3 | +694.4 | +45.3 | +0.5 | b198ee2 |
-| ppn_guard | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_guard | no passing layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
 | ppn_mon | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_agree_agent | 2,720 | 166.4 | +512.5 | +857.5 | +42.7 | +20.9 | e4ff536 |
@@ -345,8 +345,13 @@ Targets missed and checks not complete:
   machines, ppn_ni_exec through the tile interrupt registered on the NoC
   clock, ppn_ni_eject and ppn_regs_commit through the return of unused state
   encodings to idle, and ppn_mon and ppn_regs_counters through replication.
-  The layout of ppn_guard on this RTL was still in detailed routing when
-  these results were written, and that of ppn_ni_exec was stopped by the
+  The layout of ppn_guard on this RTL (tree of 2be58b1) fails hold at BC by
+  0.5 ps, from `u_walk.wb_data_q[4]` into `wd_in[4]` of the guard RAM, after
+  the hold repair on the routed design had fixed 27 endpoints. Every other
+  figure is met: 6,977 cells, 4,043.8 um2, setup +913.1 ps (WC) and
+  +1,574.5 ps (BC), hold +37.8 ps (WC), every net routed, no router
+  violation, no untimed port. It ended after the time for new runs, so no
+  second attempt was made. The layout of ppn_ni_exec was stopped by the
   kernel for lack of memory in its first detailed-routing iteration, at
   5.0 GB beside test builds. The other four were not started, because test
   builds left the machine without free memory for most of the time set
