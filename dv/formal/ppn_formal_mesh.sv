@@ -36,6 +36,7 @@ module ppn_formal_mesh
   localparam int unsigned MarkBit = DataW - 1;
 
   localparam logic [1:0] TtPass = 2'd1;
+  localparam logic [1:0] TtUnused = 2'd3;
 
   typedef struct packed {
     logic                          legal;
@@ -644,8 +645,10 @@ module ppn_formal_mesh
     for (int tile = 0; tile < NumTiles; tile++) begin
       ppn_flit_t out;
       out = sync_cut(guard_flit[tile]);
+      // the guardian's packet state never takes its unused encoding, which returns to idle
       ok_tt_local[tile] = (guard_tt_state[tile] == TtPass) == (tt_on(out) && !out.tail) &&
-          (guard_tt_state[tile] != TtPass || ni_tt_open_q[tile]);
+          (guard_tt_state[tile] != TtPass || ni_tt_open_q[tile]) &&
+          guard_tt_state[tile] != TtUnused;
       if (tt_on(out)) begin
         ok_tt_local[tile] &= out.vc == 1'b0 && out.data[DataW-1:TtRouteW] == '0 &&
             path[tile][0].legal && (!out.poison || (out.tail && !out.head));
