@@ -270,7 +270,11 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the RTL of commit
-e4ff536, the RTL of this release.
+e4ff536. At that tree ``ppn_sched``, ``ppn_guard``, ``ppn_mon``,
+``ppn_ni_rxbuf``, ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``,
+``ppn_regs_counters`` and ``ppn_regs_commit`` elaborate to logic different
+from this RTL (``make unit-same``). Logic outside the layout units is not
+compared.
 
 =================================================  ===========================================
 figure                                             value
@@ -603,7 +607,7 @@ is not part of the figure.
 The figures below were measured by ``make pnr UNIT=<unit>`` on the tree of
 commit 293ce58 (``ppn_afifo_rcmd`` and ``ppn_afifo_b``) and of commit e4ff536
 (``ppn_afifo_wbeat`` and ``ppn_afifo_r``), which elaborate to the same logic
-as this release (``make unit-same``), and printed by ``make pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
+as this RTL (``make unit-same``), and printed by ``make pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
 of the two pointers at the two corners.
 
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
@@ -919,9 +923,10 @@ reach the RTL body beside the netlist, among them ``ni_flit``, which the
 fault and mode tests watch and force. ``syn/netlist_sim/run.sh`` prints the
 peak memory of the largest process of the build.
 
-The three syntheses were made on the release RTL (commit e4ff536): 132,998
-cells for ``ppn_tile``, 87,440 for ``ppn_diag`` and 50,724 for ``ppn_regs``,
-each in under four minutes. The build of the test did not finish. Verilator's
+The three syntheses were made on the RTL of commit e4ff536, whose layout
+units that differ from this RTL are listed under Results: 132,998 cells for
+``ppn_tile``, 87,440 for ``ppn_diag`` and 50,724 for ``ppn_regs``, each in
+under four minutes. The build of the test did not finish. Verilator's
 front end ran about 20 minutes and peaked at 5.6 GB, and it wrote 361 C++
 files of 369 MB in all, the largest 4.3 MB. After 25 minutes of compiling at
 four jobs, each of up to 3 GB, 21 of the files were compiled, so the build
@@ -943,8 +948,12 @@ includes the fake macros. The figures were measured on the tree of commit
 bc599c6 and again, with the same counts, on that of ad59901, except those of
 ``ppn_mon`` (RTL of 64d2100), ``ppn_ni_eject`` (RTL of 714c3b9), and
 ``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were synthesized alone on the
-tree of bddd38d, whose RTL is that of this release. Results above gives the
-three as ``make synth`` keeps them.
+tree of bddd38d. At each of these trees ``ppn_sched``, ``ppn_guard``,
+``ppn_time``, ``ppn_mon``, ``ppn_ni_rxbuf``, ``ppn_ni_exec``,
+``ppn_ni_inject``, ``ppn_ni_eject``, ``ppn_regs_counters`` and
+``ppn_regs_commit`` elaborate to logic different from this RTL
+(``make unit-same``). Results above gives the three as ``make synth`` keeps
+them.
 
 ===================  =================  ======  ==========  ========================  ==================================================
 unit                 function           cells   area (um2)  macros                    make target
@@ -1086,6 +1095,12 @@ unit                      RTL      cells  area (um2)  setup WC  hold WC  setup B
 ``ppn_ni_eject``          e4ff536  19478  2515.5      +252.3    +53.6    +744.0    +22.8    0 of 18460  0
 ========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
 
+At the RTL of their rows ``ppn_sched``, ``ppn_guard``, ``ppn_time``,
+``ppn_mon``, ``ppn_ni_rxbuf``, ``ppn_ni_exec``, ``ppn_ni_inject``,
+``ppn_ni_eject`` and ``ppn_regs_counters`` elaborate to logic different from
+this RTL (``make unit-same``), so those rows do not stand for it. The unit of
+every other row elaborates to the same logic at its RTL as here.
+
 ``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
 ``ppn_ni_inject``, ``ppn_regs_mgr``, ``ppn_diag_queue``,
 ``ppn_regs_counters``, ``ppn_diag_charge`` and ``ppn_diag_counters`` were
@@ -1122,9 +1137,9 @@ Its earlier pass, on the tree of 9f038de before those counts, had 28,174
 cells and a hold slack of +2.1 ps at BC.
 
 ``ppn_ni_inject`` passes on the tree of 7814a5b with exactly the figures of
-its first layout on the tree of 84b8453, because its RTL has not changed
-since. Its die is set by its port bits, and detailed routing peaked at
-8.7 GB.
+its first layout on the tree of 84b8453, because its RTL did not change
+between the two trees. Its die is set by its port bits, and detailed routing
+peaked at 8.7 GB.
 
 ``ppn_ni_axi`` passes on the tree of eb88e4c, whose RTL of the unit is that
 of e4ff536, with every port timed against ``aclk``. Its earlier layouts
@@ -1174,10 +1189,11 @@ routing peaked at 10.1 GB. The first attempt, on the RTL that decided the next
 RX read after the lateness check, was stopped by the kernel for lack of memory
 in detailed routing, and a run to global routing failed setup at WC by
 -173.7 ps on a path from ``rx_rsp_data_i`` to ``rx_addr_o`` through
-``ppn_mon_walk``. On the current RTL global routing gave +25.7 ps at WC, from
-``time_i.cycle`` through the cycle start to ``rx_req_o``, and the worst path
-from ``rx_rsp_data_i`` had +436.3 ps to ``rx_req_o`` and +638.9 ps to
-``rx_addr_o`` (read from the global-routing database with ``report_checks``).
+``ppn_mon_walk``. With the RX walk that requests from the response's pointer,
+global routing gave +25.7 ps at WC, from ``time_i.cycle`` through the cycle
+start to ``rx_req_o``, and the worst path from ``rx_rsp_data_i`` had
++436.3 ps to ``rx_req_o`` and +638.9 ps to ``rx_addr_o`` (read from the
+global-routing database with ``report_checks``).
 
 ``ppn_guard`` passes with the hold repair after detailed routing, on the
 tree of a49d995. In that run the repairs after clock-tree synthesis and
@@ -1263,7 +1279,7 @@ memory follows the die more than the cells. It peaked at 7.0 GB for the 2,781 ce
 110 um and at 6.2 GB for the 19,478 cells of ``ppn_ni_eject`` on 80 um.
 
 ``ppn_regs_commit`` passes on a 110 um die, about 0.14 um of edge per port
-bit, on the release tree, in 22 minutes with a peak of 7.3 GB. Its layout has
+bit, on the RTL of d870d31, in 22 minutes with a peak of 7.3 GB. Its layout has
 11,780 cells and 1,102.0 um2, setup +249.0 ps (WC) and +837.7 ps (BC), hold
 +29.8 ps (WC) and +16.6 ps (BC), every one of 12,460 nets routed and no
 router violation. This was its third attempt. The first two, on the 314 um

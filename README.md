@@ -241,26 +241,28 @@ Cells and area per unit:
 | ppn_regs | 52,582 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
 | ppn_diag | 91,124 | ppn_diag_intake, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters (twice), ppn_diag_eval |
 
-The unit counts are those of `make synth`, and the layout units' counts are
-those of their own synthesis (`make pnr UNIT=<unit> PNR_TARGET=synth`).
+The unit counts are those of `make synth` on the RTL of e4ff536, and the
+layout units' counts are those of their own synthesis (`make pnr
+UNIT=<unit> PNR_TARGET=synth`).
 
 ## Measured results
 
 Each figure was measured with the make target in its row, on a shared
-eight-core machine beside other work. The fault-sweep rows give the part of
-`fault_sweep` that was run on the RTL of this tree (commit 2be58b1). Every
-other row was measured on the earlier tree that it names, or on commit
-d870d31 if it names none, and was not rerun on this RTL. At each of those
-trees the layout units below elaborate to logic different from this RTL
-(`make unit-same TREE=<tree>`), and the other layout units to the same
-logic.
+eight-core machine beside other work. Every row was measured on the earlier
+tree that it names, or on commit d870d31 if it names none, and none was
+rerun on this RTL. At each of those trees, and at each tree of the layout
+table below, the layout units in the next table elaborate to logic
+different from this RTL (`make unit-same TREE=<tree>`), and the other
+layout units of the tree to the same logic. Logic outside the layout units
+is not compared.
 
 | tree | layout units that differ from this RTL |
 |---|---|
 | 2be58b1 | ppn_guard, whose comparison of the violation run with GUARD_LIMIT changed after it |
-| b198ee2, 320b377, 0fd51cc | ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit |
-| d870d31, e4ff536 | ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters, ppn_regs_commit |
-| bc599c6, ad59901 | those of d870d31 and ppn_time. The four FIFO layout units are not in these trees |
+| b198ee2, 320b377, 0fd51cc, eb88e4c | ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit |
+| d870d31, e4ff536, adcd622 | ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters, ppn_regs_commit |
+| 293ce58 | those of d870d31 and ppn_time |
+| bc599c6, ad59901, 64d2100, 6bb6dc9, a697ad3, e3ba9e5, a49d995 | those of d870d31 and ppn_time. The four FIFO layout units are not in these trees |
 | f7b9579 | those of bc599c6, ppn_router and ppn_regs_mgr. The four FIFO layout units, ppn_diag_queue, ppn_diag_charge and ppn_diag_counters are not in this tree |
 
 The second column is the specification's target as the customer's
@@ -271,8 +273,8 @@ requirements state it. Every row not met has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met on d870d31 |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 160 of 160 in the fault's first cycle, over shards 0 to 3 (every kind at the even-numbered tiles, routers and links), each shard passing. Shards 4 to 7 have no result on this RTL. On e4ff536, whose RTL differs, 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep JOBS=4` (commit 2be58b1), table over the four shards' rows by `make tb-run TEST=fault_sweep_table` | not measured in full on this RTL |
-| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 160 of 160 named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run agreeing with the model and every tile's four error counters equal to the model's. On e4ff536, 320 of 320 named exactly within four cycles | as above | not measured in full on this RTL |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 160 of 160 in the fault's first cycle, over shards 0 to 3 (every kind at the even-numbered tiles, routers and links), each shard passing. Shards 4 to 7 have no result. On e4ff536, whose RTL differs, 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep JOBS=4` (commit 2be58b1), table over the four shards' rows by `make tb-run TEST=fault_sweep_table` | not measured on this RTL, half measured on 2be58b1 |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 160 of 160 named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run agreeing with the model and every tile's four error counters equal to the model's. On e4ff536, 320 of 320 named exactly within four cycles | as above | not measured on this RTL, half measured on 2be58b1 |
 | firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met on d870d31 |
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met on d870d31 |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met on d870d31 |
@@ -292,9 +294,9 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this RTL. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this RTL |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint, on the RTL of b198ee2, whose ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit differ from this tree | `make synth` (RTL of b198ee2, with replication) | not measured on this tree |
 | cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB, on the RTL of b198ee2 | `make synth` (RTL of b198ee2) | not measured on this tree |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 24 of 31 layout units pass on this RTL or on a tree of the same logic (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and ppn_regs_counters have no passing layout on this RTL (ppn_guard missed hold at BC by 0.5 ps on 2be58b1, Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for six units |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 24 of 31 layout units pass on a tree at which the unit elaborates to the same logic as this RTL (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and ppn_regs_counters have no passing layout on this RTL (ppn_guard missed hold at BC by 0.5 ps on 2be58b1, Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for six units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X). ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit have changed in logic since their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units checked, not run on this RTL for four units nor for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X). ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units checked, not run on this RTL for nine units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -361,9 +363,10 @@ Targets missed and checks not complete:
   ppn_regs_counters have no layout on this RTL. Each elaborates to different
   logic than the tree of its last layout (`make unit-same`): ppn_guard
   through the violation run compared on every tick and its packet state
-  machines, ppn_ni_exec through the tile interrupt registered on the NoC
-  clock, ppn_ni_eject and ppn_regs_commit through the return of unused state
-  encodings to idle, and ppn_mon and ppn_regs_counters through replication.
+  machines, ppn_ni_exec through replication and the tile interrupt
+  registered on the NoC clock, ppn_ni_eject and ppn_regs_commit through
+  replication and the return of unused state encodings to idle, and ppn_mon
+  and ppn_regs_counters through replication.
   The layout of ppn_guard on the tree of 2be58b1, whose comparison of the
   violation run with GUARD_LIMIT has changed since, fails hold at BC by
   0.5 ps, from `u_walk.wb_data_q[4]` into `wd_in[4]` of the guard RAM, after
@@ -428,14 +431,13 @@ Targets missed and checks not complete:
   and +544.6 ps of setup, and its detailed routing, at 9.5 GB, had 7,517
   violations after the first iteration and was still running when this
   release was made.
-- The layouts of ppn_ni_rxbuf and ppn_ni_beq were made before the flow
-  repaired hold again on the routed design. Their final hold slack is at
-  least 2 ps, the repair's target, so by the script the step would change
-  nothing, but they were not rerun with it. Of the nine units in that case
-  that were rerun on the release RTL, ppn_ni_axi, ppn_regs_fault_log,
-  ppn_regs_scrub and ppn_regs_route_check gave the same figures, and
-  ppn_pwr, ppn_agree_agent, ppn_agree_mgr, ppn_recover and ppn_sched more
-  hold slack at WC, with 6 to 92 more cells.
+- The layout of ppn_ni_beq was made before the flow repaired hold again on
+  the routed design. Its final hold slack is above the repair's target, so
+  by the script the step would change nothing, but it was not rerun with it.
+  Of the nine units in that case that were rerun on the RTL of e4ff536,
+  ppn_ni_axi, ppn_regs_fault_log, ppn_regs_scrub and ppn_regs_route_check
+  gave the same figures, and ppn_pwr, ppn_agree_agent, ppn_agree_mgr,
+  ppn_recover and ppn_sched more hold slack at WC, with 6 to 92 more cells.
 - `make netlist-test NETLIST_UNITS="ppn_tile ppn_diag ppn_regs"` has no
   result. On the netlists of d870d31 (ppn_tile 132,998 cells, ppn_diag 87,440,
   ppn_regs 50,724, from `make pnr PNR_TARGET=synth`) Verilator's front end
