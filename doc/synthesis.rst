@@ -482,13 +482,15 @@ guard RAM below). ``syn/pnr_route_hold.tcl`` therefore runs after detailed
 routing as the flow's ``POST_DETAIL_ROUTE_TCL``. It extracts the routed
 design with OpenRCX and the platform's rules, as the final report does, and
 reads the parasitics into OpenSTA. ``repair_timing -hold`` then repairs every
-endpoint whose hold slack is below 2 ps at either corner. The nets it changes
+endpoint whose hold slack is below 5 ps at either corner. The nets it changes
 are timed on global-route estimates until they are routed, which is the
-reason for the 2 ps. When the repair adds or resizes a cell, the new cells are
-legalized, every net of a new, moved or resized cell loses its wires, and the
-detailed router runs again to route those nets. A unit whose routed hold
-slack is at least 2 ps at both corners gets no new cell, and its layout is
-left as routed.
+reason for the margin. At 2 ps, routing the repaired nets of ``ppn_guard``
+left a data pin of its RAM 0.5 ps short at BC. When the repair adds or
+resizes a cell, the new cells are legalized, every net of a new, moved or
+resized cell loses its wires, and the detailed router runs again to route
+those nets. A unit whose routed hold slack is at least 5 ps at both corners
+gets no new cell, and its layout is left as routed. Layouts made before the
+margin was raised used 2 ps.
 
 A unit passes when all of the following hold in the flow's reports:
 
@@ -1107,7 +1109,7 @@ every other row elaborates to the same logic at its RTL as here.
 laid out with the hold repair after detailed routing, which found no hold
 violation in the last eight. The other layouts were made before it and have
 not been run again. Their final hold slack, taken from the same extraction as the one the
-repair reads, is at least 2 ps at both corners, so the repair would add no
+repair reads, is at least 2 ps at both corners, so the repair at that margin would add no
 cell and leave their layouts as routed. That follows from the script and was
 not checked by a run.
 
