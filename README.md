@@ -248,9 +248,10 @@ UNIT=<unit> PNR_TARGET=synth`).
 ## Measured results
 
 Each figure was measured with the make target in its row, on a shared
-eight-core machine beside other work. Every row was measured on the earlier
-tree that it names, or on commit d870d31 if it names none, and none was
-rerun on this RTL. At each of those trees, and at each tree of the layout
+eight-core machine beside other work. A row that says "on this RTL" was
+measured on commit db81536, whose RTL is that of this tree. Every other row
+was measured on the earlier tree that it names, or on commit d870d31 if it
+names none. At each of those trees, and at each tree of the layout
 table below, the layout units in the next table elaborate to logic
 different from this RTL (`make unit-same TREE=<tree>`), and the other
 layout units of the tree to the same logic. Logic outside the layout units
@@ -273,8 +274,8 @@ requirements state it. Every row not met has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met on d870d31 |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 160 of 160 in the fault's first cycle, over shards 0 to 3 (every kind at the even-numbered tiles, routers and links), each shard passing. Shards 4 to 7 have no result. On e4ff536, whose RTL differs, 320 of 320 in the fault's first cycle | `make test TEST=fault_sweep JOBS=4` (commit 2be58b1), table over the four shards' rows by `make tb-run TEST=fault_sweep_table` | not measured on this RTL, half measured on 2be58b1 |
-| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 160 of 160 named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run agreeing with the model and every tile's four error counters equal to the model's. On e4ff536, 320 of 320 named exactly within four cycles | as above | not measured on this RTL, half measured on 2be58b1 |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 (100.0%) in the fault's first cycle, every shard passing. 38 minutes for the eight shards after a 16-minute build | `make test TEST=fault_sweep JOBS=3` | met on this RTL |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 (100.0%) named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run naming the resource and class the model names in the same cycle | as above | met on this RTL |
 | firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met on d870d31 |
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met on d870d31 |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met on d870d31 |
@@ -287,14 +288,14 @@ requirements state it. Every row not met has a line under Known issues.
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on d870d31 |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on d870d31 |
 | coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.2% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage` (tree of 0fd51cc, the data of 320b377 with `replica_sweep_ci` rerun in eight shards) | met on 0fd51cc |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. 212 s on four jobs | `make formal FORMAL_JOBS=4` (tree of 0fd51cc), in CI | met on 0fd51cc |
-| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 388 s | `make mutants COVERAGE=1` (tree of 0fd51cc), in CI | met on 0fd51cc |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. Longest task mesh cover (196 s) on three jobs | `make formal FORMAL_JOBS=3`, in CI | met on this RTL |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 28.7 minutes on two jobs beside other work | `make mutants JOBS=2`, in CI | met on this RTL |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | not run on this RTL. On 320b377 lint (36 s), elab (42 s) and test (985 s) passed, and coverage failed on two cover points of `replica_sweep_ci`, whose failing shard held every delay run. On 0fd51cc coverage, formal (212 s on four jobs) and mutants (388 s) passed on that build folder, about 28 minutes for the steps in all. The whole run on d870d31 took 26.0 minutes | `JOBS=8 bash .ci/run` | steps met on 320b377 and 0fd51cc, whole run not repeated |
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this RTL. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this RTL |
-| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +405.4 ps, every `aclk` +731.2 ps, register to register +899.7 ps, no failing endpoint, on the RTL of b198ee2, whose ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_commit differ from this tree | `make synth` (RTL of b198ee2, with replication) | not measured on this tree |
-| cells and area | the full-size design synthesized and timed | 2,762,271 cells, 544,384 um2, 96 RAM macros. 39 minutes, 11.1 GB, on the RTL of b198ee2 | `make synth` (RTL of b198ee2) | not measured on this tree |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 24 of 31 layout units pass on a tree at which the unit elaborates to the same logic as this RTL (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and ppn_regs_counters have no passing layout on this RTL (ppn_guard missed hold at BC by 0.5 ps on 2be58b1, Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for six units |
+| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
+| cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on this RTL |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 26 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for four units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X). ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units checked, not run on this RTL for nine units nor for ppn_top |
 
@@ -319,7 +320,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
 | ppn_ni_exec | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
-| ppn_ni_eject | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_ni_eject | 19,475 | 2,516.9 | +206.1 | +721.1 | +61.4 | +26.7 | db81536 |
 | ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
 | ppn_afifo_rcmd | 2,371 | 320.2 | +1,314 | +1,738 | +46.0 | +19.3 | 293ce58 |
 | ppn_afifo_b | 481 | 59.6 | +1,614 | +1,880 | +49.9 | +22.4 | 293ce58 |
@@ -332,7 +333,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_recover | 5,573 | 564.5 | +1,034.5 | +1,596.5 | +34.2 | +14.5 | e4ff536 |
 | ppn_agree_mgr | 3,656 | 171.2 | +767.1 | +966.6 | +45.8 | +21.4 | e4ff536 |
 | ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
-| ppn_regs_counters | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_regs_counters | 32,882 | 4,099.6 | +44.6 | +576.9 | +51.7 | +19.9 | db81536 |
 | ppn_regs_fault_log | 2,799 | 415.5 | +1,259.4 | +1,705.2 | +39.9 | +19.4 | e4ff536 |
 | ppn_regs_commit | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_regs_scrub | 1,134 | 122.4 | +637.6 | +943.1 | +47.2 | +19.9 | e4ff536 |
@@ -359,28 +360,20 @@ Targets missed and checks not complete:
   on it. The TX hold path from the scheduler's command through the
   injector's hold to the executor's publish crosses layout units without a
   register and is timed only in `make synth`.
-- ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit, ppn_mon and
-  ppn_regs_counters have no layout on this RTL. Each elaborates to different
-  logic than the tree of its last layout (`make unit-same`): ppn_guard
-  through the violation run compared on every tick and its packet state
-  machines, ppn_ni_exec through replication and the tile interrupt
-  registered on the NoC clock, ppn_ni_eject and ppn_regs_commit through
-  replication and the return of unused state encodings to idle, and ppn_mon
-  and ppn_regs_counters through replication.
-  The layout of ppn_guard on the tree of 2be58b1, whose comparison of the
-  violation run with GUARD_LIMIT has changed since, fails hold at BC by
-  0.5 ps, from `u_walk.wb_data_q[4]` into `wd_in[4]` of the guard RAM, after
-  the hold repair on the routed design had fixed 27 endpoints. Every other
-  figure is met: 6,977 cells, 4,043.8 um2, setup +913.1 ps (WC) and
-  +1,574.5 ps (BC), hold +37.8 ps (WC), every net routed, no router
-  violation, no untimed port. It ended after the time for new runs, so no
-  second attempt was made. The layout of ppn_ni_exec was stopped by the
-  kernel for lack of memory in its first detailed-routing iteration, at
-  5.0 GB beside test builds. The other four were not started, because test
-  builds left the machine without free memory for most of the time set
-  aside for layout. `make synth` has not been run on this RTL for the same
-  reason, so its rows are those of b198ee2, whose ppn_guard, ppn_ni_exec,
-  ppn_ni_eject and ppn_regs_commit differ from this tree.
+- ppn_guard, ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on
+  this RTL. Each elaborates to different logic than the tree of its last
+  layout (`make unit-same`): ppn_guard through the violation run compared on
+  every tick and its packet state machines, ppn_mon through replication,
+  ppn_ni_exec through replication and the tile interrupt registered on the
+  NoC clock, and ppn_regs_commit through replication and the return of
+  unused state encodings to idle. The layout of ppn_guard on the tree of
+  2be58b1 failed hold at BC by 0.5 ps, from `u_walk.wb_data_q[4]` into
+  `wd_in[4]` of the guard RAM, after the hold repair on the routed design,
+  which then aimed 2 ps above zero, had fixed 27 endpoints. Its runs on this
+  RTL, with the repair aiming 5 ps above zero, ppn_mon and ppn_ni_exec did
+  not finish before this release. ppn_regs_commit was not started, because
+  its detailed router needs more memory than the machine had beside the
+  other layouts and the CI run.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
   run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
   in cycle 3 as a corruption, where the model names it as a delay. The
@@ -452,11 +445,6 @@ Targets missed and checks not complete:
 - `.ci/run` on two cores has no figure on this RTL (see the table). The last,
   on commit f7b9579, took 71.4 minutes, within the 120-minute limit and over
   the half hour that CI aims at.
-- `fault_sweep` has no complete run on this RTL. Of `make test
-  TEST=fault_sweep JOBS=4` on 2be58b1, the first four shards (160 runs) pass
-  and meet both targets, and the other four were not finished. Beside other
-  work a wave of four shards took 29 minutes after a 15-minute testbench
-  build. The test is left out of CI's `make test` as long.
 - `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
   driven only there. The late-start tests run at seed 1 only, with their
   diagnosis checks from the specification, because the model does not model a
