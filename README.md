@@ -369,11 +369,11 @@ Targets missed and checks not complete:
   unused state encodings to idle. The layout of ppn_guard on the tree of
   2be58b1 failed hold at BC by 0.5 ps, from `u_walk.wb_data_q[4]` into
   `wd_in[4]` of the guard RAM, after the hold repair on the routed design,
-  which then aimed 2 ps above zero, had fixed 27 endpoints. Its runs on this
-  RTL, with the repair aiming 5 ps above zero, ppn_mon and ppn_ni_exec did
-  not finish before this release. ppn_regs_commit was not started, because
-  its detailed router needs more memory than the machine had beside the
-  other layouts and the CI run.
+  which then aimed 2 ps above zero, had fixed 27 endpoints. Its run on this
+  RTL, with the repair aiming 5 ps above zero, did not finish before this
+  release. The layout of ppn_mon on this RTL was stopped in its second
+  detailed-routing iteration (10.6 GB), to leave memory for the CI run.
+  ppn_ni_exec and ppn_regs_commit were not started, for the same reason.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
   run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
   in cycle 3 as a corruption, where the model names it as a delay. The
