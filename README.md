@@ -295,9 +295,9 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this RTL. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this RTL |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
 | cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on this RTL |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 26 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_guard, ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for four units |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 27 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for three units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X). ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units checked, not run on this RTL for nine units nor for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units checked, not run on this RTL for six units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -309,7 +309,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 |---|---|---|---|---|---|---|---|
 | ppn_router | 28,583 | 3,710.6 | +707.7 | +1,422.3 | +49.8 | +19.7 | e3ba9e5 |
 | ppn_sched | 10,516 | 7,899.2 | +160.3 | +694.4 | +45.3 | +0.5 | b198ee2 |
-| ppn_guard | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_guard | 6,927 | 4,039.0 | +811.5 | +1,486.9 | +38.5 | +1.7 | db81536 |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
 | ppn_mon | no layout on this RTL (Known issues) |  |  |  |  |  |  |
 | ppn_agree_agent | 2,720 | 166.4 | +512.5 | +857.5 | +42.7 | +20.9 | e4ff536 |
@@ -360,18 +360,12 @@ Targets missed and checks not complete:
   on it. The TX hold path from the scheduler's command through the
   injector's hold to the executor's publish crosses layout units without a
   register and is timed only in `make synth`.
-- ppn_guard, ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on
-  this RTL. Each elaborates to different logic than the tree of its last
-  layout (`make unit-same`): ppn_guard through the violation run compared on
-  every tick and its packet state machines, ppn_mon through replication,
-  ppn_ni_exec through replication and the tile interrupt registered on the
-  NoC clock, and ppn_regs_commit through replication and the return of
-  unused state encodings to idle. The layout of ppn_guard on the tree of
-  2be58b1 failed hold at BC by 0.5 ps, from `u_walk.wb_data_q[4]` into
-  `wd_in[4]` of the guard RAM, after the hold repair on the routed design,
-  which then aimed 2 ps above zero, had fixed 27 endpoints. Its run on this
-  RTL, with the repair aiming 5 ps above zero, did not finish before this
-  release. The layout of ppn_mon on this RTL was stopped in its second
+- ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL.
+  Each elaborates to different logic than the tree of its last layout
+  (`make unit-same`): ppn_mon through replication, ppn_ni_exec through
+  replication and the tile interrupt registered on the NoC clock, and
+  ppn_regs_commit through replication and the return of unused state
+  encodings to idle. The layout of ppn_mon on this RTL was stopped in its second
   detailed-routing iteration (10.6 GB), to leave memory for the CI run.
   ppn_ni_exec and ppn_regs_commit were not started, for the same reason.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
