@@ -297,7 +297,7 @@ requirements state it. Every row not met has a line under Known issues.
 | cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on this RTL |
 | layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 27 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for three units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_ni_eject, ppn_regs_commit and the four FIFO units | met for the units checked, not run on this RTL for six units nor for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_regs_commit and the four FIFO units, and the layout netlists of this RTL for ppn_guard, ppn_ni_eject and ppn_regs_counters | met for the units checked, not run on this RTL for six units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
