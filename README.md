@@ -284,20 +284,20 @@ requirements state it. Every row not met has a line under Known issues.
 | replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1` (RTL of b198ee2), in CI | met on b198ee2 |
 | replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this RTL | `make test TEST=replica_sweep_ci` (RTL of b198ee2) | not met for one run on b198ee2, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met on d870d31, test a known failure |
-| tests | self-checking unit, model and top-level tests on fixed seeds | 93 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` (tree of 320b377), in CI | met on 320b377, two known failures |
-| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on d870d31 |
-| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on d870d31 |
-| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.2% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage` (tree of 0fd51cc, the data of 320b377 with `replica_sweep_ci` rerun in eight shards) | met on 0fd51cc |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 96 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1`, in CI | met on this RTL, two known failures |
+| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on this RTL |
+| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on this RTL |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage`, in CI | met on this RTL |
 | formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. Longest task mesh cover (196 s) on three jobs | `make formal FORMAL_JOBS=3`, in CI | met on this RTL |
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 28.7 minutes on two jobs beside other work | `make mutants JOBS=2`, in CI | met on this RTL |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
-| CI, eight cores | aims at half an hour | not run on this RTL. On 320b377 lint (36 s), elab (42 s) and test (985 s) passed, and coverage failed on two cover points of `replica_sweep_ci`, whose failing shard held every delay run. On 0fd51cc coverage, formal (212 s on four jobs) and mutants (388 s) passed on that build folder, about 28 minutes for the steps in all. The whole run on d870d31 took 26.0 minutes | `JOBS=8 bash .ci/run` | steps met on 320b377 and 0fd51cc, whole run not repeated |
+| CI, eight cores | aims at half an hour | not run on eight cores on this RTL. With `JOBS=3`, beside two layouts, every step passed in 79.9 minutes: lint 53 s, elab 70 s, test 3,825 s, formal 189 s, mutants 654 s. The last whole run on eight cores, on d870d31, took 26.0 minutes | `JOBS=8 bash .ci/run`, and `JOBS=3 bash .ci/run` on this RTL | not measured on eight cores on this RTL |
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this RTL. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this RTL |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
 | cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on this RTL |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 27 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for three units |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 28 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for two units |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_regs_commit and the four FIFO units, and the layout netlists of this RTL for ppn_guard, ppn_ni_eject and ppn_regs_counters | met for the units checked, not run on this RTL for six units nor for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_regs_commit and the four FIFO units, and the layout netlists of this RTL for ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_counters | met for the units checked, not run on this RTL for five units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -318,7 +318,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_ni_txbuf | 1,096 | 800.5 | +925 | +1,069 | +7.2 | +2.2 | a49d995 |
 | ppn_ni_rxbuf | 15,736 | 2,477.0 | +311.1 | +747.2 | +38.1 | +8.9 | b198ee2 |
 | ppn_ni_beq | 18,775 | 2,278.4 | +62 | +642 | +46.1 | +21.2 | bc599c6 |
-| ppn_ni_exec | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_ni_exec | 13,043 | 1,611.1 | +435.0 | +823.0 | +46.9 | +17.7 | db81536 |
 | ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
 | ppn_ni_eject | 19,475 | 2,516.9 | +206.1 | +721.1 | +61.4 | +26.7 | db81536 |
 | ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
@@ -360,14 +360,13 @@ Targets missed and checks not complete:
   on it. The TX hold path from the scheduler's command through the
   injector's hold to the executor's publish crosses layout units without a
   register and is timed only in `make synth`.
-- ppn_mon, ppn_ni_exec and ppn_regs_commit have no layout on this RTL.
-  Each elaborates to different logic than the tree of its last layout
-  (`make unit-same`): ppn_mon through replication, ppn_ni_exec through
-  replication and the tile interrupt registered on the NoC clock, and
-  ppn_regs_commit through replication and the return of unused state
-  encodings to idle. The layout of ppn_mon on this RTL was stopped in its second
-  detailed-routing iteration (10.6 GB), to leave memory for the CI run.
-  ppn_ni_exec and ppn_regs_commit were not started, for the same reason.
+- ppn_mon and ppn_regs_commit have no layout on this RTL. Each elaborates
+  to different logic than the tree of its last layout (`make unit-same`):
+  ppn_mon through replication, and ppn_regs_commit through replication and
+  the return of unused state encodings to idle. The layout of ppn_mon on
+  this RTL was stopped in its second detailed-routing iteration (10.6 GB),
+  to leave memory for the CI run. ppn_regs_commit was not started, for the
+  same reason.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
   run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
   in cycle 3 as a corruption, where the model names it as a delay. The
