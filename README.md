@@ -437,7 +437,9 @@ Targets missed and checks not complete:
   whole ppn_top netlist has not been simulated.
 - `.ci/run` on two cores has no figure on this RTL (see the table). The last,
   on commit f7b9579, took 71.4 minutes, within the 120-minute limit and over
-  the half hour that CI aims at.
+  the half hour that CI aims at. On this RTL the run with `JOBS=3`, beside
+  two layouts, took 79.9 minutes, so a two-core run may come close to the
+  limit. CI on eight cores also has no whole-run figure on this RTL.
 - `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
   driven only there. The late-start tests run at seed 1 only, with their
   diagnosis checks from the specification, because the model does not model a
