@@ -1,6 +1,7 @@
 rtl/common/ppn_pkg.sv
 rtl/common/ppn_sync.sv
 rtl/common/ppn_rst_sync.sv
+rtl/common/ppn_rst_level.sv
 rtl/common/ppn_ram_sp.sv
 rtl/common/ppn_ram_1r1w.sv
 rtl/common/ppn_fifo.sv

@@ -30,29 +30,48 @@ module ppn_afifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  // either reset clears both sides at once, and each side leaves reset on its own clock
-  logic both_rst_n;
+  // Each side is cleared at once by its own reset and on an edge of its own clock by the
+  // other side's reset, so nothing it drives toward its own clock moves between edges.
+  logic w_own_rst_n;
+  logic w_peer_up;
   logic w_rst_n;
+  logic r_own_rst_n;
+  logic r_peer_up;
   logic r_rst_n;
-
-  assign both_rst_n = wrst_ni & rrst_ni;
 
   ppn_rst_sync u_w_rst_sync (
       .clk_i (wclk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(w_rst_n)
+      .rst_ni(wrst_ni),
+      .rst_no(w_own_rst_n)
+  );
+
+  ppn_rst_level u_w_peer_level (
+      .clk_i (wclk_i),
+      .rst_ni(wrst_ni),
+      .req_ni(rrst_ni),
+      .up_o  (w_peer_up)
   );
 
   ppn_rst_sync u_r_rst_sync (
       .clk_i (rclk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(r_rst_n)
+      .rst_ni(rrst_ni),
+      .rst_no(r_own_rst_n)
   );
+
+  ppn_rst_level u_r_peer_level (
+      .clk_i (rclk_i),
+      .rst_ni(rrst_ni),
+      .req_ni(wrst_ni),
+      .up_o  (r_peer_up)
+  );
+
+  assign w_rst_n = w_own_rst_n & w_peer_up;
+  assign r_rst_n = r_own_rst_n & r_peer_up;
 
   // the write side opens once it has seen the read side out of reset, and the read side
   // presents only words written after that
   logic r_up_q;
-  logic w_peer_up;
+  logic w_open;
 
   always_ff @(posedge rclk_i or negedge r_rst_n) begin
     if (!r_rst_n) begin
@@ -62,11 +81,11 @@ module ppn_afifo #(
     end
   end
 
-  ppn_sync u_w_peer_up (
+  ppn_sync u_w_open_sync (
       .clk_i (wclk_i),
       .rst_ni(w_rst_n),
       .d_i   (r_up_q),
-      .q_o   (w_peer_up)
+      .q_o   (w_open)
   );
 
   // pointers
@@ -92,8 +111,12 @@ module ppn_afifo #(
       .q_o   (w_rptr_gray)
   );
 
+  // A write side reset clears the write pointer at once. The third stage keeps that step
+  // from reaching the read side before its own reset level, which falls on the second or
+  // third read edge.
   ppn_sync #(
-      .Width(PtrW)
+      .Width (PtrW),
+      .Stages(3)
   ) u_r_wptr_sync (
       .clk_i (rclk_i),
       .rst_ni(r_rst_n),
@@ -103,7 +126,7 @@ module ppn_afifo #(
 
   // write side
   assign full = wptr_gray_q == (w_rptr_gray ^ LapMask);
-  assign wready_o = w_peer_up & ~full;
+  assign wready_o = w_open & ~full;
   assign push = wvalid_i & wready_o;
   assign wptr_bin_d = wptr_bin_q + ptr_t'(push);
 

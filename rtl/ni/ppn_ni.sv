@@ -60,16 +60,18 @@ module ppn_ni #(
   logic core_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  ppn_rst_sync u_noc_up (
+  ppn_rst_level u_noc_up (
       .clk_i (aclk_i),
-      .rst_ni(rst_ni),
-      .rst_no(noc_up)
+      .rst_ni(aresetn_i),
+      .req_ni(rst_ni),
+      .up_o  (noc_up)
   );
 
-  ppn_rst_sync u_tile_up (
+  ppn_rst_level u_tile_up (
       .clk_i (clk_i),
-      .rst_ni(aresetn_i),
-      .rst_no(tile_up)
+      .rst_ni(rst_ni),
+      .req_ni(aresetn_i),
+      .up_o  (tile_up)
   );
 
   // the command executor restarts with the tile side, buffers and queues do not

@@ -9,11 +9,18 @@ module tb_afifo;
 
   // after the later reset release: no write accepted at the first four write edges and no
   // word presented at the first two read edges, writes accepted again within five write
-  // periods plus three read periods
+  // periods plus four read periods
   localparam int unsigned WriteGuardEdges = 4;
   localparam int unsigned ReadGuardEdges = 2;
   localparam int unsigned OwnCyclesMax = 5;
-  localparam int unsigned PeerCyclesMax = 3;
+  localparam int unsigned PeerCyclesMax = 4;
+
+  // a reset of one side reaches the other side on its second or third edge after the
+  // assertion and leaves it on the third edge after the release; the other clock must have
+  // three edges between the assertion and the release inside the resetting side
+  localparam int unsigned PeerEnterEdges = 3;
+  localparam int unsigned PeerLeaveEdges = 3;
+  localparam int unsigned RuleEdges = 3;
 
   typedef logic [63:0] word_t;
 
@@ -82,8 +89,10 @@ module tb_afifo;
   logic        w_saw_rrst;
   logic        r_saw_wrst;
 
-  // the read side leaves reset at the second read edge that sees both resets released
-  int unsigned r_both_high_edges;
+  // the read side leaves reset at the second read edge after its own release and the third
+  // after the write side's release
+  int unsigned r_own_high_edges;
+  int unsigned r_peer_high_edges;
   bit          r_out;
   int unsigned w_edges_since_r_out;
   bit          w_up_pending;
@@ -94,6 +103,22 @@ module tb_afifo;
   int unsigned r_hold_epoch;
   logic        r_hold;
   word_t       r_hold_data;
+
+  // the other side's reset as each side sees it: edges since it fell, and whether this side
+  // may still be running (entering) or must be closed (blocked)
+  int unsigned r_peer_edges;
+  bit          r_entering;
+  bit          r_blocked;
+  int unsigned w_peer_edges;
+  bit          w_entering;
+  bit          w_blocked;
+  int unsigned w_peer_high_edges;
+  int unsigned read_in_window;
+  int unsigned lost_in_window;
+
+  // edges of each clock, counted from each reset assertion for the integration rule
+  int unsigned w_edges_since_rrst_fell;
+  int unsigned r_edges_since_wrst_fell;
 
   task automatic fail(input string msg);
     $display("FAIL tb_afifo: %s (time %0t)", msg, $time);
@@ -125,10 +150,27 @@ module tb_afifo;
       w_up_pending = 1'b1;
     end
 
+    // the read-side reset: the write side may run on for up to three edges, then it is closed
+    // until the third edge after the release
+    w_edges_since_rrst_fell++;
+    if (w_entering) begin
+      w_peer_edges++;
+      if (w_peer_edges > PeerEnterEdges) begin
+        w_entering = 1'b0;
+        w_blocked  = 1'b1;
+      end
+    end
+    if (rrst_n && w_peer_high_edges < PeerLeaveEdges) begin
+      w_peer_high_edges++;
+    end
+
     // nothing accepted in reset or right after it; the first edge of each clock is not
     // checked because flops on a derived reset that starts low are cleared only by that edge
-    if (wcycles > 1 && (!wrst_n || !rrst_n) && wready) begin
+    if (wcycles > 1 && (!wrst_n || w_blocked) && wready) begin
       fail("wready_o high during reset");
+    end
+    if (w_blocked && w_peer_high_edges >= PeerLeaveEdges) begin
+      w_blocked = 1'b0;
     end
     if (w_guard > 0) begin
       if (wcycles > 1 && wready) begin
@@ -141,7 +183,7 @@ module tb_afifo;
     end else begin
       w_edges_since_r_out = 0;
     end
-    if (wcycles > 1 && wready && w_edges_since_r_out < 2) begin
+    if (wcycles > 1 && wready && !w_entering && w_edges_since_r_out < 2) begin
       fail("wready_o high before the read side was seen out of reset");
     end
     if (w_up_pending && wrst_n && rrst_n && $realtime - release_time > ready_limit) begin
@@ -155,7 +197,7 @@ module tb_afifo;
     end
 
     // full: exactly Depth items held
-    if (wrst_n && rrst_n && !wready && !w_up_pending) begin
+    if (wrst_n && rrst_n && !w_entering && !w_blocked && !wready && !w_up_pending) begin
       wready_low_run++;
       if (expected.size() == Depth) begin
         full_seen++;
@@ -164,12 +206,17 @@ module tb_afifo;
       wready_low_run = 0;
     end
 
-    // transfer
+    // transfer; a word taken while the read side is being reset is lost with it
     if (wrst_n && wvalid && wready) begin
-      expected.push_back(wdata);
       accepted++;
-      if (expected.size() > Depth) begin
-        fail("more than Depth items accepted");
+      if (w_entering || !rrst_n) begin
+        flushed++;
+        lost_in_window++;
+      end else begin
+        expected.push_back(wdata);
+        if (expected.size() > Depth) begin
+          fail("more than Depth items accepted");
+        end
       end
     end
 
@@ -178,7 +225,7 @@ module tb_afifo;
       wvalid <= 1'b0;
       if (w_reset_cycles > 1) begin
         w_reset_cycles--;
-      end else begin
+      end else if (r_edges_since_wrst_fell >= RuleEdges) begin
         wrst_n <= 1'b1;
         wvalid <= 1'b1;
         wdata  <= next_item();
@@ -208,10 +255,22 @@ module tb_afifo;
   // read side
   always @(posedge rclk) begin
     rcycles++;
-    if (!wrst_n || !rrst_n) begin
-      r_both_high_edges = 0;
-    end else if (r_both_high_edges < 2) begin
-      r_both_high_edges++;
+    r_edges_since_wrst_fell++;
+    if (!rrst_n) begin
+      r_own_high_edges = 0;
+    end else if (r_own_high_edges < 2) begin
+      r_own_high_edges++;
+    end
+    if (!wrst_n) begin
+      r_peer_high_edges = 0;
+    end else if (r_peer_high_edges < PeerLeaveEdges) begin
+      r_peer_high_edges++;
+    end
+
+    // the write-side reset: the read side may run on for up to three edges, presenting only
+    // words written before it, then it is closed until the third edge after the release
+    if (r_entering) begin
+      r_peer_edges++;
     end
 
     // first read edge after the write-side reset ends
@@ -220,7 +279,7 @@ module tb_afifo;
     end
 
     // nothing presented in reset or right after it
-    if (rcycles > 1 && (!wrst_n || !rrst_n) && rvalid) begin
+    if (rcycles > 1 && (!rrst_n || r_blocked) && rvalid) begin
       fail("rvalid_o high during reset");
     end
     if (r_guard > 0) begin
@@ -236,11 +295,11 @@ module tb_afifo;
         fail("presented word withdrawn or changed before it was read");
       end
     end
-    r_hold = rcycles > 1 && rvalid && !rready;
+    r_hold = rcycles > 1 && rvalid && !rready && !(r_entering && r_peer_edges >= 2);
     r_hold_data = rdata;
     r_hold_epoch = reset_epoch;
 
-    if (wrst_n && rrst_n && !rvalid) begin
+    if (wrst_n && rrst_n && !r_entering && !r_blocked && !rvalid) begin
       rvalid_low_run++;
       if (expected.size() == 0) begin
         empty_seen++;
@@ -259,13 +318,28 @@ module tb_afifo;
       void'(expected.pop_front());
       received++;
       last_read_cycle = wcycles;
+      if (r_entering) begin
+        read_in_window++;
+      end
+    end
+
+    // words still held when the read side enters the reset are lost
+    if (r_entering && r_peer_edges >= PeerEnterEdges) begin
+      r_entering = 1'b0;
+      r_blocked = 1'b1;
+      reset_epoch++;
+      flushed += expected.size();
+      expected.delete();
+    end
+    if (r_blocked && r_peer_high_edges >= PeerLeaveEdges) begin
+      r_blocked = 1'b0;
     end
 
     if (!rrst_n) begin
       rready <= 1'b0;
       if (r_reset_cycles > 1) begin
         r_reset_cycles--;
-      end else begin
+      end else if (w_edges_since_rrst_fell >= RuleEdges) begin
         rrst_n <= 1'b1;
         rready <= 1'b1;
         r_guard = ReadGuardEdges;
@@ -282,7 +356,28 @@ module tb_afifo;
       rready <= chance(read_rate);
     end
     r_saw_wrst = !wrst_n;
-    r_out = r_both_high_edges >= 2;
+    r_out = r_own_high_edges >= 2 && r_peer_high_edges >= PeerLeaveEdges;
+  end
+
+  // a reset assertion starts the other side's entry at once
+  always @(negedge wrst_n) begin
+    r_entering = 1'b1;
+    r_peer_edges = 0;
+    r_peer_high_edges = 0;
+    r_edges_since_wrst_fell = 0;
+    r_out = 1'b0;
+  end
+
+  always @(negedge rrst_n) begin
+    w_entering = 1'b1;
+    w_peer_edges = 0;
+    w_peer_high_edges = 0;
+    w_edges_since_rrst_fell = 0;
+    r_own_high_edges = 0;
+    r_out = 1'b0;
+    reset_epoch++;
+    flushed += expected.size();
+    expected.delete();
   end
 
   // asynchronous reset assertion at an odd time, off every clock edge
@@ -300,15 +395,89 @@ module tb_afifo;
       rrst_n = 1'b0;
       r_reset_cycles = $urandom_range(2, 12);
     end
-    reset_epoch++;
-    r_out = 1'b0;
-    r_both_high_edges = 0;
-    flushed += expected.size();
-    expected.delete();
     wait (wrst_n && rrst_n);
     resets_done++;
   endtask
   /* verilator lint_on ZERODLY */
+
+  function automatic void set_limit();
+    ready_limit = real'(OwnCyclesMax * 2 * whalf + PeerCyclesMax * 2 * rhalf);
+  endfunction
+
+  // a pulse on the slow side shorter than one period of the fast side, off every edge; the
+  // fast side has its three edges before the slow side's second edge after the release
+  /* verilator lint_off ZERODLY */
+  task automatic pulse_side(input bit write_side);
+    int unsigned width;
+    int unsigned own_edges;
+    if (write_side) begin
+      width = 2 * $urandom_range(1, rhalf - 2) + 1;
+      @(posedge rclk);
+      #(2 * $urandom_range(0, rhalf - width / 2 - 1) + 1);
+      wrst_n = 1'b0;
+      #(width);
+      wrst_n = 1'b1;
+      w_guard = WriteGuardEdges;
+      w_up_pending = 1'b1;
+      release_time = $realtime;
+      repeat (2) @(posedge wclk);
+      if (r_edges_since_wrst_fell < RuleEdges) begin
+        fail("short write-side pulse outside the integration rule");
+      end
+    end else begin
+      width = 2 * $urandom_range(1, whalf - 2) + 1;
+      @(posedge wclk);
+      #(2 * $urandom_range(0, whalf - width / 2 - 1) + 1);
+      rrst_n = 1'b0;
+      #(width);
+      rrst_n = 1'b1;
+      r_guard = ReadGuardEdges;
+      release_time = $realtime;
+      repeat (2) @(posedge rclk);
+      if (w_edges_since_rrst_fell < RuleEdges) begin
+        fail("short read-side pulse outside the integration rule");
+      end
+    end
+    resets_done++;
+  endtask
+  /* verilator lint_on ZERODLY */
+
+  // one side reset while words are in flight and both sides are busy, then every word
+  // written after both sides are up must come through once and in order
+  task automatic reset_in_flight(input bit write_side, input bit short_pulse);
+    int unsigned received_before;
+    mode = ModeRandom;
+    write_rate = 90;
+    read_rate = 60;
+    wait (expected.size() >= Depth / 2);
+    repeat ($urandom_range(0, 3)) @(posedge wclk);
+    if (short_pulse) begin
+      pulse_side(write_side);
+    end else begin
+      reset_side(write_side);
+    end
+    received_before = received;
+    run_random(300);
+    fill_and_drain();
+    if (received - received_before < 300) begin
+      fail("too few words after the reset");
+    end
+  endtask
+
+  // slow side 7 to 10 times the period of the fast side
+  task automatic set_ratio(input bit write_fast);
+    int unsigned fast;
+    fast = 2 * $urandom_range(525, 700);
+    if (write_fast) begin
+      whalf = fast;
+      rhalf = 2 * $urandom_range(7 * fast / 2, 10 * fast / 2);
+    end else begin
+      rhalf = fast;
+      whalf = 2 * $urandom_range(7 * fast / 2, 10 * fast / 2);
+    end
+    set_limit();
+    $display("tb_afifo: write period %0d ps, read period %0d ps", 2 * whalf, 2 * rhalf);
+  endtask
 
   task automatic run_random(input int unsigned items);
     int unsigned target;
@@ -345,7 +514,7 @@ module tb_afifo;
 
     whalf = 2 * $urandom_range(525, 2250);
     rhalf = 2 * $urandom_range(525, 2250);
-    ready_limit = real'(OwnCyclesMax * 2 * whalf + PeerCyclesMax * 2 * rhalf);
+    set_limit();
     $display("tb_afifo: seed %0d, write period %0d ps, read period %0d ps", seed, 2 * whalf,
              2 * rhalf);
 
@@ -377,7 +546,19 @@ module tb_afifo;
     r_guard = 0;
     w_saw_rrst = 1'b1;
     r_saw_wrst = 1'b1;
-    r_both_high_edges = 0;
+    r_own_high_edges = 0;
+    r_peer_high_edges = 0;
+    r_peer_edges = 0;
+    r_entering = 1'b0;
+    r_blocked = 1'b0;
+    w_peer_edges = 0;
+    w_entering = 1'b0;
+    w_blocked = 1'b0;
+    w_peer_high_edges = 0;
+    read_in_window = 0;
+    lost_in_window = 0;
+    w_edges_since_rrst_fell = 0;
+    r_edges_since_wrst_fell = 0;
     r_out = 1'b0;
     w_edges_since_r_out = 0;
     w_up_pending = 1'b0;
@@ -419,6 +600,17 @@ module tb_afifo;
     end
     run_random(ItemsPerRound);
 
+    // a reset of either side in mid-flight in both clock ratios: a short pulse of the slow
+    // side, and a longer reset of each side
+    for (int ratio = 0; ratio < 2; ratio++) begin
+      set_ratio(ratio == 0);
+      run_random(200);
+      reset_in_flight(ratio != 0, 1'b1);
+      reset_in_flight(ratio != 0, 1'b0);
+      reset_in_flight(ratio == 0, 1'b0);
+    end
+    run_random(ItemsPerRound);
+
     // final drain and accounting
     mode = ModeDrain;
     wait (rvalid_low_run >= SettleCycles && !wvalid);
@@ -431,12 +623,14 @@ module tb_afifo;
     if (full_seen == 0 || empty_seen == 0) begin
       fail("full or empty never reached");
     end
-    if (resets_done != NumRounds) begin
+    if (resets_done != NumRounds + 6) begin
       fail("not every reset was applied");
     end
 
     $display("tb_afifo: %0d written, %0d read, %0d lost in %0d resets, full %0d, empty %0d cycles",
              accepted, received, flushed, resets_done, full_seen, empty_seen);
+    $display("tb_afifo: %0d words read and %0d taken but lost while the other side entered reset",
+             read_in_window, lost_in_window);
     $display("tb_afifo: reset release to write ready at most %0t ps, limit %0t ps",
              ready_delay_max, ready_limit);
     $display("PASS tb_afifo");
