@@ -34,10 +34,14 @@ module ppn_afifo #(
   // other side's reset, so nothing it drives toward its own clock moves between edges.
   logic w_own_rst_n;
   logic w_peer_up;
-  logic w_rst_n;
   logic r_own_rst_n;
   logic r_peer_up;
+  // the assertions below sample these resets on the clock, which verilator takes for a
+  // synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  logic w_rst_n;
   logic r_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   ppn_rst_sync u_w_rst_sync (
       .clk_i (wclk_i),

@@ -34,7 +34,9 @@ module ppn_rst_level (
   // assertions sample the resets on the clock, which verilator takes for a synchronous reset
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) !rst_ni |=> !up_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !req_ni |-> ##2 !up_o);
+  // the third edge allows for a metastable second flop that settles to its old value
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !req_ni |-> ##3 !up_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(catch_q) |-> ##[1:3] !up_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(up_o) |-> $past(rst_ni));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(up_o) |-> $past(req_ni));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(up_o) |-> $past(req_ni, 2));
