@@ -98,6 +98,7 @@ module tb_afifo;
   bit          w_up_pending;
   realtime     release_time;
   realtime     ready_limit;
+  realtime     ready_delay;
   realtime     ready_delay_max;
   int unsigned reset_epoch;
   int unsigned r_hold_epoch;
@@ -133,6 +134,31 @@ module tb_afifo;
   function automatic bit chance(int unsigned percent);
     return $urandom_range(0, 99) < percent;
   endfunction
+
+  // each side's outputs move only on its own clock edges, or at once with its own reset
+  realtime wclk_edge_time;
+  realtime rclk_edge_time;
+
+  always @(posedge wclk) wclk_edge_time = $realtime;
+  always @(posedge rclk) rclk_edge_time = $realtime;
+
+  always @(wready) begin
+    if (wrst_n && $realtime != wclk_edge_time) begin
+      fail("wready_o changed between write clock edges");
+    end
+  end
+
+  always @(rvalid) begin
+    if (rrst_n && $realtime != rclk_edge_time) begin
+      fail("rvalid_o changed between read clock edges");
+    end
+  end
+
+  always @(rdata) begin
+    if (rrst_n && rvalid && $realtime != rclk_edge_time) begin
+      fail("rdata_o changed between read clock edges");
+    end
+  end
 
   // write side
   always @(posedge wclk) begin
@@ -186,14 +212,18 @@ module tb_afifo;
     if (wcycles > 1 && wready && !w_entering && w_edges_since_r_out < 2) begin
       fail("wready_o high before the read side was seen out of reset");
     end
-    if (w_up_pending && wrst_n && rrst_n && $realtime - release_time > ready_limit) begin
-      fail($sformatf("write side not ready %0t after reset release", $realtime - release_time));
-    end
+    // wready is seen here one edge after the edge it rose on
     if (w_up_pending && wcycles > 1 && wready) begin
       w_up_pending = 1'b0;
-      if ($realtime - release_time > ready_delay_max) begin
-        ready_delay_max = $realtime - release_time;
+      ready_delay  = $realtime - 2 * whalf - release_time;
+      if (ready_delay > ready_limit) begin
+        fail($sformatf("write side ready %0t after reset release", ready_delay));
       end
+      if (ready_delay > ready_delay_max) begin
+        ready_delay_max = ready_delay;
+      end
+    end else if (w_up_pending && wrst_n && rrst_n && $realtime - release_time > ready_limit) begin
+      fail($sformatf("write side not ready %0t after reset release", $realtime - release_time));
     end
 
     // full: exactly Depth items held
@@ -368,6 +398,22 @@ module tb_afifo;
     r_out = 1'b0;
   end
 
+  // Half of the write-side resets reach the read side on its third edge, as when the first
+  // flop of the peer level goes metastable and settles to its old value. The read side's copy
+  // of the write pointer must still be reset before the pointer jump comes out of it.
+  int unsigned late_catches;
+
+  always @(negedge wrst_n) begin
+    if (chance(50)) begin
+      @(posedge rclk);
+      #1;
+      if (!wrst_n) begin
+        u_dut.u_r_peer_level.stage_q[0] = 1'b1;
+        late_catches++;
+      end
+    end
+  end
+
   always @(negedge rrst_n) begin
     w_entering = 1'b1;
     w_peer_edges = 0;
@@ -432,6 +478,7 @@ module tb_afifo;
       #(width);
       rrst_n = 1'b1;
       r_guard = ReadGuardEdges;
+      w_up_pending = 1'b1;
       release_time = $realtime;
       repeat (2) @(posedge rclk);
       if (w_edges_since_rrst_fell < RuleEdges) begin
@@ -446,11 +493,12 @@ module tb_afifo;
   // written after both sides are up must come through once and in order
   task automatic reset_in_flight(input bit write_side, input bit short_pulse);
     int unsigned received_before;
+    mode = ModeFill;
+    wait (expected.size() >= Depth / 2);
     mode = ModeRandom;
     write_rate = 90;
     read_rate = 60;
-    wait (expected.size() >= Depth / 2);
-    repeat ($urandom_range(0, 3)) @(posedge wclk);
+    repeat ($urandom_range(0, 3)) @(posedge rclk);
     if (short_pulse) begin
       pulse_side(write_side);
     end else begin
@@ -557,6 +605,7 @@ module tb_afifo;
     w_peer_high_edges = 0;
     read_in_window = 0;
     lost_in_window = 0;
+    late_catches = 0;
     w_edges_since_rrst_fell = 0;
     r_edges_since_wrst_fell = 0;
     r_out = 1'b0;
@@ -626,11 +675,16 @@ module tb_afifo;
     if (resets_done != NumRounds + 6) begin
       fail("not every reset was applied");
     end
+    if (late_catches == 0) begin
+      fail("no write-side reset reached the read side on its third edge");
+    end
 
     $display("tb_afifo: %0d written, %0d read, %0d lost in %0d resets, full %0d, empty %0d cycles",
              accepted, received, flushed, resets_done, full_seen, empty_seen);
     $display("tb_afifo: %0d words read and %0d taken but lost while the other side entered reset",
              read_in_window, lost_in_window);
+    $display("tb_afifo: %0d write-side resets reached the read side on its third edge",
+             late_catches);
     $display("tb_afifo: reset release to write ready at most %0t ps, limit %0t ps",
              ready_delay_max, ready_limit);
     $display("PASS tb_afifo");
