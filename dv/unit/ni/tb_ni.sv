@@ -1270,6 +1270,7 @@ module tb_ni;
   logic        [1:0] r_resp_c;
   logic              r_last_c;
   int unsigned       ready_bias;
+  int unsigned       aclk_edges_in_noc_reset;
 
   always @(posedge aclk) begin
     aw_hs    <= req.aw_valid && rsp.aw_ready;
@@ -1283,7 +1284,11 @@ module tb_ni;
     r_data_c <= rsp.r_data;
     r_resp_c <= rsp.r_resp;
     r_last_c <= rsp.r_last;
-    if (live && aresetn && !rst_n && (rsp.aw_ready || rsp.w_ready || rsp.ar_ready)) begin
+    // the port sees a NoC reset from the third aclk edge after rst_noc_n falls
+    if (rst_n) aclk_edges_in_noc_reset = 0;
+    else if (aclk_edges_in_noc_reset < 4) aclk_edges_in_noc_reset++;
+    if (live && aresetn && !rst_n && aclk_edges_in_noc_reset >= 4 &&
+        (rsp.aw_ready || rsp.w_ready || rsp.ar_ready)) begin
       fail("tile port ready while the NoC side is in reset");
     end
     if (live && !aresetn && (rsp.aw_ready || rsp.w_ready || rsp.ar_ready || rsp.b_valid || rsp.r_valid)) begin
@@ -1346,10 +1351,24 @@ module tb_ni;
   bit                       strict_responses;
   int unsigned              strict_checked;
 
+  // the executor enters a tile reset on the second or third clk_noc edge after aresetn falls
+  int unsigned noc_edges_in_tile_reset;
+
   // a reset held from time zero reaches the flops only at their first clock edge
   always @(posedge clk) begin
+    if (aresetn) noc_edges_in_tile_reset = 0;
+    else if (noc_edges_in_tile_reset < 4) noc_edges_in_tile_reset++;
     if (live && cyc >= 2) begin
-      if (!rst_n || !aresetn) begin
+      if (rst_n && !aresetn && noc_edges_in_tile_reset < 4) begin
+        // entering the tile reset: zero, the value held or an EVENTS write still in flight
+        bit known;
+        known = events == '0 || events == events_model;
+        foreach (events_writes[i]) known |= events == events_writes[i].value;
+        if (!known) begin
+          fail($sformatf("events_o %h while the tile reset is entered, held %h", events,
+                         events_model));
+        end
+      end else if (!rst_n || !aresetn) begin
         if (events != '0) fail($sformatf("events_o %h while a reset is asserted", events));
         events_model  = '0;
         events_writes = {};
@@ -1778,6 +1797,9 @@ module tb_ni;
     req = '0;
     drops_before = be_drop_count;
     be_rx_sent = {};
+    // the NoC side takes the tile for reset from its third clk_noc edge after aresetn falls
+    repeat (3) @(posedge clk);
+    @(negedge clk);
     be_arrivals.push_back(make_be_arrival(2, rnd(2), 1'b0));
     wait_aclk_cycles(cycles);
     wait_noc(30);
