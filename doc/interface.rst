@@ -62,10 +62,14 @@ reset           synchronized    release inside the block
                                 ``aresetn[t]`` rises (2 cycles)
 ==============  ==============  ==========================================
 
-Inside the block, each reset also reaches the other clock domain of an NI
-through a reset synchronizer on that domain's clock. The APB port is
-synchronous to ``clk_noc`` and has no reset of its own. It is reset with the
-NoC side by ``rst_noc_n``.
+Inside the block, each reset also reaches the other clock domain of an NI as
+a level on that domain's clock. The level falls on the second or third rising
+edge of that clock after the reset asserts and rises on the third rising edge
+after the reset ends, so nothing on that side changes between its clock edges.
+From the assertion of a reset until the second rising edge of its own clock
+after the reset ends, the NI's other clock must have at least three rising
+edges. The APB port is synchronous to ``clk_noc`` and has no reset of its own.
+It is reset with the NoC side by ``rst_noc_n``.
 
 The block crosses between ``clk_noc`` and a tile clock only through
 asynchronous FIFOs (commands and write data toward the NoC, responses and read
@@ -74,19 +78,22 @@ data toward the tile) and two-flop synchronizers for levels.
 ============================  ================================================
 reset                         effect
 ============================  ================================================
-``aresetn[t]`` alone          The tile side of NI ``t`` and both ends of its
-                              crossing FIFOs are cleared. Transactions in
-                              flight on that port are lost. The NoC side keeps
-                              running the schedule from the last published TX
-                              buffer contents. RX buffers, their status and
-                              the BE queues on the NoC side are kept. BE
-                              packets that arrive for the tile while it is in
-                              reset are dropped, counted and credited.
+``aresetn[t]`` alone          The tile side of NI ``t`` and the tile ends of
+                              its crossing FIFOs are cleared at once, and the
+                              NoC ends on the second or third rising edge of
+                              ``clk_noc`` after ``aresetn[t]`` falls.
+                              Transactions in flight on that port are lost.
+                              The NoC side keeps running the schedule from
+                              the last published TX buffer contents. RX buffers, their status and
+                              the BE queues on the NoC side are kept.
                               The NI's command executor on ``clk_noc``
-                              enters reset when ``aresetn[t]`` falls, without
-                              a clock edge, and leaves it on the second rising
-                              edge of ``clk_noc`` after ``aresetn[t]`` rises.
-                              This clears EVENTS,
+                              enters reset on the second or third rising edge
+                              of ``clk_noc`` after ``aresetn[t]`` falls and
+                              leaves it on the third rising edge of
+                              ``clk_noc`` after the reset ends. BE packets
+                              that arrive for the tile while the executor is
+                              in reset are dropped, counted and credited.
+                              The executor's reset clears EVENTS,
                               IRQ_ENABLE and the sticky interrupt bits, so
                               the tile's reports carry event levels of zero
                               until firmware writes EVENTS again.
@@ -97,17 +104,23 @@ reset                         effect
                               sent. The APB port, the APB registers (TILE_STAT
                               and the tile's counters included) and the other
                               tiles are not affected.
-``rst_noc_n`` alone           Every unit on ``clk_noc`` is cleared, and so are
-                              both ends of every tile's crossing FIFOs. No
-                              bank is active and nothing is sent until
-                              firmware starts the network again. Every tile
-                              port drives ``AWREADY``, ``WREADY`` and
-                              ``ARREADY`` low at once and keeps them low until
-                              the port opens again (below). Every transaction
-                              accepted before the reset ends with SLVERR, and
-                              reads return zero data. A read, and a write
-                              whose data beats have all been taken, can
-                              complete during the reset. A write that still
+``rst_noc_n`` alone           Every unit on ``clk_noc`` and the NoC ends of
+                              every tile's crossing FIFOs are cleared at
+                              once. No bank is active and nothing is sent
+                              until firmware starts the network again. Tile
+                              port ``t`` sees the reset from the second or
+                              third rising edge of ``aclk[t]`` after
+                              ``rst_noc_n`` falls. From that edge it clears
+                              the tile ends of its crossing FIFOs and drives
+                              ``AWREADY``, ``WREADY`` and ``ARREADY`` low,
+                              and it keeps them low until the port opens
+                              again (below). Responses that reached the tile
+                              end before that edge are returned as they
+                              came. Every other transaction accepted before
+                              the reset ends with SLVERR, and reads return
+                              zero data for the beats still owed. A read, and
+                              a write whose data beats have all been taken,
+                              can complete during the reset. A write that still
                               waits for data beats completes after the reset,
                               once the port has taken the rest of its beats.
                               EVENTS, IRQ_ENABLE and the sticky interrupt bits
@@ -127,7 +140,7 @@ includes the cycles between the port's release and the release inside the
 block. An AXI or APB access that starts in the first cycle after the port's
 release, or in the first cycle after a reset ends, is served normally. On a
 tile port its READY signals can stay low for up to five tile clock cycles plus
-three NoC cycles after the reset ends while both ends of the crossing leave
+four NoC cycles after the reset ends while both ends of the crossing leave
 reset. PREADY stays low while the NoC side is in reset. An APB
 access that the reset cuts off has no response, and if the master holds it
 through the reset, it is served again from its start after the release.
@@ -181,8 +194,8 @@ An output's reset value is the value it takes at once when the reset of its
 clock domain asserts, and holds until that reset ends. The outputs on
 ``clk_noc`` are reset by ``rst_noc_n`` and those on ``aclk[t]`` by
 ``aresetn[t]``. A NoC reset alone also drives the READY members of every
-``axi_rsp`` low at once and ``irq_tile`` low within two ``aclk[t]`` edges (see
-Clocks and resets). The Q-channel and performance outputs come from flops on
+``axi_rsp`` low from the second or third ``aclk[t]`` edge after it asserts and
+``irq_tile`` low within two ``aclk[t]`` edges (see Clocks and resets). The Q-channel and performance outputs come from flops on
 ``clk_noc`` and are asynchronous to the tile's clock controller.
 
 The default structs have these members. A replacement type must have the

@@ -7,7 +7,7 @@ runs on ``clk_noc`` and owns everything else: sixteen TX and sixteen RX message
 buffers, the BE send and receive queues, the injector, the ejector, the BE
 route table and the tile registers. The two sides meet only in four
 asynchronous FIFOs (``ppn_afifo``), three level synchronizers (``ppn_sync``)
-and two reset synchronizers (``ppn_rst_sync``).
+and two reset levels (``ppn_rst_level``).
 
 =====================  ================================================================
 module                 contents
@@ -381,19 +381,36 @@ either reset. ``tile_status_i`` is registered once on the NoC clock.
 Resets
 ------
 
-A tile reset clears the tile side and, through the FIFOs' own reset crossing,
-both ends of all four FIFOs. The NoC side sees it through ``ppn_rst_sync``
-and holds the executor in reset, discards a half-written BE_TX packet and
-drops arriving BE packets. TX and RX buffers, their published bits and status,
-both BE queues and the route table are kept, and the injector keeps sending
-the last published TX copies.
+A reset reaches the other clock domain only as a level from ``ppn_rst_level``.
+Its first flop is cleared by the other reset and loads one, so it holds even a
+short pulse until an edge has seen it. Two flops on the own reset follow. The
+level falls on the second or third edge after the other reset asserts, rises
+on the third edge after it is released and rises on the second edge after the
+own reset is released. Nothing that a reset of the other side clears therefore
+changes between edges of the own clock.
 
-A NoC reset clears the NoC side. The tile side sees it through
-``ppn_rst_sync`` and holds AWREADY, WREADY and ARREADY low until it ends.
-Every write and read accepted before the reset completes with SLVERR: reads
-return zero data for the beats still owed, and a write whose W beats are
-still coming takes them after the reset and then gets SLVERR. No transfer is
-accepted while the tile side itself is in reset.
+A tile reset clears the tile side and the tile ends of the four FIFOs at once.
+On ``clk_noc`` its level holds the executor in reset, discards a half-written
+BE_TX packet and makes the ejector drop arriving BE packets. TX and RX
+buffers, their published bits and status, both BE queues and the route table
+are kept, and the injector keeps sending the last published TX copies.
+
+A NoC reset clears the NoC side and the NoC ends of the FIFOs at once. On the
+tile clock its level holds AWREADY, WREADY and ARREADY low until it rises
+again. Responses that reached the tile ends of the FIFOs before the level
+fell are returned as they came. Every other write and read accepted before
+the reset completes with SLVERR: reads return zero data for the beats still
+owed, and a write whose W beats are still coming takes them after the reset
+and then gets SLVERR. No transfer is accepted while the tile side itself is
+in reset.
+
+Each end of a FIFO is reset by its own side's reset through ``ppn_rst_sync``
+and by the other side's reset through its own ``ppn_rst_level``, so the FIFO
+end and the logic it feeds can enter a reset one edge apart. The read end's
+copy of the write pointer has three stages. A write-side reset clears the
+write pointer at once, and the third stage keeps that step inside the
+synchronizer until the read end's level has fallen. The write end takes words
+again only after it has seen the read end out of reset.
 
 Verification
 ------------
