@@ -106,8 +106,12 @@ module ppn_afifo #(
   logic push;
   logic pop;
 
+  // Either side's reset clears its pointer at once. The third stage of each copy keeps that
+  // step from coming out on the other side before that side's reset level, which falls on
+  // the second or third edge of its clock.
   ppn_sync #(
-      .Width(PtrW)
+      .Width (PtrW),
+      .Stages(3)
   ) u_w_rptr_sync (
       .clk_i (wclk_i),
       .rst_ni(w_rst_n),
@@ -115,9 +119,6 @@ module ppn_afifo #(
       .q_o   (w_rptr_gray)
   );
 
-  // A write side reset clears the write pointer at once. The third stage keeps that step
-  // from reaching the read side before its own reset level, which falls on the second or
-  // third read edge.
   ppn_sync #(
       .Width (PtrW),
       .Stages(3)
@@ -144,12 +145,21 @@ module ppn_afifo #(
     end
   end
 
+  // The storage address comes from its own copy of the pointer, which no reset clears. A
+  // reset that clears the pointer close to a write edge then leaves the address alone, so
+  // that write can only spoil the free slot it was aimed at and never a slot still shown.
+  logic [AddrW-1:0] waddr_q;
+
+  always_ff @(posedge wclk_i) begin
+    waddr_q <= wptr_bin_d[AddrW-1:0];
+  end
+
   // storage
   T mem_q[Depth];
 
   always_ff @(posedge wclk_i) begin
     if (push) begin
-      mem_q[wptr_bin_q[AddrW-1:0]] <= wdata_i;
+      mem_q[waddr_q] <= wdata_i;
     end
   end
 
@@ -216,6 +226,9 @@ module ppn_afifo #(
   assert property (@(posedge rclk_i) disable iff (!r_rst_n) 32'(r_fill) <= Depth);
   assert property (@(posedge wclk_i) disable iff (!w_rst_n) push |-> 32'(w_fill) < Depth);
   assert property (@(posedge rclk_i) disable iff (!r_rst_n) pop |-> r_fill != '0);
+
+  // storage address follows the pointer outside reset
+  assert property (@(posedge wclk_i) disable iff (!w_rst_n) waddr_q == wptr_bin_q[AddrW-1:0]);
 
   // gray pointers
   assert property (@(posedge wclk_i) disable iff (!w_rst_n) $onehot0(w_gray_step));

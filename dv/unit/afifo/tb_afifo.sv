@@ -398,10 +398,11 @@ module tb_afifo;
     r_out = 1'b0;
   end
 
-  // Half of the write-side resets reach the read side on its third edge, as when the first
-  // flop of the peer level goes metastable and settles to its old value. The read side's copy
-  // of the write pointer must still be reset before the pointer jump comes out of it.
-  int unsigned late_catches;
+  // Half of the resets of each side reach the other side on its third edge, as when the first
+  // flop of the peer level goes metastable and settles to its old value. The other side's copy
+  // of the cleared pointer must still be reset before the pointer jump comes out of it.
+  int unsigned r_late_catches;
+  int unsigned w_late_catches;
 
   always @(negedge wrst_n) begin
     if (chance(50)) begin
@@ -409,7 +410,18 @@ module tb_afifo;
       #1;
       if (!wrst_n) begin
         u_dut.u_r_peer_level.stage_q[0] = 1'b1;
-        late_catches++;
+        r_late_catches++;
+      end
+    end
+  end
+
+  always @(negedge rrst_n) begin
+    if (chance(50)) begin
+      @(posedge wclk);
+      #1;
+      if (!rrst_n) begin
+        u_dut.u_w_peer_level.stage_q[0] = 1'b1;
+        w_late_catches++;
       end
     end
   end
@@ -605,7 +617,8 @@ module tb_afifo;
     w_peer_high_edges = 0;
     read_in_window = 0;
     lost_in_window = 0;
-    late_catches = 0;
+    r_late_catches = 0;
+    w_late_catches = 0;
     w_edges_since_rrst_fell = 0;
     r_edges_since_wrst_fell = 0;
     r_out = 1'b0;
@@ -675,8 +688,11 @@ module tb_afifo;
     if (resets_done != NumRounds + 6) begin
       fail("not every reset was applied");
     end
-    if (late_catches == 0) begin
+    if (r_late_catches == 0) begin
       fail("no write-side reset reached the read side on its third edge");
+    end
+    if (w_late_catches == 0) begin
+      fail("no read-side reset reached the write side on its third edge");
     end
 
     $display("tb_afifo: %0d written, %0d read, %0d lost in %0d resets, full %0d, empty %0d cycles",
@@ -684,7 +700,9 @@ module tb_afifo;
     $display("tb_afifo: %0d words read and %0d taken but lost while the other side entered reset",
              read_in_window, lost_in_window);
     $display("tb_afifo: %0d write-side resets reached the read side on its third edge",
-             late_catches);
+             r_late_catches);
+    $display("tb_afifo: %0d read-side resets reached the write side on its third edge",
+             w_late_catches);
     $display("tb_afifo: reset release to write ready at most %0t ps, limit %0t ps",
              ready_delay_max, ready_limit);
     $display("PASS tb_afifo");
