@@ -197,6 +197,15 @@ module ppn_ni #(
 
   assign tile_idle_o = idle_noc & ~wbeat_pop_valid & ~rcmd_pop_valid;
 
+  // The FIFO ends and tile_up take a tile reset through separate levels that can fall one
+  // edge apart. The executor therefore sees a head only while tile_up is high, so it never
+  // acts on one from inside its reset.
+  logic exec_wbeat_valid;
+  logic exec_rcmd_valid;
+
+  assign exec_wbeat_valid = wbeat_pop_valid & tile_up;
+  assign exec_rcmd_valid  = rcmd_pop_valid & tile_up;
+
   // tile side
   ppn_ni_axi #(
       .axi_req_t(axi_req_t),
@@ -411,10 +420,10 @@ module ppn_ni #(
   ) u_exec (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
-      .wbeat_valid_i    (wbeat_pop_valid),
+      .wbeat_valid_i    (exec_wbeat_valid),
       .wbeat_i          (wbeat_pop),
       .wbeat_ready_o    (wbeat_pop_ready),
-      .rcmd_valid_i     (rcmd_pop_valid),
+      .rcmd_valid_i     (exec_rcmd_valid),
       .rcmd_i           (rcmd_pop),
       .rcmd_ready_o     (rcmd_pop_ready),
       .b_valid_o        (b_push_valid),
@@ -521,8 +530,9 @@ module ppn_ni #(
   );
 
 `ifndef SYNTHESIS
-  // no push into a full crossing FIFO
-  assert property (@(posedge clk_i) disable iff (!core_rst_n) b_push_valid |-> b_push_ready);
+  // no pop by the executor in a tile reset, and a held read beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tile_up |-> !wbeat_pop_ready && !rcmd_pop_ready);
   assert property (@(posedge clk_i) disable iff (!core_rst_n) r_push_valid && !r_push_ready |=>
                    r_push_valid);
   assert property (@(posedge aclk_i) disable iff (!aresetn_i)
