@@ -1191,6 +1191,10 @@ proof              engine            depth      time     size
 ``hold prove``     abc pdr           unbounded  0        ``ppn_ni_exec`` and ``ppn_ni_txbuf``,
                                                          hold input free
 ``hold pair``      abc pdr           unbounded  1        as above with ``ppn_ni_inject``
+``afifo safe``     abc pdr           unbounded  285      ``ppn_afifo``, depth 4, 2-bit words,
+                                                         two free clocks and resets
+``afifo open``     abc pdr           unbounded  21       as above
+``afifo cover``    smtbmc, yices     48         8        as above, cover mode
 =================  ================  =========  =======  ===================================
 
 The times are the processor time of each proof in seconds as sby reports it,
@@ -1202,7 +1206,8 @@ tasks took 416 s. The same run without ``mesh cover``
 processor time. ``make formal FORMAL_JOBS=8`` took 406 s and 565 s of
 processor time at a load average of about 11. The two hold proofs were timed
 alone, by ``dv/formal/run.sh`` on the RTL of commit df3e727, which adds the
-hold, and not within a whole ``make formal`` run.
+hold, and not within a whole ``make formal`` run. The three FIFO tasks were
+also timed alone, by ``dv/formal/run.sh`` with two jobs.
 
 Guardian
 ~~~~~~~~
@@ -1495,6 +1500,34 @@ The harnesses leave out the tile reset, which in ``ppn_ni`` resets the
 executor but not the buffers, BE traffic, reads of RX buffers and the data
 words themselves. They have no concurrent-SVA copy and are not run in
 ``tb_formal_sim``.
+
+Clock-crossing FIFO
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/afifo.sby`` checks ``ppn_afifo`` with four entries of two bits.
+Both clocks and both resets are free inputs that can change at any solver
+step. Both resets are low in the first step, and each reset is held for at
+least three edges of the other clock. Two marked words are written once each,
+in order, among unmarked words.
+
+``afifo safe`` states that a marked word is presented only if it was written,
+at most once, in order, never after a read-side reset that followed its
+write, and not from the third read edge after a write-side reset. ``wready_o``
+and ``rvalid_o`` change only on an edge of their own clock or a reset of
+their own side, and ``rdata_o`` holds between read edges while ``rvalid_o`` is
+high. While ``rvalid_o`` is low the data is not defined and is left free.
+Each output is low during its own side's reset and from the third edge of its
+clock after the other side's reset asserts. ``afifo open`` states that
+``wready_o`` is high by the fifth write edge that follows the fourth read edge
+after both resets are released. ``afifo cover`` reaches a word presented in
+the edges after a write-side reset, a reset of either side alone with a word
+in flight followed by the second mark presented, and a reset of either side
+released before an edge of its own clock.
+
+``afifo drain`` states that the first mark, written while both sides are up,
+is presented by the seventh read edge while ``rready_i`` is high and no reset
+asserts. It runs far longer than the other tasks, so it is left out of
+``make formal`` and CI and is run alone by ``make formal-afifo-drain``.
 
 Coverage
 --------

@@ -1,6 +1,5 @@
 [tasks]
 safe
-rdata
 drain
 open
 cover
@@ -8,27 +7,23 @@ cover
 [options]
 multiclock on
 safe: mode prove
-rdata: mode prove
 drain: mode prove
 open: mode prove
 cover: mode cover
 cover: depth 48
 safe: timeout 1200
-rdata: timeout 1200
 drain: timeout 3000
 open: timeout 1200
 cover: timeout 1200
 
 [engines]
 safe: abc pdr
-rdata: abc pdr
 drain: abc pdr
 open: abc pdr
 cover: smtbmc yices
 
 [script]
 safe: read_slang -DFORMAL -DSYNTHESIS -DPROVE_SAFE -f rtl/ppn_common.f dv/formal/ppn_formal_afifo.sv --top ppn_formal_afifo
-rdata: read_slang -DFORMAL -DSYNTHESIS -DPROVE_RDATA -f rtl/ppn_common.f dv/formal/ppn_formal_afifo.sv --top ppn_formal_afifo
 drain: read_slang -DFORMAL -DSYNTHESIS -DPROVE_DRAIN -f rtl/ppn_common.f dv/formal/ppn_formal_afifo.sv --top ppn_formal_afifo
 open: read_slang -DFORMAL -DSYNTHESIS -DPROVE_OPEN -f rtl/ppn_common.f dv/formal/ppn_formal_afifo.sv --top ppn_formal_afifo
 cover: read_slang -DFORMAL -DSYNTHESIS -DCOVER -f rtl/ppn_common.f dv/formal/ppn_formal_afifo.sv --top ppn_formal_afifo

@@ -6,9 +6,9 @@ FORMAL_JOBS ?= 2
 FORMAL_MESH_RUNS := mesh:tt mesh:cover mesh:link mesh:cut
 FORMAL_HOLD_RUNS := hold:prove hold:pair
 FORMAL_RUNS := $(FORMAL_MESH_RUNS) guard:bmc guard:prove router:link router:worm router:wait router:bmc \
-	$(FORMAL_HOLD_RUNS)
+	$(FORMAL_HOLD_RUNS) afifo:safe afifo:open afifo:cover
 
-.PHONY: formal formal-mesh formal-hold
+.PHONY: formal formal-mesh formal-hold formal-afifo-drain
 
 formal:
 	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_RUNS)
@@ -18,3 +18,7 @@ formal-mesh:
 
 formal-hold:
 	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_HOLD_RUNS)
+
+# the FIFO drain proof runs far longer than the others and is kept out of make formal
+formal-afifo-drain:
+	@SBY=$(SBY) bash dv/formal/run.sh $(BUILD)/formal 1 afifo:drain

@@ -211,15 +211,6 @@ module ppn_formal_afifo #(
   end
 `endif
 
-`ifdef PROVE_RDATA
-  // rdata_o also holds between edges while rvalid_o is low
-  always_comb begin
-    if (started_q && rdata != rdata_q) begin
-      assert (rtick || rfall);
-    end
-  end
-`endif
-
 `ifdef PROVE_DRAIN
   // mark 1 written with both sides up is presented once the clocks have run, unless a reset
   // asserts, and rready_i stays high meanwhile

@@ -199,7 +199,7 @@ make lint                         # Verilator -Wall and slang on each shipped bu
 make elab                         # Yosys: no latch, loop, undriven or multiply driven net (CI)
 make test COVERAGE=1              # every unit, model and top-level test but the long ones, instrumented (CI)
 make coverage                     # line, branch and cover-point figures of the last make test COVERAGE=1 (CI)
-make formal                       # SymbiYosys proofs of the guardian, a router, a 2x2 mesh and the TX hold, the mesh cover task (CI)
+make formal                       # SymbiYosys proofs of the guardian, a router, a 2x2 mesh, the TX hold and the clock-crossing FIFO, the mesh and FIFO cover tasks (CI)
 make mutants COVERAGE=1           # deliberate one-line faults against each unit's test, eqy proofs of the waived ones (CI);
                                   # COVERAGE as in the last make test, so that its unit binaries are the baselines
 make test                         # the tests of make test COVERAGE=1 without instrumentation
@@ -209,6 +209,7 @@ make tb-run TEST=cold_start SEED=1  # one top-level test on that build, without 
 make unit-build-sched             # one unit test binary, build/unit/sched/Vtb_sched
 make formal-mesh                  # the 2x2 mesh proofs and cover task of make formal alone
 make formal-hold                  # the TX hold proofs of make formal alone
+make formal-afifo-drain           # the clock-crossing FIFO's drain proof (not in CI, it runs far longer than make formal's tasks)
 make model                        # Murphi models of agreement and bank commit (not in CI)
 make model-test                   # the C model's self-test alone (part of make test)
 make model-cases                  # rewrites the generated cases of dv/tests/cases from the model
