@@ -68,7 +68,14 @@ edge of that clock after the reset asserts and rises on the third rising edge
 after the reset ends, so nothing on that side changes between its clock edges.
 From the assertion of a reset until the second rising edge of its own clock
 after the reset ends, the NI's other clock must have at least three rising
-edges. The APB port is synchronous to ``clk_noc`` and has no reset of its own.
+edges. A write beat, command or response that crossed before the edge on
+which the other side takes the reset can still take effect there. A NoC reset
+can find a tile clock stopped in Q_STOPPED. It raises ``qreqn``, which asks
+the tile's clock controller for the clock back (power controller document,
+section Reset), and ``rst_noc_n`` must then stay asserted until that tile
+clock has given the three rising edges. Otherwise the two ends of the tile's
+crossing FIFOs are not reset together and their contents are undefined. The
+APB port is synchronous to ``clk_noc`` and has no reset of its own.
 It is reset with the NoC side by ``rst_noc_n``.
 
 The block crosses between ``clk_noc`` and a tile clock only through

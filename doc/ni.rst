@@ -406,11 +406,16 @@ in reset.
 
 Each end of a FIFO is reset by its own side's reset through ``ppn_rst_sync``
 and by the other side's reset through its own ``ppn_rst_level``, so the FIFO
-end and the logic it feeds can enter a reset one edge apart. The read end's
-copy of the write pointer has three stages. A write-side reset clears the
-write pointer at once, and the third stage keeps that step inside the
-synchronizer until the read end's level has fallen. The write end takes words
-again only after it has seen the read end out of reset.
+end and the logic it feeds can enter a reset one edge apart. The executor
+therefore sees the heads of the write-beat and read-command FIFOs only while
+the tile level on ``clk_noc`` is high, and it takes nothing from them in its
+reset. Each end's copy of the other end's pointer has three stages. A reset
+clears its side's pointer at once, and the third stage keeps that step inside
+the synchronizer until the other end's level has fallen. The storage address
+is a copy of the write pointer that no reset clears. A write-side reset near a
+write edge can therefore spoil only the free slot that the write was aimed at.
+The write end takes words again only after it has seen the read end out of
+reset.
 
 Verification
 ------------
