@@ -1796,6 +1796,21 @@ module tb_ni;
     aresetn = 1'b0;
     req = '0;
     drops_before = be_drop_count;
+    // The NoC ends of the write-beat and read-command FIFOs take the reset on the third edge,
+    // one edge after the executor, as when their level's first flop goes metastable. The
+    // executor must leave the heads alone in that edge.
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        if (!aresetn) begin
+          dut.u_wbeat_fifo.u_r_peer_level.stage_q[0] = 1'b1;
+          dut.u_rcmd_fifo.u_r_peer_level.stage_q[0] = 1'b1;
+          dut_plain.u_wbeat_fifo.u_r_peer_level.stage_q[0] = 1'b1;
+          dut_plain.u_rcmd_fifo.u_r_peer_level.stage_q[0] = 1'b1;
+        end
+      end
+    join_none
     be_rx_sent = {};
     // the NoC side takes the tile for reset from its third clk_noc edge after aresetn falls
     repeat (3) @(posedge clk);
