@@ -64,8 +64,8 @@ reset           synchronized    release inside the block
 
 Inside the block, each reset also reaches the other clock domain of an NI as
 a level on that domain's clock. The level falls on the second or third rising
-edge of that clock after the reset asserts and rises on the third rising edge
-after the reset ends, so nothing on that side changes between its clock edges.
+edge of that clock after the reset asserts and rises on the third or fourth
+rising edge after the reset ends, so nothing on that side changes between its clock edges.
 From the assertion of a reset until the second rising edge of its own clock
 after the reset ends, the NI's other clock must have at least three rising
 edges. A write beat, command or response that crossed before the edge on
@@ -96,8 +96,8 @@ reset                         effect
                               The NI's command executor on ``clk_noc``
                               enters reset on the second or third rising edge
                               of ``clk_noc`` after ``aresetn[t]`` falls and
-                              leaves it on the third rising edge of
-                              ``clk_noc`` after the reset ends. BE packets
+                              leaves it on the third or fourth rising edge
+                              of ``clk_noc`` after the reset ends. BE packets
                               that arrive for the tile while the executor is
                               in reset are dropped, counted and credited.
                               The executor's reset clears EVENTS,
@@ -115,17 +115,20 @@ reset                         effect
                               every tile's crossing FIFOs are cleared at
                               once. No bank is active and nothing is sent
                               until firmware starts the network again. Tile
-                              port ``t`` sees the reset from the second or
-                              third rising edge of ``aclk[t]`` after
-                              ``rst_noc_n`` falls. From that edge it clears
-                              the tile ends of its crossing FIFOs and drives
-                              ``AWREADY``, ``WREADY`` and ``ARREADY`` low,
-                              and it keeps them low until the port opens
-                              again (below). Responses that reached the tile
-                              end before that edge are returned as they
-                              came. Every other transaction accepted before
-                              the reset ends with SLVERR, and reads return
-                              zero data for the beats still owed. A read, and
+                              port ``t`` and each tile end of its crossing
+                              FIFOs take the reset on the second or third
+                              rising edge of ``aclk[t]`` after ``rst_noc_n``
+                              falls, each on its own, so ``AWREADY``,
+                              ``WREADY`` and ``ARREADY`` are low from the
+                              third edge at the latest until the port opens
+                              again (below). Each transaction accepted
+                              before the reset gets exactly one response.
+                              Responses that the port takes from the
+                              crossing up to the second or third edge are
+                              returned as they came. Every other one is
+                              SLVERR, the first on the fourth or fifth edge,
+                              and reads return zero data for the beats still
+                              owed. A read, and
                               a write whose data beats have all been taken,
                               can complete during the reset. A write that still
                               waits for data beats completes after the reset,
@@ -146,14 +149,14 @@ No port accepts a transfer while the logic behind it is in reset, which
 includes the cycles between the port's release and the release inside the
 block. An AXI or APB access that starts in the first cycle after the port's
 release, or in the first cycle after a reset ends, is served normally. On a
-tile port its READY signals can stay low for up to five tile clock cycles plus
-four NoC cycles after the reset ends while both ends of the crossing leave
+tile port its READY signals can stay low for up to six tile clock cycles plus
+five NoC cycles after the reset ends while both ends of the crossing leave
 reset. PREADY stays low while the NoC side is in reset. An APB
 access that the reset cuts off has no response, and if the master holds it
 through the reset, it is served again from its start after the release.
 ``irq_noc`` is low during a NoC reset. ``irq_tile[t]`` is low during a reset
-of tile ``t``, and from the second ``aclk[t]`` edge after a NoC reset
-asserts. Both stay low after the reset until firmware sets IRQ_ENABLE.
+of tile ``t``, and from the second or third ``aclk[t]`` edge after a NoC
+reset asserts. Both stay low after the reset until firmware sets IRQ_ENABLE.
 
 SRAM contents are not cleared by a reset, but they are not trusted after a NoC
 reset either. A NoC reset that asserts while a RAM write is in flight can
@@ -202,7 +205,7 @@ clock domain asserts, and holds until that reset ends. The outputs on
 ``clk_noc`` are reset by ``rst_noc_n`` and those on ``aclk[t]`` by
 ``aresetn[t]``. A NoC reset alone also drives the READY members of every
 ``axi_rsp`` low from the second or third ``aclk[t]`` edge after it asserts and
-``irq_tile`` low within two ``aclk[t]`` edges (see Clocks and resets). The Q-channel and performance outputs come from flops on
+``irq_tile`` low from the second or third ``aclk[t]`` edge (see Clocks and resets). The Q-channel and performance outputs come from flops on
 ``clk_noc`` and are asynchronous to the tile's clock controller.
 
 The default structs have these members. A replacement type must have the

@@ -385,8 +385,8 @@ A reset reaches the other clock domain only as a level from ``ppn_rst_level``.
 Its first flop is cleared by the other reset and loads one, so it holds even a
 short pulse until an edge has seen it. Two flops on the own reset follow. The
 level falls on the second or third edge after the other reset asserts, rises
-on the third edge after it is released and rises on the second edge after the
-own reset is released. Nothing that a reset of the other side clears therefore
+on the third or fourth edge after it is released and rises on the second edge
+after the own reset is released. Nothing that a reset of the other side clears therefore
 changes between edges of the own clock.
 
 A tile reset clears the tile side and the tile ends of the four FIFOs at once.
@@ -396,10 +396,11 @@ buffers, their published bits and status, both BE queues and the route table
 are kept, and the injector keeps sending the last published TX copies.
 
 A NoC reset clears the NoC side and the NoC ends of the FIFOs at once. On the
-tile clock its level holds AWREADY, WREADY and ARREADY low until it rises
-again. Responses that reached the tile ends of the FIFOs before the level
-fell are returned as they came. Every other write and read accepted before
-the reset completes with SLVERR: reads return zero data for the beats still
+tile clock its level holds AWREADY low until it rises again, and the levels of
+the FIFO tile ends hold WREADY and ARREADY low. Each of these levels falls on
+its own edge. A response that ``ppn_ni_axi`` takes from a FIFO before its
+level falls is returned as it came, and the port counts every other
+outstanding write and read on the edge after it and completes them with SLVERR: reads return zero data for the beats still
 owed, and a write whose W beats are still coming takes them after the reset
 and then gets SLVERR. No transfer is accepted while the tile side itself is
 in reset.

@@ -517,8 +517,8 @@ test                    checks
 A reset ends on the second rising edge of its own clock after its port input
 rises (the release latency of the interface specification, Clocks and
 resets), so the first edge out of reset is the third. The interface
-specification lets a tile port keep its READY signals low for up to five tile
-clock cycles plus three NoC cycles after the reset ends. The release bound of
+specification lets a tile port keep its READY signals low for up to six tile
+clock cycles plus five NoC cycles after the reset ends. The release bound of
 ``noc_release`` and ``tile_release`` is therefore the first tile edge later
 than that, and each test prints how many tile cycles after the end of the
 reset each AW and AR was accepted. A register read that is not sent over the

@@ -38,10 +38,10 @@ function automatic void clear_handshakes(int tile);
   ar_first[tile] = 0;
 endfunction
 
-// the tile's READY may stay low for five tile cycles and four NoC cycles after the reset ends
+// the tile's READY may stay low for six tile cycles and five NoC cycles after the reset ends
 function automatic realtime latest_accept(int tile, realtime ended);
   realtime period = 2 * tile_half_period[tile];
-  return ended + 5 * period + 8 * NocHalfPeriod + period;
+  return ended + 6 * period + 10 * NocHalfPeriod + period;
 endfunction
 
 function automatic void check_accept(string what, int tile, realtime ended, realtime presented, realtime accepted);
