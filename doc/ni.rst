@@ -398,12 +398,12 @@ are kept, and the injector keeps sending the last published TX copies.
 A NoC reset clears the NoC side and the NoC ends of the FIFOs at once. On the
 tile clock its level holds AWREADY low until it rises again, and the levels of
 the FIFO tile ends hold WREADY and ARREADY low. Each of these levels falls on
-its own edge. A response that ``ppn_ni_axi`` takes from a FIFO before its
-level falls is returned as it came, and the port counts every other
-outstanding write and read on the edge after it and completes them with SLVERR: reads return zero data for the beats still
-owed, and a write whose W beats are still coming takes them after the reset
-and then gets SLVERR. No transfer is accepted while the tile side itself is
-in reset.
+its own edge. A response that ``ppn_ni_axi`` takes from a FIFO before its level
+falls is returned as it came, and the port counts every other outstanding write
+and read on the edge after it and completes them with SLVERR: reads return zero
+data for the beats still owed, and a write whose W beats are still coming takes
+them after the reset and then gets SLVERR. No transfer is accepted while the
+tile side itself is in reset.
 
 Each end of a FIFO is reset by its own side's reset through ``ppn_rst_sync``
 and by the other side's reset through its own ``ppn_rst_level``, so the FIFO
