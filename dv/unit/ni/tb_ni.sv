@@ -56,10 +56,29 @@ module tb_ni;
     forever #(NocHalf) clk = ~clk;
   end
 
+  // acl_align stretches one high phase so that the following rising edges fall acl_phase after a
+  // clk_noc rising edge, which keeps the reset sweep's edges apart from the NoC clock's
+  int unsigned acl_stretch;
+  bit          acl_align;
+  int unsigned acl_phase;
+
   initial begin
     aclk = 1'b0;
+    acl_stretch = 0;
+    acl_align = 1'b0;
     #(7);
-    forever #(acl_half) aclk = ~aclk;
+    forever begin
+      #(acl_half + acl_stretch);
+      acl_stretch = 0;
+      aclk = ~aclk;
+      if (aclk && acl_align) begin
+        longint next_rise;
+        next_rise = longint'($time) + 2 * longint'(acl_half);
+        acl_stretch = int'((longint'(NocHalf + acl_phase) - next_rise % (2 * NocHalf) +
+                            4 * NocHalf) % (2 * NocHalf));
+        acl_align = 1'b0;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -1271,6 +1290,10 @@ module tb_ni;
   logic              r_last_c;
   int unsigned       ready_bias;
   int unsigned       aclk_edges_in_noc_reset;
+  bit                sweep_on;
+  bit                sweep_ready_set;
+  bit                sweep_bready;
+  bit                sweep_rready;
 
   always @(posedge aclk) begin
     aw_hs    <= req.aw_valid && rsp.aw_ready;
@@ -1304,8 +1327,13 @@ module tb_ni;
   end
 
   always @(negedge aclk) begin
-    req.b_ready <= aresetn && rnd(100) >= ready_bias;
-    req.r_ready <= aresetn && rnd(100) >= ready_bias;
+    if (sweep_ready_set) begin
+      req.b_ready <= aresetn && sweep_bready;
+      req.r_ready <= aresetn && sweep_rready;
+    end else begin
+      req.b_ready <= aresetn && rnd(100) >= ready_bias;
+      req.r_ready <= aresetn && rnd(100) >= ready_bias;
+    end
   end
 
   typedef struct {
@@ -1491,7 +1519,7 @@ module tb_ni;
   always @(negedge aclk) begin
     if (!aresetn || !live) begin
       b_expect = {};
-    end else if (b_hs) begin
+    end else if (b_hs && !sweep_on) begin
       b_expect_t e;
       if (b_expect.size() == 0) fail("write response with nothing outstanding");
       e = b_expect.pop_front();
@@ -1827,6 +1855,12 @@ module tb_ni;
   task automatic noc_reset(input int unsigned cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    noc_reset_models();
+    wait_noc(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic noc_reset_models();
     time_origin = '0;
     noc_epoch++;
     for (int b = 0; b < 16; b++) begin
@@ -1839,8 +1873,6 @@ module tb_ni;
     credit_due[0] = {};
     credit_due[1] = {};
     for (int d = 0; d < 16; d++) routes[d] = '0;
-    wait_noc(cycles);
-    rst_n = 1'b1;
   endtask
 
   // first access after a reset: a TX write that must be accepted and take effect
@@ -3807,6 +3839,1062 @@ module tb_ni;
     ready_bias = bias;
   endtask
 
+  // reset sweeps: a tile port master of their own, with the time of every handshake
+  class sweep_txn;
+    bit          write;
+    logic [3:0]  id;
+    logic [15:0] addr;
+    logic [7:0]  len;
+    logic [1:0]  burst;
+    word_t       wdata   [$];
+    word_t       rexpect [$];
+    bit          accepted;
+    time         addr_at;
+    int unsigned wbeats;
+    time         wbeat_at;
+    time         wlast_at;
+    bit          done;
+    bit          lost;
+    time         resp_at;
+    logic [1:0]  bresp;
+    word_t       rdata   [$];
+    logic [1:0]  rresp   [$];
+    time         rbeat_at[$];
+    string       name;
+  endclass
+
+  typedef struct {
+    int unsigned port;
+    word_t       first[8];
+    word_t       second[8];
+    bit          either;
+    string       what;
+  } sweep_tt_want_t;
+
+  typedef struct {
+    word_t head;
+    word_t payload[$];
+  } sweep_tt_seen_t;
+
+  localparam time SweepNever = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  sweep_txn        sweep_txns      [$];
+  sweep_txn        sweep_aw_cur;
+  sweep_txn        sweep_ar_cur;
+  sweep_txn        sweep_w_owed    [$];
+  bit              sweep_mon;
+  bit              sweep_resume;
+  time             aclk_rise_at;
+  int unsigned     sweep_failures;
+  string           sweep_case;
+  time             sweep_fall_at;
+  time             sweep_end_at;
+  bit              sweep_noc_window;
+  int unsigned     sweep_edges_fall;
+  int unsigned     sweep_edges_end;
+  bit              sweep_tile_window;
+  int unsigned     sweep_edges_rise;
+  bit              sweep_deadline_on;
+  time             sweep_deadline;
+  bit              sweep_pend_aw;
+  bit              sweep_pend_w;
+  bit              sweep_pend_ar;
+  int unsigned     sweep_r_stall;
+  int unsigned     sweep_rise_edges;
+  int unsigned     sweep_w_first;
+  int unsigned     sweep_ar_first;
+  int unsigned     sweep_aw_first;
+  int unsigned     sweep_first_hist[3][8];
+  bit              sweep_b_wait;
+  logic      [3:0] sweep_b_id;
+  logic      [1:0] sweep_b_resp;
+  bit              sweep_r_wait;
+  logic      [3:0] sweep_r_id;
+  word_t           sweep_r_data;
+  logic      [1:0] sweep_r_resp;
+  logic            sweep_r_last;
+  word_t           sweep_known     [16] [8];
+  string           sweep_beat_of   [word_t];
+  bit              sweep_tt_on;
+  bit              sweep_tt_open;
+  sweep_tt_seen_t  sweep_tt_cur;
+  sweep_tt_seen_t  sweep_tt_seen   [$];
+  sweep_tt_want_t  sweep_tt_wants  [$];
+  int unsigned     sweep_noc_trials;
+  int unsigned     sweep_tile_trials;
+  int unsigned     sweep_state_beats;
+  int unsigned     sweep_state_b;
+  int unsigned     sweep_state_r;
+  int unsigned     sweep_state_stall;
+  int unsigned     sweep_b_okay_across;
+  int unsigned     sweep_b_slverr;
+  int unsigned     sweep_r_okay_across;
+  int unsigned     sweep_r_slverr;
+  int unsigned     sweep_responses;
+  int unsigned     sweep_tt_checked;
+  int unsigned     sweep_tx_cut_published;
+  int unsigned     sweep_tx_cut_dropped;
+  int unsigned     sweep_be_dropped;
+  int unsigned     sweep_be_kept;
+
+  // the first three failures of each kind are shown, and all are counted by kind
+  int unsigned sweep_kinds[string];
+
+  task automatic sweep_fail(input string kind, input string msg);
+    sweep_failures++;
+    if (!sweep_kinds.exists(kind)) sweep_kinds[kind] = 0;
+    sweep_kinds[kind]++;
+    if (sweep_kinds[kind] <= 3) begin
+      $display("FAIL tb_ni: %s: %s (cycle %0d, %0t ps)", sweep_case, msg, cyc, $time);
+    end
+  endtask
+
+  function automatic sweep_txn sweep_open(input bit write, input int unsigned id);
+    sweep_txn found;
+    found = null;
+    foreach (sweep_txns[i]) begin
+      if (found == null && sweep_txns[i].write == write && sweep_txns[i].accepted &&
+          !sweep_txns[i].done && !sweep_txns[i].lost && sweep_txns[i].id == 4'(id)) begin
+        found = sweep_txns[i];
+      end
+    end
+    return found;
+  endfunction
+
+  always @(negedge aresetn) begin
+    sweep_b_wait = 1'b0;
+    sweep_r_wait = 1'b0;
+  end
+
+  always @(posedge aclk) begin
+    sweep_txn t;
+    aclk_rise_at = $time;
+    if (!sweep_mon) begin
+      sweep_b_wait  = 1'b0;
+      sweep_r_wait  = 1'b0;
+      sweep_r_stall = 0;
+    end else begin
+      // handshakes
+      if (req.aw_valid && rsp.aw_ready) begin
+        if (sweep_aw_cur == null) begin
+          sweep_fail("master", "AW handshake with no write driven");
+        end else begin
+          sweep_aw_cur.accepted = 1'b1;
+          sweep_aw_cur.addr_at = $time;
+          sweep_w_owed.push_back(sweep_aw_cur);
+          sweep_aw_cur = null;
+        end
+      end
+      if (req.ar_valid && rsp.ar_ready) begin
+        if (sweep_ar_cur == null) begin
+          sweep_fail("master", "AR handshake with no read driven");
+        end else begin
+          sweep_ar_cur.accepted = 1'b1;
+          sweep_ar_cur.addr_at = $time;
+          sweep_ar_cur = null;
+        end
+      end
+      if (req.w_valid && rsp.w_ready) begin
+        if (sweep_w_owed.size() == 0) begin
+          sweep_fail("W beat with no burst owed", "W handshake with no burst owed");
+        end else begin
+          t = sweep_w_owed[0];
+          t.wbeats++;
+          t.wbeat_at = $time;
+          if (req.w_last) begin
+            t.wlast_at = $time;
+            void'(sweep_w_owed.pop_front());
+          end
+        end
+      end
+
+      // responses
+      if (rsp.b_valid && req.b_ready) begin
+        t = sweep_open(1'b1, rsp.b_id);
+        if (t == null) begin
+          sweep_fail("B with nothing outstanding",
+                     $sformatf("B (resp %0d) for ID %0d with no write outstanding", rsp.b_resp,
+                               rsp.b_id));
+        end else begin
+          if (t.wlast_at == 0) begin
+            sweep_fail("B before the last W beat", {"B for ", t.name, " before its last W beat"});
+          end
+          t.done = 1'b1;
+          t.resp_at = $time;
+          t.bresp = rsp.b_resp;
+          sweep_responses++;
+        end
+      end
+      if (rsp.r_valid && req.r_ready) begin
+        t = sweep_open(1'b0, rsp.r_id);
+        if (t == null) begin
+          sweep_fail("R with nothing outstanding",
+                     $sformatf("R beat (resp %0d) for ID %0d with no read outstanding",
+                               rsp.r_resp, rsp.r_id));
+        end else begin
+          t.rdata.push_back(rsp.r_data);
+          t.rresp.push_back(rsp.r_resp);
+          t.rbeat_at.push_back($time);
+          if (rsp.r_last != (t.rdata.size() == int'(t.len) + 1)) begin
+            sweep_fail("RLAST", $sformatf("RLAST %b on beat %0d of %s (ARLEN %0d)", rsp.r_last,
+                                 t.rdata.size() - 1, t.name, t.len));
+          end
+          if (rsp.r_last) begin
+            t.done = 1'b1;
+            t.resp_at = $time;
+            sweep_responses++;
+          end
+        end
+      end
+
+      // a response shown and not taken stays as it is
+      if (aresetn && sweep_b_wait &&
+          (!rsp.b_valid || rsp.b_id != sweep_b_id || rsp.b_resp != sweep_b_resp)) begin
+        sweep_fail("B not held", "B changed or withdrawn before its handshake");
+      end
+      if (aresetn && sweep_r_wait &&
+          (!rsp.r_valid || rsp.r_id != sweep_r_id || rsp.r_data != sweep_r_data ||
+           rsp.r_resp != sweep_r_resp || rsp.r_last != sweep_r_last)) begin
+        sweep_fail("R not held", "R beat changed or withdrawn before its handshake");
+      end
+      sweep_b_wait = aresetn && rsp.b_valid && !req.b_ready;
+      sweep_b_id = rsp.b_id;
+      sweep_b_resp = rsp.b_resp;
+      sweep_r_wait = aresetn && rsp.r_valid && !req.r_ready;
+      sweep_r_id = rsp.r_id;
+      sweep_r_data = rsp.r_data;
+      sweep_r_resp = rsp.r_resp;
+      sweep_r_last = rsp.r_last;
+      sweep_r_stall = (rsp.r_valid && !req.r_ready) ? sweep_r_stall + 1 : 0;
+
+      // the aclk edge after the reset's end from which each READY is first seen high
+      if (sweep_end_at != SweepNever && $time >= sweep_end_at && sweep_rise_edges < 40) begin
+        sweep_rise_edges++;
+        if (rsp.w_ready && sweep_w_first == 0) sweep_w_first = sweep_rise_edges;
+        if (rsp.ar_ready && sweep_ar_first == 0) sweep_ar_first = sweep_rise_edges;
+        if (rsp.aw_ready && sweep_aw_first == 0) sweep_aw_first = sweep_rise_edges;
+      end
+
+      // READY low from the third aclk edge after rst_noc_n falls to the third after the reset ends
+      if (sweep_noc_window) begin
+        sweep_edges_fall++;
+        if (sweep_end_at != SweepNever && $time >= sweep_end_at) sweep_edges_end++;
+        if (sweep_edges_fall >= 4 && sweep_edges_end <= 3 &&
+            (rsp.aw_ready || rsp.w_ready || rsp.ar_ready)) begin
+          sweep_fail("READY high around a NoC reset", $sformatf(
+                     {"READY high (AW %b W %b AR %b) %0d aclk edges after the NoC reset fell, ",
+                      "%0d after it ended"},
+                     rsp.aw_ready, rsp.w_ready, rsp.ar_ready, sweep_edges_fall - 1,
+                     (sweep_edges_end == 0) ? 0 : sweep_edges_end - 1));
+        end
+        if (sweep_edges_end > 3) sweep_noc_window = 1'b0;
+      end
+
+      // READY low until the tile reset ends inside the block
+      if (sweep_tile_window) begin
+        sweep_edges_rise++;
+        if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) begin
+          sweep_fail("READY high before a tile reset ends",
+                     $sformatf("READY high %0d aclk edges after aresetn rose",
+                               sweep_edges_rise - 1));
+        end
+        if (sweep_edges_rise >= 2) sweep_tile_window = 1'b0;
+      end
+
+      // what waited at the end of a reset is taken within five aclk and four clk_noc cycles
+      if (sweep_deadline_on) begin
+        if (req.aw_valid && rsp.aw_ready) sweep_pend_aw = 1'b0;
+        if (req.w_valid && rsp.w_ready) sweep_pend_w = 1'b0;
+        if (req.ar_valid && rsp.ar_ready) sweep_pend_ar = 1'b0;
+        if ($time > sweep_deadline) begin
+          if (sweep_pend_aw || sweep_pend_w || sweep_pend_ar) begin
+            sweep_fail("not accepted after a reset", $sformatf(
+                       {"AW %b W %b AR %b waiting since the reset ended still not accepted ",
+                        "%0d ps after it"},
+                       sweep_pend_aw, sweep_pend_w, sweep_pend_ar, $time - sweep_end_at));
+          end
+          sweep_deadline_on = 1'b0;
+        end
+      end
+    end
+  end
+
+  // TT messages from the NoC side, head and payload
+  always @(negedge clk) begin
+    if (!sweep_tt_on) begin
+      sweep_tt_open = 1'b0;
+    end else if (out_flit.valid && out_flit.cls) begin
+      if (out_flit.head) begin
+        sweep_tt_cur.head = out_flit.data;
+        sweep_tt_cur.payload = {};
+        sweep_tt_open = 1'b1;
+      end else if (out_flit.tail) begin
+        if (sweep_tt_open) sweep_tt_seen.push_back(sweep_tt_cur);
+        sweep_tt_open = 1'b0;
+      end else begin
+        sweep_tt_cur.payload.push_back(out_flit.data);
+      end
+    end
+  end
+
+  function automatic sweep_txn sweep_new(input bit write, input int unsigned id,
+                                         input logic [15:0] addr, input int unsigned len,
+                                         input logic [1:0] burst, input string name);
+    sweep_txn t;
+    t = new;
+    t.write = write;
+    t.id = 4'(id);
+    t.addr = addr;
+    t.len = 8'(len);
+    t.burst = burst;
+    t.name = name;
+    t.accepted = 1'b0;
+    t.addr_at = 0;
+    t.wbeats = 0;
+    t.wbeat_at = 0;
+    t.wlast_at = 0;
+    t.done = 1'b0;
+    t.lost = 1'b0;
+    t.resp_at = 0;
+    t.bresp = '0;
+    sweep_txns.push_back(t);
+    return t;
+  endfunction
+
+  // a write of its own beats; from beat pause_at on, the beats wait for sweep_resume
+  task automatic sweep_drive_write(input sweep_txn t, input int unsigned pause_at);
+    @(negedge aclk);
+    sweep_aw_cur = t;
+    req.aw_valid <= 1'b1;
+    req.aw <= '{id: t.id, addr: t.addr, len: t.len, size: 3'd3, burst: t.burst};
+    do @(negedge aclk); while (!aw_hs);
+    req.aw_valid <= 1'b0;
+    for (int i = 0; i <= int'(t.len); i++) begin
+      if (i == int'(pause_at)) begin
+        req.w_valid <= 1'b0;
+        while (!sweep_resume) @(negedge aclk);
+      end
+      req.w_valid <= 1'b1;
+      req.w_data  <= t.wdata[i];
+      req.w_strb  <= 8'hFF;
+      req.w_last  <= i == int'(t.len);
+      sweep_beat_of[t.wdata[i]] = $sformatf("beat %0d of %s in %s", i, t.name, sweep_case);
+      do @(negedge aclk); while (!w_hs);
+    end
+    req.w_valid <= 1'b0;
+  endtask
+
+  task automatic sweep_drive_read(input sweep_txn t);
+    @(negedge aclk);
+    sweep_ar_cur = t;
+    req.ar_valid <= 1'b1;
+    req.ar <= '{id: t.id, addr: t.addr, len: t.len, size: 3'd3, burst: t.burst};
+    do @(negedge aclk); while (!ar_hs);
+    req.ar_valid <= 1'b0;
+  endtask
+
+  // every transaction answered or lost, or the cycle watchdog fails the test
+  task automatic sweep_settle(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      string open;
+      open = "";
+      foreach (sweep_txns[i]) begin
+        if (!sweep_txns[i].done && !sweep_txns[i].lost) begin
+          open = {open, " ", sweep_txns[i].name};
+        end
+      end
+      if (open == "") break;
+      @(negedge clk);
+      if (++waited > limit) fail({sweep_case, ": never answered:", open});
+    end
+  endtask
+
+  function automatic sweep_txn sweep_tx_write(input int unsigned buffer, input int unsigned id,
+                                              input word_t data[8], input string name);
+    sweep_txn t;
+    t = sweep_new(1'b1, id, 16'(buffer * 64), 7, AxiBurstIncr, name);
+    for (int i = 0; i < 8; i++) t.wdata.push_back(data[i]);
+    return t;
+  endfunction
+
+  // one TX buffer published from the tile port, outside any reset
+  task automatic sweep_publish(input int unsigned buffer, input word_t data[8]);
+    sweep_txn t;
+    t = sweep_tx_write(buffer, rnd(16), data, "publish");
+    sweep_drive_write(t, 99);
+    sweep_settle(2000);
+    if (t.bresp != AxiRespOkay) begin
+      sweep_fail("publish", $sformatf("BRESP %0d publishing TX buffer %0d", t.bresp, buffer));
+    end
+    for (int i = 0; i < 8; i++) sweep_known[buffer][i] = data[i];
+  endtask
+
+  task automatic sweep_tile_clock(input int unsigned period, input int unsigned phase);
+    acl_half  = period / 2;
+    acl_phase = phase;
+    acl_align = period % (2 * NocHalf) == 0 || (2 * NocHalf) % period == 0;
+    repeat (4) @(posedge aclk);
+  endtask
+
+  // the transactions of one NoC reset against the rules of the specification
+  task automatic sweep_noc_judge();
+    time fall;
+    time done_at;
+    fall = sweep_fall_at;
+    done_at = sweep_end_at;
+    foreach (sweep_txns[i]) begin
+      sweep_txn t;
+      t = sweep_txns[i];
+      if (t.write) begin
+        logic [1:0] want;
+        bit either;
+        either = 1'b0;
+        if (t.addr_at > done_at) want = AxiRespOkay;
+        else if (t.wlast_at > fall) want = AxiRespSlverr;
+        else if (t.resp_at < fall) want = AxiRespOkay;
+        else begin
+          want   = AxiRespOkay;
+          either = 1'b1;
+        end
+        if (t.bresp != want && !(either && t.bresp == AxiRespSlverr)) begin
+          sweep_fail("BRESP", $sformatf(
+                     {"%s: BRESP %0d, expected %0d (AW at %0t, last W at %0t, B at %0t, ",
+                      "reset %0t to %0t)"},
+                     t.name, t.bresp, want, t.addr_at, t.wlast_at, t.resp_at, fall, done_at));
+        end
+        if (t.addr_at < fall && t.wlast_at > fall) sweep_state_beats++;
+        if (t.wlast_at < fall && t.resp_at > fall) begin
+          sweep_state_b++;
+          if (t.bresp == AxiRespOkay) sweep_b_okay_across++;
+        end
+        if (t.bresp == AxiRespSlverr) sweep_b_slverr++;
+      end else begin
+        bit cut;
+        cut = 1'b0;
+        if (t.addr_at < fall && t.resp_at > fall) sweep_state_r++;
+        foreach (t.rdata[b]) begin
+          bit normal;
+          bit error;
+          bit ok;
+          normal = t.rresp[b] == AxiRespOkay && t.rdata[b] == t.rexpect[b];
+          error  = t.rresp[b] == AxiRespSlverr && t.rdata[b] == '0;
+          if (t.addr_at > done_at) ok = normal;
+          else if (t.addr_at > fall) ok = error;
+          else if (t.rbeat_at[b] < fall) ok = normal;
+          else ok = cut ? error : normal || error;
+          if (!ok) begin
+            sweep_fail("R beat", $sformatf(
+                       {"%s beat %0d: resp %0d data %h, expected %s%h (AR at %0t, beat at %0t, ",
+                        "reset %0t to %0t)"},
+                       t.name, b, t.rresp[b], t.rdata[b],
+                       (t.addr_at > fall && t.addr_at < done_at) ? "SLVERR and zero, not " :
+                       (t.rbeat_at[b] > fall) ?
+                           "SLVERR and zero from here on or OKAY and " : "OKAY and ",
+                       t.rexpect[b], t.addr_at, t.rbeat_at[b], fall, done_at));
+          end
+          if (t.rbeat_at[b] > fall && normal) sweep_r_okay_across++;
+          if (error) sweep_r_slverr++;
+          cut |= error;
+        end
+      end
+    end
+  endtask
+
+  // mode 0: W1's last beat just taken, mode 1: W2 with three beats owed, mode 2: R2's AR just
+  // taken, mode 3: R1 and B held by RREADY and BREADY low
+  task automatic sweep_noc_trial(input int unsigned period, input int unsigned mode,
+                                 input int unsigned offset);
+    word_t    k0[8];
+    word_t    k1[8];
+    word_t    data[8];
+    sweep_txn r1;
+    sweep_txn r2;
+    sweep_txn r3;
+    sweep_txn w1;
+    sweep_txn w2;
+    sweep_txn w4;
+    sweep_txn r4;
+    time      anchor;
+    time      target;
+    int unsigned word;
+    int unsigned rx;
+    string    names[4];
+    names = '{"last W beat taken", "W beats owed", "AR taken", "R and B held"};
+    sweep_case = $sformatf("NoC reset sweep, aclk %0d ps, %s, %0d ps from an aclk edge", period,
+                           names[mode], int'(offset) - 1);
+    if ($test$plusargs("TRACE")) $display("cycle %0d: %s", cyc, sweep_case);
+    sweep_ready_set = 1'b0;
+    ready_bias = 20;
+
+    // TX buffers 0 and 1 hold known copies for the reads
+    for (int i = 0; i < 8; i++) begin
+      k0[i] = {$urandom, $urandom};
+      k1[i] = {$urandom, $urandom};
+    end
+    sweep_publish(0, k0);
+    sweep_publish(1, k1);
+    sweep_txns = {};
+    sweep_resume = 1'b0;
+    sweep_fall_at = SweepNever;
+    sweep_end_at = SweepNever;
+    sweep_rise_edges = 0;
+    sweep_w_first = 0;
+    sweep_ar_first = 0;
+    sweep_aw_first = 0;
+
+    word = rnd(8);
+    r1 = sweep_new(1'b0, 1, 16'(word * 8), 15, AxiBurstFixed, "R1 (FIXED, 16 beats)");
+    for (int i = 0; i < 16; i++) r1.rexpect.push_back(k0[word]);
+    r2 = sweep_new(1'b0, 2, 16'h0040, 7, AxiBurstIncr, "R2 (INCR, 8 beats)");
+    for (int i = 0; i < 8; i++) r2.rexpect.push_back(k1[i]);
+    for (int i = 0; i < 8; i++) data[i] = {$urandom, $urandom};
+    w1 = sweep_tx_write(2, 3, data, "W1 (TX buffer 2)");
+    for (int i = 0; i < 8; i++) data[i] = {$urandom, $urandom};
+    w2 = sweep_tx_write(3, 4, data, "W2 (TX buffer 3)");
+    rx = rnd(16);
+    r3 = sweep_new(1'b0, 5, 16'h0800 + 16'(rx * 128) + 16'h40, 1, AxiBurstIncr,
+                   "R3 (RX status, AR during the reset)");
+    r3.rexpect.push_back('0);
+    r3.rexpect.push_back('0);
+    if (mode == 2 || mode == 3) begin
+      sweep_ready_set = 1'b1;
+      sweep_bready = mode == 2;
+      sweep_rready = mode == 2;
+    end else begin
+      ready_bias = 50;
+    end
+
+    fork
+      begin
+        sweep_drive_read(r1);
+        if (mode == 2) while (w1.wlast_at == 0) @(negedge aclk);
+        sweep_drive_read(r2);
+      end
+      begin
+        sweep_drive_write(w1, 99);
+        sweep_drive_write(w2, (mode == 1) ? 2 : 0);
+      end
+    join_none
+
+    // the reset falls at the offset from the first aclk rising edge after the state is reached
+    forever begin
+      @(negedge aclk);
+      if (mode == 0 && w1.wlast_at != 0) begin
+        anchor = w1.wlast_at;
+        break;
+      end
+      if (mode == 1 && w2.wbeats == 2) begin
+        anchor = w2.wbeat_at;
+        break;
+      end
+      if (mode == 2 && r2.accepted) begin
+        anchor = r2.addr_at;
+        break;
+      end
+      if (mode == 3 && sweep_r_stall >= 3 && w1.wlast_at != 0) begin
+        anchor = aclk_rise_at;
+        break;
+      end
+    end
+    target = anchor + period + offset - 1;
+    while (target <= $time) target += period;
+    #(target - $time);
+    rst_n = 1'b0;
+    sweep_fall_at = $time;
+    noc_reset_models();
+    sweep_edges_fall = 0;
+    sweep_edges_end = 0;
+    sweep_noc_window = 1'b1;
+    if (rsp.r_valid && !req.r_ready) sweep_state_stall++;
+
+    // the owed beats and a new read wait at the port through the reset
+    #(4 * period);
+    sweep_resume = 1'b1;
+    sweep_ready_set = 1'b0;
+    ready_bias = 40;
+    fork
+      sweep_drive_read(r3);
+    join_none
+    #(2 * period + 6 * NocHalf);
+    rst_n = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    sweep_end_at = $time;
+    sweep_deadline = $time + 4 * 2 * NocHalf + 5 * period;
+    sweep_pend_aw = req.aw_valid;
+    sweep_pend_w = req.w_valid;
+    sweep_pend_ar = req.ar_valid;
+    sweep_deadline_on = 1'b1;
+    sweep_settle(4000);
+    wait fork;
+    sweep_noc_judge();
+    sweep_txns = {};
+    if (sweep_w_first != 0) sweep_first_hist[0][(sweep_w_first > 7) ? 7 : sweep_w_first - 1]++;
+    if (sweep_ar_first != 0) sweep_first_hist[1][(sweep_ar_first > 7) ? 7 : sweep_ar_first - 1]++;
+    if (sweep_aw_first != 0) sweep_first_hist[2][(sweep_aw_first > 7) ? 7 : sweep_aw_first - 1]++;
+
+    // served normally after the reset
+    for (int i = 0; i < 8; i++) data[i] = {$urandom, $urandom};
+    w4 = sweep_tx_write(4, 6, data, "W4 (after the reset)");
+    sweep_drive_write(w4, 99);
+    sweep_settle(2000);
+    r4 = sweep_new(1'b0, 7, 16'h0100, 7, AxiBurstIncr, "R4 (after the reset)");
+    for (int i = 0; i < 8; i++) r4.rexpect.push_back(data[i]);
+    sweep_drive_read(r4);
+    sweep_settle(2000);
+    sweep_noc_judge();
+    sweep_noc_window = 1'b0;
+    sweep_deadline_on = 1'b0;
+    sweep_noc_trials++;
+  endtask
+
+  // one TT message of eight words from a TX buffer, fired from the NoC side
+  task automatic sweep_fire(input int unsigned port, input word_t first[8], input word_t second[8],
+                            input bit either, input string what);
+    tt_expect_t e;
+    longint unsigned at;
+    pair_tick();
+    pair_fire(port, 8, 1'b0, 1'b0, 1'b1, 1'b0, at);
+    e.instant  = at;
+    e.head     = '0;
+    e.startup  = 1'b0;
+    e.port     = port;
+    e.words    = 8;
+    e.word0    = '0;
+    e.word1    = '0;
+    e.unknown  = 1'b1;
+    e.copies   = {};
+    e.internal = {};
+    tt_expect.push_back(e);
+    sweep_tt_wants.push_back(
+        '{port: port, first: first, second: second, either: either, what: what});
+    pair_tick();
+    repeat (11) @(negedge clk);
+  endtask
+
+  task automatic sweep_tt_check();
+    int unsigned waited;
+    waited = 0;
+    while (sweep_tt_seen.size() < sweep_tt_wants.size()) begin
+      @(negedge clk);
+      if (++waited > 200) fail({sweep_case, ": TT messages fired from TX buffers never sent"});
+    end
+    foreach (sweep_tt_wants[i]) begin
+      sweep_tt_want_t w;
+      ppn_head_t h;
+      bit first;
+      bit second;
+      w = sweep_tt_wants[i];
+      h = ppn_head_t'(sweep_tt_seen[i].head);
+      first = sweep_tt_seen[i].payload.size() == 8;
+      second = first;
+      for (int k = 0; k < 8 && first; k++) begin
+        if (sweep_tt_seen[i].payload[k] != w.first[k]) first = 1'b0;
+      end
+      for (int k = 0; k < 8 && second; k++) begin
+        if (sweep_tt_seen[i].payload[k] != w.second[k]) second = 1'b0;
+      end
+      if (h.port != 5'(w.port)) begin
+        sweep_fail("TT port", $sformatf("TT message of port %0d where port %0d was fired", h.port,
+                                        w.port));
+      end else if (!(first || (w.either && second))) begin
+        string words;
+        words = "";
+        foreach (sweep_tt_seen[i].payload[k]) begin
+          words = {words, $sformatf(" %h", sweep_tt_seen[i].payload[k])};
+          if (k < 8 && sweep_tt_seen[i].payload[k] == w.first[k]) words = {words, " (unchanged)"};
+          if (k < 8 && w.either && sweep_tt_seen[i].payload[k] == w.second[k]) begin
+            words = {words, " (cut-off burst)"};
+          end
+          if (sweep_beat_of.exists(sweep_tt_seen[i].payload[k])) begin
+            words = {words, " (", sweep_beat_of[sweep_tt_seen[i].payload[k]], ")"};
+          end
+        end
+        sweep_fail("TX buffer changed",
+                   $sformatf("TX buffer %0d (%s) sent%s", w.port, w.what, words));
+      end
+      if (w.either && second && !first) sweep_tx_cut_published++;
+      if (w.either && first && !second) sweep_tx_cut_dropped++;
+      sweep_tt_checked++;
+    end
+    sweep_tt_wants = {};
+    sweep_tt_seen = {};
+  endtask
+
+  // mode 0: W1's last beat just taken, mode 1: a TX burst to another buffer with three beats
+  // taken, mode 2: a BE_TX burst part written
+  task automatic sweep_tile_trial(input int unsigned period, input int unsigned mode,
+                                  input int unsigned offset, input int unsigned x);
+    word_t       n1[8];
+    word_t       n2[8];
+    word_t       data[8];
+    word_t       beats[$];
+    sweep_txn    w0;
+    sweep_txn    w1;
+    sweep_txn    w2;
+    sweep_txn    wz;
+    be_packet_t  p;
+    int unsigned y;
+    int unsigned words;
+    int unsigned pause;
+    int unsigned drops_before;
+    int unsigned missing;
+    int unsigned got_count;
+    int unsigned waited;
+    bit          got;
+    bit          w1_done;
+    bit          met;
+    int unsigned rejects_before;
+    time         anchor;
+    time         edge_at;
+    time         fall;
+    string       names[3];
+    names = '{"last TX beat taken", "TX burst cut", "BE_TX burst cut"};
+    sweep_case = $sformatf("tile reset sweep, aclk %0d ps, %s, %0d ps from a clk_noc edge",
+                           period, names[mode], int'(offset) - 1);
+    if ($test$plusargs("TRACE")) $display("cycle %0d: %s", cyc, sweep_case);
+    y = (x + 7) % 16;
+    sweep_txns = {};
+    sweep_resume = 1'b0;
+    sweep_mon = 1'b1;
+    sweep_on = 1'b1;
+    sweep_ready_set = 1'b0;
+    ready_bias = 30;
+    be_rx_sent = {};
+    be_missing_flits = 0;
+    drops_before = be_drop_count;
+    rejects_before = be_reject_count;
+    met = 1'b0;
+
+    // a packet in the receive queue before the reset, and four more that meet it
+    be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+    wait_noc(40);
+
+    // a whole BE_TX packet, a TX burst to buffer x, then the burst the reset cuts
+    words = 1 + rnd(8);
+    p.dst = (Tile + 1 + rnd(15)) % 16;
+    p.vc = rnd(2);
+    p.payload = {};
+    p.maybe = 1'b1;
+    beats = {word_t'({words[3:0], 3'd0, p.vc[0], p.dst[3:0]})};
+    for (int i = 0; i < int'(words); i++) begin
+      p.payload.push_back({$urandom, $urandom});
+      beats.push_back(p.payload[i]);
+    end
+    be_tx_expect.push_back(p);
+    w0 = sweep_new(1'b1, 1, 16'h1000, words, AxiBurstIncr, "W0 (BE_TX)");
+    w0.wdata = beats;
+    for (int i = 0; i < 8; i++) n1[i] = {$urandom, $urandom};
+    w1 = sweep_tx_write(x, 2, n1, $sformatf("W1 (TX buffer %0d)", x));
+    if (mode == 1) begin
+      for (int i = 0; i < 8; i++) data[i] = {$urandom, $urandom};
+      w2 = sweep_tx_write(y, 3, data, $sformatf("W2 (TX buffer %0d)", y));
+      pause = 3;
+    end else begin
+      words = 1 + rnd(8);
+      w2 = sweep_new(1'b1, 3, 16'h1000, words, AxiBurstIncr, "W2 (BE_TX, cut)");
+      w2.wdata = {word_t'({words[3:0], 3'd0, 1'(rnd(2)), 4'((Tile + 1 + rnd(15)) % 16)})};
+      for (int i = 0; i < int'(words); i++) w2.wdata.push_back({$urandom, $urandom});
+      pause = 1 + rnd(words);
+    end
+
+    fork
+      begin
+        sweep_drive_write(w0, 99);
+        sweep_drive_write(w1, 99);
+        sweep_drive_write(w2, pause);
+      end
+    join_none
+    forever begin
+      @(negedge aclk);
+      if (w1.wbeats >= 4 && !met) begin
+        met = 1'b1;
+        for (int i = 0; i < 4; i++) begin
+          be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+        end
+      end
+      if (mode == 0 && w1.wlast_at != 0) begin
+        anchor = w1.wlast_at;
+        break;
+      end
+      if (mode != 0 && w2.wbeats == pause) begin
+        anchor = w2.wbeat_at;
+        break;
+      end
+    end
+
+    // aresetn falls at the offset from the next clk_noc rising edge
+    edge_at = (($time + 1) / (2 * NocHalf) + 1) * (2 * NocHalf) + NocHalf;
+    if (edge_at <= $time + 1) edge_at += 2 * NocHalf;
+    if (edge_at > $time + 2 * NocHalf + 1) edge_at -= 2 * NocHalf;
+    #(edge_at + offset - 1 - $time);
+    aresetn = 1'b0;
+    req = '0;
+    fall = $time;
+    disable fork;
+    foreach (sweep_txns[i]) if (!sweep_txns[i].done) sweep_txns[i].lost = 1'b1;
+    sweep_aw_cur = null;
+    sweep_ar_cur = null;
+    sweep_w_owed = {};
+    if (w0.done && w0.bresp != AxiRespOkay) sweep_fail("BRESP", "W0 (BE_TX) answered an error");
+    if (w0.done) begin
+      foreach (be_tx_expect[i]) begin
+        if (be_tx_expect[i].payload[0] == p.payload[0]) be_tx_expect[i].maybe = 1'b0;
+      end
+    end
+    if (w1.done && w1.bresp != AxiRespOkay) sweep_fail("BRESP", "W1 answered with an error");
+    w1_done = w1.done;
+
+    // the injector still sends the published copies while the executor is in reset
+    sweep_tt_on = 1'b1;
+    repeat (4) @(posedge clk);
+    if (w1_done) sweep_fire(x, n1, n1, 1'b0, "during the reset, burst answered before it");
+    else sweep_fire(x, sweep_known[x], n1, 1'b1, "during the reset, cut-off burst or copy before");
+    sweep_fire(y, sweep_known[y], sweep_known[y], 1'b0, "during the reset");
+    sweep_fire((x + 3) % 16, sweep_known[(x+3)%16], sweep_known[(x+3)%16], 1'b0,
+               "during the reset");
+    sweep_tt_check();
+    while ($time < fall + 8 * period) @(negedge clk);
+    @(negedge aclk);
+    #(3);
+    aresetn = 1'b1;
+    sweep_edges_rise = 0;
+    sweep_tile_window = 1'b1;
+
+    // a new burst to buffer x from the first cycle after the release
+    for (int i = 0; i < 8; i++) n2[i] = {$urandom, $urandom};
+    wz = sweep_tx_write(x, 4, n2, $sformatf("W3 (TX buffer %0d, after the reset)", x));
+    fork
+      sweep_drive_write(wz, 99);
+    join_none
+    @(posedge aclk);
+    @(posedge aclk);
+    sweep_end_at = $time;
+    sweep_deadline = $time + 4 * 2 * NocHalf + 5 * period;
+    sweep_pend_aw = req.aw_valid;
+    sweep_pend_w = 1'b0;
+    sweep_pend_ar = 1'b0;
+    sweep_deadline_on = 1'b1;
+    if (!req.aw_valid) begin
+      sweep_fail("master", "the first burst after the reset was not waiting at its end");
+    end
+    sweep_settle(2000);
+    wait fork;
+    if (wz.bresp != AxiRespOkay) begin
+      sweep_fail("BRESP", $sformatf("W3 after the reset answered %0d", wz.bresp));
+    end
+    while (sweep_deadline_on) @(negedge clk);
+    repeat (2) @(negedge aclk);
+    sweep_mon = 1'b0;
+    sweep_on = 1'b0;
+
+    // every TX buffer from the NoC side: the burst after the reset in x, all others unchanged
+    for (int b = 0; b < 16; b++) begin
+      if (b == int'(x)) sweep_fire(b, n2, n2, 1'b0, "after the reset");
+      else sweep_fire(b, sweep_known[b], sweep_known[b], 1'b0, "after the reset");
+    end
+    sweep_tt_check();
+    sweep_tt_on = 1'b0;
+    for (int i = 0; i < 8; i++) sweep_known[x][i] = n2[i];
+
+    // BE arrivals around the reset: kept in order, or dropped and counted flit by flit
+    waited = 0;
+    while (be_arrivals.size() != 0 || be_driving) begin
+      @(negedge clk);
+      if (++waited > 3000) fail({sweep_case, ": BE arrivals stopped (cycle watchdog)"});
+    end
+    wait_noc(40);
+    got_count = 0;
+    do begin
+      be_read_check(got);
+      if (got) got_count++;
+    end while (got);
+    missing = be_missing_flits;
+    foreach (be_rx_sent[i]) missing += be_rx_sent[i].payload.size() + 2;
+    // a lost packet counts once in BE_REJECTS or by its flits in BE_DROPS
+    if (be_reject_count == rejects_before ? missing != be_drop_count - drops_before :
+        missing <= be_drop_count - drops_before) begin
+      sweep_fail("BE drops",
+                 $sformatf("%0d BE flits of packets lost, %0d flits counted as dropped, %0d rejects",
+                           missing, be_drop_count - drops_before,
+                           be_reject_count - rejects_before));
+    end
+    sweep_be_kept += got_count;
+    sweep_be_dropped += be_drop_count - drops_before;
+
+    // after the reset every BE packet arrives and is credited
+    be_rx_sent = {};
+    be_missing_flits = 0;
+    for (int i = 0; i < 3; i++) be_arrivals.push_back(make_be_arrival(1 + rnd(8), rnd(2), 1'b0));
+    waited = 0;
+    while (be_arrivals.size() != 0 || be_driving) begin
+      @(negedge clk);
+      if (++waited > 3000) fail({sweep_case, ": BE arrivals after the reset stopped (watchdog)"});
+    end
+    wait_noc(40);
+    got_count = 0;
+    do begin
+      be_read_check(got);
+      if (got) got_count++;
+    end while (got);
+    if (got_count != 3 || be_missing_flits != 0 || be_rx_sent.size() != 0) begin
+      sweep_fail("BE after the reset",
+                 $sformatf("%0d of 3 BE packets sent after the reset received", got_count));
+    end
+    if (in_credits[0] != Cfg.vc_depth || in_credits[1] != Cfg.vc_depth) begin
+      sweep_fail("BE credits",
+                 $sformatf("ejection link credits %0d and %0d after the reset, %0d each expected",
+                           in_credits[0], in_credits[1], Cfg.vc_depth));
+    end
+    be_rx_sent = {};
+
+    // and the send queue still sends
+    begin
+      word_t d[$];
+      logic [7:0] s[$];
+      words = 1 + rnd(8);
+      p.dst = (Tile + 1 + rnd(15)) % 16;
+      p.vc = rnd(2);
+      p.payload = {};
+      p.maybe = 1'b1;
+      d = {word_t'({words[3:0], 3'd0, p.vc[0], p.dst[3:0]})};
+      s = {8'hFF};
+      for (int i = 0; i < int'(words); i++) begin
+        p.payload.push_back({$urandom, $urandom});
+        d.push_back(p.payload[i]);
+        s.push_back(8'hFF);
+      end
+      be_tx_expect.push_back(p);
+      axi_write('{addr: 16'h1000, len: 8'(words), size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+                d, s, AxiRespOkay, WrBe, 0, 0);
+      drain_writes();
+    end
+    waited = 0;
+    while (be_tx_expect.size() != 0) begin
+      @(negedge clk);
+      if (++waited > 2000) fail({sweep_case, ": BE packet after the reset never sent (watchdog)"});
+    end
+    sweep_tile_trials++;
+  endtask
+
+  task automatic phase_reset_sweep();
+    int unsigned periods[4];
+    int unsigned offsets[5];
+    int unsigned half_before;
+    int unsigned bias_before;
+    time         started;
+    started = $time;
+    half_before = acl_half;
+    bias_before = ready_bias;
+    drain_writes();
+    sched_on = 1'b0;
+    wait_noc(100);
+    if (tt_expect.size() != 0) fail("scheduled messages never sent before the reset sweep");
+    sweep_failures = 0;
+    sweep_noc_trials = 0;
+    sweep_tile_trials = 0;
+    sweep_state_beats = 0;
+    sweep_state_b = 0;
+    sweep_state_r = 0;
+    sweep_state_stall = 0;
+    sweep_b_okay_across = 0;
+    sweep_b_slverr = 0;
+    sweep_r_okay_across = 0;
+    sweep_r_slverr = 0;
+    sweep_responses = 0;
+    sweep_tt_checked = 0;
+    sweep_tx_cut_published = 0;
+    sweep_tx_cut_dropped = 0;
+    sweep_be_dropped = 0;
+    sweep_be_kept = 0;
+    sweep_first_hist = '{default: 0};
+    sweep_aw_cur = null;
+    sweep_ar_cur = null;
+    sweep_w_owed = {};
+    sweep_mon = 1'b1;
+    sweep_on = 1'b1;
+
+    // NoC resets: aclk at the NoC clock, half and a third of it, and 1/1.57 of it
+    periods = '{2 * NocHalf, 4 * NocHalf, 6 * NocHalf, 4710};
+    foreach (periods[r]) begin
+      sweep_tile_clock(periods[r], 1100);
+      offsets = '{0, 2, periods[r] / 4, periods[r] / 2 + 4, 3 * periods[r] / 4};
+      for (int mode = 0; mode < 4; mode++) begin
+        foreach (offsets[o]) sweep_noc_trial(periods[r], mode, offsets[o]);
+      end
+    end
+    repeat (2) @(negedge aclk);
+    sweep_mon = 1'b0;
+    sweep_on = 1'b0;
+    sweep_ready_set = 1'b0;
+    load_routes();
+    $display(
+        "tb_ni: NoC reset sweep, %0d resets: at the reset %0d writes owed beats, %0d awaited B, %0d reads owed R beats, %0d R beats were held",
+        sweep_noc_trials, sweep_state_beats, sweep_state_b, sweep_state_r, sweep_state_stall);
+    $display(
+        "tb_ni: NoC reset sweep: %0d responses, %0d B and %0d R beats OKAY across the reset, %0d B and %0d R beats SLVERR",
+        sweep_responses, sweep_b_okay_across, sweep_r_okay_across, sweep_b_slverr, sweep_r_slverr);
+    for (int c = 0; c < 3; c++) begin
+      string counts;
+      counts = "";
+      for (int k = 0; k < 8; k++) counts = {counts, $sformatf(" %0d", sweep_first_hist[c][k])};
+      $display("tb_ni: NoC reset sweep: %s first high after aclk edge 0 to 6 and later of the reset's end:%s",
+               (c == 0) ? "WREADY" : (c == 1) ? "ARREADY" : "AWREADY", counts);
+    end
+
+    // tile resets, TX buffers and BE queues seen from the NoC side
+    sweep_mon = 1'b1;
+    sweep_on = 1'b1;
+    for (int b = 0; b < 16; b++) begin
+      word_t data[8];
+      for (int i = 0; i < 8; i++) data[i] = {$urandom, $urandom};
+      sweep_txns = {};
+      sweep_publish(b, data);
+    end
+    periods[0] = 2 * NocHalf;
+    periods[1] = 4710;
+    offsets = '{0, 2, NocHalf / 2, NocHalf + 4, 3 * NocHalf / 2};
+    for (int r = 0; r < 2; r++) begin
+      sweep_tile_clock(periods[r], 1100);
+      for (int mode = 0; mode < 3; mode++) begin
+        foreach (offsets[o]) sweep_tile_trial(periods[r], mode, offsets[o], sweep_tile_trials % 16);
+      end
+    end
+    repeat (2) @(negedge aclk);
+    sweep_mon = 1'b0;
+    sweep_on = 1'b0;
+    $display(
+        "tb_ni: tile reset sweep, %0d resets: %0d TT messages compared, cut-off bursts published %0d and not %0d times, %0d BE packets received and %0d flits dropped",
+        sweep_tile_trials, sweep_tt_checked, sweep_tx_cut_published, sweep_tx_cut_dropped,
+        sweep_be_kept, sweep_be_dropped);
+
+    // the TX model takes the copies the sweep left
+    for (int b = 0; b < 16; b++) begin
+      tx_copy_t copy;
+      for (int i = 0; i < 8; i++) copy.data[i] = sweep_known[b][i];
+      copy.defined = '1;
+      copy.definite = 1'b1;
+      copy.tag = ++tx_tag;
+      tx_copies[b] = {copy};
+      tx_unknown[b] = 1'b0;
+    end
+    acl_half = half_before;
+    repeat (4) @(posedge aclk);
+    ready_bias = bias_before;
+    sched_on = 1'b1;
+    $display("tb_ni: reset sweeps took %0d ns of simulated time", ($time - started) / 1000);
+    if (sweep_state_beats < 10 || sweep_state_b < 10 || sweep_state_r < 10 ||
+        sweep_state_stall < 10) begin
+      sweep_fail("coverage", "too few resets hit a transaction in each state");
+    end
+    foreach (sweep_kinds[kind]) begin
+      $display("tb_ni: reset sweep failures: %0d %s", sweep_kinds[kind], kind);
+    end
+    if (sweep_failures != 0) fail($sformatf("reset sweep: %0d checks failed", sweep_failures));
+  endtask
+
   initial begin
     // resets fall after time zero so that every asynchronous reset sees its edge
     rst_n   = 1'b1;
@@ -3864,6 +4952,13 @@ module tb_ni;
     class_any = 1'b0;
     rx_withheld = 0;
     for (int b = 0; b < 16; b++) tx_unknown[b] = 1'b1;
+    sweep_on = 1'b0;
+    sweep_mon = 1'b0;
+    sweep_ready_set = 1'b0;
+    sweep_tt_on = 1'b0;
+    sweep_noc_window = 1'b0;
+    sweep_tile_window = 1'b0;
+    sweep_deadline_on = 1'b0;
     #(20 * NocHalf + 700);
     rst_n = 1'b1;
     #(15 * NocHalf + 333);
@@ -3929,6 +5024,7 @@ module tb_ni;
     phase_reg_resets();
     noc_reset_write_response();
     $display("tb_ni: register resets done, %0d responses checked strictly", strict_checked);
+    phase_reset_sweep();
     phase_tx(40, 1'b1);
     phase_rx(40);
     wait_noc(200);
