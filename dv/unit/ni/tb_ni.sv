@@ -3267,7 +3267,10 @@ module tb_ni;
     fork
       noc_reset(20);
       begin
-        wait_noc(3);
+        // an AW taken before the port sees the reset ends with SLVERR, so it is presented from
+        // the third aclk edge after rst_noc_n falls, the latest edge on which the port sees it
+        wait (!rst_n);
+        repeat (3) @(posedge aclk);
         tx_copies[buffer].push_back(copy);
         axi_write(
             '{addr: 16'(buffer * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
