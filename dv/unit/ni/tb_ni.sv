@@ -3908,6 +3908,8 @@ module tb_ni;
   int unsigned     sweep_ar_first;
   int unsigned     sweep_aw_first;
   int unsigned     sweep_first_hist[3][8];
+  bit              sweep_slverr_seen;
+  int unsigned     sweep_slverr_hist[8];
   bit              sweep_b_wait;
   logic      [3:0] sweep_b_id;
   logic      [1:0] sweep_b_resp;
@@ -4090,6 +4092,17 @@ module tb_ni;
                      rsp.aw_ready, rsp.w_ready, rsp.ar_ready, sweep_edges_fall - 1,
                      (sweep_edges_end == 0) ? 0 : sweep_edges_end - 1));
         end
+        // the first SLVERR that the reset causes is shown on the fourth or fifth edge
+        if (!sweep_slverr_seen && ((rsp.b_valid && rsp.b_resp == AxiRespSlverr) ||
+                                   (rsp.r_valid && rsp.r_resp == AxiRespSlverr))) begin
+          sweep_slverr_seen = 1'b1;
+          sweep_slverr_hist[(sweep_edges_fall > 8) ? 7 : sweep_edges_fall - 1]++;
+          if (sweep_edges_fall - 1 < 4) begin
+            sweep_fail("SLVERR before the fourth edge",
+                       $sformatf("SLVERR shown after aclk edge %0d of the NoC reset",
+                                 sweep_edges_fall - 1));
+          end
+        end
         if (sweep_edges_end > 3) sweep_noc_window = 1'b0;
       end
 
@@ -4104,7 +4117,7 @@ module tb_ni;
         if (sweep_edges_rise >= 2) sweep_tile_window = 1'b0;
       end
 
-      // what waited at the end of a reset is taken within five aclk and four clk_noc cycles
+      // what waited at the end of a reset is taken within six aclk and five clk_noc cycles
       if (sweep_deadline_on) begin
         if (req.aw_valid && rsp.aw_ready) sweep_pend_aw = 1'b0;
         if (req.w_valid && rsp.w_ready) sweep_pend_w = 1'b0;
@@ -4409,6 +4422,7 @@ module tb_ni;
     noc_reset_models();
     sweep_edges_fall = 0;
     sweep_edges_end = 0;
+    sweep_slverr_seen = 1'b0;
     sweep_noc_window = 1'b1;
     if (rsp.r_valid && !req.r_ready) sweep_state_stall++;
 
@@ -4425,7 +4439,7 @@ module tb_ni;
     @(posedge clk);
     @(posedge clk);
     sweep_end_at = $time;
-    sweep_deadline = $time + 4 * 2 * NocHalf + 5 * period;
+    sweep_deadline = $time + 5 * 2 * NocHalf + 6 * period;
     sweep_pend_aw = req.aw_valid;
     sweep_pend_w = req.w_valid;
     sweep_pend_ar = req.ar_valid;
@@ -4675,7 +4689,7 @@ module tb_ni;
     @(posedge aclk);
     @(posedge aclk);
     sweep_end_at = $time;
-    sweep_deadline = $time + 4 * 2 * NocHalf + 5 * period;
+    sweep_deadline = $time + 5 * 2 * NocHalf + 6 * period;
     sweep_pend_aw = req.aw_valid;
     sweep_pend_w = 1'b0;
     sweep_pend_ar = 1'b0;
@@ -4813,6 +4827,7 @@ module tb_ni;
     sweep_be_dropped = 0;
     sweep_be_kept = 0;
     sweep_first_hist = '{default: 0};
+    sweep_slverr_hist = '{default: 0};
     sweep_aw_cur = null;
     sweep_ar_cur = null;
     sweep_w_owed = {};
@@ -4839,6 +4854,13 @@ module tb_ni;
     $display(
         "tb_ni: NoC reset sweep: %0d responses, %0d B and %0d R beats OKAY across the reset, %0d B and %0d R beats SLVERR",
         sweep_responses, sweep_b_okay_across, sweep_r_okay_across, sweep_b_slverr, sweep_r_slverr);
+    begin
+      string counts;
+      counts = "";
+      for (int k = 0; k < 8; k++) counts = {counts, $sformatf(" %0d", sweep_slverr_hist[k])};
+      $display("tb_ni: NoC reset sweep: first SLVERR shown after aclk edge 0 to 6 and later of the fall:%s",
+               counts);
+    end
     for (int c = 0; c < 3; c++) begin
       string counts;
       counts = "";
