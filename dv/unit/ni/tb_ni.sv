@@ -4435,11 +4435,12 @@ module tb_ni;
       sweep_drive_read(r3);
     join_none
     #(2 * period + 6 * NocHalf);
+    // rst_n is the NI's own reset input, already released inside the block
     rst_n = 1'b1;
-    @(posedge clk);
-    @(posedge clk);
     sweep_end_at = $time;
     sweep_deadline = $time + 5 * 2 * NocHalf + 6 * period;
+    @(posedge clk);
+    @(posedge clk);
     sweep_pend_aw = req.aw_valid;
     sweep_pend_w = req.w_valid;
     sweep_pend_ar = req.ar_valid;
