@@ -50,7 +50,8 @@ The testbench keeps its own view of each reset inside the block. It holds a
 reset for two edges of that reset's clock after the port input rises, the
 release latency given in the interface specification (Clocks and resets). On
 every tile clock edge it checks that no tile port raises ``AWREADY``,
-``WREADY`` or ``ARREADY`` while its tile reset or the NoC reset is held, and
+``WREADY`` or ``ARREADY`` while its tile reset is held, or while the NoC reset
+is held from the third edge of the tile's clock after ``rst_noc_n`` fell, and
 no ``BVALID`` or ``RVALID`` while its tile reset is held. On every
 ``clk_noc`` edge it checks that ``PREADY`` is low while the NoC reset is held.
 

@@ -114,6 +114,16 @@ module tb_top;
 
   assign noc_held = noc_release_edges < ResetReleaseCycles;
 
+  // a tile port takes a NoC reset on the second or third edge of its clock, so its count of
+  // edges starts again at each fall
+  int                        noc_falls;
+  int                        tile_seen_falls[N];
+  int                        noc_fall_edges[N];
+
+  initial noc_falls = 0;
+
+  always @(negedge rst_noc_n) noc_falls <= noc_falls + 1;
+
   always @(posedge clk_noc)
     if (monitors_on && noc_held && apb_rsp.pready === 1'b1) fail("PREADY high during NoC reset");
 
@@ -154,13 +164,24 @@ module tb_top;
 
     assign tile_held[t] = tile_release_edges[t] < ResetReleaseCycles;
 
+    initial tile_seen_falls[t] = 0;
+
+    always @(posedge aclk[t])
+      if (tile_seen_falls[t] != noc_falls) begin
+        tile_seen_falls[t] <= noc_falls;
+        noc_fall_edges[t]  <= 1;
+      end else if (noc_fall_edges[t] < 3) begin
+        noc_fall_edges[t] <= noc_fall_edges[t] + 1;
+      end
+
     always @(posedge aclk[t])
       if (monitors_on) begin
         if (tile_held[t] && (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
           fail($sformatf("tile %0d in reset: a READY is high", t));
         if (tile_held[t] && (axi_rsp[t].b_valid || axi_rsp[t].r_valid))
           fail($sformatf("tile %0d in reset: BVALID or RVALID high", t));
-        if (noc_held && !tile_held[t] && (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
+        if (noc_held && !tile_held[t] && tile_seen_falls[t] == noc_falls && noc_fall_edges[t] >= 3 &&
+            (axi_rsp[t].aw_ready || axi_rsp[t].w_ready || axi_rsp[t].ar_ready))
           fail($sformatf("tile %0d: a READY is high during NoC reset", t));
       end
 
