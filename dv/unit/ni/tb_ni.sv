@@ -3168,6 +3168,135 @@ module tb_ni;
     for (int b = 0; b < 16; b++) rx_read_check(b, 1'b1);
   endtask
 
+  // A tile reset with a write beat or a read command waiting at the head of its crossing FIFO.
+  // R is held back so that a FIXED read run stalls in the executor, and the waiting transfer
+  // queues behind it. tile_reset() has the FIFO ends take the reset one edge after the
+  // executor, so the head stays visible to the executor in its reset for one edge.
+  int unsigned pop_heads_seen[2];
+
+  task automatic tx_fill_all();
+    word_t data[$];
+    logic [7:0] strb[$];
+    tx_copy_t copy;
+    for (int b = 0; b < 16; b++) begin
+      data = {};
+      strb = {};
+      copy.defined = '1;
+      for (int i = 0; i < 8; i++) begin
+        data.push_back({$urandom, $urandom});
+        strb.push_back(8'hFF);
+        copy.data[i] = data[i];
+      end
+      copy.definite = 1'b0;
+      copy.tag = ++tx_tag;
+      tx_copies[b].push_back(copy);
+      axi_write('{addr: 16'(b * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))},
+                data, strb, AxiRespOkay, WrTx, b, copy.tag);
+    end
+    drain_writes();
+    for (int b = 0; b < 16; b++) begin
+      if (tx_copies[b].size() != 1 || !tx_copies[b][0].definite) begin
+        fail("TX buffer fill not answered");
+      end
+    end
+  endtask
+
+  // every TX buffer reads back as its one published copy
+  task automatic tx_check_all(input string what);
+    word_t data[$];
+    logic [1:0] resp[$];
+    for (int b = 0; b < 16; b++) begin
+      axi_read('{addr: 16'(b * 64), len: 7, size: 3, burst: AxiBurstIncr, id: 4'(rnd(16))}, data,
+               resp);
+      foreach (resp[i]) if (resp[i] != AxiRespOkay) fail($sformatf("%s: TX read response", what));
+      for (int w = 0; w < 8; w++) begin
+        if (data[w] != tx_copies[b][0].data[w]) begin
+          fail($sformatf("%s: TX buffer %0d word %0d is %h, expected %h", what, b, w, data[w],
+                         tx_copies[b][0].data[w]));
+        end
+      end
+    end
+  endtask
+
+  task automatic ar_only(input ax_t a);
+    req.ar_valid <= 1'b1;
+    req.ar       <= '{id: a.id, addr: a.addr, len: a.len, size: a.size, burst: a.burst};
+    do @(negedge aclk); while (!ar_hs);
+    req.ar_valid <= 1'b0;
+  endtask
+
+  // kind 0 leaves a write beat at the head, kind 1 a read command
+  task automatic pop_head_reset(input int unsigned kind);
+    int unsigned buffer;
+    int unsigned beats;
+    bit waiting;
+    tx_fill_all();
+
+    // a run that cannot finish while R is held
+    sweep_bready = 1'b1;
+    sweep_rready = 1'b0;
+    sweep_ready_set = 1'b1;
+    wait_aclk_cycles(2);
+    ar_only('{addr: 16'(rnd(16) * 64), len: 8'd255, size: 3'd3, burst: AxiBurstFixed,
+              id: 4'(rnd(16))});
+    wait_noc(40);
+
+    // the transfer behind it, a burst cut off before its last beat or a second read
+    buffer = rnd(16);
+    if (kind == 0) begin
+      beats = 2 + rnd(5);
+      req.aw_valid <= 1'b1;
+      req.aw <= '{id: 4'(rnd(16)), addr: 16'(buffer * 64), len: 8'd7, size: 3'd3,
+                  burst: AxiBurstIncr};
+      do @(negedge aclk); while (!aw_hs);
+      req.aw_valid <= 1'b0;
+      for (int i = 0; i < int'(beats); i++) begin
+        req.w_valid <= 1'b1;
+        req.w_data  <= {$urandom, $urandom};
+        req.w_strb  <= 8'hFF;
+        req.w_last  <= 1'b0;
+        do @(negedge aclk); while (!w_hs);
+      end
+      req.w_valid <= 1'b0;
+    end else begin
+      ar_only('{addr: 16'(buffer * 64), len: 8'd7, size: 3'd3, burst: AxiBurstIncr,
+                id: 4'(rnd(16))});
+    end
+    wait_noc(20);
+
+    // the executor takes the reset on the second edge, the FIFO ends on the third
+    fork
+      tile_reset(5 + rnd(20));
+      begin
+        wait (!aresetn);
+        repeat (2) @(posedge clk);
+        @(negedge clk);
+        waiting = (kind == 0) ? dut.wbeat_pop_valid && dut_plain.wbeat_pop_valid :
+                                dut.rcmd_pop_valid && dut_plain.rcmd_pop_valid;
+      end
+    join
+    sweep_ready_set = 1'b0;
+    if (!waiting) begin
+      fail($sformatf("no %s waiting at the FIFO head in the tile reset",
+                     (kind == 0) ? "write beat" : "read command"));
+    end
+    pop_heads_seen[kind]++;
+
+    // no burst published by the reset, and the port open again
+    tx_check_all("after a tile reset with a FIFO head waiting");
+    first_access_write();
+    tx_check_all("first write after a tile reset with a FIFO head waiting");
+  endtask
+
+  task automatic phase_pop_heads();
+    pop_heads_seen = '{0, 0};
+    pop_head_reset(0);
+    pop_head_reset(1);
+    $display(
+        "tb_ni: tile resets with a write beat and with a read command at the FIFO head: %0d, %0d",
+        pop_heads_seen[0], pop_heads_seen[1]);
+  endtask
+
   task automatic phase_noc_reset();
     fork
       begin
@@ -5044,6 +5173,7 @@ module tb_ni;
     $display("tb_ni: BE phases done, %0d sent, %0d received, %0d flits dropped", be_tx_seen,
              be_rx_read, be_drop_count);
     phase_tile_reset();
+    phase_pop_heads();
     phase_noc_reset();
     noc_reset_first_access();
     noc_reset_outstanding();
