@@ -3276,10 +3276,8 @@ module tb_ni;
       end
     join
     sweep_ready_set = 1'b0;
-    if (!waiting) begin
-      fail($sformatf("no %s waiting at the FIFO head in the tile reset",
-                     (kind == 0) ? "write beat" : "read command"));
-    end
+    if (!waiting && kind == 0) fail("no write beat waiting at the FIFO head in the tile reset");
+    if (!waiting && kind == 1) fail("no read command waiting at the FIFO head in the tile reset");
     pop_heads_seen[kind]++;
 
     // no burst published by the reset, and the port open again
