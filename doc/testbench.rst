@@ -561,7 +561,10 @@ test                      checks
                           more data than the read-data crossing holds. No assertion may fire. Both
                           reads must be lost, and each may have taken its packet. Every other packet
                           to the tile must be read whole afterwards or its flits counted in the
-                          tile's BE_DROPS, no packet between other tiles may be lost, and the
+                          tile's BE_DROPS. The testbench cannot tell which missing packets the reads
+                          took, so it sets aside the largest missing packets, one per cut-off read,
+                          and compares the flits of the rest with BE_DROPS. No packet between other
+                          tiles may be lost, and the
                           scoreboard and the general health check run to the end.
 ``apb_read_pwdata``       GUARD_ROOT entries of both banks of tiles 0, 5, 10, 15 and one random
                           tile, and GUARD_LIMIT, BE_STALL_LIMIT and DIAG_THRESHOLD, are written and

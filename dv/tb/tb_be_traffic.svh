@@ -35,6 +35,8 @@ class tb_be_traffic;
   int            received_at[NumTiles];
   int            excused;
   int            excuse     [NumTiles];
+  int            excuses_given[NumTiles];
+  longint        missing_flits[NumTiles][$];
   bit            all_optional;
   longint        reset_cycle;
   int            refused;
@@ -56,6 +58,7 @@ class tb_be_traffic;
       vc_fixed[t] = -1;
       serial_next[t] = 0;
       excuse[t] = 0;
+      excuses_given[t] = 0;
     end
     gap_max = 4;
     send_gap_min = 0;
@@ -129,6 +132,7 @@ class tb_be_traffic;
 
   // A packet counts as lost unless a BE_RX read lost to a reset at its destination may have removed it.
   function automatic bit count_lost(int dst, tb_be_packet_t packet);
+    missing_flits[dst].push_back(packet.words + 2);
     if (excuse[dst] > 0) begin
       excuse[dst]--;
       excused++;
@@ -148,6 +152,7 @@ class tb_be_traffic;
     if (!txn.accepted) return;
     if (txn.data.size() == 0) begin
       excuse[dst]++;
+      excuses_given[dst]++;
       return;
     end
     if (!txn.data[0][31]) return;
@@ -281,6 +286,17 @@ class tb_be_traffic;
       expected[s][d][v].delete();
     end
   endtask
+
+  // Excuses are spent on missing packets in the order they are found, which need not be the
+  // packets the cut-off reads removed. The least a correct design can leave unexcused is the
+  // flits of the missing packets other than the largest ones, one per excuse.
+  function automatic longint least_unexcused_flits(int dst);
+    longint sizes[$] = missing_flits[dst];
+    longint sum = 0;
+    sizes.rsort();
+    foreach (sizes[i]) if (i >= excuses_given[dst]) sum += sizes[i];
+    return sum;
+  endfunction
 
   function automatic string summary();
     return $sformatf("BE load: %0d packets sent, %0d received, %0d poisoned, %0d lost (%0d flits), %0d excused by resets",

@@ -124,11 +124,12 @@ task automatic test_tile_reset_slow_read();
   be.drain(100000);
   note(be.summary());
   apb.read_ok(tile_reg(tile, TileBeDrops), drops);
-  note($sformatf("tile %0d: %0d packets of %0d flits lost, %0d excused by reads cut off by its resets, BE_DROPS %0d",
-                 tile, be.lost, be.lost_flits_to[tile], be.excused, drops));
-  if (be.lost_flits_to[tile] > drops)
-    fail($sformatf("tile %0d: %0d flits of lost BE packets to it, but its BE_DROPS counts %0d", tile,
-                   be.lost_flits_to[tile], drops));
+  note($sformatf({"tile %0d: %0d packets of %0d flits lost, %0d excused by reads cut off by its resets, ",
+                  "at least %0d flits not removed by those reads, BE_DROPS %0d"}, tile, be.lost,
+                 be.lost_flits_to[tile], be.excused, be.least_unexcused_flits(tile), drops));
+  if (be.least_unexcused_flits(tile) > drops)
+    fail($sformatf("tile %0d: at least %0d flits of lost BE packets to it, but its BE_DROPS counts %0d", tile,
+                   be.least_unexcused_flits(tile), drops));
   if (be.lost_flits != be.lost_flits_to[tile])
     fail($sformatf("%0d flits of BE packets lost to other tiles", be.lost_flits - be.lost_flits_to[tile]));
   if (be.received_at[tile] == 0) fail($sformatf("tile %0d: no BE packet read", tile));
