@@ -250,7 +250,12 @@ UNIT=<unit> PNR_TARGET=synth`).
 
 Each figure was measured with the make target in its row, on a shared
 eight-core machine beside other work. A row that says "on this RTL" was
-measured on commit db81536, whose RTL is that of this tree. Every other row
+measured on commit b5c9e9a or later, whose RTL is that of this tree.
+Commit db81536 differs from this RTL only in the NI's reset crossings
+(ppn_afifo, ppn_rst_level and the logic of ppn_ni outside its layout units),
+so at db81536 and at every earlier tree the four FIFO layout units
+(ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r) elaborate to
+logic different from this RTL. Every other row
 was measured on the earlier tree that it names, or on commit d870d31 if it
 names none. At each of those trees, and at each tree of the layout
 table below, the layout units in the next table elaborate to logic
@@ -275,30 +280,30 @@ requirements state it. Every row not met has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met on d870d31 |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 (100.0%) in the fault's first cycle, every shard passing. 38 minutes for the eight shards after a 16-minute build | `make test TEST=fault_sweep JOBS=3` | met on this RTL |
-| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 (100.0%) named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run naming the resource and class the model names in the same cycle | as above | met on this RTL |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 (100.0%) in the fault's first cycle, every shard passing. 38 minutes for the eight shards after a 16-minute build | `make test TEST=fault_sweep JOBS=3` | met on db81536 |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 (100.0%) named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run naming the resource and class the model names in the same cycle | as above | met on db81536 |
 | firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met on d870d31 |
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met on d870d31 |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met on d870d31 |
 | resets | each reset alone, in mid-traffic, and an access in the first cycle after each reset ends | `noc_reset`, `tile_reset`, `noc_release` and `tile_release` pass. APB is accepted on the first edge after the release inside the block, AXI within the specification's READY bound | `make test COVERAGE=1`, in CI | met on d870d31 |
 | replicated messages, latency and jitter | fault-free delivery of seven routers and ten flits within 36 cycles, no jitter, no duplicate publish; fallback tick by formula | 29 ticks fault-free for the seven-router ten-flit pair, every replicated message at the model's tick for 200 cycles under full BE load (3,582 publications of pairs, 7,421 BE packets, none lost). With copy A dropped on link 3->7, copy B published 40 ticks after copy A's fire tick, equal to the formula, and SINGLE_COPY counting one per cycle | `make test TEST=replica_latency SEED=1` (RTL of b198ee2) | met on b198ee2 |
 | replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1` (RTL of b198ee2), in CI | met on b198ee2 |
-| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on this RTL | `make test TEST=replica_sweep_ci` (RTL of b198ee2) | not met for one run on b198ee2, test a known failure |
+| replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on db81536 | `make test TEST=replica_sweep_ci` (RTL of b198ee2) | not met for one run on b198ee2, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met on d870d31, test a known failure |
-| tests | self-checking unit, model and top-level tests on fixed seeds | 96 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1`, in CI | met on this RTL, two known failures |
-| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on this RTL |
-| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on this RTL |
-| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage`, in CI | met on this RTL |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. Longest task mesh cover (196 s) on three jobs | `make formal FORMAL_JOBS=3`, in CI | met on this RTL |
-| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 28.7 minutes on two jobs beside other work | `make mutants JOBS=2`, in CI | met on this RTL |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 96 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1`, in CI | met on db81536, two known failures |
+| lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on db81536 |
+| elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on db81536 |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage`, in CI | met on db81536 |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. Longest task mesh cover (196 s) on three jobs | `make formal FORMAL_JOBS=3`, in CI | met on db81536 |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 28.7 minutes on two jobs beside other work | `make mutants JOBS=2`, in CI | met on db81536 |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
-| CI, eight cores | aims at half an hour | not run on eight cores on this RTL. With `JOBS=3`, beside two layouts, every step passed in 79.9 minutes: lint 53 s, elab 70 s, test 3,825 s, formal 189 s, mutants 654 s. The last whole run on eight cores, on d870d31, took 26.0 minutes | `JOBS=8 bash .ci/run`, and `JOBS=3 bash .ci/run` on this RTL | not measured on eight cores on this RTL |
-| CI, two cores | aims at half an hour, within the 120-minute limit | not measured on this RTL. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on this RTL |
-| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
-| cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on this RTL |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 28 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon and ppn_regs_commit have no layout on this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for two units |
-| netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on this RTL. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on this RTL |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on this RTL | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_regs_commit and the four FIFO units, and the layout netlists of this RTL for ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_counters | met for the units checked, not run on this RTL for five units nor for ppn_top |
+| CI, eight cores | aims at half an hour | not run on eight cores on db81536. With `JOBS=3`, beside two layouts, every step passed in 79.9 minutes: lint 53 s, elab 70 s, test 3,825 s, formal 189 s, mutants 654 s. The last whole run on eight cores, on d870d31, took 26.0 minutes | `JOBS=8 bash .ci/run`, and `JOBS=3 bash .ci/run` on db81536 | not measured on eight cores on db81536 |
+| CI, two cores | aims at half an hour, within the 120-minute limit | not measured on db81536. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on db81536 |
+| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on db81536 |
+| cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on db81536 |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 28 of 31 layout units pass on db81536 or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon and ppn_regs_commit have no layout on db81536 (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for two units |
+| netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on db81536. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on db81536 |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on db81536 | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_regs_commit and the four FIFO units, and the layout netlists of this RTL for ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_counters | met for the units checked, not run on db81536 for five units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -323,9 +328,9 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
 | ppn_ni_eject | 19,475 | 2,516.9 | +206.1 | +721.1 | +61.4 | +26.7 | db81536 |
 | ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
-| ppn_afifo_rcmd | 2,371 | 320.2 | +1,314 | +1,738 | +46.0 | +19.3 | 293ce58 |
-| ppn_afifo_b | 481 | 59.6 | +1,614 | +1,880 | +49.9 | +22.4 | 293ce58 |
-| ppn_afifo_r | 6,079 | 854.1 | +1,129.1 | +1,665.2 | +53.5 | +21.9 | e4ff536 |
+| ppn_afifo_rcmd | 2,429 | 329.1 | +1,323.5 | +1,758.1 | +51.3 | +21.7 | b5c9e9a |
+| ppn_afifo_b | 553 | 70.7 | +1,595.6 | +1,871.1 | +59.5 | +26.5 | b5c9e9a |
+| ppn_afifo_r | 6,149 | 877.0 | +1,121.1 | +1,659.4 | +51.9 | +22.8 | b5c9e9a |
 | ppn_diag_intake | 2,781 | 186.9 | +530.1 | +884.3 | +48.8 | +22.1 | adcd622 |
 | ppn_diag_queue | 13,811 | 1,772.7 | +749.5 | +973.4 | +36.1 | +16.1 | 6bb6dc9 |
 | ppn_diag_charge | 18,552 | 2,146.5 | +137.9 | +1,229.0 | +48.2 | +18.0 | 6bb6dc9 |
@@ -336,7 +341,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_regs_mgr | 17,318 | 2,039.7 | +80 | +598 | +20.6 | +20.5 | a697ad3 |
 | ppn_regs_counters | 32,882 | 4,099.6 | +44.6 | +576.9 | +51.7 | +19.9 | db81536 |
 | ppn_regs_fault_log | 2,799 | 415.5 | +1,259.4 | +1,705.2 | +39.9 | +19.4 | e4ff536 |
-| ppn_regs_commit | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_regs_commit | 11,258 | 1,081.2 | +353.6 | +888.6 | +42.3 | +16.5 | db81536 |
 | ppn_regs_scrub | 1,134 | 122.4 | +637.6 | +943.1 | +47.2 | +19.9 | e4ff536 |
 | ppn_regs_route_check | 1,489 | 161.1 | +1,302.8 | +1,738.8 | +44.6 | +19.2 | e4ff536 |
 
@@ -344,30 +349,34 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 
 Targets missed and checks not complete:
 
-- A tile reset reaches state on `clk_noc`, and a NoC reset reaches state on
-  `aclk[t]`, without an edge of that clock. `tile_up` and `noc_up` in ppn_ni
-  come from reset synchronizers that assert at once, and the crossing FIFOs
-  clear both their ends at once, so the command executor's publish and TX RAM
-  write, the ejector's and the send queue's use of `tile_up`, and ppn_ni_axi's
-  response loads can sample an input that changes inside their setup window
-  when a reset asserts. A TX buffer other than the one written can then flip
-  its published half, and an AXI transaction can get no response or two. RTL
-  simulation resolves each race one way, so no test shows it. The mend, each
-  reset carried into the other domain as a level on that domain's clock with
-  the FIFO ends reset from it, is not in this release.
+- The NI's reset crossings rest on two timing assumptions that no STA run
+  checks. A reset level from ppn_rst_level clears logic through its
+  asynchronous clear pins, and that logic must settle within one period of
+  the receiving clock. OpenSTA times no clear-to-output arc in `make synth`
+  or `make pnr` (its preset and clear arcs are off), and `make synth` also
+  leaves out recovery and removal. The three-stage pointer copies in
+  ppn_afifo keep a pointer that a reset clears from reaching the other side
+  before that side's level falls only if the reset reaches the level's first
+  flop no later than about one receiving period after it clears the pointer,
+  which no constraint states. The unit tests force the level's late fall on
+  entry, but no test models a late release of its first flop, which delays
+  the rise by one edge.
+- `make formal-afifo-drain` has no result on this RTL: its solver was still
+  running at the 3000 s limit of afifo.sby on a loaded machine. It is not
+  in CI.
+- `tile_reset_slow_read` cannot tell which missing BE packets its cut-off
+  BE_RX reads removed, so it sets the largest missing packets aside, one per
+  read, and checks only that BE_DROPS covers the flits of the rest.
 - Dual-path replication is in the RTL of every tile, in the C model and in
   the tests, but not yet closed. `make synth` on its RTL (b198ee2) meets the
   clocks, and ppn_sched, ppn_ni_inject and ppn_ni_rxbuf pass their layouts
   on it. The TX hold path from the scheduler's command through the
   injector's hold to the executor's publish crosses layout units without a
   register and is timed only in `make synth`.
-- ppn_mon and ppn_regs_commit have no layout on this RTL. Each elaborates
-  to different logic than the tree of its last layout (`make unit-same`):
-  ppn_mon through replication, and ppn_regs_commit through replication and
-  the return of unused state encodings to idle. The layout of ppn_mon on
-  this RTL was stopped in its second detailed-routing iteration (10.6 GB),
-  to leave memory for the CI run. ppn_regs_commit was not started, for the
-  same reason.
+- ppn_mon has no layout on the logic of this RTL. It elaborates to
+  different logic than the tree of its last layout (`make unit-same`),
+  through replication. Its layout on db81536 was stopped in its second
+  detailed-routing iteration (10.6 GB), to leave memory for the CI run.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
   run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
   in cycle 3 as a corruption, where the model names it as a delay. The
