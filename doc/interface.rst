@@ -62,10 +62,21 @@ reset           synchronized    release inside the block
                                 ``aresetn[t]`` rises (2 cycles)
 ==============  ==============  ==========================================
 
-Inside the block, each reset also reaches the other clock domain of an NI
-through a reset synchronizer on that domain's clock. The APB port is
-synchronous to ``clk_noc`` and has no reset of its own. It is reset with the
-NoC side by ``rst_noc_n``.
+Inside the block, each reset also reaches the other clock domain of an NI as
+a level on that domain's clock. The level falls on the second or third rising
+edge of that clock after the reset asserts and rises on the third or fourth
+rising edge after the reset ends, so nothing on that side changes between its clock edges.
+From the assertion of a reset until the second rising edge of its own clock
+after the reset ends, the NI's other clock must have at least three rising
+edges. A write beat, command or response that crossed before the edge on
+which the other side takes the reset can still take effect there. A NoC reset
+can find a tile clock stopped in Q_STOPPED. It raises ``qreqn``, which asks
+the tile's clock controller for the clock back (power controller document,
+section Reset), and ``rst_noc_n`` must then stay asserted until that tile
+clock has given the three rising edges. Otherwise the two ends of the tile's
+crossing FIFOs are not reset together and their contents are undefined. The
+APB port is synchronous to ``clk_noc`` and has no reset of its own.
+It is reset with the NoC side by ``rst_noc_n``.
 
 The block crosses between ``clk_noc`` and a tile clock only through
 asynchronous FIFOs (commands and write data toward the NoC, responses and read
@@ -74,19 +85,22 @@ data toward the tile) and two-flop synchronizers for levels.
 ============================  ================================================
 reset                         effect
 ============================  ================================================
-``aresetn[t]`` alone          The tile side of NI ``t`` and both ends of its
-                              crossing FIFOs are cleared. Transactions in
-                              flight on that port are lost. The NoC side keeps
-                              running the schedule from the last published TX
-                              buffer contents. RX buffers, their status and
-                              the BE queues on the NoC side are kept. BE
-                              packets that arrive for the tile while it is in
-                              reset are dropped, counted and credited.
+``aresetn[t]`` alone          The tile side of NI ``t`` and the tile ends of
+                              its crossing FIFOs are cleared at once, and the
+                              NoC ends on the second or third rising edge of
+                              ``clk_noc`` after ``aresetn[t]`` falls.
+                              Transactions in flight on that port are lost.
+                              The NoC side keeps running the schedule from
+                              the last published TX buffer contents. RX buffers, their status and
+                              the BE queues on the NoC side are kept.
                               The NI's command executor on ``clk_noc``
-                              enters reset when ``aresetn[t]`` falls, without
-                              a clock edge, and leaves it on the second rising
-                              edge of ``clk_noc`` after ``aresetn[t]`` rises.
-                              This clears EVENTS,
+                              enters reset on the second or third rising edge
+                              of ``clk_noc`` after ``aresetn[t]`` falls and
+                              leaves it on the third or fourth rising edge
+                              of ``clk_noc`` after the reset ends. BE packets
+                              that arrive for the tile while the executor is
+                              in reset are dropped, counted and credited.
+                              The executor's reset clears EVENTS,
                               IRQ_ENABLE and the sticky interrupt bits, so
                               the tile's reports carry event levels of zero
                               until firmware writes EVENTS again.
@@ -97,17 +111,26 @@ reset                         effect
                               sent. The APB port, the APB registers (TILE_STAT
                               and the tile's counters included) and the other
                               tiles are not affected.
-``rst_noc_n`` alone           Every unit on ``clk_noc`` is cleared, and so are
-                              both ends of every tile's crossing FIFOs. No
-                              bank is active and nothing is sent until
-                              firmware starts the network again. Every tile
-                              port drives ``AWREADY``, ``WREADY`` and
-                              ``ARREADY`` low at once and keeps them low until
-                              the port opens again (below). Every transaction
-                              accepted before the reset ends with SLVERR, and
-                              reads return zero data. A read, and a write
-                              whose data beats have all been taken, can
-                              complete during the reset. A write that still
+``rst_noc_n`` alone           Every unit on ``clk_noc`` and the NoC ends of
+                              every tile's crossing FIFOs are cleared at
+                              once. No bank is active and nothing is sent
+                              until firmware starts the network again. Tile
+                              port ``t`` and each tile end of its crossing
+                              FIFOs take the reset on the second or third
+                              rising edge of ``aclk[t]`` after ``rst_noc_n``
+                              falls, each on its own, so ``AWREADY``,
+                              ``WREADY`` and ``ARREADY`` are low from the
+                              third edge at the latest until the port opens
+                              again (below). Each transaction accepted
+                              before the reset gets exactly one response.
+                              Responses that the port takes from the
+                              crossing up to the second or third edge are
+                              returned as they came. Every other one is
+                              SLVERR, the first on the fourth or fifth edge,
+                              and reads return zero data for the beats still
+                              owed. A read, and
+                              a write whose data beats have all been taken,
+                              can complete during the reset. A write that still
                               waits for data beats completes after the reset,
                               once the port has taken the rest of its beats.
                               EVENTS, IRQ_ENABLE and the sticky interrupt bits
@@ -126,14 +149,14 @@ No port accepts a transfer while the logic behind it is in reset, which
 includes the cycles between the port's release and the release inside the
 block. An AXI or APB access that starts in the first cycle after the port's
 release, or in the first cycle after a reset ends, is served normally. On a
-tile port its READY signals can stay low for up to five tile clock cycles plus
-three NoC cycles after the reset ends while both ends of the crossing leave
+tile port its READY signals can stay low for up to six tile clock cycles plus
+five NoC cycles after the reset ends while both ends of the crossing leave
 reset. PREADY stays low while the NoC side is in reset. An APB
 access that the reset cuts off has no response, and if the master holds it
 through the reset, it is served again from its start after the release.
 ``irq_noc`` is low during a NoC reset. ``irq_tile[t]`` is low during a reset
-of tile ``t``, and from the second ``aclk[t]`` edge after a NoC reset
-asserts. Both stay low after the reset until firmware sets IRQ_ENABLE.
+of tile ``t``, and from the second or third ``aclk[t]`` edge after a NoC
+reset asserts. Both stay low after the reset until firmware sets IRQ_ENABLE.
 
 SRAM contents are not cleared by a reset, but they are not trusted after a NoC
 reset either. A NoC reset that asserts while a RAM write is in flight can
@@ -181,8 +204,8 @@ An output's reset value is the value it takes at once when the reset of its
 clock domain asserts, and holds until that reset ends. The outputs on
 ``clk_noc`` are reset by ``rst_noc_n`` and those on ``aclk[t]`` by
 ``aresetn[t]``. A NoC reset alone also drives the READY members of every
-``axi_rsp`` low at once and ``irq_tile`` low within two ``aclk[t]`` edges (see
-Clocks and resets). The Q-channel and performance outputs come from flops on
+``axi_rsp`` low from the second or third ``aclk[t]`` edge after it asserts and
+``irq_tile`` low from the second or third ``aclk[t]`` edge (see Clocks and resets). The Q-channel and performance outputs come from flops on
 ``clk_noc`` and are asynchronous to the tile's clock controller.
 
 The default structs have these members. A replacement type must have the

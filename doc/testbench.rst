@@ -50,7 +50,8 @@ The testbench keeps its own view of each reset inside the block. It holds a
 reset for two edges of that reset's clock after the port input rises, the
 release latency given in the interface specification (Clocks and resets). On
 every tile clock edge it checks that no tile port raises ``AWREADY``,
-``WREADY`` or ``ARREADY`` while its tile reset or the NoC reset is held, and
+``WREADY`` or ``ARREADY`` while its tile reset is held, or while the NoC reset
+is held from the third edge of the tile's clock after ``rst_noc_n`` fell, and
 no ``BVALID`` or ``RVALID`` while its tile reset is held. On every
 ``clk_noc`` edge it checks that ``PREADY`` is low while the NoC reset is held.
 
@@ -517,8 +518,8 @@ test                    checks
 A reset ends on the second rising edge of its own clock after its port input
 rises (the release latency of the interface specification, Clocks and
 resets), so the first edge out of reset is the third. The interface
-specification lets a tile port keep its READY signals low for up to five tile
-clock cycles plus three NoC cycles after the reset ends. The release bound of
+specification lets a tile port keep its READY signals low for up to six tile
+clock cycles plus five NoC cycles after the reset ends. The release bound of
 ``noc_release`` and ``tile_release`` is therefore the first tile edge later
 than that, and each test prints how many tile cycles after the end of the
 reset each AW and AR was accepted. A register read that is not sent over the
@@ -560,7 +561,10 @@ test                      checks
                           more data than the read-data crossing holds. No assertion may fire. Both
                           reads must be lost, and each may have taken its packet. Every other packet
                           to the tile must be read whole afterwards or its flits counted in the
-                          tile's BE_DROPS, no packet between other tiles may be lost, and the
+                          tile's BE_DROPS. The testbench cannot tell which missing packets the reads
+                          took, so it sets aside the largest missing packets, one per cut-off read,
+                          and compares the flits of the rest with BE_DROPS. No packet between other
+                          tiles may be lost, and the
                           scoreboard and the general health check run to the end.
 ``apb_read_pwdata``       GUARD_ROOT entries of both banks of tiles 0, 5, 10, 15 and one random
                           tile, and GUARD_LIMIT, BE_STALL_LIMIT and DIAG_THRESHOLD, are written and
@@ -1191,6 +1195,10 @@ proof              engine            depth      time     size
 ``hold prove``     abc pdr           unbounded  0        ``ppn_ni_exec`` and ``ppn_ni_txbuf``,
                                                          hold input free
 ``hold pair``      abc pdr           unbounded  1        as above with ``ppn_ni_inject``
+``afifo safe``     abc pdr           unbounded  285      ``ppn_afifo``, depth 4, 2-bit words,
+                                                         two free clocks and resets
+``afifo open``     abc pdr           unbounded  21       as above
+``afifo cover``    smtbmc, yices     48         8        as above, cover mode
 =================  ================  =========  =======  ===================================
 
 The times are the processor time of each proof in seconds as sby reports it,
@@ -1202,7 +1210,8 @@ tasks took 416 s. The same run without ``mesh cover``
 processor time. ``make formal FORMAL_JOBS=8`` took 406 s and 565 s of
 processor time at a load average of about 11. The two hold proofs were timed
 alone, by ``dv/formal/run.sh`` on the RTL of commit df3e727, which adds the
-hold, and not within a whole ``make formal`` run.
+hold, and not within a whole ``make formal`` run. The three FIFO tasks were
+also timed alone, by ``dv/formal/run.sh`` with two jobs.
 
 Guardian
 ~~~~~~~~
@@ -1495,6 +1504,34 @@ The harnesses leave out the tile reset, which in ``ppn_ni`` resets the
 executor but not the buffers, BE traffic, reads of RX buffers and the data
 words themselves. They have no concurrent-SVA copy and are not run in
 ``tb_formal_sim``.
+
+Clock-crossing FIFO
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/afifo.sby`` checks ``ppn_afifo`` with four entries of two bits.
+Both clocks and both resets are free inputs that can change at any solver
+step. Both resets are low in the first step, and each reset is held for at
+least three edges of the other clock. Two marked words are written once each,
+in order, among unmarked words.
+
+``afifo safe`` states that a marked word is presented only if it was written,
+at most once, in order, never after a read-side reset that followed its
+write, and not from the third read edge after a write-side reset. ``wready_o``
+and ``rvalid_o`` change only on an edge of their own clock or a reset of
+their own side, and ``rdata_o`` holds between read edges while ``rvalid_o`` is
+high. While ``rvalid_o`` is low the data is not defined and is left free.
+Each output is low during its own side's reset and from the third edge of its
+clock after the other side's reset asserts. ``afifo open`` states that
+``wready_o`` is high by the fifth write edge that follows the fourth read edge
+after both resets are released. ``afifo cover`` reaches a word presented in
+the edges after a write-side reset, a reset of either side alone with a word
+in flight followed by the second mark presented, and a reset of either side
+released before an edge of its own clock.
+
+``afifo drain`` states that the first mark, written while both sides are up,
+is presented by the seventh read edge while ``rready_i`` is high and no reset
+asserts. It runs far longer than the other tasks, so it is left out of
+``make formal`` and CI and is run alone by ``make formal-afifo-drain``.
 
 Coverage
 --------

@@ -30,29 +30,52 @@ module ppn_afifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  // either reset clears both sides at once, and each side leaves reset on its own clock
-  logic both_rst_n;
+  // Each side is cleared at once by its own reset and on an edge of its own clock by the
+  // other side's reset, so nothing it drives toward its own clock moves between edges.
+  logic w_own_rst_n;
+  logic w_peer_up;
+  logic r_own_rst_n;
+  logic r_peer_up;
+  // the assertions below sample these resets on the clock, which verilator takes for a
+  // synchronous reset
+  /* verilator lint_off SYNCASYNCNET */
   logic w_rst_n;
   logic r_rst_n;
-
-  assign both_rst_n = wrst_ni & rrst_ni;
+  /* verilator lint_on SYNCASYNCNET */
 
   ppn_rst_sync u_w_rst_sync (
       .clk_i (wclk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(w_rst_n)
+      .rst_ni(wrst_ni),
+      .rst_no(w_own_rst_n)
+  );
+
+  ppn_rst_level u_w_peer_level (
+      .clk_i (wclk_i),
+      .rst_ni(wrst_ni),
+      .req_ni(rrst_ni),
+      .up_o  (w_peer_up)
   );
 
   ppn_rst_sync u_r_rst_sync (
       .clk_i (rclk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(r_rst_n)
+      .rst_ni(rrst_ni),
+      .rst_no(r_own_rst_n)
   );
+
+  ppn_rst_level u_r_peer_level (
+      .clk_i (rclk_i),
+      .rst_ni(rrst_ni),
+      .req_ni(wrst_ni),
+      .up_o  (r_peer_up)
+  );
+
+  assign w_rst_n = w_own_rst_n & w_peer_up;
+  assign r_rst_n = r_own_rst_n & r_peer_up;
 
   // the write side opens once it has seen the read side out of reset, and the read side
   // presents only words written after that
   logic r_up_q;
-  logic w_peer_up;
+  logic w_open;
 
   always_ff @(posedge rclk_i or negedge r_rst_n) begin
     if (!r_rst_n) begin
@@ -62,11 +85,11 @@ module ppn_afifo #(
     end
   end
 
-  ppn_sync u_w_peer_up (
+  ppn_sync u_w_open_sync (
       .clk_i (wclk_i),
       .rst_ni(w_rst_n),
       .d_i   (r_up_q),
-      .q_o   (w_peer_up)
+      .q_o   (w_open)
   );
 
   // pointers
@@ -83,8 +106,12 @@ module ppn_afifo #(
   logic push;
   logic pop;
 
+  // Either side's reset clears its pointer at once. The third stage of each copy keeps that
+  // step from coming out on the other side before that side's reset level, which falls on
+  // the second or third edge of its clock.
   ppn_sync #(
-      .Width(PtrW)
+      .Width (PtrW),
+      .Stages(3)
   ) u_w_rptr_sync (
       .clk_i (wclk_i),
       .rst_ni(w_rst_n),
@@ -93,7 +120,8 @@ module ppn_afifo #(
   );
 
   ppn_sync #(
-      .Width(PtrW)
+      .Width (PtrW),
+      .Stages(3)
   ) u_r_wptr_sync (
       .clk_i (rclk_i),
       .rst_ni(r_rst_n),
@@ -103,7 +131,7 @@ module ppn_afifo #(
 
   // write side
   assign full = wptr_gray_q == (w_rptr_gray ^ LapMask);
-  assign wready_o = w_peer_up & ~full;
+  assign wready_o = w_open & ~full;
   assign push = wvalid_i & wready_o;
   assign wptr_bin_d = wptr_bin_q + ptr_t'(push);
 
@@ -117,12 +145,21 @@ module ppn_afifo #(
     end
   end
 
+  // The storage address comes from its own copy of the pointer, which no reset clears. A
+  // reset that clears the pointer close to a write edge then leaves the address alone, so
+  // that write can only spoil the free slot it was aimed at and never a slot still shown.
+  logic [AddrW-1:0] waddr_q;
+
+  always_ff @(posedge wclk_i) begin
+    waddr_q <= wptr_bin_d[AddrW-1:0];
+  end
+
   // storage
   T mem_q[Depth];
 
   always_ff @(posedge wclk_i) begin
     if (push) begin
-      mem_q[wptr_bin_q[AddrW-1:0]] <= wdata_i;
+      mem_q[waddr_q] <= wdata_i;
     end
   end
 
@@ -189,6 +226,9 @@ module ppn_afifo #(
   assert property (@(posedge rclk_i) disable iff (!r_rst_n) 32'(r_fill) <= Depth);
   assert property (@(posedge wclk_i) disable iff (!w_rst_n) push |-> 32'(w_fill) < Depth);
   assert property (@(posedge rclk_i) disable iff (!r_rst_n) pop |-> r_fill != '0);
+
+  // storage address follows the pointer outside reset
+  assert property (@(posedge wclk_i) disable iff (!w_rst_n) waddr_q == wptr_bin_q[AddrW-1:0]);
 
   // gray pointers
   assert property (@(posedge wclk_i) disable iff (!w_rst_n) $onehot0(w_gray_step));
