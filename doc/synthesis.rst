@@ -272,8 +272,8 @@ Results
 The figures below were measured by ``make synth`` on the RTL of commit
 e4ff536. At that tree ``ppn_sched``, ``ppn_guard``, ``ppn_mon``,
 ``ppn_ni_rxbuf``, ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``,
-``ppn_regs_counters`` and ``ppn_regs_commit`` elaborate to logic different
-from this RTL (``make unit-same``). Logic outside the layout units is not
+``ppn_regs_counters``, ``ppn_regs_commit`` and the four FIFO units elaborate
+to logic different from this RTL (``make unit-same``). Logic outside the layout units is not
 compared.
 
 =================================================  ===========================================
@@ -586,11 +586,13 @@ layout unit          instance          payload             bits  write side   re
 ``ppn_afifo_r``      ``u_r_fifo``      ``ppn_ni_rbeat_t``  67    ``clk_noc``  ``aclk``
 ===================  ================  ==================  ====  ===========  ===========
 
-Each unit holds the FIFO's storage, its two Gray-pointer synchronizers, the
-synchronizer of the read side's up flag and its two reset synchronizers. The
-other crossings of ``ppn_ni`` are three single-bit ``ppn_sync`` instances
-(``u_be_room_sync``, ``u_irq_sync``, ``u_idle_sync``) and two
-``ppn_rst_sync`` instances, which are not laid out.
+Each unit holds the FIFO's storage, its two Gray-pointer synchronizers of
+three stages, the synchronizer of the read side's up flag, a reset
+synchronizer for each side's own reset and a ``ppn_rst_level`` for each
+side's view of the other side's reset. The other crossings of ``ppn_ni`` are
+three single-bit ``ppn_sync`` instances (``u_be_room_sync``, ``u_irq_sync``,
+``u_idle_sync``) and two ``ppn_rst_level`` instances (``u_noc_up``,
+``u_tile_up``), which are not laid out.
 
 After the slack, ``syn/pnr_final.tcl`` writes the skew between the bits of
 each Gray pointer at each corner, on the same extracted design. It takes
@@ -607,36 +609,23 @@ corner. The skew of the receiving clock between the first-stage flip-flops
 is not part of the figure.
 
 The figures below were measured by ``make pnr UNIT=<unit>`` on the tree of
-commit 293ce58 (``ppn_afifo_rcmd`` and ``ppn_afifo_b``) and of commit e4ff536
-(``ppn_afifo_wbeat`` and ``ppn_afifo_r``), which elaborate to the same logic
-as this RTL (``make unit-same``), and printed by ``make pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
+commit b5c9e9a, whose RTL is that of this tree, and printed by ``make
+pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
 of the two pointers at the two corners.
 
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
 unit                 cells      area (um2)  setup WC  hold WC  setup BC  hold BC  DRC  skew (ps)  make target
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
-``ppn_afifo_wbeat``  7,100      1,007.0     +1080.4   +46.4    +1627.0   +22.5    0    53.1       ``make pnr UNIT=ppn_afifo_wbeat``
-``ppn_afifo_rcmd``   2,371      320.2       +1314.3   +46.0    +1737.8   +19.3    0    58.7       ``make pnr UNIT=ppn_afifo_rcmd``
-``ppn_afifo_b``      481        59.6        +1614.0   +49.9    +1879.5   +22.4    0    52.5       ``make pnr UNIT=ppn_afifo_b``
-``ppn_afifo_r``      6,079      854.1       +1129.1   +53.5    +1665.2   +21.9    0    53.2       ``make pnr UNIT=ppn_afifo_r``
+``ppn_afifo_wbeat``  7,142      1,010.3     +1050.0   +55.4    +1602.7   +24.0    0    56.2       ``make pnr UNIT=ppn_afifo_wbeat``
+``ppn_afifo_rcmd``   2,429      329.1       +1323.5   +51.3    +1758.1   +21.7    0    55.6       ``make pnr UNIT=ppn_afifo_rcmd``
+``ppn_afifo_b``      553        70.7        +1595.6   +59.5    +1871.1   +26.5    0    49.2       ``make pnr UNIT=ppn_afifo_b``
+``ppn_afifo_r``      6,149      877.0       +1121.1   +51.9    +1659.4   +22.8    0    55.7       ``make pnr UNIT=ppn_afifo_r``
 ===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
 
-Every net is routed in the four units. The worst skew of ``ppn_afifo_b`` is
-on its write pointer, whose latest bit is the top bit, which synthesis takes from
-the binary pointer's register, since the top bits of a binary and a Gray
-count are equal, so the same register also drives the write side's logic.
-The period between two steps of a pointer is 3,000 ps.
-
-``ppn_afifo_b`` and ``ppn_afifo_rcmd`` were laid out before the skew step
-removed the crossing exceptions, so their final stage was run again by
-``make pnr`` after the flow's ``clean_finish`` target had removed its
-results. That stage does not change the layout or the slack. Their runs took
-4 and 8 minutes on two threads, with peaks of 1.1 and 1.7 GB.
-
-``ppn_afifo_wbeat`` and ``ppn_afifo_r`` pass at their second runs, which
-took 19 and 17 minutes on two threads beside ``make synth``, with peaks of
-3.2 and 2.7 GB. Their first runs, beside testbench builds, were stopped for
-lack of memory in detailed routing.
+Every net is routed in the four units. The period between two steps of a
+pointer is 3,000 ps. The four runs took 6, 19, 43 and 38 minutes on two
+threads (``ppn_afifo_b``, ``ppn_afifo_rcmd``, ``ppn_afifo_r`` and
+``ppn_afifo_wbeat``), beside ``make synth`` and testbench builds.
 
 Netlist checks
 --------------

@@ -265,6 +265,7 @@ is not compared.
 
 | tree | layout units that differ from this RTL |
 |---|---|
+| db81536 | ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b, ppn_afifo_r |
 | 2be58b1 | ppn_guard, whose comparison of the violation run with GUARD_LIMIT changed after it |
 | b198ee2, 320b377, 0fd51cc, eb88e4c | ppn_guard, ppn_ni_exec, ppn_ni_eject, ppn_regs_commit |
 | d870d31, e4ff536, adcd622 | ppn_sched, ppn_guard, ppn_mon, ppn_ni_rxbuf, ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, ppn_regs_counters, ppn_regs_commit |
@@ -301,15 +302,15 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on db81536. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on db81536 |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on db81536 |
 | cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on db81536 |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 28 of 31 layout units pass on db81536 or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon and ppn_regs_commit have no layout on db81536 (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for two units |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 29 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon has no layout on the logic of this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for ppn_mon |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on db81536. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on db81536 |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. ppn_ni_axi was checked again on its layout netlist of eb88e4c (0 of 10 fields left X), and ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12) and ppn_regs_counters (0 of 11) on their layout netlists of this RTL. ppn_sched, ppn_mon, ppn_ni_rxbuf, ppn_ni_inject and ppn_regs_commit differ in logic from this RTL at the tree of their check and were not checked on db81536 | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon, and of d870d31 for ppn_time, ppn_regs_commit and the four FIFO units, and the layout netlists of this RTL for ppn_guard, ppn_ni_exec, ppn_ni_eject and ppn_regs_counters | met for the units checked, not run on db81536 for five units nor for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. On their layout netlists, ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r of b5c9e9a (0 of 2 each), ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12), ppn_regs_counters (0 of 11) and ppn_regs_commit (0 of 12) of db81536, and ppn_ni_axi of eb88e4c (0 of 10). ppn_sched, ppn_mon, ppn_ni_rxbuf and ppn_ni_inject differ in logic from this RTL at the tree of their check and were not checked again | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon and of d870d31 for ppn_time, and the layout netlists named | met for the units checked, not run on the logic of this RTL for four units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
 0 router DRC violations and every net routed. The clock-crossing FIFOs bound
 each Gray pointer to one receiving period, and their worst pointer-bit skew
-after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
+after routing is 56.2 ps (wbeat), 55.6 ps (rcmd), 49.2 ps (b) and 55.7 ps (r).
 
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | tree |
 |---|---|---|---|---|---|---|---|
@@ -327,7 +328,7 @@ after routing is 53.1 ps (wbeat), 58.7 ps (rcmd), 52.5 ps (b) and 53.2 ps (r).
 | ppn_ni_exec | 13,043 | 1,611.1 | +435.0 | +823.0 | +46.9 | +17.7 | db81536 |
 | ppn_ni_inject | 10,088 | 860.6 | +382.3 | +780.6 | +30.3 | +12.9 | b198ee2 |
 | ppn_ni_eject | 19,475 | 2,516.9 | +206.1 | +721.1 | +61.4 | +26.7 | db81536 |
-| ppn_afifo_wbeat | 7,100 | 1,007.0 | +1,080.4 | +1,627.0 | +46.4 | +22.5 | e4ff536 |
+| ppn_afifo_wbeat | 7,142 | 1,010.3 | +1,050.0 | +1,602.7 | +55.4 | +24.0 | b5c9e9a |
 | ppn_afifo_rcmd | 2,429 | 329.1 | +1,323.5 | +1,758.1 | +51.3 | +21.7 | b5c9e9a |
 | ppn_afifo_b | 553 | 70.7 | +1,595.6 | +1,871.1 | +59.5 | +26.5 | b5c9e9a |
 | ppn_afifo_r | 6,149 | 877.0 | +1,121.1 | +1,659.4 | +51.9 | +22.8 | b5c9e9a |
