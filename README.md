@@ -300,8 +300,8 @@ requirements state it. Every row not met has a line under Known issues.
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | not run on eight cores on db81536. With `JOBS=3`, beside two layouts, every step passed in 79.9 minutes: lint 53 s, elab 70 s, test 3,825 s, formal 189 s, mutants 654 s. The last whole run on eight cores, on d870d31, took 26.0 minutes | `JOBS=8 bash .ci/run`, and `JOBS=3 bash .ci/run` on db81536 | not measured on eight cores on db81536 |
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on db81536. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on db81536 |
-| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on db81536 |
-| cells and area | the full-size design synthesized and timed | 2,763,144 cells, 544,611.5 um2, 96 RAM macros. 57 minutes of Yosys and 10 of OpenSTA beside a testbench build and the fault sweep | `make synth` | met on db81536 |
+| clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
+| cells and area | the full-size design synthesized and timed | 2,759,855 cells, 544,359.6 um2, 96 RAM macros. 69 minutes of Yosys beside testbench builds and layouts. Its OpenSTA step was killed for memory beside a testbench build, and that step of `syn/synth.sh` and its summary were run again alone on the same netlist (12 minutes, 10.5 GB) | `make synth` | met on this RTL |
 | layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 29 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon has no layout on the logic of this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for ppn_mon |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on db81536. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on db81536 |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. On their layout netlists, ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r of b5c9e9a (0 of 2 each), ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12), ppn_regs_counters (0 of 11) and ppn_regs_commit (0 of 12) of db81536, and ppn_ni_axi of eb88e4c (0 of 10). ppn_sched, ppn_mon, ppn_ni_rxbuf and ppn_ni_inject differ in logic from this RTL at the tree of their check and were not checked again | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon and of d870d31 for ppn_time, and the layout netlists named | met for the units checked, not run on the logic of this RTL for four units nor for ppn_top |
