@@ -80,7 +80,8 @@ It is reset with the NoC side by ``rst_noc_n``.
 
 The block crosses between ``clk_noc`` and a tile clock only through
 asynchronous FIFOs (commands and write data toward the NoC, responses and read
-data toward the tile) and two-flop synchronizers for levels.
+data toward the tile), two-flop synchronizers for levels and the reset levels
+described above.
 
 ============================  ================================================
 reset                         effect
@@ -1251,8 +1252,9 @@ SLVERR  any write to BE_RX, any access from 0x1108 to 0x117F, and a BE_RX read t
         WRAP or INCR of more than 16 beats
 SLVERR  a register access of more than one beat, and a write to BE_RX_COUNT, TILE_STATUS,
         TIME or CYCLE
-SLVERR  every access accepted before a NoC reset, also a write that was carried out
-        before its response was lost
+SLVERR  every access accepted before a NoC reset whose response the port had not
+        taken from the crossing by the second or third ``aclk[t]`` edge after the
+        reset asserted, also a write that was carried out before its response was lost
 ======  ==================================================================================
 
 A WRAP burst touches every word of its aligned block. A write response

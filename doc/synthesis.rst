@@ -180,8 +180,8 @@ and outputs load 3.898 fF, the drive and load that the flow gives ABC.
    * - ``set_clock_groups -asynchronous``, with ``clk_noc`` and each
        ``aclk_t`` in a group of its own
      - Every crossing between ``clk_noc`` and a tile clock goes through
-       ``ppn_afifo`` or ``ppn_sync``, which is the design rule, and the tile
-       clocks never meet.
+       ``ppn_afifo``, ``ppn_sync`` or ``ppn_rst_level``, which is the design
+       rule, and the tile clocks never meet.
    * - no hold check from ``qacceptn``, ``qdeny``, ``qactive`` and
        ``perf_ack``, nor to ``qreqn``, ``perf_req`` and ``perf_level``
      - These handshakes are asynchronous, and the two-flop synchronizers in
@@ -255,7 +255,7 @@ them is bounded instead:
        never arrive in the wrong order and the synchronizer samples at most
        one changing bit. The other paths between the clocks enter a
        synchronizer as well (the read side's up flag, and each reset into
-       the other side's reset synchronizer), or carry the stored word to
+       the other side's ``ppn_rst_level``), or carry the stored word to
        ``rdata_o``, which is written one write clock before the pointer that
        publishes it. The clock latency is left out and hold is not checked,
        which is ``-datapath_only`` in other tools. OpenSTA has no
@@ -1044,7 +1044,7 @@ The layout units do not add up to their unit. Synthesized alone, a
 submodule keeps every output and cannot share logic with its neighbours.
 The four clock-crossing FIFOs of ``ppn_ni`` are laid out through wrappers
 (see Clock-crossing FIFOs under Layout). The rest of the logic in the unit's
-own module (the level and reset synchronizers and the glue of ``ppn_ni``, the
+own module (the level synchronizers, reset levels and glue of ``ppn_ni``, the
 APB decode and read multiplexer of ``ppn_regs``, the glue of ``ppn_diag``) is
 in none of the layout units.
 
@@ -1300,7 +1300,7 @@ Known limits
 - No hold, recovery or removal check is made before placement.
 - ``ppn_ni``, ``ppn_diag`` and ``ppn_regs`` exceed 40,000 cells and are laid
   out at their submodules, and the clock-crossing FIFOs of ``ppn_ni`` through
-  their wrappers. The level and reset synchronizers and the glue of
+  their wrappers. The level synchronizers, reset levels and glue of
   ``ppn_ni``, the APB decode and read multiplexer of ``ppn_regs`` and the glue
   of ``ppn_diag`` are in none of these layouts.
 - A submodule is laid out with its default parameters, except ``ppn_ni_eject``,

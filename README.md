@@ -253,13 +253,13 @@ eight-core machine beside other work. A row that says "on this RTL" was
 measured on commit b5c9e9a or later, whose RTL is that of this tree.
 Commit db81536 differs from this RTL only in the NI's reset crossings
 (ppn_afifo, ppn_rst_level and the logic of ppn_ni outside its layout units),
-so at db81536 and at every earlier tree the four FIFO layout units
-(ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r) elaborate to
-logic different from this RTL. Every other row
+so at db81536 and at every earlier tree that has them the four FIFO layout
+units (ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r)
+elaborate to logic different from this RTL. Every other row
 was measured on the earlier tree that it names, or on commit d870d31 if it
 names none. At each of those trees, and at each tree of the layout
-table below, the layout units in the next table elaborate to logic
-different from this RTL (`make unit-same TREE=<tree>`), and the other
+table below, the four FIFO layout units where the tree has them and the
+layout units in the next table elaborate to logic different from this RTL (`make unit-same TREE=<tree>`), and the other
 layout units of the tree to the same logic. Logic outside the layout units
 is not compared.
 
@@ -442,7 +442,8 @@ Targets missed and checks not complete:
   which 21 had compiled after 25 minutes at four jobs of up to 3 GB each, so
   the build was stopped. The 26-unit netlist test passed `tt_latency` and
   `cold_start` on the tree of bc599c6, whose RTL differs from this one in ten
-  layout units (Measured results), and has not been run on this RTL.
+  layout units and has none of the four FIFO layout units (Measured
+  results), and has not been run on this RTL.
 - The ppn_top netlist's reset check in Icarus (`make netlist-check
   UNIT=ppn_top`) was stopped by the kernel at 11.2 GB while compiling, and the
   whole ppn_top netlist has not been simulated.
@@ -522,8 +523,8 @@ Limits of the design:
   Liberty files have one corner, used at both. A unit's port budgets are
   assumptions about its neighbours, so a path that crosses units without a
   register is timed only in `make synth`. The logic of ppn_ni, ppn_diag and
-  ppn_regs outside their layout units (level and reset synchronizers, APB
-  decode and read multiplexer, diagnosis glue) is in no layout (Synthesis,
+  ppn_regs outside their layout units (level synchronizers and reset levels,
+  APB decode and read multiplexer, diagnosis glue) is in no layout (Synthesis,
   layout and netlist checks, section Known limits).
 
 Dual-path replication is the first later feature and is built (Features).
