@@ -281,8 +281,8 @@ requirements state it. Every row not met has a line under Known issues.
 | latency, 7 routers and 10 flits | at most 36 cycles | 29 ticks for the one such message, equal to the formula and the model, and every one of the 112 scheduled messages at its formula tick | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | jitter under full BE load from every tile, 200 cycles | zero | zero: 7,138 RX reads checked against the formula and the eject links, 0 mismatches, over 204 cycles. 5,461 BE packets sent and received, none lost | `make test TEST=tt_latency SEED=1` | met on d870d31 |
 | mode switches | every tile within one schedule cycle of the agreed event, no message lost, duplicated or sent under mixed modes | 17 mode switches in 46 cycles, each on one clock edge at the same cycle boundary at every tile, after 44 event writes at random ticks (10 in a branch instant's window). 6,618 messages on their ticks, none lost or duplicated | `make test TEST=mode_switch SEED=4` | met on d870d31 |
-| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 (100.0%) in the fault's first cycle, every shard passing. 38 minutes for the eight shards after a 16-minute build | `make test TEST=fault_sweep JOBS=3` | met on db81536 |
-| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 (100.0%) named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run naming the resource and class the model names in the same cycle | as above | met on db81536 |
+| fault detection, 320 single permanent faults (drop, corrupt, delay, misroute at 16 tiles, 16 routers, 48 links) | at least 99% within two schedule cycles | 320 of 320 (100.0%) in the fault's first cycle, every shard passing. The eight shards and the table ran two at a time on an existing testbench build, with the commands of `dv/scripts/run_tests.sh`, in 73 minutes beside other work | `make test TEST=fault_sweep` | met on this RTL |
+| fault localization, the same runs | at least 90% exactly within eight cycles, the rest in groups of at most three, misses printed | 320 of 320 (100.0%) named exactly within four cycles (mean 2.0 to 4.0 per kind and site type), none ambiguous or missed, every run naming the resource and class the model names in the same cycle | as above | met on this RTL |
 | firmware sequence and fault log | the customer's APB sequence, and FAULT_LOG gives resource id, class and cycle | `firmware_sequence` passes. A misrouting link 0->4 from cycle 2 gives one entry, 0x97000003 (valid, the class the model names, the link's id, cycle 3), and a second read returns zero | `make test TEST=firmware_sequence SEED=1`, and in CI | met on d870d31 |
 | corner cases | event on a branch point's tick, fault on the time master's tile and on the diagnosis tile's router, one-flit transient that fences nothing, commit that meets a pending switch | `branch_tick_event`, `fault_master_tile`, `diag_router_fault`, `transient_tile`, `transient_link` and `commit_switch` pass | `make test COVERAGE=1`, in CI | met on d870d31 |
 | correctness invariants | on its tick or named in a fault report, no two TT flits at one output, recovery BE routes west-first | checked by the latency, agreement and fault tests against the model. `mesh tt` proves no collision unbounded. `model_rules` and `detour12` see west-first breaches refused | `make test COVERAGE=1`, `make formal`, in CI | met on d870d31 |
