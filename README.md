@@ -302,9 +302,9 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, two cores | aims at half an hour, within the 120-minute limit | not measured on db81536. The last full run, on commit f7b9579, took 71.4 minutes | `JOBS=2 taskset -c 0,1 bash .ci/run` | not measured on db81536 |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
 | cells and area | the full-size design synthesized and timed | 2,759,855 cells, 544,359.6 um2, 96 RAM macros. 69 minutes of Yosys beside testbench builds and layouts. Its OpenSTA step was killed for memory beside a testbench build, and that step of `syn/synth.sh` and its summary were run again alone on the same netlist (12 minutes, 10.5 GB) | `make synth` | met on this RTL |
-| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 29 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout, and ppn_mon has no layout on the logic of this RTL (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval, not measured for ppn_mon |
+| layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 30 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on db81536. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on db81536 |
-| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. On their layout netlists, ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r of b5c9e9a (0 of 2 each), ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12), ppn_regs_counters (0 of 11) and ppn_regs_commit (0 of 12) of db81536, and ppn_ni_axi of eb88e4c (0 of 10). ppn_sched, ppn_mon, ppn_ni_rxbuf and ppn_ni_inject differ in logic from this RTL at the tree of their check and were not checked again | `make netlist-check`: the synthesis netlists of the tree of ad59901, of 64d2100 for ppn_mon and of d870d31 for ppn_time, and the layout netlists named | met for the units checked, not run on the logic of this RTL for four units nor for ppn_top |
+| reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. On their layout netlists, ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r of b5c9e9a (0 of 2 each), ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12), ppn_regs_counters (0 of 11), ppn_regs_commit (0 of 12) and ppn_mon (0 of 6) of db81536, and ppn_ni_axi of eb88e4c (0 of 10). ppn_sched, ppn_ni_rxbuf and ppn_ni_inject differ in logic from this RTL at the tree of their check and were not checked again | `make netlist-check`: the synthesis netlists of the tree of ad59901, and of d870d31 for ppn_time, and the layout netlists named | met for the units checked, not run on the logic of this RTL for three units nor for ppn_top |
 
 Layouts, each from `make pnr UNIT=<unit>` on the tree named. Slack is in ps,
 worst setup and hold at the slow (WC) and fast (BC) corners. Every unit has
@@ -318,7 +318,7 @@ after routing is 56.2 ps (wbeat), 55.6 ps (rcmd), 49.2 ps (b) and 55.7 ps (r).
 | ppn_sched | 10,516 | 7,899.2 | +160.3 | +694.4 | +45.3 | +0.5 | b198ee2 |
 | ppn_guard | 6,927 | 4,039.0 | +811.5 | +1,486.9 | +38.5 | +1.7 | db81536 |
 | ppn_time | 2,533 | 251.7 | +332.5 | +785.0 | +55.8 | +30.7 | e4ff536 |
-| ppn_mon | no layout on this RTL (Known issues) |  |  |  |  |  |  |
+| ppn_mon | 19,764 | 2,358.4 | +86.1 | +655.7 | +38.5 | +21.3 | db81536 |
 | ppn_agree_agent | 2,720 | 166.4 | +512.5 | +857.5 | +42.7 | +20.9 | e4ff536 |
 | ppn_pwr | 680 | 73.2 | +1,410.4 | +1,788.4 | +48.3 | +22.4 | e4ff536 |
 | ppn_ni_axi | 2,530 | 280.8 | +554.1 | +900.4 | +42.1 | +17.1 | eb88e4c |
@@ -374,10 +374,6 @@ Targets missed and checks not complete:
   on it. The TX hold path from the scheduler's command through the
   injector's hold to the executor's publish crosses layout units without a
   register and is timed only in `make synth`.
-- ppn_mon has no layout on the logic of this RTL. It elaborates to
-  different logic than the tree of its last layout (`make unit-same`),
-  through replication. Its layout on db81536 was stopped in its second
-  detailed-routing iteration (10.6 GB), to leave memory for the CI run.
 - `replica_sweep_ci` and `replica_sweep` fail (dv/known_failures.txt) on one
   run: a permanent delay on link 9->10 of `replica.txt` from cycle 2 is named
   in cycle 3 as a corruption, where the model names it as a delay. The
