@@ -295,7 +295,7 @@ requirements state it. Every row not met has a line under Known issues.
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on db81536 |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on db81536 |
 | coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.6% of branches in all. 87 of 87 cover points hit | `make coverage`, in CI | met on db81536 |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, and the TX hold proofs hold prove and hold pair unbounded. Longest task mesh cover (196 s) on three jobs | `make formal FORMAL_JOBS=3`, in CI | met on db81536 |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, the TX hold proofs hold prove and hold pair unbounded, and the clock-crossing FIFO's afifo safe and afifo open unbounded and afifo cover at depth 48. Longest task afifo safe (333 s), 8.4 minutes on four jobs beside other work | `make formal FORMAL_JOBS=4`, in CI | met on this RTL |
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived. 28.7 minutes on two jobs beside other work | `make mutants JOBS=2`, in CI | met on db81536 |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
 | CI, eight cores | aims at half an hour | not run on eight cores on db81536. With `JOBS=3`, beside two layouts, every step passed in 79.9 minutes: lint 53 s, elab 70 s, test 3,825 s, formal 189 s, mutants 654 s. The last whole run on eight cores, on d870d31, took 26.0 minutes | `JOBS=8 bash .ci/run`, and `JOBS=3 bash .ci/run` on db81536 | not measured on eight cores on db81536 |
