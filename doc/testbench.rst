@@ -358,8 +358,11 @@ test                    checks
 ``be_stall_drop``       ``dense.txt`` with BE load between every pair except toward tile 9, which
                         stops reading its receive queue while tiles 1, 6 and 14 send it
                         eight-word packets. Within 600 cycles, under the default limit, nothing
-                        is dropped or lost. With BE_STALL_LIMIT 96 the first drop must come 88
-                        to 160 cycles after the ejector last took a flit, and the lost flits to
+                        is dropped or lost. With BE_STALL_LIMIT 96 the first drop must come at
+                        least 96 cycles after the ejector last took a head, which restarts the
+                        shared wait count, and at most 160 cycles after the last BE flit entered
+                        the ejector. The other VC can still take the flits of an open packet
+                        while a head waits, so the flits give no lower bound. The lost flits to
                         every tile must equal its BE_DROPS.
 ``be_eject_rate``       ``rx_back_to_back.txt``, in which tile 9 receives no TT flit, with every
                         tile clock at 3.0 ns. For each length of one to eight words, tile 9

@@ -1002,6 +1002,8 @@ endtask
 longint pwr_eject_edge[N];
 longint pwr_drop_edge[N];
 longint pwr_drop_gap[N];
+longint pwr_take_edge[N];
+longint pwr_take_gap[N];
 bit     pwr_drop_watch;
 
 for (genvar t = 0; t < N; t++) begin : gen_pwr_drops
@@ -1009,13 +1011,22 @@ for (genvar t = 0; t < N; t++) begin : gen_pwr_drops
     pwr_eject_edge[t] = -1;
     pwr_drop_edge[t] = -1;
     pwr_drop_gap[t] = -1;
+    pwr_take_edge[t] = -1;
+    pwr_take_gap[t] = -1;
   end
+
+  // a head taken by the ejector restarts the wait count
+  always @(posedge clk_noc)
+    if (pwr_drop_watch &&
+        (dut.gen_tile[t].u_tile.u_ni.u_eject.grant & dut.gen_tile[t].u_tile.u_ni.u_eject.take) != '0)
+      pwr_take_edge[t] = noc_cycle + 1;
 
   always @(posedge clk_noc)
     if (pwr_drop_watch) begin
       if (dut.tile_stat[t].be_drops !== '0 && pwr_drop_edge[t] < 0) begin
         pwr_drop_edge[t] = noc_cycle + 1;
         pwr_drop_gap[t]  = pwr_eject_edge[t] < 0 ? -1 : noc_cycle + 1 - pwr_eject_edge[t];
+        pwr_take_gap[t]  = pwr_take_edge[t] < 0 ? -1 : noc_cycle + 1 - pwr_take_edge[t];
       end
       if (router_out_seen[t][PortLocal].valid === 1'b1 && router_out_seen[t][PortLocal].cls == ClassBe)
         pwr_eject_edge[t] = noc_cycle + 1;
@@ -1027,6 +1038,8 @@ task automatic pwr_drop_watch_start();
     pwr_eject_edge[t] = -1;
     pwr_drop_edge[t] = -1;
     pwr_drop_gap[t] = -1;
+    pwr_take_edge[t] = -1;
+    pwr_take_gap[t] = -1;
   end
   pwr_drop_watch = 1;
 endtask
@@ -1228,11 +1241,17 @@ task automatic test_be_stall_drop();
   note(be.summary());
   if (pwr_drop_edge[d] < 0) fail($sformatf("tile %0d never dropped with its queue full past %0d cycles", d, limit));
   else begin
-    note($sformatf("tile %0d: first BE drop %0d cycles after the last BE flit entered its ejector", d,
-                   pwr_drop_gap[d]));
-    if (pwr_drop_gap[d] < limit - 2 * int'(Cfg.vc_depth) || pwr_drop_gap[d] > limit + 64)
-      fail($sformatf("tile %0d: first drop %0d cycles after the ejector last took a flit, BE_STALL_LIMIT is %0d", d,
-                     pwr_drop_gap[d], limit));
+    note($sformatf("tile %0d: first BE drop %0d cycles after the last BE flit entered its ejector, %0d after it last took a head",
+                   d, pwr_drop_gap[d], pwr_take_gap[d]));
+    // the wait count restarts when a head is taken and must pass the limit, and the other VC can still take
+    // the flits of an open packet meanwhile, so the flits on the eject link bound the drop only from above
+    if (pwr_take_gap[d] < 0) fail($sformatf("tile %0d: no head taken by its ejector before the first drop", d));
+    else if (pwr_take_gap[d] < limit)
+      fail($sformatf("tile %0d: first drop %0d cycles after the ejector last took a head, BE_STALL_LIMIT is %0d", d,
+                     pwr_take_gap[d], limit));
+    if (pwr_drop_gap[d] > limit + 64)
+      fail($sformatf("tile %0d: first drop %0d cycles after the last BE flit entered its ejector, BE_STALL_LIMIT is %0d",
+                     d, pwr_drop_gap[d], limit));
   end
   for (int t = 0; t < N; t++)
     if (t != d && pwr_drop_edge[t] >= 0) note($sformatf("tile %0d also dropped BE flits", t));
