@@ -291,7 +291,7 @@ requirements state it. Every row not met has a line under Known issues.
 | replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1` (RTL of b198ee2), in CI | met on b198ee2 |
 | replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on db81536 | `make test TEST=replica_sweep_ci` (RTL of b198ee2) | not met for one run on b198ee2, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met on d870d31, test a known failure |
-| tests | self-checking unit, model and top-level tests on fixed seeds | 95 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `be_stall_drop` failed in that run on a bound that the specification does not give, and passes with its check restated (`make test TEST=be_stall_drop`, seeds 1 and 2). `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` in the two-core CI run on 44d6b07, in CI | met on this RTL, two known failures |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 95 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `be_stall_drop` failed in that run on a bound that the specification does not give, and passes with its check restated (`make tb-run TEST=be_stall_drop`, seeds 1 and 2). `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` in the two-core CI run on 44d6b07, in CI | met on this RTL, two known failures |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on this RTL |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on this RTL |
 | coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.5% of branches in all. 87 of 87 cover points hit. The failing tests write no coverage data | `make coverage` on the data of the two-core CI run on 44d6b07, in CI | met on this RTL |
