@@ -65,18 +65,23 @@ reset           synchronized    release inside the block
 Inside the block, each reset also reaches the other clock domain of an NI as
 a level on that domain's clock. The level falls on the second or third rising
 edge of that clock after the reset asserts and rises on the third or fourth
-rising edge after the reset ends, so nothing on that side changes between its clock edges.
-From the assertion of a reset until the second rising edge of its own clock
-after the reset ends, the NI's other clock must have at least three rising
-edges. A write beat, command or response that crossed before the edge on
-which the other side takes the reset can still take effect there. A NoC reset
-can find a tile clock stopped in Q_STOPPED. It raises ``qreqn``, which asks
-the tile's clock controller for the clock back (power controller document,
-section Reset), and ``rst_noc_n`` must then stay asserted until that tile
-clock has given the three rising edges. Otherwise the two ends of the tile's
-crossing FIFOs are not reset together and their contents are undefined. The
-APB port is synchronous to ``clk_noc`` and has no reset of its own.
-It is reset with the NoC side by ``rst_noc_n``.
+rising edge after the reset ends, so nothing on that side changes between its
+clock edges. From the assertion of a reset until the second rising edge of its
+own clock after the reset ends, the NI's other clock must have at least three
+rising edges. Otherwise the two ends of the tile's crossing FIFOs are not
+reset together and their contents are undefined. A write beat, command or
+response that crossed before the edge on which the other side takes the reset
+can still take effect there.
+
+A tile clock controller that is reset with ``rst_noc_n`` must run the tile
+clock while it is in reset, even when it resets to Q_STOPPED. One that is not
+reset with the NoC can have the tile clock stopped in Q_STOPPED when a NoC
+reset comes. The reset raises ``qreqn``, which asks that controller for the
+clock back (power controller document, section Reset), and ``rst_noc_n`` must
+then stay asserted until the tile clock has given the three rising edges.
+
+The APB port is synchronous to ``clk_noc`` and has no reset of its own. It is
+reset with the NoC side by ``rst_noc_n``.
 
 The block crosses between ``clk_noc`` and a tile clock only through
 asynchronous FIFOs (commands and write data toward the NoC, responses and read
@@ -239,8 +244,8 @@ controller, which is specified in the power controller document (sections
 Q-channel, Performance level, Timeouts and Reset). Each of their inputs
 passes a two-flop synchronizer on ``clk_noc``. A NoC reset applies the reset
 values of their outputs at once, so a tile's clock controller should be reset
-with ``rst_noc_n``, and ``rst_noc_n`` must never be asserted alone
-while a tile's Q-channel is in Q_REQUEST.
+with ``rst_noc_n`` and must run the tile clock while in reset. ``rst_noc_n``
+must never be asserted alone while a tile's Q-channel is in Q_REQUEST.
 
 Links and flits
 ---------------

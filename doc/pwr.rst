@@ -91,13 +91,18 @@ Reset
 The LPI rules let the controller leave reset with ``qreqn`` high, so the clock
 controller is released from its own reset into Q_RUN, or into Q_EXIT if it
 resets to Q_STOPPED. The clock controller should be reset with ``rst_noc_n``.
-If it is not, a NoC reset raises ``qreqn`` in whatever state the channel is
-in. From the LPI state Q_STOPPED this is a legal exit and the tile clock is
-requested back. From Q_DENIED it is a legal release of the denial. From
-Q_REQUEST it breaks the LPI rule that ``qreqn`` stays low until the request is
-answered, so the system must not assert ``rst_noc_n`` alone while a tile's
-channel is in Q_REQUEST. The controller cannot prevent that case, because its
-reset is asynchronous and nothing of the handshake survives it.
+It must then run the tile clock while in reset (interface specification,
+Clocks and resets). A controller that resets to Q_STOPPED keeps the tile clock
+running until it leaves its reset into Q_EXIT, because the tile ends of the
+crossing FIFOs take the NoC reset only on edges of that clock. If the clock
+controller is not reset with ``rst_noc_n``, a NoC reset raises ``qreqn`` in
+whatever state the channel is in. From the LPI state Q_STOPPED this is a legal
+exit and the tile clock is requested back. From Q_DENIED it is a legal release
+of the denial. From Q_REQUEST it breaks the LPI rule that ``qreqn`` stays low
+until the request is answered, so the system must not assert ``rst_noc_n``
+alone while a tile's channel is in Q_REQUEST. The controller cannot prevent
+that case, because its reset is asynchronous and nothing of the handshake
+survives it.
 
 After such a reset the controller starts in Q_RUN and follows the channel.
 Two cycles after the release it sees the synchronized ``qacceptn`` low or

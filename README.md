@@ -499,8 +499,8 @@ Limits of the design:
 - FAULT_LOG carries bits 20:0 of the cycle count, so an entry must be read
   within 2^21 cycles to know its cycle (interface specification, Fault log).
 - A NoC reset alone while a tile's Q-channel is in Q_REQUEST raises QREQn
-  before the answer, so the clock controller should take `rst_noc_n` too
-  (Power controller, section Reset).
+  before the answer, so the clock controller should take `rst_noc_n` too and
+  must run the tile clock while in reset (Power controller, section Reset).
 - A healthy tile stopped four cycles in a row is charged like a dead one, and
   a misrouted message charges no path (Reference model, section Known
   behaviour).
