@@ -422,24 +422,22 @@ placement density is 0.60, and the die is sized by one of four rules:
   square die with about 0.4 um of edge per port bit. Its pins are on M4 at
   the left and right edges and on M5 at the top and bottom, the platform's
   defaults. A denser edge leaves the detailed router too little room near the
-  pins (``ppn_time``, 502 port bits on a 25 um die, took over 15 minutes in
-  its first router iteration).
+  pins.
 - The four units with the most port bits (``ppn_ni_eject``,
   ``ppn_regs_commit``, ``ppn_diag_intake`` and ``ppn_diag_eval``) place their
   pins on two layers per edge, M4 and M6 at the left and right and M5 and M7
   at the top and bottom, with about 0.2 um of edge per port bit (0.14 um for
-  ``ppn_regs_commit``, under Layout results). Each layer
-  then holds its pins as densely as under the rule above, on a die of half
-  the side. That rule gave them dies of 156 to 332 um, and the detailed
-  router of ``ppn_regs_commit`` on its 314 um die was stopped at 14.6 and
-  12.2 GB in the first iteration of its two attempts. The power grid
+  ``ppn_regs_commit``). Each layer then holds its pins as densely as under
+  the rule above, on a die of half the side. The rule above would give them
+  dies of 156 to 332 um, and the detailed router's memory grows with the die,
+  past 12 GB for ``ppn_regs_commit`` at 314 um. The power grid
   has its supply pins on M6 at the left and right edges, and the pin placer
   leaves them clear. ``ppn_ni_eject`` has an 80 um die, which its cell area
   needs for 40% utilization.
 - The schedule and guard RAMs (``fakeram7_2048x39``) are 166.6 um tall, so
   ``ppn_guard`` has a die of 90 x 200 um and ``ppn_sched`` one of
   110 x 200 um. The TX buffer RAM (``fakeram_256x64``) is 42 um tall, and
-  with its halo it did not fit the 43 um core that 40% utilization gave
+  with its halo it does not fit the 43 um core that 40% utilization gives
   ``ppn_ni_txbuf``, so that unit has a die of 44 x 54 um.
 - Every other unit has a core sized for 40% utilization.
 
@@ -469,12 +467,12 @@ The port bits of the layout units are counted on their RTL as elaborated by
 
 Hold repair after clock-tree synthesis and after global routing works on
 estimated wires, and the routed parasitics can take a few picoseconds more
-from a short path. ``ppn_ni_axi`` met hold after global routing and then
-failed removal at BC by 0.7 ps in the final report. The configuration
-therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps, so that both repairs aim above
-zero. The final check is still made at zero slack. ``ppn_ni_txbuf`` repairs
-to zero, because with the margin its hold repair reaches the resizer's buffer
-limit, which stops the flow (see Layout results).
+from a short path, so the configuration sets ``HOLD_SLACK_MARGIN`` to 20 ps
+and both repairs aim above zero. The final check is made at zero slack.
+``ppn_ni_txbuf`` repairs to zero. The data and address pins of its RAM have
+a hold time of 50 ps, and with the margin the repair after clock-tree
+synthesis pads every one of them and reaches the resizer's buffer limit,
+which stops the flow.
 
 The stock flow repairs hold for the last time after global routing, and a
 RAM's clock branch can still come out late after detailed routing (see the
@@ -484,13 +482,12 @@ design with OpenRCX and the platform's rules, as the final report does, and
 reads the parasitics into OpenSTA. ``repair_timing -hold`` then repairs every
 endpoint whose hold slack is below 5 ps at either corner. The nets it changes
 are timed on global-route estimates until they are routed, which is the
-reason for the margin. At 2 ps, routing the repaired nets of ``ppn_guard``
-left a data pin of its RAM 0.5 ps short at BC. When the repair adds or
-resizes a cell, the new cells are legalized, every net of a new, moved or
-resized cell loses its wires, and the detailed router runs again to route
-those nets. A unit whose routed hold slack is at least 5 ps at both corners
-gets no new cell, and its layout is left as routed. Layouts made before the
-margin was raised used 2 ps.
+reason for the margin. When the repair adds or resizes a cell, the new cells
+are legalized, every net of a new, moved or resized cell loses its wires, and
+the detailed router runs again to route those nets. A unit whose routed hold
+slack is at least 5 ps at both corners gets no new cell, and its layout is
+left as routed. Layouts on trees before db81536 were made with a target of
+2 ps.
 
 A unit passes when all of the following hold in the flow's reports:
 
@@ -526,12 +523,10 @@ neighbouring unit on the same balanced tree, and its data cannot change
 before that insertion delay plus its own clock-to-output time. Measured from
 the ideal edge, a minimum input delay of 0 ps would let the data change a
 whole insertion delay earlier than any register can launch it, and hold
-repair would pad every input path by that much. ``ppn_guard`` shows it,
-since ``router_flit_o`` registers ``ni_flit_i`` and ``u_walk.cfg_q``
-registers ``cfg_req_i`` through a single gate. With the ideal edge, the hold
-repair after clock-tree synthesis in ``make pnr UNIT=ppn_guard`` found 846
-failing endpoints with a worst slack of -281 ps and stopped at its buffer
-limit after 1,290 hold buffers, still at -150 ps.
+repair would pad every input path by that much. In ``ppn_guard``, for
+example, ``router_flit_o`` registers ``ni_flit_i`` and ``u_walk.cfg_q``
+registers ``cfg_req_i`` through a single gate, and padding those paths by the
+insertion delay takes the hold repair past its buffer limit.
 
 The SDC therefore measures every input delay, minimum and maximum, from the
 clock pin of one of the unit's own registers on the same clock, the first by
@@ -542,8 +537,8 @@ clock, so the maximum input delay moves with the minimum, which makes setup
 on an input path tighter by the insertion delay. Output delays stay on the
 ideal edge, because a reference pin there would loosen setup by the same
 amount. The clock period and the port budgets are unchanged, and before
-clock-tree synthesis the reference pin sees the ideal edge, so ``make synth``
-times the same paths as before.
+clock-tree synthesis the reference pin sees the ideal edge, so the reference
+pin changes nothing in ``make synth``.
 
 The guard RAM is a clock sink of its own, and clock-tree synthesis balances
 it to the register tree with delay buffers on its own branch. It adds no
@@ -608,24 +603,10 @@ and fails a FIFO unit whose report lacks either synchronizer at either
 corner. The skew of the receiving clock between the first-stage flip-flops
 is not part of the figure.
 
-The figures below were measured by ``make pnr UNIT=<unit>`` on the tree of
-commit b5c9e9a, whose RTL is that of this tree, and printed by ``make
-pnr-summary``. Slack and skew are in picoseconds, and the skew is the worst
-of the two pointers at the two corners.
-
-===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
-unit                 cells      area (um2)  setup WC  hold WC  setup BC  hold BC  DRC  skew (ps)  make target
-===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
-``ppn_afifo_wbeat``  7,142      1,010.3     +1050.0   +55.4    +1602.7   +24.0    0    56.2       ``make pnr UNIT=ppn_afifo_wbeat``
-``ppn_afifo_rcmd``   2,429      329.1       +1323.5   +51.3    +1758.1   +21.7    0    55.6       ``make pnr UNIT=ppn_afifo_rcmd``
-``ppn_afifo_b``      553        70.7        +1595.6   +59.5    +1871.1   +26.5    0    49.2       ``make pnr UNIT=ppn_afifo_b``
-``ppn_afifo_r``      6,149      877.0       +1121.1   +51.9    +1659.4   +22.8    0    55.7       ``make pnr UNIT=ppn_afifo_r``
-===================  =========  ==========  ========  =======  ========  =======  ===  =========  =================================
-
-Every net is routed in the four units. The period between two steps of a
-pointer is 3,000 ps. The four runs took 6, 19, 43 and 38 minutes on two
-threads (``ppn_afifo_b``, ``ppn_afifo_rcmd``, ``ppn_afifo_r`` and
-``ppn_afifo_wbeat``), beside ``make synth`` and testbench builds.
+The skew of each FIFO unit, the worst of its two pointers at the two
+corners, is given with its layout in the README (Parapet-NoC, section
+Measured results), against the 3,000 ps between two steps of a pointer. The
+four layouts took 6 to 43 minutes on two threads, with 2 to 3 GB.
 
 Netlist checks
 --------------
@@ -740,36 +721,16 @@ inactive fails, with ``qreqn_o``, ``perf_req_o``, ``quiescent_o`` and
 ``state_o`` left X. The same copy of ``ppn_ni_axi`` fails with
 ``b_valid``, ``r_valid``, ``b_ready_o``, ``r_ready_o`` and ``idle_o`` left X.
 
-``make netlist-check`` with its default list was run on the netlists of
-``make pnr UNIT=<unit> PNR_TARGET=synth`` for every layout unit: the nine
-units that are laid out whole and the eighteen layout units of ``ppn_ni``,
-``ppn_diag`` and ``ppn_regs``. The RTL was that of commit ad59901, of
-64d2100 for ``ppn_mon`` and of 714c3b9 for ``ppn_ni_eject``. Every one of
-them passes.
-
-=============================================================  =======  =====================
-netlists                                                       result   control fields left X
-=============================================================  =======  =====================
-the nine units laid out whole                                  PASS     0 of 71
-the seven layout units of ``ppn_ni``                           PASS     0 of 45
-the five layout units of ``ppn_diag``                          PASS     0 of 16
-the six layout units of ``ppn_regs``                           PASS     0 of 35
-the four FIFO units, layout netlists                           PASS     0 of 8
-=============================================================  =======  =====================
-
-The two FIFO units were checked by ``make netlist-check UNIT="ppn_afifo_b
-ppn_afifo_rcmd"`` on the layout netlists of the runs under Clock-crossing
-FIFOs. A copy of the ``ppn_afifo_b`` layout netlist with every reset pin
-tied inactive fails, with both ``wready_o`` and ``rvalid_o`` left X.
-``ppn_afifo_wbeat`` and ``ppn_afifo_r`` were checked the same way on their
-layout netlists of the tree of e4ff536, and ``ppn_ni_axi`` on its layout
-netlist of the tree of eb88e4c, with 0 of 10 fields left X.
-
-Copies of the ``ppn_pwr`` and ``ppn_router`` netlists of an earlier run with
-the reset and set pins tied inactive, checked by
-``syn/netlist_check/check.py`` with ``--netlist``, fail with four of six and
-eight of ten fields left X. ``ppn_top`` has not been checked, because Icarus
-was stopped by the kernel at 11.2 GB while compiling its netlist.
+The results of the check, per unit and with the tree of each netlist, are
+in the README (Parapet-NoC, section Measured results). As further deliberate
+test bugs, a copy of the ``ppn_afifo_b`` layout netlist with every reset pin
+tied inactive fails with both ``wready_o`` and ``rvalid_o`` left X, and
+copies of the ``ppn_pwr`` and ``ppn_router`` synthesis netlists with the
+reset and set pins tied inactive, checked by ``syn/netlist_check/check.py``
+with ``--netlist``, fail with four of six and eight of ten fields left X.
+None of the copies is part of the project. ``ppn_top`` has no result,
+because Icarus needs more memory than the machine has to compile its
+netlist (README, Known issues).
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -830,9 +791,8 @@ returns the old one, and ``rd_out`` is random after a clock without
 
 The platform's flip-flop models clock their UDPs through the delayed signals
 of ``$setuphold``, which lets Verilator update one register before the next
-has sampled it. With them, the first netlist run (seven units, RTL of commit
-83be9bd) failed ``cold_start``, and the scheduler's unit testbench on its
-netlist answered a configuration read one cycle early. ``asap7_seq.v``
+has sampled it, and the next register then takes the new value a cycle
+early. ``asap7_seq.v``
 therefore models the two flip-flops that synthesis uses
 (``DFFASRHQNx1_ASAP7_75t_R`` and ``DFFHQx4_ASAP7_75t_R``) with plain edge
 processes, and a cell without a model there fails the build. As in the
@@ -864,8 +824,7 @@ machine. Every instance not listed is RTL.
      - ``make netlist-test NETLIST_TEST=tt_latency SEED=1``: build
        1,567 s, run 95 s, 7,131 RX reads checked against the formula,
        0 mismatches, 5,353 BE packets sent and received. ``cold_start``
-       passes on the same build (26 s) and in an earlier build of the same
-       26 netlists named in ``NETLIST_UNITS`` (build 1,382 s, run 17 s).
+       passes on the same build (26 s).
    * - the same without the manager's ``u_regs`` and ``u_diag`` units
      - PASS
      - ``cold_start``: build 808 s, run 17 s. ``tt_latency`` on the same
@@ -877,10 +836,10 @@ build was run by starting the built binary with ``+TEST=<test>``, as
 Verilator front end needs memory for every instance of a netlist, not for
 every module. It peaked at 5.5 GB in the build of the first row and at
 2.8 GB in that of the second, and stays resident while the two compiler
-jobs, of up to 3.8 GB each, run beside it. A build that replaced the four NI
-layout units without ``TileId`` in all sixteen tiles was stopped by the
-kernel for lack of memory at 8.6 GB, which is why their parameters are
-passed down.
+jobs, of up to 3.8 GB each, run beside it. The four NI layout units without
+``TileId`` take their parameters from their parent so that they replace
+tile 0 only, because their netlists in all sixteen tiles take the front end
+past 8.6 GB.
 
 As a deliberate test bug, a copy of the ``ppn_router`` netlist was made in
 which the inverter that drives data bit 5 of the local output is a buffer,
@@ -914,20 +873,8 @@ reach the RTL body beside the netlist, among them ``ni_flit``, which the
 fault and mode tests watch and force. ``syn/netlist_sim/run.sh`` prints the
 peak memory of the largest process of the build.
 
-The three syntheses were made on the RTL of commit e4ff536, whose layout
-units that differ from this RTL are listed under Results: 132,998 cells for
-``ppn_tile``, 87,440 for ``ppn_diag`` and 50,724 for ``ppn_regs``, each in
-under four minutes. The build of the test did not finish. Verilator's
-front end ran about 20 minutes and peaked at 5.6 GB, and it wrote 361 C++
-files of 369 MB in all, the largest 4.3 MB. After 25 minutes of compiling at
-four jobs, each of up to 3 GB, 21 of the files were compiled, so the build
-was stopped and no test ran. At that rate the build needs several hours.
-
-The ``ppn_top`` netlist of ``make synth`` (commit bc599c6) did not fit the
-reset check: ``make netlist-check UNIT=ppn_top`` was stopped by the kernel
-after 63 s, at 11.2 GB, while Icarus compiled the 155 MB netlist, with
-other work on the machine. The whole netlist has not been built in
-Verilator either.
+This build has no result (README, Known issues). Its front end writes
+about 370 MB of C++, and at four compiler jobs the build needs several hours.
 
 Cells and area per unit
 -----------------------
@@ -1014,9 +961,8 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ``ppn_regs_route_check``  ``ppn_regs``  1          1,215   149.6                                 ``make pnr UNIT=ppn_regs_route_check PNR_TARGET=synth``
 ========================  ============  =========  ======  ==========  ========================  =======================================================
 
-Every layout unit in the table is under 40,000 cells. On the RTL of commit
-83be9bd, ``ppn_diag`` had a single counting unit, ``ppn_diag_count``, of
-56,956 cells. It is now divided into three modules:
+Every layout unit in the table is under 40,000 cells. The counting of
+``ppn_diag`` is divided into three modules for that reason:
 
 =====================  ================================================================
 module                 contents
@@ -1029,16 +975,15 @@ module                 contents
                        flags of 40 resources, instantiated for ids 0 to 39 and 40 to 79
 =====================  ================================================================
 
-The lane outputs of ``ppn_diag_queue`` and every output of
-``ppn_diag_charge`` and ``ppn_diag_counters`` come from registers. The
-queue's ``free_o`` and ``snap_o`` are combinational, as they were before the
-split. ``snap_o`` and the hold decision of ``ppn_diag_eval`` reach the
-counters only through their clear register, because a clear in the same tick
-would carry a path through three layout units into 2,592 registers. The
-counters therefore clear one tick after an applied hand-over, which does not
-change the ports of ``ppn_diag`` (Diagnosis and recovery, section Record
-counting). The glue in ``ppn_diag`` ORs the per-source flags of the two
-counter slices.
+The lane outputs of ``ppn_diag_queue`` and every output of ``ppn_diag_charge``
+and ``ppn_diag_counters`` come from registers. The queue's ``free_o`` and
+``snap_o`` are combinational. ``snap_o`` and the hold decision of
+``ppn_diag_eval`` reach the counters only through their clear register,
+because a clear in the same tick would carry a path through three layout units
+into 2,592 registers. The counters therefore clear one tick after an applied
+hand-over, which does not change the ports of ``ppn_diag`` (Diagnosis and
+recovery, section Record counting). The glue in ``ppn_diag`` ORs the
+per-source flags of the two counter slices.
 
 The layout units do not add up to their unit. Synthesized alone, a
 submodule keeps every output and cannot share logic with its neighbours.
@@ -1051,233 +996,75 @@ in none of the layout units.
 Layout results
 --------------
 
-Each figure below was measured by ``make pnr UNIT=<unit>`` and printed by
-``make pnr-summary``. Slack is in picoseconds. The RTL column gives the commit
-whose RTL the run read. The cell count is the flow's final count of standard
-cells, with the buffers, hold cells and clock tree that it adds.
+The figures of every layout, measured by ``make pnr UNIT=<unit>`` and printed
+by ``make pnr-summary``, are given in the README (Parapet-NoC, section
+Measured results) with the tree that each was made on. That section also
+lists the trees at which a unit elaborates to logic different from this RTL.
+Every layout there has every signal net routed and no router violation. The
+notes below hold for those layouts.
 
-========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
-unit                      RTL      cells  area (um2)  setup WC  hold WC  setup BC  hold BC  unrouted    DRC
-========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
-``ppn_pwr``               6b354df  674    72.7        +1409.8   +16.6    +1785.2   +7.1     0 of 605    0
-``ppn_agree_agent``       6b354df  2709   165.6       +512.4    +23.2    +857.3    +6.0     0 of 1153   0
-``ppn_agree_mgr``         6b354df  3646   170.4       +777.6    +25.6    +979.0    +8.0     0 of 1609   0
-``ppn_recover``           6b354df  5560   563.6       +1030.1   +15.6    +1602.2   +6.0     0 of 5048   0
-``ppn_guard``             a49d995  6739   4022.0      +684.6    +40.2    +1433.3   +2.4     0 of 4688   0
-``ppn_ni_axi``            eb88e4c  2530   280.8       +554.1    +42.1    +900.4    +17.1    0 of 2382   0
-``ppn_ni_txbuf``          a49d995  1096   800.5       +924.8    +7.2     +1069.3   +2.2     0 of 867    0
-``ppn_sched``             9f038de  9825   7847.0      +97.2     +26.1    +674.4    +3.3     0 of 7894   0
-``ppn_regs_scrub``        890a9c1  1134   122.4       +637.6    +47.2    +943.1    +19.9    0 of 1041   0
-``ppn_regs_route_check``  890a9c1  1489   161.1       +1302.8   +44.6    +1738.8   +19.2    0 of 1383   0
-``ppn_regs_fault_log``    ef4067e  2799   415.5       +1259.4   +39.9    +1705.2   +19.4    0 of 2517   0
-``ppn_regs_mgr``          a697ad3  17318  2039.7      +79.5     +20.6    +597.9    +20.5    0 of 16183  0
-``ppn_router``            e3ba9e5  28583  3710.6      +707.7    +49.8    +1422.3   +19.7    0 of 27549  0
-``ppn_ni_inject``         7814a5b  9939   844.6       +440.5    +26.8    +805.9    +15.9    0 of 8539   0
-``ppn_time``              bc599c6  2552   256.0       +313.8    +59.1    +775.3    +25.4    0 of 1985   0
-``ppn_ni_rxbuf``          bc599c6  15610  2457.9      +294.3    +49.3    +724.9    +9.6     0 of 14908  0
-``ppn_ni_beq``            bc599c6  18775  2278.4      +62.4     +46.1    +642.1    +21.2    0 of 17779  0
-``ppn_ni_exec``           9ce9c4b  13015  1608.2      +243.0    +50.6    +752.2    +21.3    0 of 12334  0
-``ppn_mon``               64d2100  19115  2276.1      +141.3    +44.8    +683.1    +18.9    0 of 16901  0
-``ppn_diag_queue``        6bb6dc9  13811  1772.7      +749.5    +36.1    +973.4    +16.1    0 of 13885  0
-``ppn_regs_counters``     6bb6dc9  30554  3787.9      +45.7     +54.2    +599.1    +18.7    0 of 29654  0
-``ppn_diag_charge``       6bb6dc9  18552  2146.5      +137.9    +48.2    +1229.0   +18.0    0 of 17902  0
-``ppn_diag_counters``     6bb6dc9  21050  2353.3      +352.7    +51.0    +1243.6   +21.2    0 of 20360  0
-``ppn_diag_intake``       e4ff536  2781   186.9       +530.1    +48.8    +884.3    +22.1    0 of 2201   0
-``ppn_ni_eject``          e4ff536  19478  2515.5      +252.3    +53.6    +744.0    +22.8    0 of 18460  0
-========================  =======  =====  ==========  ========  =======  ========  =======  ==========  ===
+Every layout but that of ``ppn_ni_beq`` was made with the hold repair after
+detailed routing. The layouts of ``ppn_guard``, ``ppn_mon``, ``ppn_ni_exec``,
+``ppn_ni_eject``, ``ppn_regs_counters`` and ``ppn_regs_commit`` (tree
+db81536) and of the four FIFO units (tree b5c9e9a) were made with its target
+of 5 ps, and the others with 2 ps.
 
-At the RTL of their rows ``ppn_sched``, ``ppn_guard``, ``ppn_time``,
-``ppn_mon``, ``ppn_ni_rxbuf``, ``ppn_ni_exec``, ``ppn_ni_inject``,
-``ppn_ni_eject`` and ``ppn_regs_counters`` elaborate to logic different from
-this RTL (``make unit-same``), so those rows do not stand for it. The unit of
-every other row elaborates to the same logic at its RTL as here.
+Clock-tree synthesis balances the clock branch of ``ppn_guard``'s RAM to the
+register tree with delay buffers, against register latencies estimated from
+placement. Routing can make the register tree faster than that estimate
+while the delay buffers keep their delay, so the RAM is clocked late. The
+paths from ``u_walk.cfg_q`` and ``u_walk.wb_data_q`` reach ``wd_in`` of the
+``fakeram7_2048x39`` macro, whose hold time is 50 ps, through one gate, and
+these are the paths for which the flow repairs hold again after detailed
+routing. The port paths of ``router_flit_o``, ``u_walk.cfg_q`` and
+``ni_credit_o`` meet hold with the input delays of the Constraints section.
 
-``ppn_guard``, ``ppn_ni_txbuf``, ``ppn_router``, ``ppn_mon``,
-``ppn_ni_inject``, ``ppn_regs_mgr``, ``ppn_diag_queue``,
-``ppn_regs_counters``, ``ppn_diag_charge`` and ``ppn_diag_counters`` were
-laid out with the hold repair after detailed routing, which found no hold
-violation in the last eight. The other layouts were made before it and have
-not been run again. Their final hold slack, taken from the same extraction as the one the
-repair reads, is at least 2 ps at both corners, so the repair at that margin would add no
-cell and leave their layouts as routed. That follows from the script and was
-not checked by a run.
+``ppn_ni_txbuf`` has the same cause at its ``fakeram_256x64``, whose hold
+time is also 50 ps. The repairs after clock-tree synthesis and global routing
+aim at zero, and the global-routing step ends at a worst hold slack of
++0.02 ps on its estimated wires. The extraction of the routed layout gives
+-14.8 ps on the chip enable of the RAM, with 74 endpoints below the target
+of the repair. The repair adds 84 hold buffers, legalization moves cells by
+up to 11.3 um on the 44 x 54 um die, and 340 nets are routed again, with no
+router violation left. The worst hold path is the removal check at BC from
+``rst_ni`` to ``published_o[0]`` (+2.2 ps).
 
-``ppn_pwr``, ``ppn_agree_agent``, ``ppn_agree_mgr`` and ``ppn_recover`` pass
-on the tree of 6b354df, with the input delays on a register leaf and the
-mended worst-path report.
+``ppn_ni_axi`` is timed with every port against ``aclk``, and every connected
+port bit has a constrained path. Its worst hold path at BC runs from
+``noc_up_i`` to ``cur_doomed_q`` (+17.1 ps). Bit 64 of ``r_beat_i`` connects
+to no cell.
 
-``ppn_diag_queue``, ``ppn_regs_counters``, ``ppn_diag_charge`` and
-``ppn_diag_counters`` pass on the tree of 6bb6dc9, the first two side by side
-with no other work and the last two beside a CI run, after earlier runs of the
-first three were stopped for memory beside other builds. Detailed routing on
-two cores peaked at 4.5 GB in 21 minutes for ``ppn_diag_queue``, 8.8 GB in
-38 minutes for ``ppn_regs_counters``, 5.6 GB for ``ppn_diag_charge`` and
-7.3 GB for ``ppn_diag_counters``. The worst setup slack of
-``ppn_regs_counters`` at WC is +45.7 ps.
+The worst setup path of ``ppn_ni_beq`` at WC runs from ``offset_i`` to
+``data_o`` (+62.4 ps).
 
-``ppn_sched`` passes on its second attempt, on the tree of 9f038de without
-the hold margin. Its first attempt, with the input delays on the ideal edge,
-failed hold in clock-tree synthesis. The worst setup path at WC runs from
-``time_i`` through the receive arbitration to the output ``rx_gnt_o``
-(+97.2 ps), and the worst hold path at BC ends at a data input of a schedule
-RAM (+3.3 ps).
+``ppn_diag_intake`` has its 2,134 pins on two layers per edge. The pin
+placer puts them in clusters at the middle of each edge, mostly at its
+minimum spacing of two tracks, on all four layers. Global routing has no
+overflow on any layer (6.1% of the resources used), and the detailed router
+ends with no violation after four iterations.
 
-``ppn_router`` passes on the tree of e3ba9e5, with the counts of discarded BE
-flits. Detailed routing peaked at 8.7 GB and took 51 minutes on two cores.
-Its earlier pass, on the tree of 9f038de before those counts, had 28,174
-cells and a hold slack of +2.1 ps at BC.
+The peak memory of the flow on two threads, which is that of detailed
+routing, is given below for the layouts where it was recorded.
 
-``ppn_ni_inject`` passes on the tree of 7814a5b with exactly the figures of
-its first layout on the tree of 84b8453, because its RTL did not change
-between the two trees. Its die is set by its port bits, and detailed routing
-peaked at 8.7 GB.
+=====================  ===========  ======================================
+unit                   peak memory  run time
+=====================  ===========  ======================================
+``ppn_mon``            10.4 GB      69 min
+``ppn_router``         8.7 GB       51 min of detailed routing
+``ppn_diag_counters``  7.3 GB
+``ppn_regs_mgr``       7.2 GB
+``ppn_diag_intake``    7.0 GB       15 min
+``ppn_ni_beq``         5.9 GB       32 min of detailed routing
+``ppn_diag_charge``    5.6 GB
+``ppn_diag_queue``     4.5 GB       21 min of detailed routing
+``ppn_ni_axi``         2.2 GB
+``ppn_time``           2.1 GB       5.9 min
+=====================  ===========  ======================================
 
-``ppn_ni_axi`` passes on the tree of eb88e4c, whose RTL of the unit is that
-of e4ff536, with every port timed against ``aclk``. Its earlier layouts
-timed the ports that face the clock-crossing FIFOs against a virtual
-``clk_noc``, and on this layout that SDC leaves 272 of the 408 connected
-port bits without a constrained path, where the current one leaves none.
-With those ports timed the layout has 2,530 cells, 123 more than before, and
-its worst hold path at BC runs from ``noc_up_i`` to ``cur_doomed_q``
-(+17.1 ps). The run took 109 minutes with a peak of 2.2 GB, most of it
-waiting for memory beside test builds. Bit 64 of ``r_beat_i`` connects to
-no cell.
-
-``ppn_ni_txbuf`` passes with the hold repair after detailed routing, on the
-tree of a49d995. Its repairs after clock-tree synthesis and global routing aim
-at zero (see the configuration), and the global-routing step ended at a worst
-hold slack of +0.02 ps on its estimated wires. The extraction of the routed
-layout gave -14.8 ps on the chip enable of its RAM (``fakeram_256x64``), the
-figure of the earlier failing run, and 74 endpoints were below the 2 ps
-target of the repair. The repair added 84 hold buffers. Legalization moved
-cells by up to 11.3 um on the 44 x 54 um die, and 340 nets were routed
-again, with no router violation left. The worst hold path is now the removal check at BC from ``rst_ni`` to
-``published_o[0]`` (+2.2 ps).
-
-Its two earlier runs, without the repair after routing, failed, the second
-on the tree of 1179113. In the first, the hold repair after clock-tree
-synthesis had to add hold buffers on every data and address pin of the RAM,
-whose hold time is 50 ps, and it stopped the flow at the resizer's buffer
-limit before it reached the 20 ps margin. The second repaired to zero instead and passed
-clock-tree synthesis with +0.7 ps on ``ce_in``. In its final report the path
-from ``inj_req_i`` through an input buffer and one OR gate arrived at
-92.5 ps, while the RAM's clock pin, behind two delay buffers, was at 57.2 ps
-and needed the data until 107.2 ps, a slack of -14.8 ps.
-
-``ppn_regs_mgr`` passes on the tree of a697ad3, whose RTL of the unit is
-that of the release. Its detailed routing was stopped four times for memory
-beside other work, and the passing run repeated it and the later steps in
-the same build folder, peaking at 7.2 GB.
-
-``ppn_regs_scrub``, ``ppn_regs_route_check`` and ``ppn_regs_fault_log`` pass
-with the hold margin. ``ppn_regs_fault_log`` was run in two steps, to global
-routing with ``PNR_TARGET=grt`` and then to the end in the same build folder,
-so that its detailed routing started when memory allowed.
-
-``ppn_mon`` passes on the tree of 64d2100, on which the RX walk requests its
-next read from the response's pointer alone (Monitor, RX walker). Detailed
-routing peaked at 10.1 GB. The first attempt, on the RTL that decided the next
-RX read after the lateness check, was stopped by the kernel for lack of memory
-in detailed routing, and a run to global routing failed setup at WC by
--173.7 ps on a path from ``rx_rsp_data_i`` to ``rx_addr_o`` through
-``ppn_mon_walk``. With the RX walk that requests from the response's pointer,
-global routing gave +25.7 ps at WC, from ``time_i.cycle`` through the cycle
-start to ``rx_req_o``, and the worst path from ``rx_rsp_data_i`` had
-+436.3 ps to ``rx_req_o`` and +638.9 ps to ``rx_addr_o`` (read from the
-global-routing database with ``report_checks``).
-
-``ppn_guard`` passes with the hold repair after detailed routing, on the
-tree of a49d995. In that run the repairs after clock-tree synthesis and
-global routing aimed at the 20 ps margin, and the global-routing step ended
-at a worst hold slack of +20.7 ps on its estimated wires. The extraction of
-the routed layout gave -14.4 ps on ``wd_in[12]`` of the ``fakeram7_2048x39``
-macro, whose hold time is 50 ps, with 29 endpoints below the 2 ps target of
-the repair. The repair added 40 hold buffers, legalization moved neighbouring
-cells by at most 0.8 um, and 166 nets were routed again, with no router
-violation left. The worst hold path at BC now runs from
-``u_walk.wb_data_q[22]`` into ``wd_in[22]`` (+2.4 ps).
-
-The earlier failing run, on the RTL of 83be9bd with the constraints of
-893ab36 and without the repair after routing, shows the cause. Every failing
-path ran from ``u_walk.cfg_q`` or ``u_walk.wb_data_q`` through one gate into
-``wd_in``. Clock-tree synthesis balances the macro's clock branch to the
-register tree with seven delay buffers, against register latencies estimated
-from placement. Routing makes the register tree faster than that estimate
-while the delay buffers keep their delay. In that run's final report the
-RAM's clock pin was at 287 ps (WC) and 156 ps (BC), the register leaves at
-about 175 to 210 ps (WC), and the register of the worst path at 116 ps (BC).
-Most of the estimate's excess is the unbuffered wire from ``clk_i``, which
-the pin placer puts on the bottom edge next to the RAM's clock pin, to the
-root of the register tree about 145 um away. The port paths of
-``router_flit_o``, ``u_walk.cfg_q`` and ``ni_credit_o`` meet hold with the
-input delays of the Constraints section.
-
-``ppn_time`` passes on the 56 um die, on the tree of e4ff536, whose time
-base takes a sync only from the time master. The run took 5.9 minutes on two
-threads with a peak of 2.1 GB, and it gave 2,533 cells, setup +332.5 ps (WC)
-and +785.0 ps (BC), and hold +55.8 ps (WC) and +30.7 ps (BC). Its pass on the
-tree of bc599c6, before that change and before the hold repair after
-detailed routing, had +313.8 ps at WC from ``cycle_last_i`` to
-``time_next_o``. An earlier run on a 25 um die with 502 port bits still had
-392 router violations after the first detailed-routing iteration and was
-stopped, and the die rule above comes from it.
-
-``ppn_ni_rxbuf`` passes at its first run, on the tree of bc599c6, in 34 minutes
-with a peak of 5.1 GB in detailed routing. Its worst hold check at BC ends at
-the read enable of one of its two ``fakeregfile_128x64`` macros (+9.6 ps).
-
-``ppn_ni_beq`` passes on the same tree. Its first run, and a second in the
-same build folder, were stopped in detailed routing to free memory. A third
-``make pnr`` in that folder took it from the global-routing result through
-detailed routing (32 minutes, peak 5.9 GB) to the final report. Its worst
-setup path at WC runs from ``offset_i`` to ``data_o`` (+62.4 ps).
-
-``ppn_ni_exec`` passes at its first run, on the tree of 9ce9c4b, whose flow
-repairs hold after detailed routing. That step found no hold violation and
-changed nothing. The run took 26 minutes with a peak of 6.2 GB on its 96 um
-die.
-
-``ppn_diag_intake`` passes on the 110 um die with its pins on two layers per
-edge, with the configuration of adcd622 and the RTL of e4ff536. It was run in
-two steps in one build folder, to global routing with ``PNR_TARGET=grt`` (4
-minutes, peak 0.6 GB) and then to the end (11 minutes). The pin placer put the
-2,134 pins in clusters at the middle of each edge, mostly at its minimum
-spacing of two tracks, on all four layers. Global routing had no overflow on
-any layer (6.1% of the resources used), with +443.9 ps of setup and +20.1 ps
-of hold slack on its estimated wires. The detailed router ended with no
-violation after four iterations, in 9.6 minutes with a peak of 7.0 GB, and the
-hold repair after it found no violation.
-
-``ppn_ni_eject`` passes on the 80 um die, with ``CollectReports`` at 1, on
-the same tree and in the same two steps (7 minutes to global routing, then
-25 minutes to the end). Global routing had no overflow (12.9% of the
-resources used), with +187.1 ps of setup and +21.9 ps of hold slack. The
-detailed router ended with no violation after four iterations, in 20 minutes
-with a peak of 6.2 GB, and the hold repair after it found no violation.
-
-``ppn_diag_eval`` has no result on its 166 um die. Its run to global routing
-took 13 minutes with a peak of 1.3 GB and had no overflow (8.8% of the
-resources used), with +376.9 ps of setup and +20.2 ps of hold slack. Detailed
-routing from that result was stopped three times in its first iteration,
-because the router had passed 9 GB while the machine had less than 4 GiB free
-beside other work. It was at 9.5 GB after 10% of the iteration, at 13.6 GB at
-80% of it (4,340 violations after 13.5 minutes), and at 9.1 GB in the third
-run. A third run, on a 110 um die on the release tree, had no overflow in
-global routing (16% of the resources used) and +544.6 ps of setup, and its
-detailed router had 7,517 violations after the first iteration at 9.5 GB. It
-had not finished when the release was made. On these dies the router's
-memory follows the die more than the cells. It peaked at 7.0 GB for the 2,781 cells of ``ppn_diag_intake`` on
-110 um and at 6.2 GB for the 19,478 cells of ``ppn_ni_eject`` on 80 um.
-
-``ppn_regs_commit`` passes on a 110 um die, about 0.14 um of edge per port
-bit, on the RTL of d870d31, in 22 minutes with a peak of 7.3 GB. Its layout has
-11,780 cells and 1,102.0 um2, setup +249.0 ps (WC) and +837.7 ps (BC), hold
-+29.8 ps (WC) and +16.6 ps (BC), every one of 12,460 nets routed and no
-router violation. This was its third attempt. The first two, on the 314 um
-die, ended without a detailed route (stopped at 14.6 and 12.2 GB), the second
-with -87.4 ps of setup at WC after global routing. A run to global routing on
-a 158 um die had +171.3 ps of setup and +21.5 ps of hold slack, the flow's
-worst over both corners.
+On the dies with pins on two layers per edge the router's memory follows the
+die more than the cells. ``ppn_diag_eval`` has no routed layout. Its
+detailed routing passed 13 GB in the first iteration on its 166 um die, and
+the README lists it under Known issues.
 
 Known limits
 ------------
@@ -1319,8 +1106,8 @@ Known limits
   register tree at the cost of a larger skew. Neither has been taken through
   ``make pnr``.
 - The hold repair after detailed routing times the nets it changes on
-  global-route estimates, and its 2 ps target is the only allowance for the
-  difference to the routed wires.
+  global-route estimates, and its target of 5 ps (2 ps on trees before
+  db81536) is the only allowance for the difference to the routed wires.
 - The minimum output delay is measured from the ideal edge, while the peer
   captures at the insertion delay of the tree, so the hold check on an output
   path of a laid-out unit is looser than the real one by that delay.

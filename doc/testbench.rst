@@ -1410,16 +1410,11 @@ induction step of ``mesh tt``, the longest, takes about a minute.
 
 ``mesh cover`` adds about 105 s to the two-job run. Yosys spends 96 s of
 processor time building its model, and smtbmc then reaches the seven covers
-in about 75 s. Depth 13 is already the least that reaches ``c_be_credit``,
-and no cheaper form of the task was tried, because it adds under two minutes
-to a two-core CI run of about 71 minutes. In an earlier run of the six covers
-before ``c_sync_eject``, smtbmc with yices and ``btor btormc`` each reached all
-of them in about 80 s once the model was built, while bitwuzla and boolector
-took up to four times as long for the first covers and were stopped. Yices is
-used, because smtbmc names each cover it reaches and checks the assertions
-along its traces. The task has a limit of 1,200 s of wall-clock time. With the
-proofs' limit of 600 s it once timed out at a load average of about 15,
-because Yosys alone took 543 s to build the model.
+in about 75 s. Depth 13 is the least that reaches ``c_be_credit``. The task
+runs smtbmc with yices, because smtbmc names each cover it reaches and checks
+the assertions along its traces. Its limit of 1,200 s of wall-clock time is
+twice that of the proofs, because on a loaded machine Yosys alone can take
+over 540 s to build the model.
 
 Without the payload tie-off ``mesh link`` took 37 minutes, the induction step
 of ``mesh cut`` took 757 s, and the induction step of ``mesh tt`` did not
@@ -1458,11 +1453,6 @@ head to zero                                ``c_sync_eject`` unreached
 add a cover of a flit on the north output   the seven covers reached, the new
 of tile 0, at the mesh edge                 one unreached
 ==========================================  ====================================
-
-In an earlier run at depth 15, before ``c_sync_eject`` was added, the first
-copy did not fail cleanly. No TT cover was reached up to step 13, but the
-check of step 14 did not finish within a 600 s limit, and the task ended in a
-time-out, which also prints ``FAIL``.
 
 TX hold
 ~~~~~~~

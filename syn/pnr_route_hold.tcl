@@ -4,8 +4,7 @@
 # routed register tree can come out faster, so hold is repaired again on the routed
 # design. Untouched nets keep their extracted parasitics, and the nets the repair
 # changes are timed on global-route estimates until they are routed again, so the
-# repair aims 5 ps above zero (at 2 ps, routing the repaired nets of ppn_guard left a
-# RAM data pin 0.5 ps short at BC).
+# repair aims 5 ps above zero to leave room for their routed wires.
 set margin 5
 set block [ord::get_db_block]
 
