@@ -291,14 +291,14 @@ requirements state it. Every row not met has a line under Known issues.
 | replicated messages, directed cases | two pairs of one buffer per cycle, AXI bursts across a pair, marking changed by a mode switch and a commit, a one-flit transient on one copy, tile and NoC reset in mid-pair, a detour mode that leaves a message unpaired | `replica_two_pairs`, `replica_axi_burst` (127 bursts, every published value one whole burst), `replica_marking`, `replica_transient`, `replica_reset` pass; `replica_detour` (link 0->1 fenced, tile 0's two messages published unpaired in every cycle of the detour mode) | `make test COVERAGE=1` (RTL of b198ee2), in CI | met on b198ee2 |
 | replicated messages under single faults | every replicated message published in every cycle at the model's tick under each single fault of both routes | `replica_sweep_ci` (a subset of fixed rule in four shards): 63 of 64 runs agree with the model in every check, and every run publishes every replicated message at the model's tick with the model's copy. Run 122, a delay on link 9->10, is named in its first full cycle as a corruption where the model names a delay (Known issues). The full `replica_sweep` is long and was not run on db81536 | `make test TEST=replica_sweep_ci` (RTL of b198ee2) | not met for one run on b198ee2, test a known failure |
 | BE delivery at the ejector | at least 95% of the packets on the eject link reach the receive queue | 0.994 to 1.007 in every case. The test's own second rule (eject link at 95% of its free ticks under overload) fails | `make test TEST=be_eject_rate SEED=1` | met on d870d31, test a known failure |
-| tests | self-checking unit, model and top-level tests on fixed seeds | 95 pass (unit, model and top-level, the seven replicated-message tests among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `be_stall_drop` failed in that run on a bound that the specification does not give, and passes with its check restated (`make tb-run TEST=be_stall_drop`, seeds 1 and 2). `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` in the two-core CI run on 44d6b07, in CI | met on this RTL, two known failures |
+| tests | self-checking unit, model and top-level tests on fixed seeds | 96 pass (unit, model and top-level, the seven replicated-message tests and `be_stall_drop` among them). `be_eject_rate` and `replica_sweep_ci` fail as known failures. `fault_sweep` and `replica_sweep` are long and run on their own (rows above) | `make test COVERAGE=1` in the eight-core CI run on 91fc15b, in CI | met on this RTL, two known failures |
 | lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passes | `make lint`, in CI | met on this RTL |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | passes | `make elab`, in CI | met on this RTL |
-| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.5% of branches in all. 87 of 87 cover points hit. The failing tests write no coverage data | `make coverage` on the data of the two-core CI run on 44d6b07, in CI | met on this RTL |
-| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, the TX hold proofs hold prove and hold pair unbounded, and the clock-crossing FIFO's afifo safe and afifo open unbounded and afifo cover at depth 48. Longest task afifo safe (333 s), 8.4 minutes on four jobs beside other work | `make formal FORMAL_JOBS=4`, in CI | met on this RTL |
-| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 41 rows. On db81536, 38 rows (M32 to M39 drawn on the replication lines): 36 killed by their tests, M06 and M19 proved equivalent by eqy and waived, 28.7 minutes on two jobs beside other work. On this RTL, M40 to M42, drawn on the reset-crossing lines, are killed by the afifo and NI unit tests (`dv/mutants/run.sh` on those rows alone) | `make mutants JOBS=2`, in CI | met on db81536, the three new rows on this RTL |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every directory at 90% or more: rtl/ni lowest in lines (92.7%), rtl/diag lowest in branches (95.1%), 97.1% of lines and 97.5% of branches in all. 87 of 87 cover points hit. The failing tests write no coverage data | `make coverage` in the eight-core CI run on 91fc15b, in CI | met on this RTL |
+| formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, the TX hold proofs hold prove and hold pair unbounded, and the clock-crossing FIFO's afifo safe and afifo open unbounded and afifo cover at depth 48. Longest task afifo safe (166 s), 183 s in all on eight jobs | `make formal FORMAL_JOBS=8` in the eight-core CI run on 91fc15b, in CI | met on this RTL |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 41 rows: 39 killed by their tests, M06 and M19 proved equivalent by eqy and waived, 443 s on eight jobs | `make mutants COVERAGE=1` in the eight-core CI run on 91fc15b, in CI | met on this RTL |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
-| CI, eight cores | aims at half an hour | not run on eight cores on db81536. With `JOBS=3`, beside two layouts, every step passed in 79.9 minutes: lint 53 s, elab 70 s, test 3,825 s, formal 189 s, mutants 654 s. The last whole run on eight cores, on d870d31, took 26.0 minutes | `JOBS=8 bash .ci/run`, and `JOBS=3 bash .ci/run` on db81536 | not measured on eight cores on db81536 |
+| CI, eight cores | aims at half an hour | 31.5 minutes with no other work on the machine, every step passing: lint 38 s, elab 52 s, test 1,168 s (96 passed, the two known failures), coverage 1 s, formal 183 s, mutants 443 s (39 killed, 2 proved equivalent) | `JOBS=8 bash .ci/run` with an empty HOME on a clean clone of 91fc15b | not met by 1.5 minutes on this RTL |
 | CI, two cores | aims at half an hour, within the 120-minute limit | over the limit. With `JOBS=2` on two cores, beside layouts and the fault sweep on the other cores: lint 69 s, elab 81 s, and the run stopped after 7,375 s (122.9 minutes) when `make test COVERAGE=1` ended with `be_stall_drop` failing, before coverage, formal and mutants. That step took 14,302 s of processor time, so on two cores it alone needs about two hours | `JOBS=2 taskset -c 0,1 bash .ci/run` on 44d6b07 | not met |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
 | cells and area | the full-size design synthesized and timed | 2,759,855 cells, 544,359.6 um2, 96 RAM macros. 69 minutes of Yosys beside testbench builds and layouts. Its OpenSTA step was killed for memory beside a testbench build, and that step of `syn/synth.sh` and its summary were run again alone on the same netlist (12 minutes, 10.5 GB) | `make synth` | met on this RTL |
@@ -446,8 +446,8 @@ Targets missed and checks not complete:
 - `.ci/run` does not fit the 120-minute limit on two cores. On 44d6b07, with
   `JOBS=2` on two cores, it stopped at 122.9 minutes when its test step
   ended, before coverage, formal and mutants, and that step alone took
-  14,302 s of processor time. CI on eight cores has no whole-run figure on
-  this RTL. The last, on d870d31, took 26.0 minutes.
+  14,302 s of processor time. On eight cores the whole run takes 31.5
+  minutes, over the half hour that CI aims at.
 - `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
   driven only there. The late-start tests run at seed 1 only, with their
   diagnosis checks from the specification, because the model does not model a
