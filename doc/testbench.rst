@@ -97,7 +97,9 @@ clock's low phase is seen on no falling edge, so a test that applies one ends
 the open transactions itself (``lose_open``).
 
 Each tile clock reaches its port through a model of the tile's clock
-controller (``tb_clkctl``), which runs on the free-running tile clock. It
+controller (``tb_clkctl``), which runs on the free-running tile clock. It is
+reset with ``rst_noc_n`` into Q_RUN and runs the tile clock while in reset,
+as the interface specification asks of such a controller. It
 answers a quiesce request by accepting or denying after a delay that the test
 sets, stops the tile clock while the Q-channel is stopped and restarts it when
 ``qreqn`` rises, drives ``qactive`` when the test asks, and acknowledges
