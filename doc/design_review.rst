@@ -8,14 +8,14 @@ second review of the plan. Rows DR11 to DR15 come from the review of the
 plan for dual-path replication. The fixes of these rows went into the plan or the
 specification.
 
-Rows M1 to M19 are faults found later in the RTL, the C model, the layout
-flow and the formal harness. M1 to M3, M5 and M6 lie in the diagnosis unit
+Rows M1 to M20 are faults found later in the RTL, the C model, the layout
+flow, the formal harness and the specification. M1 to M3, M5 and M6 lie in the diagnosis unit
 and the C model, M4 in the NI and M7 in the time base and scheduler. M6 was
 found by reading the RTL against the C model, M8 to M10 and M14 by reading
 the RTL against the interface specification, and M16 and M17 by reading the
 RTL alone. M11, M12 and M19 were found in layout, M13 in the formal harness,
-M15 by a top-level test written from the specification and M18 by reading
-the layout flow. A test that fails today is listed in
+M15 by a top-level test written from the specification, M18 by reading
+the layout flow and M20 by a case that followed the documents' advice. A test that fails today is listed in
 ``dv/known_failures.txt`` and in the README's known issues. Tests marked long
 in ``dv/tb/tests.txt`` run only when named, as in
 ``make test TEST=fault_sweep``.
@@ -432,5 +432,19 @@ in ``dv/tb/tests.txt`` run only when named, as in
      - medium
      - The time and the next cycle are stepped ahead of their registers, so
        no carry follows the compare or reaches an output.
-     - ``tb_regs``, ``commit``, ``firmware_sequence``, the layout is not
-       complete (README, Known issues)
+     - ``tb_regs``, ``commit``, ``firmware_sequence``,
+       ``make pnr UNIT=ppn_regs_commit``
+   * - M20
+     - The documents advised resetting a tile's clock controller with
+       ``rst_noc_n``. A controller that resets to Q_STOPPED then holds the
+       tile clock stopped through the NoC reset, so the tile ends of the
+       crossing FIFOs take the reset only after the NoC ends have left it,
+       and old write beats are replayed (EVENTS reads 0x11 after the reset).
+     - high
+     - The interface specification requires a clock controller reset with
+       ``rst_noc_n`` to run the tile clock while in reset, also when it
+       resets to Q_STOPPED, and the power controller document and the README
+       give the same advice.
+     - No test: a tile clock stopped through a NoC reset is outside the
+       specification. The testbench's clock controller follows the rule in
+       ``noc_reset`` and every other test.
