@@ -883,32 +883,25 @@ Cells and area per unit
 list the flat synthesis of each unit alone, by ``make pnr UNIT=<unit>
 PNR_TARGET=synth``, with the platform's RVT cells of the slow corner. Area
 includes the fake macros. The figures were measured on the tree of commit
-bc599c6 and again, with the same counts, on that of ad59901, except those of
-``ppn_mon`` (RTL of 64d2100), ``ppn_ni_eject`` (RTL of 714c3b9), and
-``ppn_ni``, ``ppn_diag`` and ``ppn_regs``, which were synthesized alone on the
-tree of bddd38d. At each of these trees ``ppn_sched``, ``ppn_guard``,
-``ppn_time``, ``ppn_mon``, ``ppn_ni_rxbuf``, ``ppn_ni_exec``,
-``ppn_ni_inject``, ``ppn_ni_eject``, ``ppn_regs_counters`` and
-``ppn_regs_commit`` elaborate to logic different from this RTL
-(``make unit-same``). Results above gives the three as ``make synth`` keeps
-them.
+91fc15b, whose RTL is that of this tree.
+Results above gives the units as ``make synth`` keeps them.
 
 ===================  =================  ======  ==========  ========================  ==================================================
 unit                 function           cells   area (um2)  macros                    make target
 ===================  =================  ======  ==========  ========================  ==================================================
 ``ppn_router``       router             25,454  3,449.9                               ``make pnr UNIT=ppn_router PNR_TARGET=synth``
-``ppn_ni``           network interface  83,803  12,863.0    1 ``fakeram_256x64``,     ``make pnr UNIT=ppn_ni PNR_TARGET=synth``
+``ppn_ni``           network interface  84,870  12,978.7    1 ``fakeram_256x64``,     ``make pnr UNIT=ppn_ni PNR_TARGET=synth``
                                                             2 ``fakeregfile_128x64``
-``ppn_sched``        scheduler          6,424   7,616.5     2 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_sched PNR_TARGET=synth``
-``ppn_guard``        guardian           3,540   3,846.8     1 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_guard PNR_TARGET=synth``
-``ppn_time``         time base          1,436   198.9                                 ``make pnr UNIT=ppn_time PNR_TARGET=synth``
-``ppn_mon``          monitor            15,315  2,077.8                               ``make pnr UNIT=ppn_mon PNR_TARGET=synth``
+``ppn_sched``        scheduler          6,604   7,637.1     2 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_sched PNR_TARGET=synth``
+``ppn_guard``        guardian           3,629   3,856.3     1 ``fakeram7_2048x39``    ``make pnr UNIT=ppn_guard PNR_TARGET=synth``
+``ppn_time``         time base          1,410   194.8                                 ``make pnr UNIT=ppn_time PNR_TARGET=synth``
+``ppn_mon``          monitor            15,956  2,150.3                               ``make pnr UNIT=ppn_mon PNR_TARGET=synth``
 ``ppn_agree_agent``  agreement agent    629     88.8                                  ``make pnr UNIT=ppn_agree_agent PNR_TARGET=synth``
 ``ppn_pwr``          power controller   498     65.7                                  ``make pnr UNIT=ppn_pwr PNR_TARGET=synth``
 ``ppn_diag``         diagnosis          87,440  11,130.8                              ``make pnr UNIT=ppn_diag PNR_TARGET=synth``
 ``ppn_recover``      recovery           3,465   453.0                                 ``make pnr UNIT=ppn_recover PNR_TARGET=synth``
 ``ppn_agree_mgr``    agreement manager  1,322   117.0                                 ``make pnr UNIT=ppn_agree_mgr PNR_TARGET=synth``
-``ppn_regs``         registers          51,009  6,896.5                               ``make pnr UNIT=ppn_regs PNR_TARGET=synth``
+``ppn_regs``         registers          53,065  7,157.5                               ``make pnr UNIT=ppn_regs PNR_TARGET=synth``
 ===================  =================  ======  ==========  ========================  ==================================================
 
 Each tile holds one of each of the first eight units, and the last four are
@@ -929,13 +922,9 @@ flow configuration accepts the name because the submodule's source is in the
 unit's file list. Every submodule below takes its default parameters in
 tile 0, so the standalone netlist is the one the unit instantiates.
 ``ppn_regs_mgr`` takes the ``RecordsW`` of 5 noted above, and its figures
-are for 5. ``ppn_ni_eject`` was measured with ``CollectReports`` at 0 on the
-RTL of 714c3b9. With the BE copy that releases a VC's staging buffer when its
-copy starts, and with ``CollectReports`` at 1 as ``syn/pnr_config.mk`` now
-sets it, the same target gives 16,483 cells and 2,338.6 um2, against 16,533
-cells and 2,347.4 um2 for the RTL of the previous copy (every VC waiting for
-its whole copy) with ``CollectReports`` at 1.
-``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
+are for 5. ``ppn_ni_eject`` takes ``CollectReports`` at 1, as in the larger
+ejector of a manager attachment (``VERILOG_TOP_PARAMS`` in
+``syn/pnr_config.mk``). ``ppn_ni_beq`` is instantiated twice, as the BE send queue and the BE receive
 queue, and ``ppn_diag_counters`` twice, for resource ids 0 to 39 and 40 to 79.
 
 ========================  ============  =========  ======  ==========  ========================  =======================================================
@@ -943,20 +932,20 @@ layout unit               unit          instances  cells   area (um2)  macros   
 ========================  ============  =========  ======  ==========  ========================  =======================================================
 ``ppn_ni_axi``            ``ppn_ni``    1          1,803   242.2                                 ``make pnr UNIT=ppn_ni_axi PNR_TARGET=synth``
 ``ppn_ni_txbuf``          ``ppn_ni``    1          307     738.1       1 ``fakeram_256x64``      ``make pnr UNIT=ppn_ni_txbuf PNR_TARGET=synth``
-``ppn_ni_rxbuf``          ``ppn_ni``    1          12,343  2,249.8     2 ``fakeregfile_128x64``  ``make pnr UNIT=ppn_ni_rxbuf PNR_TARGET=synth``
+``ppn_ni_rxbuf``          ``ppn_ni``    1          12,515  2,273.5     2 ``fakeregfile_128x64``  ``make pnr UNIT=ppn_ni_rxbuf PNR_TARGET=synth``
 ``ppn_ni_beq``            ``ppn_ni``    2          18,821  2,255.6                               ``make pnr UNIT=ppn_ni_beq PNR_TARGET=synth``
-``ppn_ni_exec``           ``ppn_ni``    1          10,796  1,466.7                               ``make pnr UNIT=ppn_ni_exec PNR_TARGET=synth``
-``ppn_ni_inject``         ``ppn_ni``    1          5,411   631.6                                 ``make pnr UNIT=ppn_ni_inject PNR_TARGET=synth``
-``ppn_ni_eject``          ``ppn_ni``    1          15,249  2,101.2                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
+``ppn_ni_exec``           ``ppn_ni``    1          10,800  1,471.7                               ``make pnr UNIT=ppn_ni_exec PNR_TARGET=synth``
+``ppn_ni_inject``         ``ppn_ni``    1          5,813   666.6                                 ``make pnr UNIT=ppn_ni_inject PNR_TARGET=synth``
+``ppn_ni_eject``          ``ppn_ni``    1          16,507  2,341.7                               ``make pnr UNIT=ppn_ni_eject PNR_TARGET=synth``
 ``ppn_diag_intake``       ``ppn_diag``  1          1,625   168.0                                 ``make pnr UNIT=ppn_diag_intake PNR_TARGET=synth``
 ``ppn_diag_queue``        ``ppn_diag``  1          12,246  1,638.4                               ``make pnr UNIT=ppn_diag_queue PNR_TARGET=synth``
 ``ppn_diag_charge``       ``ppn_diag``  1          16,307  2,017.8                               ``make pnr UNIT=ppn_diag_charge PNR_TARGET=synth``
 ``ppn_diag_counters``     ``ppn_diag``  2          17,951  2,148.3                               ``make pnr UNIT=ppn_diag_counters PNR_TARGET=synth``
 ``ppn_diag_eval``         ``ppn_diag``  1          23,376  3,123.2                               ``make pnr UNIT=ppn_diag_eval PNR_TARGET=synth``
 ``ppn_regs_mgr``          ``ppn_regs``  1          13,319  1,809.6                               ``make pnr UNIT=ppn_regs_mgr PNR_TARGET=synth``
-``ppn_regs_counters``     ``ppn_regs``  1          24,601  3,415.3                               ``make pnr UNIT=ppn_regs_counters PNR_TARGET=synth``
+``ppn_regs_counters``     ``ppn_regs``  1          26,065  3,656.6                               ``make pnr UNIT=ppn_regs_counters PNR_TARGET=synth``
 ``ppn_regs_fault_log``    ``ppn_regs``  1          2,570   406.7                                 ``make pnr UNIT=ppn_regs_fault_log PNR_TARGET=synth``
-``ppn_regs_commit``       ``ppn_regs``  1          6,690   773.2                                 ``make pnr UNIT=ppn_regs_commit PNR_TARGET=synth``
+``ppn_regs_commit``       ``ppn_regs``  1          6,364   790.4                                 ``make pnr UNIT=ppn_regs_commit PNR_TARGET=synth``
 ``ppn_regs_scrub``        ``ppn_regs``  1          736     102.9                                 ``make pnr UNIT=ppn_regs_scrub PNR_TARGET=synth``
 ``ppn_regs_route_check``  ``ppn_regs``  1          1,215   149.6                                 ``make pnr UNIT=ppn_regs_route_check PNR_TARGET=synth``
 ========================  ============  =========  ======  ==========  ========================  =======================================================
