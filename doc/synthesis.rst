@@ -269,28 +269,24 @@ The exception applies only to these layout units. In ``ppn_top`` and
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of commit
-e4ff536. At that tree ``ppn_sched``, ``ppn_guard``, ``ppn_mon``,
-``ppn_ni_rxbuf``, ``ppn_ni_exec``, ``ppn_ni_inject``, ``ppn_ni_eject``,
-``ppn_regs_counters``, ``ppn_regs_commit`` and the four FIFO units elaborate
-to logic different from this RTL (``make unit-same``). Logic outside the layout units is not
-compared.
+The figures below were measured by ``make synth`` on the tree of commit
+91fc15b, whose RTL is that of this tree.
 
 =================================================  ===========================================
 figure                                             value
 =================================================  ===========================================
-cells, macros included                             2,746,317
-area, macros included                              542,333 um2
+cells, macros included                             2,759,855
+area, macros included                              544,359.6 um2
 macros                                             96: 48 ``fakeram7_2048x39``,
                                                    16 ``fakeram_256x64``,
                                                    32 ``fakeregfile_128x64``
-worst setup slack, ``clk_noc``                     +385 ps (``apb_req.psel`` to ``apb_rsp.pready``)
-worst setup slack, every ``aclk_t``                +864 ps (``axi_req[t]`` to ``axi_rsp[t]``)
-worst register-to-register slack                   +1,033 ps (``clk_noc``)
+worst setup slack, ``clk_noc``                     +440.5 ps (``apb_req.psel`` to ``apb_rsp.pslverr``)
+worst setup slack, every ``aclk_t``                +731.2 ps (``axi_req[t].aw.addr`` to
+                                                   ``axi_rsp[t].aw_ready``)
+worst register-to-register slack                   +898.5 ps (``clk_noc``)
 endpoints with negative slack                      none
-run time (wall clock)                              29 min Yosys, 8 min OpenSTA, 37 min in all,
-                                                   beside two layouts and test builds
-peak memory                                        11.0 GB
+run time (wall clock)                              36 min Yosys, 8 min OpenSTA, 44 min in all
+peak memory                                        10.5 GiB, in OpenSTA (Yosys 2.8 GiB)
 =================================================  ===========================================
 
 The macro count is the one the architecture gives for sixteen tiles.
@@ -309,13 +305,13 @@ Cells and area per unit below.
 ====================  =========  ===================  ===================  ==========================
 unit                  instances  cells, one instance  area, one (um2)      cells, all instances
 ====================  =========  ===================  ===================  ==========================
-``ppn_router``        16         29,215 to 29,787     3,852 to 3,879       474,253
-``ppn_ni``            16         100,673 to 102,019   14,457 to 14,719     1,616,256
+``ppn_router``        16         29,090 to 29,640     3,833 to 3,879       467,736
+``ppn_ni``            16         100,959 to 102,294   14,509 to 14,756     1,619,329
 ``ppn_time``          16         1,398 to 3,373       195 to 438           51,993
-``ppn_pwr``           16         453                  61                   7,248
-``ppn_diag``          1          91,124               11,527               91,124
-``ppn_recover``       1          3,114                418                  3,114
-``ppn_regs``          1          52,582               7,053                52,582
+``ppn_pwr``           16         443                  60                   7,088
+``ppn_diag``          1          91,680               11,554               91,680
+``ppn_recover``       1          3,634                471                  3,634
+``ppn_regs``          1          53,980               7,311                53,980
 ====================  =========  ===================  ===================  ==========================
 
 The sixteen NIs hold 59% of the cells.
@@ -326,66 +322,50 @@ Worst paths
 Every path meets 3.0 ns before placement, with ideal wires and unbuffered
 nets. The least margins are on paths that cross the port budgets or several
 units in one cycle. These are where registers are wanted before layout adds
-wire delay. The table is from the run of commit 17cc438, which predates the
-registers on the first, second, fourth and fifth paths described below, so
-those rows give the paths as they were then. In the run of 714c3b9 the least
-margins are +442 ps from ``PSEL`` to ``PREADY``, +872 ps from an AXI request
-to its response port, and +947 ps
-from ``running_q`` of the time base to the registered injection command.
-In the run of e4ff536 they are +385 ps, +864 ps and +1,033 ps on the same
-paths.
+wire delay. A path is given once for all its copies in the tiles and bits.
 
 ==========  ==========  ======================================  ===============================================
 slack       kind        from                                    to
 ==========  ==========  ======================================  ===============================================
-+224 ps     in to out   ``apb_req.pwdata``                      ``apb_rsp.pslverr``, 23 cells
-+708 ps     in to reg   ``apb_req.pwdata``                      ``u_regs/u_mgr/fault_count_q``, 33 cells
-+767 ps     in to out   ``axi_req[t].aw.addr``                  ``axi_rsp[t].aw_ready``
-+798 ps     reg to out  ``u_regs/u_commit/view_cycle_q``        ``apb_rsp.pslverr``, 24 cells
-+1125 ps    reg to reg  ``u_time/running_q`` and ``cycle_q``    ``u_ni/u_send_queue/mem_q``, 41 cells
-+1257 ps    reg to reg  ``walk_mid_q`` of ``ppn_path_dec``      ``path_o``, in ``u_mon`` and ``u_diag``
++440.5 ps   in to out   ``apb_req.psel``                        ``apb_rsp.pslverr``, 18 cells
++730.7 ps   reg to out  ``u_regs/u_commit/view_tick_q``         ``apb_rsp.prdata``, 29 cells
++731.2 ps   in to out   ``axi_req[t].aw.addr``                  ``axi_rsp[t].aw_ready``, 8 cells
++868.8 ps   in to reg   ``apb_req.psel``                        ``u_regs/u_mgr/fault_count_q``, 30 cells
++898.5 ps   reg to reg  ``u_time/running_q``                    ``decision_slot_q`` of ``u_sched``, 46 cells
++1141.2 ps  reg to reg  ``stage_q`` of a router input           ``out_flit_o`` of a router output, 44 cells
 ==========  ==========  ======================================  ===============================================
 
 A write of ``COMMIT_AT_CYCLE`` is refused unless the written cycle is at least
-two cycles ahead. ``ppn_regs_commit`` computed that margin by a 32-bit
-subtraction of ``PWDATA`` in the access cycle, and the result reached
-``PSLVERR`` through ``commit_accept`` and ``access_error``. It also qualified
-every register write, which made the worst input-to-register path end in the
-fault counters of ``ppn_regs_mgr``.
-
-``PWDATA`` and ``PSTRB`` are stable from the setup phase, so their checks are
-now made there and registered, as the address decode already was. The margin
-is taken against the cycle that the time view will show on the next tick,
-which is the access tick, and kept in ``margin_ok_q`` of ``ppn_regs_commit``,
-with ``behind_q`` for the carry into the upper bits of the target. The strobe
+two cycles ahead. ``PWDATA`` and ``PSTRB`` are stable from the setup phase,
+so ``ppn_regs_commit`` checks that margin in the setup phase and registers
+it. The margin is taken against the cycle that the time view will show on
+the next tick, which is the access tick, and kept in ``margin_ok_q``, with
+``behind_q`` for the carry into the upper bits of the target. The strobe
 check and the resource id check of FENCE_SET and FENCE_CLEAR are kept in
-``strobe_bad_q`` and ``fence_id_bad_q`` of ``ppn_regs``. Only these flags,
-qualified by ``PENABLE``, reach ``PSLVERR`` and the write enables. The paths
-from ``PWDATA`` end in them, and ``view_cycle_q`` no longer reaches
-``PSLVERR``.
+``strobe_bad_q`` and ``fence_id_bad_q`` of ``ppn_regs``, as the address
+decode is. Only these flags, qualified by ``PENABLE``, reach ``PSLVERR`` and
+the write enables, so no path from ``PWDATA`` reaches ``PSLVERR`` or a
+register write in the access cycle. The worst paths from ``PSEL`` run
+through the access qualification of ``ppn_regs`` and ``ppn_regs_commit``.
 
 ``AWREADY`` depends on the write address in the same cycle: ``ppn_ni_axi``
 decodes ``AWADDR``, ``AWLEN``, ``AWSIZE`` and ``AWBURST`` to hold back BE
-writes (``aw_is_be``). AXI allows it, and the path keeps 767 ps.
+writes (``aw_is_be``). AXI allows it, and the path keeps 731 ps.
 
-The worst register-to-register path ran through five units in one cycle,
-1.86 ns long: ``time_o.running`` into the schedule controller, its
-``cycle_start`` into the TX walker, the walker's ``inj_cmd`` into the
-injector, the injector's TX buffer request ``inj_ram_req``, which takes
-priority over the command executor (``tx_gnt``), the executor's
-``wbeat_pop_ready``, and the BE send queue's abort and write enable.
-
-The injection command is now registered in ``ppn_sched`` (``inj_cmd_q``, with
-``decision_slot_q``, ``power_valid_q``, ``power_op_q`` and ``power_level_q``),
-and ``ppn_sched_tx`` hands every fire over one tick before its instant, so
-each message starts on the same tick as before. An entry at instant 0 of a new
-cycle is decided on the tick before the boundary, from the time base's next
-tick (``time_next_o`` of ``ppn_time``) and the controller's status one tick
-ahead, and held in ``zero_fire_q``. The stop status, which enables the
-injector, is loaded a tick ahead into ``tt_stopped_q`` of ``ppn_sched_ctl`` for
-the same reason. The path from the time base now ends in these registers, and
-the injector, the TX buffer, the executor and the BE send queue start from
-them.
+Each fire of the TX walker is registered in ``ppn_sched`` as the injection
+command (``inj_cmd_q``, with ``decision_slot_q``, ``power_valid_q``,
+``power_op_q`` and ``power_level_q``). Without these registers one cycle would
+run from ``time_o.running`` through the schedule controller, the TX walker,
+the injector and its TX buffer request, which takes priority over the command
+executor, into the BE send queue. ``ppn_sched_tx`` hands every fire over one
+tick before its instant, so each message starts on its instant. An entry at
+instant 0 of a new cycle is decided on the tick before the boundary, from the
+time base's next tick (``time_next_o`` of ``ppn_time``) and the controller's
+status one tick ahead, and held in ``zero_fire_q``. The stop status, which
+enables the injector, is loaded a tick ahead into ``tt_stopped_q`` of
+``ppn_sched_ctl`` for the same reason. The paths from the time base end in
+these registers, and the injector, the TX buffer, the executor and the BE
+send queue start from them.
 
 Layout
 ------
@@ -729,8 +709,8 @@ copies of the ``ppn_pwr`` and ``ppn_router`` synthesis netlists with the
 reset and set pins tied inactive, checked by ``syn/netlist_check/check.py``
 with ``--netlist``, fail with four of six and eight of ten fields left X.
 None of the copies is part of the project. ``ppn_top`` has no result,
-because Icarus needs more memory than the machine has to compile its
-netlist (README, Known issues).
+because the Icarus compiler passes 23 GB on its netlist (README, Known
+issues).
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1058,8 +1038,7 @@ the README lists it under Known issues.
 Known limits
 ------------
 
-- ``make synth`` takes about half an hour and 10.5 GB, and the reset check
-  of its netlist in Icarus needs more memory than was free beside it.
+- ``make synth`` takes about 45 minutes and 10.5 GiB.
 - The 1R1W macro branch is simulated against a testbench stand-in of
   ``fakeregfile_128x64``, since the platform has no two-port model of it, and
   the single-port branches are simulated without overwrites, since the

@@ -215,7 +215,7 @@ make model-test                   # the C model's self-test alone (part of make 
 make model-cases                  # rewrites the generated cases of dv/tests/cases from the model
 make model-sweep                  # the model's own prediction of the fault sweep (not in CI)
 make model-transients             # one-flit faults of every kind and site in the model, about 4 minutes (not in CI)
-make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 40 min and 11 GB)
+make synth                        # ASAP7 synthesis of ppn_top and OpenSTA at the slow corner (not in CI, about 45 min and 10.5 GiB)
 make synth-macros                 # the RAM wrappers' macro branches against their behavioural model (not in CI)
 make pnr UNIT=ppn_pwr             # one unit through the OpenROAD flow at both corners (not in CI)
 make pnr-summary                  # one line per unit from the layouts made so far
@@ -238,11 +238,11 @@ Cells and area per unit:
 
 | unit | cells, one instance | layout units |
 |---|---|---|
-| ppn_ni | 100,673 to 102,019 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, and the clock-crossing FIFOs ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r |
-| ppn_regs | 52,582 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
-| ppn_diag | 91,124 | ppn_diag_intake, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters (twice), ppn_diag_eval |
+| ppn_ni | 100,959 to 102,294 | ppn_ni_axi, ppn_ni_txbuf, ppn_ni_rxbuf, ppn_ni_beq (twice), ppn_ni_exec, ppn_ni_inject, ppn_ni_eject, and the clock-crossing FIFOs ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r |
+| ppn_regs | 53,980 | ppn_regs_mgr, ppn_regs_counters, ppn_regs_fault_log, ppn_regs_commit, ppn_regs_scrub, ppn_regs_route_check |
+| ppn_diag | 91,680 | ppn_diag_intake, ppn_diag_queue, ppn_diag_charge, ppn_diag_counters (twice), ppn_diag_eval |
 
-The unit counts are those of `make synth` on the RTL of e4ff536, and the
+The unit counts are those of `make synth` on this RTL, and the
 layout units' counts are those of their own synthesis (`make pnr
 UNIT=<unit> PNR_TARGET=synth`).
 
@@ -301,7 +301,7 @@ requirements state it. Every row not met has a line under Known issues.
 | CI, eight cores | aims at half an hour | 31.5 minutes with no other work on the machine, every step passing: lint 38 s, elab 52 s, test 1,168 s (96 passed, the two known failures), coverage 1 s, formal 183 s, mutants 443 s (39 killed, 2 proved equivalent) | `JOBS=8 bash .ci/run` with an empty HOME on a clean clone of 91fc15b | not met by 1.5 minutes on this RTL |
 | CI, two cores | aims at half an hour, within the 120-minute limit | over the limit. With `JOBS=2` on two cores, beside layouts and the fault sweep on the other cores: lint 69 s, elab 81 s, and the run stopped after 7,375 s (122.9 minutes) when `make test COVERAGE=1` ended with `be_stall_drop` failing, before coverage, formal and mutants. That step took 14,302 s of processor time, so on two cores it alone needs about two hours | `JOBS=2 taskset -c 0,1 bash .ci/run` on 44d6b07 | not met |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
-| cells and area | the full-size design synthesized and timed | 2,759,855 cells, 544,359.6 um2, 96 RAM macros. 69 minutes of Yosys beside testbench builds and layouts. Its OpenSTA step was killed for memory beside a testbench build, and that step of `syn/synth.sh` and its summary were run again alone on the same netlist (12 minutes, 10.5 GB) | `make synth` | met on this RTL |
+| cells and area | the full-size design synthesized and timed | 2,759,855 cells, 544,359.6 um2, 96 RAM macros. 44 minutes (36 of Yosys, 8 of OpenSTA), peak 10.5 GiB in OpenSTA, on 91fc15b | `make synth` | met on this RTL |
 | layout of every layout unit, 333 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, separate minimum and maximum port delays | 30 of 31 layout units pass on this RTL or on a tree at which the unit elaborates to the same logic (table below). ppn_diag_eval has no routed layout (Known issues) | `make pnr UNIT=<unit>` | not met for ppn_diag_eval |
 | netlist in a top-level test | the synthesized netlist passes one top-level test | not measured on db81536. The build with the whole tile 0 and the whole ppn_diag and ppn_regs from their netlists was stopped after 25 minutes of compiling (Known issues). On the tree of bc599c6, `tt_latency` and `cold_start` passed with 26 layout units of tile 0 and the manager from their netlists | `make netlist-test` | not measured on db81536 |
 | reset from X | started from X in Icarus, every control output known after reset | 0 control fields left X in any of the 31 layout units. On their layout netlists, ppn_afifo_wbeat, ppn_afifo_rcmd, ppn_afifo_b and ppn_afifo_r of b5c9e9a (0 of 2 each), ppn_guard (0 of 8), ppn_ni_exec (0 of 15), ppn_ni_eject (0 of 12), ppn_regs_counters (0 of 11), ppn_regs_commit (0 of 12) and ppn_mon (0 of 6) of db81536, and ppn_ni_axi of eb88e4c (0 of 10). ppn_sched, ppn_ni_rxbuf and ppn_ni_inject differ in logic from this RTL at the tree of their check and were not checked again | `make netlist-check`: the synthesis netlists of the tree of ad59901, and of d870d31 for ppn_time, and the layout netlists named | met for the units checked, not run on the logic of this RTL for three units nor for ppn_top |
@@ -441,8 +441,10 @@ Targets missed and checks not complete:
   layout units and has none of the four FIFO layout units (Measured
   results), and has not been run on this RTL.
 - The ppn_top netlist's reset check in Icarus (`make netlist-check
-  UNIT=ppn_top`) was stopped by the kernel at 11.2 GB while compiling, and the
-  whole ppn_top netlist has not been simulated.
+  UNIT=ppn_top`) does not fit a 24 GB machine. On the netlist of this RTL,
+  with no other work running, the Icarus compiler passed 23 GB of the
+  machine's 24 GB and was stopped, so the whole ppn_top netlist has not been
+  simulated.
 - `.ci/run` does not fit the 120-minute limit on two cores. On 44d6b07, with
   `JOBS=2` on two cores, it stopped at 122.9 minutes when its test step
   ended, before coverage, formal and mutants, and that step alone took
