@@ -1778,14 +1778,16 @@ named.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs. Each is a one-line
+``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs. Each is a one-line
 RTL fault, given as the old and the new text of its line and the unit test
 that must catch it. The first 30 lines were drawn once with ``shuf`` across
 the units by ``dv/mutants/draw.py``, and half of the rows or more are on
 control lines. M32 to M39 were drawn by the same script with ``--since
 14b6606`` from the lines that replicated messages added or changed in the
 scheduler, the NI and the monitor (seed 41), where the register block's
-changed lines gave no candidate. Later draws only add rows. A row leaves the
+changed lines gave no candidate. M40 to M42 were drawn the same way with
+``--since`` from the lines of the NI's reset crossings in ``ppn_rst_level``,
+``ppn_afifo`` and ``ppn_ni`` (seed 8537). Later draws only add rows. A row leaves the
 table only if it does not build or its line is gone, and no row's text is
 changed after it was drawn. When an edit moves a line, its row's line number
 follows it.
