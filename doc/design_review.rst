@@ -9,16 +9,16 @@ plan for dual-path replication. The fixes of these rows went into the plan or th
 specification.
 
 Rows M1 to M20 are faults found later in the RTL, the C model, the layout
-flow, the formal harness and the specification. M1 to M3, M5 and M6 lie in the diagnosis unit
-and the C model, M4 in the NI and M7 in the time base and scheduler. M6 was
-found by reading the RTL against the C model, M8 to M10 and M14 by reading
-the RTL against the interface specification, and M16 and M17 by reading the
-RTL alone. M11, M12 and M19 were found in layout, M13 in the formal harness,
-M15 by a top-level test written from the specification, M18 by reading
-the layout flow and M20 by a case that followed the documents' advice. A test that fails today is listed in
-``dv/known_failures.txt`` and in the README's known issues. Tests marked long
-in ``dv/tb/tests.txt`` run only when named, as in
-``make test TEST=fault_sweep``.
+flow, the formal harness and the specification. M1 to M3, M5 and M6 lie in the
+diagnosis unit and the C model, M4 in the NI and M7 in the time base and
+scheduler. M6 was found by reading the RTL against the C model, M8 to M10 and
+M14 by reading the RTL against the interface specification, and M16 and M17 by
+reading the RTL alone. M11, M12 and M19 were found in layout, M13 in the
+formal harness, M15 by a top-level test written from the specification, M18 by
+reading the layout flow and M20 by a case that followed the documents' advice.
+A test that fails today is listed in ``dv/known_failures.txt`` and in the
+README's known issues. Tests marked long in ``dv/tb/tests.txt`` run only when
+named, as in ``make test TEST=fault_sweep``.
 
 .. list-table::
    :header-rows: 1

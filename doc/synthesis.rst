@@ -344,8 +344,8 @@ the next tick, which is the access tick, and kept in ``margin_ok_q``, with
 check and the resource id check of FENCE_SET and FENCE_CLEAR are kept in
 ``strobe_bad_q`` and ``fence_id_bad_q`` of ``ppn_regs``, as the address
 decode is. Only these flags, qualified by ``PENABLE``, reach ``PSLVERR`` and
-the write enables, so no path from ``PWDATA`` reaches ``PSLVERR`` or a
-register write in the access cycle. The worst paths from ``PSEL`` run
+the write enables, so no check of ``PWDATA`` lies on a path to ``PSLVERR``
+or to a write enable in the access cycle. The worst paths from ``PSEL`` run
 through the access qualification of ``ppn_regs`` and ``ppn_regs_commit``.
 
 ``AWREADY`` depends on the write address in the same cycle: ``ppn_ni_axi``
