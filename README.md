@@ -298,7 +298,7 @@ requirements state it. Every row not met has a line under Known issues.
 | formal | no collision, guardian cut-off and credit safety on a 2x2 mesh, bounded proofs stating their depth | every task passes: mesh tt, link and cut unbounded, mesh cover at depth 13, guard bmc to depth 20 and guard prove unbounded, router link and worm unbounded at 4-flit VCs, router wait to depth 16, router bmc to depth 8, the TX hold proofs hold prove and hold pair unbounded, and the clock-crossing FIFO's afifo safe and afifo open unbounded and afifo cover at depth 48. Longest task afifo safe (166 s), 183 s in all on eight jobs | `make formal FORMAL_JOBS=8` in the eight-core CI run on 91fc15b, in CI | met on this RTL |
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | 41 rows: 39 killed by their tests, M06 and M19 proved equivalent by eqy and waived, 443 s on eight jobs | `make mutants COVERAGE=1` in the eight-core CI run on 91fc15b, in CI | met on this RTL |
 | protocol models | agreement and bank commit model-checked in Murphi | `agree` 859,082 states in 61 s and `commit_pipe` 1,382,016 states in 15 s, no error. Each of the seven runs with a rule undone finds its counterexample. 1 min 42 s in all | `make model` | met |
-| CI, eight cores | aims at half an hour | 31.5 minutes with no other work on the machine, every step passing: lint 38 s, elab 52 s, test 1,168 s (96 passed, the two known failures), coverage 1 s, formal 183 s, mutants 443 s (39 killed, 2 proved equivalent) | `JOBS=8 bash .ci/run` with an empty HOME on a clean clone of 91fc15b | not met by 1.5 minutes on this RTL |
+| CI, eight cores | aims at half an hour | 30.3 minutes on 9ced4ff and 31.5 on 91fc15b, each with no other work on the machine and every step passing. On 9ced4ff: lint 35 s, elab 48 s, test 1,133 s (96 passed, the two known failures), coverage 1 s, formal 169 s, mutants 431 s (39 killed, 2 proved equivalent) | `JOBS=8 bash .ci/run` with an empty HOME on a clean clone | not met by 0.3 and 1.5 minutes on this RTL |
 | CI, two cores | aims at half an hour, within the 120-minute limit | over the limit. With `JOBS=2` on two cores, beside layouts and the fault sweep on the other cores: lint 69 s, elab 81 s, and the run stopped after 7,375 s (122.9 minutes) when `make test COVERAGE=1` ended with `be_stall_drop` failing, before coverage, formal and mutants. That step took 14,302 s of processor time, so on two cores it alone needs about two hours | `JOBS=2 taskset -c 0,1 bash .ci/run` on 44d6b07 | not met |
 | clocks, full block, slow corner, before placement | `clk_noc` and every `aclk` at 333 MHz, no negative slack | `clk_noc` +440.5 ps, every `aclk` +731.2 ps, register to register +898.5 ps, no failing endpoint | `make synth` | met on this RTL |
 | cells and area | the full-size design synthesized and timed | 2,759,855 cells, 544,359.6 um2, 96 RAM macros. 44 minutes (36 of Yosys, 8 of OpenSTA), peak 10.5 GiB in OpenSTA, on 91fc15b | `make synth` | met on this RTL |
@@ -448,8 +448,8 @@ Targets missed and checks not complete:
 - `.ci/run` does not fit the 120-minute limit on two cores. On 44d6b07, with
   `JOBS=2` on two cores, it stopped at 122.9 minutes when its test step
   ended, before coverage, formal and mutants, and that step alone took
-  14,302 s of processor time. On eight cores the whole run takes 31.5
-  minutes, over the half hour that CI aims at.
+  14,302 s of processor time. On eight cores the whole run takes 30.3 to
+  31.5 minutes, over the half hour that CI aims at.
 - `tb_diag` runs seeds 1 to 5 only, and a full diagnosis intake queue is
   driven only there. The late-start tests run at seed 1 only, with their
   diagnosis checks from the specification, because the model does not model a
