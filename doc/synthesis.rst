@@ -521,10 +521,12 @@ clock-tree synthesis the reference pin sees the ideal edge, so the reference
 pin changes nothing in ``make synth``.
 
 The guard RAM is a clock sink of its own, and clock-tree synthesis balances
-it to the register tree with delay buffers on its own branch. It adds no
-latency at the register leaves, but after routing it is clocked late, and the
-hold repair after detailed routing pads its data inputs (see Layout
-results).
+it to the register tree with delay buffers on its own branch, against
+register latencies estimated from placement. It adds no latency at the
+register leaves, but routing can make the register tree faster than that
+estimate while the delay buffers keep their delay. After routing the RAM is
+then clocked late, and the hold repair after detailed routing pads its data
+inputs (see Layout results).
 
 A unit over about 40,000 cells is laid out at its submodules, with
 ``UNIT`` naming each.
@@ -978,14 +980,10 @@ detailed routing. The layouts of ``ppn_guard``, ``ppn_mon``, ``ppn_ni_exec``,
 db81536) and of the four FIFO units (tree b5c9e9a) were made with its target
 of 5 ps, and the others with 2 ps.
 
-Clock-tree synthesis balances the clock branch of ``ppn_guard``'s RAM to the
-register tree with delay buffers, against register latencies estimated from
-placement. Routing can make the register tree faster than that estimate
-while the delay buffers keep their delay, so the RAM is clocked late. The
-paths from ``u_walk.cfg_q`` and ``u_walk.wb_data_q`` reach ``wd_in`` of the
-``fakeram7_2048x39`` macro, whose hold time is 50 ps, through one gate, and
-these are the paths for which the flow repairs hold again after detailed
-routing. The port paths of ``router_flit_o``, ``u_walk.cfg_q`` and
+In ``ppn_guard`` the paths exposed to the RAM's late clock (see Layout) run
+from ``u_walk.cfg_q`` and ``u_walk.wb_data_q`` through one gate into
+``wd_in`` of the ``fakeram7_2048x39`` macro, whose hold time is 50 ps. The
+port paths of ``router_flit_o``, ``u_walk.cfg_q`` and
 ``ni_credit_o`` meet hold with the input delays of the Constraints section.
 
 ``ppn_ni_txbuf`` has the same cause at its ``fakeram_256x64``, whose hold

@@ -98,18 +98,18 @@ the open transactions itself (``lose_open``).
 
 Each tile clock reaches its port through a model of the tile's clock
 controller (``tb_clkctl``), which runs on the free-running tile clock. It is
-reset with ``rst_noc_n`` into Q_RUN and runs the tile clock while in reset,
-as the interface specification asks of such a controller. It
-answers a quiesce request by accepting or denying after a delay that the test
-sets, stops the tile clock while the Q-channel is stopped and restarts it when
-``qreqn`` rises, drives ``qactive`` when the test asks, and acknowledges
-performance requests after random delays. It checks that ``qreqn`` falls only
-in Q_RUN and rises only after an accept or a denial, that ``perf_req`` rises
-only with ``perf_ack`` low and falls only after it rose, and that
-``perf_level`` holds from the request until the acknowledge falls. Its outputs
-never change on a rising edge of ``clk_noc``, so the block's synchronizers and
-the testbench see each change on the same edge. Outside the power tests it
-accepts every request within a few cycles.
+reset with ``rst_noc_n`` into Q_RUN and runs the tile clock while in reset, as
+the interface specification asks of such a controller. It answers a quiesce
+request by accepting or denying after a delay that the test sets, stops the
+tile clock while the Q-channel is stopped and restarts it when ``qreqn``
+rises, drives ``qactive`` when the test asks, and acknowledges performance
+requests after random delays. It checks that ``qreqn`` falls only in Q_RUN and
+rises only after an accept or a denial, that ``perf_req`` rises only with
+``perf_ack`` low and falls only after it rose, and that ``perf_level`` holds
+from the request until the acknowledge falls. Its outputs never change on a
+rising edge of ``clk_noc``, so the block's synchronizers and the testbench see
+each change on the same edge. Outside the power tests it accepts every request
+within a few cycles.
 
 The power tests compare ``qreqn``, ``perf_req`` and ``perf_level`` of every
 tile on every NoC edge with a model of the power controller written from its
@@ -1787,10 +1787,10 @@ control lines. M32 to M39 were drawn by the same script with ``--since
 scheduler, the NI and the monitor (seed 41), where the register block's
 changed lines gave no candidate. M40 to M42 were drawn the same way with
 ``--since`` from the lines of the NI's reset crossings in ``ppn_rst_level``,
-``ppn_afifo`` and ``ppn_ni`` (seed 8537). Later draws only add rows. A row leaves the
-table only if it does not build or its line is gone, and no row's text is
-changed after it was drawn. When an edit moves a line, its row's line number
-follows it.
+``ppn_afifo`` and ``ppn_ni`` (seed 8537). Later draws only add rows. A row
+leaves the table only if it does not build or its line is gone, and no row's
+text is changed after it was drawn. When an edit moves a line, its row's line
+number follows it.
 
 ``make mutants`` runs ``dv/mutants/run.sh``. It first runs every test that
 the table names on the unmutated tree, from the unit binary in the build
